@@ -1,0 +1,70 @@
+# Basalt-NoC build entry points. CI runs: make lint test elab
+SHELL      := /bin/bash
+JOBS       ?= $(shell nproc)
+VERILATOR  ?= verilator
+YOSYS      ?= yosys
+SLANG      ?= slang
+VERIBLE    ?= verible-verilog-format
+export TMPDIR := /tmp
+
+# Shipped tops for lint and elab: "<file list> <top module>" per line.
+TOPS_FILE  := lint/tops.list
+SV_FILES    = $(shell git ls-files -co --exclude-standard -- '*.sv' '*.svh')
+
+# Simulation build flags. Lint runs separately with -Wall on the RTL only.
+SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+              --x-assign unique --x-initial unique -j $(JOBS) \
+              -CFLAGS "-O1" --output-split 20000
+
+.PHONY: all lint lint-verilator lint-slang format-check format test build elab formal clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang format-check
+
+lint-verilator:
+	@set -e; grep -v '^#' $(TOPS_FILE) | while read -r f t; do \
+	  [ -n "$$f" ] || continue; \
+	  echo "verilator -Wall: $$t"; \
+	  $(VERILATOR) --lint-only -Wall lint/verilator.vlt -f $$f --top-module $$t; \
+	done
+
+lint-slang:
+	@set -e; grep -v '^#' $(TOPS_FILE) | while read -r f t; do \
+	  [ -n "$$f" ] || continue; \
+	  echo "slang: $$t"; \
+	  $(SLANG) -q $$(cat lint/slang.flags | sed 's/#.*//') -f $$f --top $$t; \
+	done
+
+format-check:
+	@echo "verible format check: $(words $(SV_FILES)) files"
+	@$(VERIBLE) --flagfile=lint/verible-format.flags --verify $(SV_FILES)
+
+format:
+	@$(VERIBLE) --flagfile=lint/verible-format.flags --inplace $(SV_FILES)
+
+# make build B=<build>: one Verilator simulation build from dv/builds/<build>.f
+build:
+	@test -n "$(B)" || { echo "usage: make build B=<build>"; exit 2; }
+	@mkdir -p build/$(B)
+	$(VERILATOR) $(SIM_FLAGS) -f dv/builds/$(B).f --Mdir build/$(B) -o sim
+
+# make test [LIST=<area>]: every test of every list, or of one list
+test:
+	@bash dv/scripts/run_tests.sh $(LIST)
+
+elab:
+	@set -e; mkdir -p build/elab; grep -v '^#' $(TOPS_FILE) | while read -r f t; do \
+	  [ -n "$$f" ] || continue; \
+	  echo "yosys elab: $$t"; \
+	  $(YOSYS) -q -l build/elab/$$t.log -p "read_slang -f $$f --top $$t; \
+	    hierarchy -check -top $$t; proc; flatten; opt_clean; check -assert; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
+	    || { echo "elab failed: $$t (build/elab/$$t.log)"; exit 1; }; \
+	done
+
+formal:
+	@bash dv/scripts/run_formal.sh
+
+clean:
+	rm -rf build

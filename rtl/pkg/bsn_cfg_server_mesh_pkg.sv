@@ -1,0 +1,105 @@
+// bsn_cfg_server_mesh_pkg: every parameter of the server-mesh configuration (the main one).
+// Function: 4 x 4 mesh of five-port routers, 128-bit flits, two VCs per virtual network of four
+// flits each; 12 initiator NIs (10 at 128 bits, 2 at 64 bits) in their own agent clock domains,
+// 4 memory target NIs at (1,0), (2,0), (1,3), (2,3), 4 KB interleaved; 64-entry reorder buffers.
+// The node table and the address region table are checked at elaboration by bsn_cfg_check.
+// Latency: none (definitions only). Handshakes: none.
+package bsn_cfg_server_mesh_pkg;
+  import bsn_pkg::*;
+
+  localparam int unsigned MESH_X = 4;
+  localparam int unsigned MESH_Y = 4;
+  localparam int unsigned NUM_NODES = MESH_X * MESH_Y;
+  localparam int unsigned FLIT_W = 128;
+  localparam int unsigned VC_DEPTH = 4;  // flits per VC buffer
+  localparam int unsigned NUM_INI = 12;
+  localparam int unsigned NUM_TGT = 4;
+  localparam int unsigned NUM_MEM = 4;  // interleaved memory set
+  localparam int unsigned ROB_ENTRIES = 64;  // reorder buffer slots = remap table entries
+  localparam int unsigned ID_TRK_ENTRIES = 16;  // distinct outstanding AXI IDs per direction
+  localparam int unsigned AXI_ID_W = 8;  // initiator-side AXI ID width
+  localparam int unsigned TGT_ID_W = 8;  // target-side AXI ID width (target NI's own ID space)
+  localparam int unsigned TGT_TRK_ENTRIES = 32;  // target NI request tracker entries
+  localparam int unsigned TGT_HI_RESERVED = 4;  // tracker entries reserved for the high class
+  localparam int unsigned SA_AGE_BOUND = 16;  // switch-allocation losses before a lift
+  localparam int unsigned NUM_REGIONS = 2;
+  localparam int unsigned NUM_AGENT_CLKS = 12;  // one per asynchronous initiator
+
+  // Node table, index = node id = y * MESH_X + x.
+  localparam node_cfg_t [NUM_NODES-1:0] NODE_TABLE = '{
+      15: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd11},
+      14: '{kind: NI_TGT, axi_width: AXI_W128, sync: 1'b1, index: 4'd3},
+      13: '{kind: NI_TGT, axi_width: AXI_W128, sync: 1'b1, index: 4'd2},
+      12: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd10},
+      11: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd9},
+      10: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd8},
+      9: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd7},
+      8: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd6},
+      7: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd5},
+      6: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd4},
+      5: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd3},
+      4: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd2},
+      3: '{kind: NI_INI, axi_width: AXI_W64, sync: 1'b0, index: 4'd1},
+      2: '{kind: NI_TGT, axi_width: AXI_W128, sync: 1'b1, index: 4'd1},
+      1: '{kind: NI_TGT, axi_width: AXI_W128, sync: 1'b1, index: 4'd0},
+      0: '{kind: NI_INI, axi_width: AXI_W64, sync: 1'b0, index: 4'd0}
+  };
+
+  // Initiator index -> node id, target index -> node id, memory set entry -> node id.
+  localparam node_id_t [NUM_INI-1:0] INI_NODES = '{
+      11: node_id_t'(15),
+      10: node_id_t'(12),
+      9: node_id_t'(11),
+      8: node_id_t'(10),
+      7: node_id_t'(9),
+      6: node_id_t'(8),
+      5: node_id_t'(7),
+      4: node_id_t'(6),
+      3: node_id_t'(5),
+      2: node_id_t'(4),
+      1: node_id_t'(3),
+      0: node_id_t'(0)
+  };
+  localparam node_id_t [NUM_TGT-1:0] TGT_NODES = '{
+      3: node_id_t'(14),
+      2: node_id_t'(13),
+      1: node_id_t'(2),
+      0: node_id_t'(1)
+  };
+  localparam node_id_t [NUM_MEM-1:0] MEM_NODES = TGT_NODES;
+
+  // Initiator index -> index of its agent_clk / agent_rst_n input (asynchronous initiators only;
+  // the entry of a synchronous initiator is not used).
+  localparam logic [NUM_INI-1:0][3:0] AGENT_CLK_IDX = '{
+      11: 4'd11,
+      10: 4'd10,
+      9: 4'd9,
+      8: 4'd8,
+      7: 4'd7,
+      6: 4'd6,
+      5: 4'd5,
+      4: 4'd4,
+      3: 4'd3,
+      2: 4'd2,
+      1: 4'd1,
+      0: 4'd0
+  };
+
+  // Address map: 64 GiB of memory interleaved in 4 KB granules across the four memory targets,
+  // and a 1 GiB window that goes to memory target 3 alone. Everything else is unmapped (DECERR).
+  localparam region_t [NUM_REGIONS-1:0] REGION_TABLE = '{
+      1: '{
+          base: addr_t'(40'h10_0000_0000),
+          size_log2: 6'd30,
+          interleaved: 1'b0,
+          tgt_node: node_id_t'(14)
+      },
+      0: '{
+          base: addr_t'(40'h00_0000_0000),
+          size_log2: 6'd36,
+          interleaved: 1'b1,
+          tgt_node: node_id_t'(0)
+      }
+  };
+
+endpackage

@@ -1,0 +1,281 @@
+// bsn_pkg: configuration-independent definitions shared by every Basalt-NoC unit.
+// Function: port and VC numbering, flit types, packet types, the fixed header layouts of request
+// and response packets (routing fields in the low bits so that a router reads only the first flit
+// of a packet, whatever the flit width), the node and address-region table types, and the route
+// functions that the routers and the network interfaces share (one definition, no copies).
+// Latency: none (definitions only). Handshakes: none.
+package bsn_pkg;
+
+  // ---------------------------------------------------------------------------------------------
+  // Mesh geometry and router ports
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned COORD_W = 3;  // up to an 8 x 8 mesh
+  localparam int unsigned NODE_W = 2 * COORD_W;  // node id = y * MESH_X + x
+  localparam int unsigned NUM_PORTS = 5;
+  localparam int unsigned PORT_IDX_W = 3;
+
+  typedef logic [COORD_W-1:0] coord_t;
+  typedef logic [NODE_W-1:0] node_id_t;
+
+  // Router port order: Local, North, East, South, West. y grows north, x grows east.
+  typedef enum logic [PORT_IDX_W-1:0] {
+    PORT_L = 3'd0,
+    PORT_N = 3'd1,
+    PORT_E = 3'd2,
+    PORT_S = 3'd3,
+    PORT_W = 3'd4
+  } port_e;
+
+  // ---------------------------------------------------------------------------------------------
+  // Virtual networks and virtual channels
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned NUM_VNETS = 2;
+  localparam int unsigned VCS_PER_VNET = 2;
+  localparam int unsigned NUM_VCS = NUM_VNETS * VCS_PER_VNET;
+  localparam int unsigned VC_W = $clog2(NUM_VCS);
+
+  typedef logic [VC_W-1:0] vc_t;
+
+  typedef enum logic {
+    VNET_REQ = 1'b0,
+    VNET_RSP = 1'b1
+  } vnet_e;
+
+  // VC number = vnet * VCS_PER_VNET + k.
+  // Request network: k = 0 normal class, k = 1 high-QoS class; a request keeps its VC number at
+  // every hop. Response network: k = 0 escape VC (XY only), k >= 1 adaptive VCs.
+  localparam vc_t VC_REQ_NORMAL = vc_t'(0);
+  localparam vc_t VC_REQ_HIGH = vc_t'(1);
+  localparam vc_t VC_RSP_ESCAPE = vc_t'(2);
+  localparam vc_t VC_RSP_ADAPTIVE = vc_t'(3);
+
+  // ---------------------------------------------------------------------------------------------
+  // Flits and link sideband
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    FLIT_BODY      = 2'b00,
+    FLIT_HEAD      = 2'b01,
+    FLIT_TAIL      = 2'b10,
+    FLIT_HEAD_TAIL = 2'b11
+  } flit_type_e;
+
+  function automatic logic flit_is_head(flit_type_e t);
+    return (t == FLIT_HEAD) || (t == FLIT_HEAD_TAIL);
+  endfunction
+
+  function automatic logic flit_is_tail(flit_type_e t);
+    return (t == FLIT_TAIL) || (t == FLIT_HEAD_TAIL);
+  endfunction
+
+  // Sideband of a data flit (FLIT_W/8 bits): the byte strobes of a W beat, or for an R beat the
+  // response code in bits [1:0] (other bits zero, reserved).
+  localparam int unsigned SIDE_RESP_LSB = 0;
+
+  // ---------------------------------------------------------------------------------------------
+  // Packet types (4 bits). Values 4..15 are reserved; the next release uses the marked ones.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned PKT_TYPE_W = 4;
+  typedef enum logic [PKT_TYPE_W-1:0] {
+    PKT_RD_REQ     = 4'd0,  // header only
+    PKT_WR_REQ     = 4'd1,  // header, then its W beats
+    PKT_RD_RSP     = 4'd2,  // header, then R beats
+    PKT_WR_RSP     = 4'd3,  // one flit
+    PKT_ATOMIC_REQ = 4'd4,  // reserved: AXI5 atomic request (header, then W beats)
+    PKT_ATOMIC_RSP = 4'd5,  // reserved: AXI5 atomic response (B, then R beats)
+    PKT_MCAST_INV  = 4'd6   // reserved: multicast invalidation (destination set in header)
+  } pkt_type_e;
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI field widths carried in the request header
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned ADDR_W = 40;
+  localparam int unsigned PKT_LEN_W = 4;  // beats - 1 of one packet
+  localparam int unsigned MAX_PKT_BEATS = 16;  // packet limit: data beats per packet
+  localparam int unsigned QOS_LEVEL_W = 2;  // four QoS levels = AxQOS[3:2]
+  localparam int unsigned NUM_QOS_LEVELS = 4;
+  localparam int unsigned TAG_W = 6;  // initiator NI transaction index, up to 64 entries
+  localparam int unsigned STREAM_W = 4;  // initiator ordering stream (ID tracker slot)
+  localparam int unsigned BEAT_OFS_W = 4;  // beat offset of a response packet within its request
+
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  typedef enum logic [1:0] {
+    BURST_FIXED = 2'b00,
+    BURST_INCR  = 2'b01,
+    BURST_WRAP  = 2'b10
+  } axi_burst_e;
+
+  typedef enum logic [1:0] {
+    RESP_OKAY   = 2'b00,
+    RESP_EXOKAY = 2'b01,
+    RESP_SLVERR = 2'b10,
+    RESP_DECERR = 2'b11
+  } axi_resp_e;
+
+  // Merge of the responses of the parts of a split transaction:
+  // DECERR > SLVERR > OKAY, EXOKAY only if every part returned EXOKAY.
+  function automatic axi_resp_e resp_merge(axi_resp_e a, axi_resp_e b);
+    if (a == RESP_DECERR || b == RESP_DECERR) return RESP_DECERR;
+    if (a == RESP_SLVERR || b == RESP_SLVERR) return RESP_SLVERR;
+    if (a == RESP_EXOKAY && b == RESP_EXOKAY) return RESP_EXOKAY;
+    return RESP_OKAY;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Header layout. A header is HDR_W bits; bits [ROUTE_HDR_W-1:0] are the routing fields that
+  // the routers read, and they always sit in the first flit. With 64-bit flits a request header
+  // takes two flits (low half first); a response header always fits one 64-bit flit.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned HDR_W = 128;
+
+  typedef struct packed {
+    logic poison;  // reserved: end-to-end poison (next release), zero
+    logic mcast;  // reserved: multicast destination set follows (next release), zero
+    coord_t src_y;
+    coord_t src_x;
+    coord_t dst_y;
+    coord_t dst_x;
+    port_e route;  // output port at the router that holds the flit (lookahead result)
+    logic [QOS_LEVEL_W-1:0] qos;  // QoS level: ranks switch allocation and target-NI issue
+    vnet_e vnet;
+    pkt_type_e pkt_type;
+  } route_hdr_t;
+
+  localparam int unsigned ROUTE_HDR_W = $bits(route_hdr_t);  // 24
+
+  // Transaction fields common to requests and responses.
+  typedef struct packed {
+    logic [5:0]          rsvd;
+    logic [STREAM_W-1:0] stream;  // ordering stream at the initiator NI
+    logic [TAG_W-1:0]    tag;     // initiator NI transaction (remap table) index
+  } txn_hdr_t;
+
+  localparam int unsigned TXN_HDR_W = $bits(txn_hdr_t);  // 16
+
+  typedef struct packed {
+    logic [26:0]          rsvd;   // reserved (next release: AXI5 atomic opcode, parity)
+    logic [3:0]           axqos;  // AxQOS as issued by the initiator (after regulation)
+    logic                 lock;   // exclusive access
+    logic [2:0]           prot;
+    logic [3:0]           cache;
+    axi_burst_e           burst;
+    logic [2:0]           size;
+    logic [PKT_LEN_W-1:0] len;    // beats - 1 of this packet
+    addr_t                addr;   // address of the first beat of this packet
+    txn_hdr_t             txn;
+    route_hdr_t           rt;
+  } req_hdr_t;
+
+  typedef struct packed {
+    logic [63:0]           rsvd_hi;   // never sent: a response header is one 64-bit flit
+    logic [17:0]           rsvd;
+    axi_resp_e             resp;      // write response code (PKT_WR_RSP)
+    logic [BEAT_OFS_W-1:0] beat_ofs;  // first data beat of this packet within its request
+    txn_hdr_t              txn;
+    route_hdr_t            rt;
+  } rsp_hdr_t;
+
+  localparam int unsigned RSP_HDR_USED_W = 64;
+
+  // Number of flits a request header takes at a given flit width.
+  function automatic int unsigned req_hdr_flits(int unsigned flit_w);
+    return (flit_w >= HDR_W) ? 1 : (HDR_W + flit_w - 1) / flit_w;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Node table and address region table (one entry type each; the configuration packages fill
+  // them and the top levels check them at elaboration).
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    NI_NONE = 2'd0,
+    NI_INI  = 2'd1,  // initiator NI (AXI subordinate port toward an agent)
+    NI_TGT  = 2'd2   // target NI (AXI manager port toward a memory or device)
+  } ni_kind_e;
+
+  typedef enum logic [1:0] {
+    AXI_W32  = 2'd0,
+    AXI_W64  = 2'd1,
+    AXI_W128 = 2'd2
+  } axi_width_e;
+
+  function automatic int unsigned axi_width_bits(axi_width_e w);
+    return 32 << w;
+  endfunction
+
+  typedef struct packed {
+    ni_kind_e   kind;
+    axi_width_e axi_width;  // agent-side AXI data width (initiators); targets use FLIT_W
+    logic       sync;       // 1: agent port on noc_clk, adapter FIFOs bypassed
+    logic [3:0] index;      // initiator index or target index
+  } node_cfg_t;
+
+  typedef struct packed {
+    addr_t      base;
+    logic [5:0] size_log2;    // region size = 2 ** size_log2 bytes, base aligned to it
+    logic       interleaved;  // 1: target = memory set entry addr[12 +: log2(NUM_MEM)]
+    node_id_t   tgt_node;     // target node when not interleaved
+  } region_t;
+
+  localparam int unsigned INTERLEAVE_LSB = 12;  // 4 KB interleaving granule
+
+  // ---------------------------------------------------------------------------------------------
+  // Decode-error event from an initiator NI to the register block's error log (noc_clk domain).
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned ERR_ID_W = 16;  // AXI ID, zero-extended
+
+  typedef struct packed {
+    addr_t               addr;      // address of the failing request
+    logic [ERR_ID_W-1:0] id;        // its AXI ID
+    logic                is_write;  // 1: AW, 0: AR
+    logic [3:0]          ini;       // initiator index
+  } decerr_event_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Route functions. Dimension-order XY: first along x, then along y.
+  // ---------------------------------------------------------------------------------------------
+  function automatic port_e xy_route(coord_t cur_x, coord_t cur_y, coord_t dst_x, coord_t dst_y);
+    if (dst_x > cur_x) return PORT_E;
+    if (dst_x < cur_x) return PORT_W;
+    if (dst_y > cur_y) return PORT_N;
+    if (dst_y < cur_y) return PORT_S;
+    return PORT_L;
+  endfunction
+
+  // Coordinates of the neighbour in direction p (p = PORT_L returns the node itself).
+  function automatic coord_t next_x(coord_t cur_x, port_e p);
+    case (p)
+      PORT_E:  return cur_x + coord_t'(1);
+      PORT_W:  return cur_x - coord_t'(1);
+      default: return cur_x;
+    endcase
+  endfunction
+
+  function automatic coord_t next_y(coord_t cur_y, port_e p);
+    case (p)
+      PORT_N:  return cur_y + coord_t'(1);
+      PORT_S:  return cur_y - coord_t'(1);
+      default: return cur_y;
+    endcase
+  endfunction
+
+  // Lookahead route: the XY output port at the neighbour reached through port p.
+  function automatic port_e xy_route_next(coord_t cur_x, coord_t cur_y, port_e p, coord_t dst_x,
+                                          coord_t dst_y);
+    return xy_route(next_x(cur_x, p), next_y(cur_y, p), dst_x, dst_y);
+  endfunction
+
+  // Productive directions toward the destination, as a one-hot-per-port mask over NUM_PORTS
+  // (bit PORT_L alone when the packet has arrived). At most one x and one y direction are set.
+  function automatic logic [NUM_PORTS-1:0] productive_ports(coord_t cur_x, coord_t cur_y,
+                                                            coord_t dst_x, coord_t dst_y);
+    logic [NUM_PORTS-1:0] m;
+    m = '0;
+    if (dst_x > cur_x) m[PORT_E] = 1'b1;
+    if (dst_x < cur_x) m[PORT_W] = 1'b1;
+    if (dst_y > cur_y) m[PORT_N] = 1'b1;
+    if (dst_y < cur_y) m[PORT_S] = 1'b1;
+    if (m == '0) m[PORT_L] = 1'b1;
+    return m;
+  endfunction
+
+endpackage
