@@ -4,3 +4,4 @@ rtl/pkg/bsn_cfg_edge_pair_pkg.sv
 rtl/if/bsn_link_if.sv
 rtl/if/bsn_axi_if.sv
 rtl/if/bsn_apb_if.sv
+rtl/if/bsn_rob_if.sv

@@ -1,0 +1,98 @@
+// bsn_rob_if: slot reservation and retirement between the initiator NI's request path and its
+// response reorder buffer (bsn_rob), both on noc_clk.
+// Function: the reorder buffer offers one free slot per cycle (free_valid, free_slot); the request
+// path takes it with alloc_valid for one request packet, before the packet is injected, so the
+// response always has space. The slot index is the packet's network tag. Slots of one ordering
+// stream (AXI ID slot of the ID tracker, per direction) are released in allocation order.
+// alloc_last marks the last packet of an AXI transaction (RLAST or the one merged B follows it).
+// alloc_decerr marks a transaction that the NI answers locally with DECERR: a read slot completes
+// at once with len+1 DECERR beats; a write slot completes when lerr_valid names it (after its W
+// beats are drained). The reorder buffer retires a slot (retire_*) when its last beat or B has been
+// accepted on the AXI port, so the request path can count per-stream outstanding packets.
+// Latency: free_slot is valid in the cycle free_valid is high; an allocation takes effect the next
+// cycle. Handshakes: alloc_valid only while free_valid; at most one allocation per cycle.
+interface bsn_rob_if #(
+    parameter int unsigned ENTRIES = 64,
+    parameter int unsigned ID_W    = 8,
+    parameter int unsigned STREAMS = 16
+);
+  import bsn_pkg::*;
+
+  localparam int unsigned SLOT_W = $clog2(ENTRIES);
+  localparam int unsigned STREAM_IDX_W = $clog2(STREAMS);
+
+  // Free slot offer (reorder buffer to request path)
+  logic                    free_valid;
+  logic [      SLOT_W-1:0] free_slot;
+  // Allocation of the offered slot for one request packet (request path to reorder buffer)
+  logic                    alloc_valid;
+  logic                    alloc_write;  // 1: write (B), 0: read (R beats)
+  logic [        ID_W-1:0] alloc_id;  // AXI ID to return
+  logic [STREAM_IDX_W-1:0] alloc_stream;  // ordering stream of this direction
+  logic [   PKT_LEN_W-1:0] alloc_len;  // beats - 1 of this packet (reads)
+  logic                    alloc_last;  // last packet of its AXI transaction
+  logic                    alloc_decerr;  // answered locally with DECERR, no network traffic
+  // Local completion of a decode-error write after its W beats drained
+  logic                    lerr_valid;
+  logic [      SLOT_W-1:0] lerr_slot;
+  // Retirement of a read slot (R) and of a write slot (B); both may happen in one cycle
+  logic                    retire_r_valid;
+  logic [STREAM_IDX_W-1:0] retire_r_stream;
+  logic                    retire_b_valid;
+  logic [STREAM_IDX_W-1:0] retire_b_stream;
+
+  modport ni(
+      input free_valid,
+      input free_slot,
+      output alloc_valid,
+      output alloc_write,
+      output alloc_id,
+      output alloc_stream,
+      output alloc_len,
+      output alloc_last,
+      output alloc_decerr,
+      output lerr_valid,
+      output lerr_slot,
+      input retire_r_valid,
+      input retire_r_stream,
+      input retire_b_valid,
+      input retire_b_stream
+  );
+
+  modport rob(
+      output free_valid,
+      output free_slot,
+      input alloc_valid,
+      input alloc_write,
+      input alloc_id,
+      input alloc_stream,
+      input alloc_len,
+      input alloc_last,
+      input alloc_decerr,
+      input lerr_valid,
+      input lerr_slot,
+      output retire_r_valid,
+      output retire_r_stream,
+      output retire_b_valid,
+      output retire_b_stream
+  );
+
+  modport mon(
+      input free_valid,
+      input free_slot,
+      input alloc_valid,
+      input alloc_write,
+      input alloc_id,
+      input alloc_stream,
+      input alloc_len,
+      input alloc_last,
+      input alloc_decerr,
+      input lerr_valid,
+      input lerr_slot,
+      input retire_r_valid,
+      input retire_r_stream,
+      input retire_b_valid,
+      input retire_b_stream
+  );
+
+endinterface
