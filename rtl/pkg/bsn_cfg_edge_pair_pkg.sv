@@ -7,6 +7,9 @@
 package bsn_cfg_edge_pair_pkg;
   import bsn_pkg::*;
 
+  // Tables are packed arrays written as positional patterns, highest index first (the index in
+  // each trailing comment); index-keyed patterns of packed arrays are not read alike by all tools.
+
   localparam int unsigned MESH_X = 2;
   localparam int unsigned MESH_Y = 2;
   localparam int unsigned NUM_NODES = MESH_X * MESH_Y;
@@ -26,27 +29,27 @@ package bsn_cfg_edge_pair_pkg;
   localparam int unsigned NUM_AGENT_CLKS = 1;  // one per asynchronous initiator
 
   localparam node_cfg_t [NUM_NODES-1:0] NODE_TABLE = '{
-      3: '{kind: NI_TGT, axi_width: AXI_W64, sync: 1'b1, index: 4'd0},
-      2: '{kind: NI_INI, axi_width: AXI_W32, sync: 1'b0, index: 4'd2},
-      1: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b1, index: 4'd1},
-      0: '{kind: NI_INI, axi_width: AXI_W64, sync: 1'b1, index: 4'd0}
+      '{kind: NI_TGT, axi_width: AXI_W64, sync: 1'b1, index: 4'd0},  // [3]
+      '{kind: NI_INI, axi_width: AXI_W32, sync: 1'b0, index: 4'd2},  // [2]
+      '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b1, index: 4'd1},  // [1]
+      '{kind: NI_INI, axi_width: AXI_W64, sync: 1'b1, index: 4'd0}  // [0]
   };
 
   localparam node_id_t [NUM_INI-1:0] INI_NODES = '{
-      2: node_id_t'(2),
-      1: node_id_t'(1),
-      0: node_id_t'(0)
+      node_id_t'(2),  // [2]
+      node_id_t'(1),  // [1]
+      node_id_t'(0)  // [0]
   };
-  localparam node_id_t [NUM_TGT-1:0] TGT_NODES = '{0: node_id_t'(3)};
+  localparam node_id_t [NUM_TGT-1:0] TGT_NODES = '{node_id_t'(3)};
   localparam node_id_t [NUM_MEM-1:0] MEM_NODES = TGT_NODES;
 
   // Initiator index -> index of its agent_clk / agent_rst_n input (asynchronous initiators only;
   // the entry of a synchronous initiator is not used).
-  localparam logic [NUM_INI-1:0][3:0] AGENT_CLK_IDX = '{2: 4'd0, 1: 4'd0, 0: 4'd0};
+  localparam logic [NUM_INI-1:0][3:0] AGENT_CLK_IDX = '{4'd0, 4'd0, 4'd0};  // [2], [1], [0]
 
   // Address map: 1 GiB at address 0 to the one target. Everything else is unmapped (DECERR).
   localparam region_t [NUM_REGIONS-1:0] REGION_TABLE = '{
-      0: '{
+      '{  // [0]
           base: addr_t'(40'h00_0000_0000),
           size_log2: 6'd30,
           interleaved: 1'b0,

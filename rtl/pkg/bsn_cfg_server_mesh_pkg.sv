@@ -7,6 +7,9 @@
 package bsn_cfg_server_mesh_pkg;
   import bsn_pkg::*;
 
+  // Tables are packed arrays written as positional patterns, highest index first (the index in
+  // each trailing comment); index-keyed patterns of packed arrays are not read alike by all tools.
+
   localparam int unsigned MESH_X = 4;
   localparam int unsigned MESH_Y = 4;
   localparam int unsigned NUM_NODES = MESH_X * MESH_Y;
@@ -27,74 +30,74 @@ package bsn_cfg_server_mesh_pkg;
 
   // Node table, index = node id = y * MESH_X + x.
   localparam node_cfg_t [NUM_NODES-1:0] NODE_TABLE = '{
-      15: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd11},
-      14: '{kind: NI_TGT, axi_width: AXI_W128, sync: 1'b1, index: 4'd3},
-      13: '{kind: NI_TGT, axi_width: AXI_W128, sync: 1'b1, index: 4'd2},
-      12: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd10},
-      11: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd9},
-      10: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd8},
-      9: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd7},
-      8: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd6},
-      7: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd5},
-      6: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd4},
-      5: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd3},
-      4: '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd2},
-      3: '{kind: NI_INI, axi_width: AXI_W64, sync: 1'b0, index: 4'd1},
-      2: '{kind: NI_TGT, axi_width: AXI_W128, sync: 1'b1, index: 4'd1},
-      1: '{kind: NI_TGT, axi_width: AXI_W128, sync: 1'b1, index: 4'd0},
-      0: '{kind: NI_INI, axi_width: AXI_W64, sync: 1'b0, index: 4'd0}
+      '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd11},  // [15]
+      '{kind: NI_TGT, axi_width: AXI_W128, sync: 1'b1, index: 4'd3},  // [14]
+      '{kind: NI_TGT, axi_width: AXI_W128, sync: 1'b1, index: 4'd2},  // [13]
+      '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd10},  // [12]
+      '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd9},  // [11]
+      '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd8},  // [10]
+      '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd7},  // [9]
+      '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd6},  // [8]
+      '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd5},  // [7]
+      '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd4},  // [6]
+      '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd3},  // [5]
+      '{kind: NI_INI, axi_width: AXI_W128, sync: 1'b0, index: 4'd2},  // [4]
+      '{kind: NI_INI, axi_width: AXI_W64, sync: 1'b0, index: 4'd1},  // [3]
+      '{kind: NI_TGT, axi_width: AXI_W128, sync: 1'b1, index: 4'd1},  // [2]
+      '{kind: NI_TGT, axi_width: AXI_W128, sync: 1'b1, index: 4'd0},  // [1]
+      '{kind: NI_INI, axi_width: AXI_W64, sync: 1'b0, index: 4'd0}  // [0]
   };
 
   // Initiator index -> node id, target index -> node id, memory set entry -> node id.
   localparam node_id_t [NUM_INI-1:0] INI_NODES = '{
-      11: node_id_t'(15),
-      10: node_id_t'(12),
-      9: node_id_t'(11),
-      8: node_id_t'(10),
-      7: node_id_t'(9),
-      6: node_id_t'(8),
-      5: node_id_t'(7),
-      4: node_id_t'(6),
-      3: node_id_t'(5),
-      2: node_id_t'(4),
-      1: node_id_t'(3),
-      0: node_id_t'(0)
+      node_id_t'(15),  // [11]
+      node_id_t'(12),  // [10]
+      node_id_t'(11),  // [9]
+      node_id_t'(10),  // [8]
+      node_id_t'(9),  // [7]
+      node_id_t'(8),  // [6]
+      node_id_t'(7),  // [5]
+      node_id_t'(6),  // [4]
+      node_id_t'(5),  // [3]
+      node_id_t'(4),  // [2]
+      node_id_t'(3),  // [1]
+      node_id_t'(0)  // [0]
   };
   localparam node_id_t [NUM_TGT-1:0] TGT_NODES = '{
-      3: node_id_t'(14),
-      2: node_id_t'(13),
-      1: node_id_t'(2),
-      0: node_id_t'(1)
+      node_id_t'(14),  // [3]
+      node_id_t'(13),  // [2]
+      node_id_t'(2),  // [1]
+      node_id_t'(1)  // [0]
   };
   localparam node_id_t [NUM_MEM-1:0] MEM_NODES = TGT_NODES;
 
   // Initiator index -> index of its agent_clk / agent_rst_n input (asynchronous initiators only;
   // the entry of a synchronous initiator is not used).
   localparam logic [NUM_INI-1:0][3:0] AGENT_CLK_IDX = '{
-      11: 4'd11,
-      10: 4'd10,
-      9: 4'd9,
-      8: 4'd8,
-      7: 4'd7,
-      6: 4'd6,
-      5: 4'd5,
-      4: 4'd4,
-      3: 4'd3,
-      2: 4'd2,
-      1: 4'd1,
-      0: 4'd0
+      4'd11,  // [11]
+      4'd10,  // [10]
+      4'd9,  // [9]
+      4'd8,  // [8]
+      4'd7,  // [7]
+      4'd6,  // [6]
+      4'd5,  // [5]
+      4'd4,  // [4]
+      4'd3,  // [3]
+      4'd2,  // [2]
+      4'd1,  // [1]
+      4'd0  // [0]
   };
 
   // Address map: 64 GiB of memory interleaved in 4 KB granules across the four memory targets,
   // and a 1 GiB window that goes to memory target 3 alone. Everything else is unmapped (DECERR).
   localparam region_t [NUM_REGIONS-1:0] REGION_TABLE = '{
-      1: '{
+      '{  // [1]
           base: addr_t'(40'h10_0000_0000),
           size_log2: 6'd30,
           interleaved: 1'b0,
           tgt_node: node_id_t'(14)
       },
-      0: '{
+      '{  // [0]
           base: addr_t'(40'h00_0000_0000),
           size_log2: 6'd36,
           interleaved: 1'b1,
