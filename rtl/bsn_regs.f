@@ -1,0 +1,3 @@
+rtl/regs/bsn_regs_pkg.sv
+rtl/regs/bsn_err_log.sv
+rtl/regs/bsn_regblock.sv

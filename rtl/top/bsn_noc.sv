@@ -1,0 +1,449 @@
+// bsn_noc: the whole network on chip for one configuration: the mesh, one network interface per
+// node as the node table says (initiator: width and clock adapter, then initiator NI with its
+// reorder buffer; target: target NI), the register block, and the reset synchronizers of every
+// domain. All ports are flat packed arrays indexed by initiator or target index; a narrow
+// initiator port uses the low lanes of the MAX_AXI_W-bit arrays and drives zero on the others.
+// Latency: see doc/architecture.rst (zero-load budget per unit). Handshakes: AXI4 on every
+// initiator and target port, APB4 on the register port; irq is a level on apb_clk.
+module bsn_noc
+  import bsn_pkg::*;
+#(
+    parameter int unsigned MESH_X = 4,
+    parameter int unsigned MESH_Y = 4,
+    parameter int unsigned FLIT_W = 128,
+    parameter int unsigned VC_DEPTH = 4,
+    parameter int unsigned NUM_INI = 12,
+    parameter int unsigned NUM_TGT = 4,
+    parameter int unsigned NUM_MEM = 4,
+    parameter int unsigned ROB_ENTRIES = 64,
+    parameter int unsigned ID_TRK_ENTRIES = 16,
+    parameter int unsigned AXI_ID_W = 8,
+    parameter int unsigned TGT_ID_W = 8,
+    parameter int unsigned TGT_TRK_ENTRIES = 32,
+    parameter int unsigned TGT_HI_RESERVED = 4,
+    parameter int unsigned SA_AGE_BOUND = 16,
+    parameter int unsigned NUM_REGIONS = 2,
+    parameter int unsigned NUM_AGENT_CLKS = 12,
+    parameter int unsigned CONFIG_ID = 0,  // reported in the identification register
+    parameter node_cfg_t [MESH_X*MESH_Y-1:0] NODE_TABLE = '0,
+    parameter node_id_t [NUM_INI-1:0] INI_NODES = '0,
+    parameter node_id_t [NUM_TGT-1:0] TGT_NODES = '0,
+    parameter node_id_t [NUM_MEM-1:0] MEM_NODES = '0,
+    parameter logic [NUM_INI-1:0][3:0] AGENT_CLK_IDX = '0,
+    parameter region_t [NUM_REGIONS-1:0] REGION_TABLE = '0,
+    parameter int unsigned MAX_AXI_W = 128
+) (
+    // noc_clk domain
+    input  logic                                       noc_clk,
+    input  logic                                       noc_rst_n,
+    // Agent clock domains, one per asynchronous initiator
+    input  logic [NUM_AGENT_CLKS-1:0]                  agent_clk,
+    input  logic [NUM_AGENT_CLKS-1:0]                  agent_rst_n,
+    // Initiator ports: write address
+    input  logic [       NUM_INI-1:0][   AXI_ID_W-1:0] ini_awid,
+    input  logic [       NUM_INI-1:0][     ADDR_W-1:0] ini_awaddr,
+    input  logic [       NUM_INI-1:0][            7:0] ini_awlen,
+    input  logic [       NUM_INI-1:0][            2:0] ini_awsize,
+    input  logic [       NUM_INI-1:0][            1:0] ini_awburst,
+    input  logic [       NUM_INI-1:0]                  ini_awlock,
+    input  logic [       NUM_INI-1:0][            3:0] ini_awcache,
+    input  logic [       NUM_INI-1:0][            2:0] ini_awprot,
+    input  logic [       NUM_INI-1:0][            3:0] ini_awqos,
+    input  logic [       NUM_INI-1:0]                  ini_awvalid,
+    output logic [       NUM_INI-1:0]                  ini_awready,
+    // Initiator ports: write data
+    input  logic [       NUM_INI-1:0][  MAX_AXI_W-1:0] ini_wdata,
+    input  logic [       NUM_INI-1:0][MAX_AXI_W/8-1:0] ini_wstrb,
+    input  logic [       NUM_INI-1:0]                  ini_wlast,
+    input  logic [       NUM_INI-1:0]                  ini_wvalid,
+    output logic [       NUM_INI-1:0]                  ini_wready,
+    // Initiator ports: write response
+    output logic [       NUM_INI-1:0][   AXI_ID_W-1:0] ini_bid,
+    output logic [       NUM_INI-1:0][            1:0] ini_bresp,
+    output logic [       NUM_INI-1:0]                  ini_bvalid,
+    input  logic [       NUM_INI-1:0]                  ini_bready,
+    // Initiator ports: read address
+    input  logic [       NUM_INI-1:0][   AXI_ID_W-1:0] ini_arid,
+    input  logic [       NUM_INI-1:0][     ADDR_W-1:0] ini_araddr,
+    input  logic [       NUM_INI-1:0][            7:0] ini_arlen,
+    input  logic [       NUM_INI-1:0][            2:0] ini_arsize,
+    input  logic [       NUM_INI-1:0][            1:0] ini_arburst,
+    input  logic [       NUM_INI-1:0]                  ini_arlock,
+    input  logic [       NUM_INI-1:0][            3:0] ini_arcache,
+    input  logic [       NUM_INI-1:0][            2:0] ini_arprot,
+    input  logic [       NUM_INI-1:0][            3:0] ini_arqos,
+    input  logic [       NUM_INI-1:0]                  ini_arvalid,
+    output logic [       NUM_INI-1:0]                  ini_arready,
+    // Initiator ports: read data
+    output logic [       NUM_INI-1:0][   AXI_ID_W-1:0] ini_rid,
+    output logic [       NUM_INI-1:0][  MAX_AXI_W-1:0] ini_rdata,
+    output logic [       NUM_INI-1:0][            1:0] ini_rresp,
+    output logic [       NUM_INI-1:0]                  ini_rlast,
+    output logic [       NUM_INI-1:0]                  ini_rvalid,
+    input  logic [       NUM_INI-1:0]                  ini_rready,
+    // Target ports: write address
+    output logic [       NUM_TGT-1:0][   TGT_ID_W-1:0] tgt_awid,
+    output logic [       NUM_TGT-1:0][     ADDR_W-1:0] tgt_awaddr,
+    output logic [       NUM_TGT-1:0][            7:0] tgt_awlen,
+    output logic [       NUM_TGT-1:0][            2:0] tgt_awsize,
+    output logic [       NUM_TGT-1:0][            1:0] tgt_awburst,
+    output logic [       NUM_TGT-1:0]                  tgt_awlock,
+    output logic [       NUM_TGT-1:0][            3:0] tgt_awcache,
+    output logic [       NUM_TGT-1:0][            2:0] tgt_awprot,
+    output logic [       NUM_TGT-1:0][            3:0] tgt_awqos,
+    output logic [       NUM_TGT-1:0]                  tgt_awvalid,
+    input  logic [       NUM_TGT-1:0]                  tgt_awready,
+    // Target ports: write data
+    output logic [       NUM_TGT-1:0][     FLIT_W-1:0] tgt_wdata,
+    output logic [       NUM_TGT-1:0][   FLIT_W/8-1:0] tgt_wstrb,
+    output logic [       NUM_TGT-1:0]                  tgt_wlast,
+    output logic [       NUM_TGT-1:0]                  tgt_wvalid,
+    input  logic [       NUM_TGT-1:0]                  tgt_wready,
+    // Target ports: write response
+    input  logic [       NUM_TGT-1:0][   TGT_ID_W-1:0] tgt_bid,
+    input  logic [       NUM_TGT-1:0][            1:0] tgt_bresp,
+    input  logic [       NUM_TGT-1:0]                  tgt_bvalid,
+    output logic [       NUM_TGT-1:0]                  tgt_bready,
+    // Target ports: read address
+    output logic [       NUM_TGT-1:0][   TGT_ID_W-1:0] tgt_arid,
+    output logic [       NUM_TGT-1:0][     ADDR_W-1:0] tgt_araddr,
+    output logic [       NUM_TGT-1:0][            7:0] tgt_arlen,
+    output logic [       NUM_TGT-1:0][            2:0] tgt_arsize,
+    output logic [       NUM_TGT-1:0][            1:0] tgt_arburst,
+    output logic [       NUM_TGT-1:0]                  tgt_arlock,
+    output logic [       NUM_TGT-1:0][            3:0] tgt_arcache,
+    output logic [       NUM_TGT-1:0][            2:0] tgt_arprot,
+    output logic [       NUM_TGT-1:0][            3:0] tgt_arqos,
+    output logic [       NUM_TGT-1:0]                  tgt_arvalid,
+    input  logic [       NUM_TGT-1:0]                  tgt_arready,
+    // Target ports: read data
+    input  logic [       NUM_TGT-1:0][   TGT_ID_W-1:0] tgt_rid,
+    input  logic [       NUM_TGT-1:0][     FLIT_W-1:0] tgt_rdata,
+    input  logic [       NUM_TGT-1:0][            1:0] tgt_rresp,
+    input  logic [       NUM_TGT-1:0]                  tgt_rlast,
+    input  logic [       NUM_TGT-1:0]                  tgt_rvalid,
+    output logic [       NUM_TGT-1:0]                  tgt_rready,
+    // APB4 register port (apb_clk domain)
+    input  logic                                       apb_clk,
+    input  logic                                       presetn,
+    input  logic                                       psel,
+    input  logic                                       penable,
+    input  logic                                       pwrite,
+    input  logic [              11:0]                  paddr,
+    input  logic [              31:0]                  pwdata,
+    input  logic [               3:0]                  pstrb,
+    input  logic [               2:0]                  pprot,
+    output logic [              31:0]                  prdata,
+    output logic                                       pready,
+    output logic                                       pslverr,
+    // Interrupt (apb_clk domain, level)
+    output logic                                       irq
+);
+  localparam int unsigned NUM_NODES = MESH_X * MESH_Y;
+
+  // ---------------------------------------------------------------------------------------------
+  // Elaboration checks
+  // ---------------------------------------------------------------------------------------------
+  bsn_cfg_check #(
+      .MESH_X      (MESH_X),
+      .MESH_Y      (MESH_Y),
+      .FLIT_W      (FLIT_W),
+      .NUM_INI     (NUM_INI),
+      .NUM_TGT     (NUM_TGT),
+      .NUM_MEM     (NUM_MEM),
+      .NUM_REGIONS (NUM_REGIONS),
+      .NODE_TABLE  (NODE_TABLE),
+      .INI_NODES   (INI_NODES),
+      .TGT_NODES   (TGT_NODES),
+      .MEM_NODES   (MEM_NODES),
+      .REGION_TABLE(REGION_TABLE)
+  ) u_cfg_check ();
+
+  if (MAX_AXI_W != 128) begin : g_bad_max_w
+    $error("bsn_noc: MAX_AXI_W must be 128");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Reset synchronizers: one per domain
+  // ---------------------------------------------------------------------------------------------
+  logic                      noc_rst;
+  logic                      apb_rst;
+  logic [NUM_AGENT_CLKS-1:0] agent_rst;
+
+  bsn_rst_sync u_noc_rst_sync (
+      .clk     (noc_clk),
+      .rst_n_in(noc_rst_n),
+      .rst     (noc_rst)
+  );
+
+  bsn_rst_sync u_apb_rst_sync (
+      .clk     (apb_clk),
+      .rst_n_in(presetn),
+      .rst     (apb_rst)
+  );
+
+  for (genvar k = 0; k < NUM_AGENT_CLKS; k++) begin : g_agent_rst
+    bsn_rst_sync u_agent_rst_sync (
+        .clk     (agent_clk[k]),
+        .rst_n_in(agent_rst_n[k]),
+        .rst     (agent_rst[k])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Mesh
+  // ---------------------------------------------------------------------------------------------
+  bsn_link_if #(.FLIT_W(FLIT_W)) ni_to_mesh[NUM_NODES] ();
+  bsn_link_if #(.FLIT_W(FLIT_W)) mesh_to_ni[NUM_NODES] ();
+
+  bsn_mesh #(
+      .MESH_X      (MESH_X),
+      .MESH_Y      (MESH_Y),
+      .FLIT_W      (FLIT_W),
+      .VC_DEPTH    (VC_DEPTH),
+      .SA_AGE_BOUND(SA_AGE_BOUND)
+  ) u_mesh (
+      .clk      (noc_clk),
+      .rst      (noc_rst),
+      .local_in (ni_to_mesh),
+      .local_out(mesh_to_ni)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Network interfaces, one per node
+  // ---------------------------------------------------------------------------------------------
+  logic          [NUM_INI-1:0] decerr_valid;
+  decerr_event_t [NUM_INI-1:0] decerr_info;
+  logic          [        7:0] tgt_lo_cap;
+
+  for (genvar n = 0; n < NUM_NODES; n++) begin : g_node
+    localparam node_cfg_t NC = NODE_TABLE[n];
+    localparam int unsigned NX = n % MESH_X;
+    localparam int unsigned NY = n / MESH_X;
+
+    if (NC.kind == NI_INI) begin : g_ini
+      localparam int unsigned I = 32'(NC.index);
+      localparam int unsigned AW = axi_width_bits(NC.axi_width);
+      localparam int unsigned CK = 32'(AGENT_CLK_IDX[I]);
+
+      logic side_clk;
+      logic side_rst;
+
+      bsn_axi_if #(
+          .ADDR_W(ADDR_W),
+          .DATA_W(AW),
+          .ID_W  (AXI_ID_W)
+      ) agent_axi ();
+      bsn_axi_if #(
+          .ADDR_W(ADDR_W),
+          .DATA_W(FLIT_W),
+          .ID_W  (AXI_ID_W)
+      ) ni_axi ();
+
+      // A synchronous initiator runs on noc_clk; an asynchronous one on its own agent clock.
+      if (NC.sync) begin : g_sync_clk
+        assign side_clk = noc_clk;
+        assign side_rst = noc_rst;
+      end else begin : g_async_clk
+        assign side_clk = agent_clk[CK];
+        assign side_rst = agent_rst[CK];
+      end
+
+      bsn_ini_port_map #(
+          .AW       (AW),
+          .AXI_ID_W (AXI_ID_W),
+          .MAX_AXI_W(MAX_AXI_W)
+      ) u_port_map (
+          .awid   (ini_awid[I]),
+          .awaddr (ini_awaddr[I]),
+          .awlen  (ini_awlen[I]),
+          .awsize (ini_awsize[I]),
+          .awburst(ini_awburst[I]),
+          .awlock (ini_awlock[I]),
+          .awcache(ini_awcache[I]),
+          .awprot (ini_awprot[I]),
+          .awqos  (ini_awqos[I]),
+          .awvalid(ini_awvalid[I]),
+          .awready(ini_awready[I]),
+          .wdata  (ini_wdata[I]),
+          .wstrb  (ini_wstrb[I]),
+          .wlast  (ini_wlast[I]),
+          .wvalid (ini_wvalid[I]),
+          .wready (ini_wready[I]),
+          .bid    (ini_bid[I]),
+          .bresp  (ini_bresp[I]),
+          .bvalid (ini_bvalid[I]),
+          .bready (ini_bready[I]),
+          .arid   (ini_arid[I]),
+          .araddr (ini_araddr[I]),
+          .arlen  (ini_arlen[I]),
+          .arsize (ini_arsize[I]),
+          .arburst(ini_arburst[I]),
+          .arlock (ini_arlock[I]),
+          .arcache(ini_arcache[I]),
+          .arprot (ini_arprot[I]),
+          .arqos  (ini_arqos[I]),
+          .arvalid(ini_arvalid[I]),
+          .arready(ini_arready[I]),
+          .rid    (ini_rid[I]),
+          .rdata  (ini_rdata[I]),
+          .rresp  (ini_rresp[I]),
+          .rlast  (ini_rlast[I]),
+          .rvalid (ini_rvalid[I]),
+          .rready (ini_rready[I]),
+          .axi    (agent_axi)
+      );
+
+      bsn_axi_adapter #(
+          .AGENT_W(AW),
+          .NI_W   (FLIT_W),
+          .ID_W   (AXI_ID_W),
+          .SYNC   (NC.sync)
+      ) u_adapter (
+          .agent_clk(side_clk),
+          .agent_rst(side_rst),
+          .agent    (agent_axi),
+          .noc_clk  (noc_clk),
+          .noc_rst  (noc_rst),
+          .ni       (ni_axi)
+      );
+
+      bsn_ini_ni #(
+          .MESH_X        (MESH_X),
+          .X             (NX),
+          .Y             (NY),
+          .FLIT_W        (FLIT_W),
+          .VC_DEPTH      (VC_DEPTH),
+          .AXI_ID_W      (AXI_ID_W),
+          .ROB_ENTRIES   (ROB_ENTRIES),
+          .ID_TRK_ENTRIES(ID_TRK_ENTRIES),
+          .INI_INDEX     (I),
+          .NUM_REGIONS   (NUM_REGIONS),
+          .REGION_TABLE  (REGION_TABLE),
+          .NUM_MEM       (NUM_MEM),
+          .MEM_NODES     (MEM_NODES)
+      ) u_ini_ni (
+          .clk         (noc_clk),
+          .rst         (noc_rst),
+          .axi         (ni_axi),
+          .net_out     (ni_to_mesh[n]),
+          .net_in      (mesh_to_ni[n]),
+          .decerr_valid(decerr_valid[I]),
+          .decerr_info (decerr_info[I])
+      );
+    end else if (NC.kind == NI_TGT) begin : g_tgt
+      localparam int unsigned T = 32'(NC.index);
+
+      bsn_axi_if #(
+          .ADDR_W(ADDR_W),
+          .DATA_W(FLIT_W),
+          .ID_W  (TGT_ID_W)
+      ) tgt_axi ();
+
+      bsn_tgt_ni #(
+          .MESH_X     (MESH_X),
+          .X          (NX),
+          .Y          (NY),
+          .FLIT_W     (FLIT_W),
+          .VC_DEPTH   (VC_DEPTH),
+          .TGT_ID_W   (TGT_ID_W),
+          .TRK_ENTRIES(TGT_TRK_ENTRIES),
+          .HI_RESERVED(TGT_HI_RESERVED)
+      ) u_tgt_ni (
+          .clk    (noc_clk),
+          .rst    (noc_rst),
+          .net_in (mesh_to_ni[n]),
+          .net_out(ni_to_mesh[n]),
+          .axi    (tgt_axi),
+          .lo_cap (tgt_lo_cap)
+      );
+
+      // Flat target port
+      assign tgt_awid[T]     = tgt_axi.awid;
+      assign tgt_awaddr[T]   = tgt_axi.awaddr;
+      assign tgt_awlen[T]    = tgt_axi.awlen;
+      assign tgt_awsize[T]   = tgt_axi.awsize;
+      assign tgt_awburst[T]  = tgt_axi.awburst;
+      assign tgt_awlock[T]   = tgt_axi.awlock;
+      assign tgt_awcache[T]  = tgt_axi.awcache;
+      assign tgt_awprot[T]   = tgt_axi.awprot;
+      assign tgt_awqos[T]    = tgt_axi.awqos;
+      assign tgt_awvalid[T]  = tgt_axi.awvalid;
+      assign tgt_axi.awready = tgt_awready[T];
+      assign tgt_wdata[T]    = tgt_axi.wdata;
+      assign tgt_wstrb[T]    = tgt_axi.wstrb;
+      assign tgt_wlast[T]    = tgt_axi.wlast;
+      assign tgt_wvalid[T]   = tgt_axi.wvalid;
+      assign tgt_axi.wready  = tgt_wready[T];
+      assign tgt_axi.bid     = tgt_bid[T];
+      assign tgt_axi.bresp   = tgt_bresp[T];
+      assign tgt_axi.bvalid  = tgt_bvalid[T];
+      assign tgt_bready[T]   = tgt_axi.bready;
+      assign tgt_arid[T]     = tgt_axi.arid;
+      assign tgt_araddr[T]   = tgt_axi.araddr;
+      assign tgt_arlen[T]    = tgt_axi.arlen;
+      assign tgt_arsize[T]   = tgt_axi.arsize;
+      assign tgt_arburst[T]  = tgt_axi.arburst;
+      assign tgt_arlock[T]   = tgt_axi.arlock;
+      assign tgt_arcache[T]  = tgt_axi.arcache;
+      assign tgt_arprot[T]   = tgt_axi.arprot;
+      assign tgt_arqos[T]    = tgt_axi.arqos;
+      assign tgt_arvalid[T]  = tgt_axi.arvalid;
+      assign tgt_axi.arready = tgt_arready[T];
+      assign tgt_axi.rid     = tgt_rid[T];
+      assign tgt_axi.rdata   = tgt_rdata[T];
+      assign tgt_axi.rresp   = tgt_rresp[T];
+      assign tgt_axi.rlast   = tgt_rlast[T];
+      assign tgt_axi.rvalid  = tgt_rvalid[T];
+      assign tgt_rready[T]   = tgt_axi.rready;
+    end else begin : g_none
+      // No network interface at this node: its local router port stays idle.
+      assign ni_to_mesh[n].valid     = 1'b0;
+      assign ni_to_mesh[n].ftype     = FLIT_BODY;
+      assign ni_to_mesh[n].vc        = '0;
+      assign ni_to_mesh[n].data      = '0;
+      assign ni_to_mesh[n].side      = '0;
+      assign mesh_to_ni[n].crd_valid = 1'b0;
+      assign mesh_to_ni[n].crd_vc    = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Register block
+  // ---------------------------------------------------------------------------------------------
+  bsn_apb_if #(
+      .ADDR_W(12),
+      .DATA_W(32)
+  ) apb ();
+
+  assign apb.psel    = psel;
+  assign apb.penable = penable;
+  assign apb.pwrite  = pwrite;
+  assign apb.paddr   = paddr;
+  assign apb.pwdata  = pwdata;
+  assign apb.pstrb   = pstrb;
+  assign apb.pprot   = pprot;
+  assign prdata      = apb.prdata;
+  assign pready      = apb.pready;
+  assign pslverr     = apb.pslverr;
+
+  bsn_regblock #(
+      .NUM_INI  (NUM_INI),
+      .NUM_TGT  (NUM_TGT),
+      .MESH_X   (MESH_X),
+      .MESH_Y   (MESH_Y),
+      .FLIT_W   (FLIT_W),
+      .CONFIG_ID(CONFIG_ID)
+  ) u_regblock (
+      .apb_clk     (apb_clk),
+      .apb_rst     (apb_rst),
+      .apb         (apb),
+      .noc_clk     (noc_clk),
+      .noc_rst     (noc_rst),
+      .decerr_valid(decerr_valid),
+      .decerr_info (decerr_info),
+      .tgt_lo_cap  (tgt_lo_cap),
+      .irq         (irq)
+  );
+
+endmodule
