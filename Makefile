@@ -16,11 +16,24 @@ SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) \
               -CFLAGS "-O1" --output-split 20000
 
+.PHONY: regs-check sw-check synth
 .PHONY: all lint lint-verilator lint-slang format-check format test build elab formal clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang format-check
+lint: lint-verilator lint-slang format-check regs-check sw-check
+
+# The register package, C header and register table must match their generator's output.
+regs-check:
+	@rm -rf build/regs && mkdir -p build/regs && python3 sw/gen_regs.py build/regs
+	@for f in rtl/regs/bsn_regs_pkg.sv sw/bsn_regs.h doc/registers_table.rst; do \
+	  diff -u $$f build/regs/$$f || { echo "regs-check: $$f is stale: run python3 sw/gen_regs.py"; \
+	  exit 1; }; done; echo "regs-check: generated register files up to date"
+
+# The driver compiles cleanly as C99.
+sw-check:
+	@mkdir -p build/sw && gcc -std=c99 -Wall -Wextra -Werror -pedantic -c sw/bsn_driver.c \
+	  -o build/sw/bsn_driver.o && echo "sw-check: driver compiles"
 
 lint-verilator:
 	@set -e; grep -v '^#' $(TOPS_FILE) | while read -r f t; do \
