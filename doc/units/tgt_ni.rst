@@ -1,0 +1,283 @@
+Target network interface (bsn_tgt_ni)
+======================================
+
+The target NI connects one mesh node to a memory or device subordinate. It ejects request packets
+from the request virtual network, issues them on an AXI4 manager port at the flit width on
+``noc_clk``, and turns the subordinate's R and B responses into response packets. It has its own
+AXI ID space (a request tracker), reserves tracker entries for the high QoS class, caps the
+low-class requests outstanding at the subordinate, and backpressures the request network only at
+packet boundaries. All of it runs on ``noc_clk`` (``clk``) with the synchronous reset ``rst``.
+
+Parameters and ports
+--------------------
+
+=================  ==============  ===========================================================
+Parameter          Default         Meaning
+=================  ==============  ===========================================================
+``MESH_X``         4               mesh width, for the source node id of the AWID
+``X``, ``Y``       0, 0            coordinates of this node (source of every response)
+``FLIT_W``         128             flit payload width and AXI data width (64 or 128)
+``VC_DEPTH``       4               flits per VC buffer, at this NI and at the router
+``TGT_ID_W``       8               AXI ID width of the manager port
+``TRK_ENTRIES``    32              request tracker entries (outstanding AXI requests)
+``HI_RESERVED``    4               tracker entries that only the high class may take
+=================  ==============  ===========================================================
+
+Internal constants: ``HI_BURST`` = 4 (starvation guard, below); ``WDB_BEATS`` = 2 x
+``MAX_PKT_BEATS`` = 32 (write data buffer); ``SRC_ID_W`` = ``TGT_ID_W - STREAM_W`` (source node
+bits of an AWID).
+
+=================  =====  ================================================================
+Port               Dir    Meaning
+=================  =====  ================================================================
+``clk``, ``rst``   in     ``noc_clk`` and its synchronous active-high reset
+``net_in``         rx     request flits from the local router; the NI returns the credits
+``net_out``        tx     response flits to the local router; driven from flops
+``axi``            mgr    AXI4 manager (``ADDR_W`` = 40, ``DATA_W`` = ``FLIT_W``,
+                          ``ID_W`` = ``TGT_ID_W``) toward the subordinate
+``lo_cap[8]``      in     low-class outstanding cap from the register block; 0 = no cap
+=================  =====  ================================================================
+
+Elaboration checks: ``FLIT_W`` is 64 or 128; ``VC_DEPTH >= 2``; ``TRK_ENTRIES >= 2`` and
+``$clog2(TRK_ENTRIES) <= TGT_ID_W`` (ARIDs are entry indices); ``1 <= HI_RESERVED <
+TRK_ENTRIES``; ``STREAM_W < TGT_ID_W`` and ``MESH_X <= 2**SRC_ID_W`` (an AWID holds the source
+node id and the stream); the own node id ``Y * MESH_X + X`` fits ``SRC_ID_W`` bits.
+
+Structure
+---------
+
+::
+
+   net_in --> bsn_tgt_eject ----- accepted header ----> bsn_tgt_trk --> AR skid --> axi.ar*
+   (VC 0/1)   2 ejection FIFOs    (one per cycle)       tracker table   AW skid --> axi.aw*
+   credits <- class selection                                  ^  ^
+              packet acceptance -- W beats --> bsn_tgt_wdb -------|--|-----------> axi.w*
+                                               (reserved slots)   |  |
+                                                                  |  | R lookup by ARID
+                                                                  |  | B lookup by AWID
+   net_out <-- output register <-- bsn_tgt_rsp <-- R skid, B skid <-------------- axi.r*, axi.b*
+   (VC 2/3)    credit counters     packetizer
+
+``bsn_tgt_ni`` instantiates the four parts and connects them; it holds no logic of its own beyond
+wiring and the elaboration checks.
+
+Ejection buffers (bsn_tgt_eject)
+--------------------------------
+
+Each request VC (0: normal class, 1: high class) has a ``bsn_fifo`` of ``VC_DEPTH`` flits
+(payload, sideband, flit type). A flit on ``net_in`` is written into the FIFO of its VC in the
+cycle it arrives (the FIFO write is the link stage of the local port). Flits on other VCs are not
+expected (the checker reports them) and are not stored. At most one flit leaves the two FIFOs per
+cycle; each flit that leaves returns one credit for its VC on ``net_in.crd_valid/crd_vc`` from a
+register in the next cycle, so there is at most one credit per cycle.
+
+Each VC keeps its own packet state, because packets of the two VCs interleave flit by flit on the
+link: *at boundary* (the FIFO head is the first flit of a packet) or *in packet* (the rest of an
+accepted packet follows). With 64-bit flits the request header takes two flits: the first header
+flit (``HEAD``, header bits [63:0]) moves from the FIFO into a per-VC header register without any
+condition, returning its credit; the packet is then decided on the second header flit (header
+bits [127:64]) at the FIFO head. With 128-bit flits the packet is decided on its head flit.
+
+Packet-boundary acceptance. A request packet is accepted only when everything it needs is free,
+so that once accepted it drains at full rate and never holds the VC buffer of the router:
+
+- a tracker entry of its class (high class: any free entry; low class: more than ``HI_RESERVED``
+  entries free, and fewer than ``lo_cap`` low-class requests outstanding, or ``lo_cap`` = 0);
+- a free entry in the AR skid buffer (read) or the AW skid buffer (write);
+- for a write, ``len + 1`` free beats in the write data buffer.
+
+Accepting a packet pops its deciding header flit, allocates the tracker entry, pushes AR or AW,
+and for a write reserves the data beats. The W beats of an accepted write then leave the FIFO as
+they arrive, one per cycle, into their reserved write-buffer slots, until the tail flit. A read
+packet ends with its deciding flit. A packet that is not accepted stays in the FIFO: only that VC
+waits; the other VC keeps moving. Packets of a reserved type (neither read nor write request) are
+consumed and dropped (no AXI request, no response); the checker reports them.
+
+Class selection. In each cycle a VC is a candidate when it can move a flit: a W beat of its
+accepted packet, a first header flit (64-bit flits), or an acceptable header. When both VCs are
+candidates, VC 1 (high class) wins, unless the starvation guard has granted the low class. The
+guard counts high-class packets whose tail leaves while VC 0 is a candidate that loses; after
+``HI_BURST`` = 4 such consecutive high-class packets, VC 0 wins every tie until the tail of its
+packet leaves, so one low-class packet goes, and the count restarts. The count also restarts
+whenever a low-class tail leaves. A low-class packet waiting for a resource (tracker entry, cap,
+write buffer) is not a candidate and neither blocks the high class nor builds up the count. With
+this rule a low-class packet, once accepted, always drains: a high-class stream can hold it back
+for at most ``HI_BURST`` high-class packets.
+
+Request tracker (bsn_tgt_trk)
+-----------------------------
+
+``TRK_ENTRIES`` entries in flops. An accepted packet takes the lowest free entry (priority
+encoder over the registered free vector). The free count is registered, with two flags
+registered from its next value: *high-class entry free* (count > 0) and *low-class entry free*
+(count > ``HI_RESERVED``), so the reservation costs no compare in the acceptance cycle. The class
+of a request is the VC it arrived on; the initiator NI pins an ordering stream to one VC, so all
+requests of one stream have one class here.
+
+Each entry holds: class, read or write, source coordinates (the response destination), the XY
+output port of the response at this router (computed at allocation), tag, stream, QoS level, the
+AWID (writes), the count of R beats returned (reads; the beat offset of the next response
+packet), and for writes the ordering-chain fields below. The entry fields are written in the
+cycle after acceptance from a registered allocation record; neither R nor B of an entry can
+arrive before then, because AR and AW leave two cycles after acceptance at the earliest.
+
+AXI IDs:
+
+- Reads get distinct ARIDs: ARID = entry index. The subordinate may return reads in any order
+  and interleave their beats.
+- Writes of one ordering stream share one AWID = {source node id, stream}, source node id =
+  ``src_y * MESH_X + src_x`` (a constant multiply) in ``SRC_ID_W`` bits, so the subordinate keeps
+  their order (AXI order per ID). Both shipped configurations have at most 16 nodes and
+  ``SRC_ID_W`` = 4, so every node has its own AWIDs; a larger mesh would alias node ids above
+  ``2**SRC_ID_W - 1``, which only adds ordering at the subordinate and stays correct, since the B
+  lookup below works per AWID. The checker reports a source node id that does not fit.
+
+Low-class cap: the tracker counts the low-class entries in use (from acceptance until the last R
+beat or the B is taken from the subordinate). A low-class packet is accepted only while this
+count is below ``lo_cap`` (``lo_cap`` = 0: only the tracker reservation limits it). Counting from
+acceptance bounds the low-class requests outstanding at the subordinate. Lowering ``lo_cap``
+below the current count stops new low-class acceptance until enough complete; it never cancels
+anything.
+
+AR and AW issue. AR and AW each leave through a ``bsn_skid_buf`` (registered valid, payload and
+ready toward the subordinate). Fields: ARID/AWID as above, ``AxADDR`` = ``addr``, ``AxLEN`` =
+``len`` (zero-extended), ``AxSIZE``, ``AxBURST``, ``AxLOCK``, ``AxCACHE``, ``AxPROT`` as in the
+header, ``AxQOS`` = ``req_hdr_t.axqos``. Issue order per channel is acceptance order.
+
+R lookup: direct, the entry index is the RID (a multiplexer over the entries, no search). B lookup
+by AWID: the writes of one AWID form an ordering chain in the tracker: each write entry holds its
+AWID, a *head* flag (oldest outstanding write of that AWID), a *tail* flag (youngest) and the
+index of the next entry in the chain. A B is matched against the entries whose head flag is set
+(a parallel compare of ``TGT_ID_W`` bits over the flop entries; at most one head per AWID), which
+names the oldest outstanding write of that AWID, the one AXI ordering says the B belongs to. When
+that entry frees, its successor becomes the head. A new write appends after the entry whose tail
+flag matches its AWID; when that entry frees in the same cycle, the new write becomes the head.
+The compare, the one-hot select and the field multiplexer are a few gate levels, built for
+1.6 ns.
+
+Write data path (bsn_tgt_wdb)
+-----------------------------
+
+The write data buffer holds ``WDB_BEATS`` = 32 beats of {WLAST, WSTRB, WDATA}. Above 4,096 bits
+(128-bit flits: 32 x 145 bits) it is a ``bsn_ram_1r1w``; at or below (64-bit flits: 32 x 73 bits)
+it is a flop array with the same one-cycle registered read. A write packet reserves ``len + 1``
+consecutive slots (circularly) at acceptance, in acceptance order, which is AW order; each VC keeps
+the write pointer of its packet, so beats of two writes on the two VCs can arrive interleaved. A
+beat-valid bit per slot (flops) marks the beats that have arrived. WLAST is the tail flag of the
+beat's flit.
+
+W issue: in AW order, beat by beat, the slot at the read pointer is read when its beat is valid
+and the AW of its write has already been handshaken (a count of AWs handshaken whose W burst has
+not been read out). A read frees its slot. Read data go into a three-entry W output FIFO, so W
+runs at one beat per cycle through the one-cycle RAM read without a path from ``wready`` to the
+RAM. So W beats of a write never precede its AW, and W bursts never interleave (AXI4). A write
+whose beats are slow to arrive holds up the W bursts of later writes, as AXI4 W ordering requires.
+
+Response packetization (bsn_tgt_rsp)
+------------------------------------
+
+R and B enter through ``bsn_skid_buf`` each (registered ``RREADY``/``BREADY``).
+
+R. The packetizer keeps one open response packet (its ARID and VC) and holds one R beat back, so
+that it knows whether the held beat is the last flit of the packet. In each cycle, in this order:
+
+1. The held beat has RLAST: it is sent as the tail flit; the packet closes.
+2. The next beat is from the same ARID: the held beat is sent as a body flit, the next beat is
+   held.
+3. The next beat is from another ARID (the subordinate interleaves): the held beat is sent as the
+   tail flit and the packet closes; the next beat opens a new packet in a following cycle.
+4. No packet is open and a beat is waiting: the header flit is sent and the beat is held. The
+   header's ``beat_ofs`` is the entry's count of beats already returned, so the reorder buffer
+   places the beats of each packet; ``len`` of a read request can thus come back in several
+   packets.
+
+R beat flits: payload = RDATA, ``side[1:0]`` = RRESP of that beat, other sideband bits zero. OKAY,
+SLVERR and DECERR pass through per beat. The read entry frees when its RLAST beat is taken.
+
+B. A B beat is looked up by BID in the tracker (the oldest write of that AWID), its entry frees,
+and a one-flit ``HEAD_TAIL`` response with ``resp`` = BRESP is formed in a B response register.
+
+Response header: ``pkt_type`` = read or write response, ``vnet`` = response, ``qos`` = the
+request's QoS level, ``route`` = ``xy_route(X, Y, src_x, src_y)``, ``dst`` = the request's
+source, ``src`` = (``X``, ``Y``), tag and stream copied, ``mcast`` = ``poison`` = 0, reserved
+bits zero; only ``rsp_hdr_t`` bits [63:0] are sent (at 128-bit flits the upper payload bits are
+zero).
+
+Response VC choice and output. One credit counter (``bsn_credit_cnt``, reset to ``VC_DEPTH``)
+per response VC. A new packet takes VC 3 (adaptive) when VC 3 has a credit and no other packet is
+open on it, else VC 2 (escape) under the same condition; otherwise it waits. Body and tail flits
+stay on the VC of their packet and wait for its credit. At most one R packet is open, and a B is
+one flit, so a B goes on the VC that the open R packet does not use. When the R packetizer and the
+B register both have a flit that can go, they alternate. The selected flit is written into the
+output register that drives ``net_out``, and its credit is taken in the same cycle.
+
+Protocol deadlock: the response path depends only on response-network credits and the
+subordinate, never on the request network. Requests wait for tracker entries, which free as
+responses are taken from the subordinate, so requests may wait on responses but responses never
+wait on requests; the response network always drains because every initiator reserved space for
+its responses before injecting the request.
+
+Latency and throughput
+----------------------
+
+=================================================  ==========================================
+Path                                               Cycles (zero load)
+=================================================  ==========================================
+request head flit on ``net_in`` to ARVALID/AWVALID 2 (64-bit flits: from the second header
+                                                   flit)
+first R beat handshake to response head flit on    2
+``net_out``
+R beat handshake to its flit on ``net_out``        3 (the beat is held one cycle)
+B handshake to the B flit on ``net_out``           3
+W beat on ``net_in`` to WVALID (AW already done)   3
+=================================================  ==========================================
+
+Cycle by cycle for a read at 128-bit flits: cycle 0 the head flit is on ``net_in`` and is
+written into its ejection FIFO; cycle 1 the packet is accepted from the FIFO head (entry
+allocated, AR pushed into its skid buffer); cycle 2 ARVALID. R: cycle 0 the handshake into the R
+skid buffer; cycle 1 the packetizer reads the entry by RID and writes the header into the output
+register; cycle 2 the head flit is on ``net_out``.
+
+Throughput: one flit per cycle in (one FIFO pop per cycle, over both VCs) and one flit per cycle
+out (one output register). A single response packet is bounded by the credit loop of its VC
+(0.8 flits per cycle at 4 flits and a 5-cycle loop); the other VC carries B flits meanwhile.
+With every R beat from a different ARID than the one before, each beat becomes a packet of two
+flits and R runs at half rate (``RREADY`` backpressure).
+
+Error handling
+--------------
+
+SLVERR and DECERR from the subordinate pass through per R beat and in B. The NI raises no error
+of its own: protocol violations by the network (flits without credit, wrong VC, malformed
+packets, reserved packet types) or by the subordinate (unknown RID or BID, missing RLAST) are
+reported by the bound checker and are outside the NI's behaviour.
+
+Assertions
+----------
+
+``dv/assert/bsn_tgt_ni_chk.sv``, bound to every ``bsn_tgt_ni`` by ``dv/assert/bsn_tgt_ni_bind.sv``
+(file list ``dv/assert/bsn_tgt_ni_chk.f``):
+
+- AXI manager handshakes: AWVALID, WVALID and ARVALID stay high with stable payload until READY;
+  no AXI output is unknown out of reset;
+- no response flit without a credit (an independent credit count per response VC), responses only
+  on VC 2 or 3;
+- one credit per ejected flit: per request VC, credits returned never exceed flits received, and
+  flits held never exceed ``VC_DEPTH`` (plus the 64-bit header register);
+- request flits only on VC 0 and 1, and only read and write request packet types;
+- every W beat follows the handshake of its AW (AW handshakes counted against W bursts);
+- the tracker is never over-allocated: no allocation of an entry in use, entries in use at most
+  ``TRK_ENTRIES``, low-class entries at most ``TRK_ENTRIES - HI_RESERVED``;
+- low-class cap: a low-class packet is accepted only while the low-class count is below
+  ``lo_cap`` or ``lo_cap`` is 0;
+- ARIDs of outstanding reads are distinct, and RID/BID name outstanding requests.
+
+Verification status
+-------------------
+
+The unit is tested end to end by the top-level environment from this specification. A bring-up
+test of the unit alone, ``tgt_ni_smoke`` (list ``dv/tests/lists/tgt_ni_smoke.list``), drives
+request flits with credit flow control into the NI and answers with a memory subordinate model
+that interleaves R data across IDs and returns SLVERR for one address window; it checks AXI
+requests, W data and every response flit against its own model of this specification. Results
+and what was run are given below as they are obtained.
