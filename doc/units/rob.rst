@@ -1,0 +1,298 @@
+Response reorder buffer (bsn_rob)
+=================================
+
+``bsn_rob`` sits inside the initiator NI. It reserves space for every request packet before the
+request path injects it, sinks the response flits of the network, restores AXI order per ordering
+stream and drives the AXI R and B channels of the initiator port. All of it runs on ``noc_clk``
+(``clk``) with the active-high synchronous reset ``rst``.
+
+Parameters
+----------
+
+============  =========  ==================================================================
+Parameter     Default    Meaning and legal range
+============  =========  ==================================================================
+``ENTRIES``   64         Slots, also the number of network tags. Power of two, 2 to 64
+                         (``2**TAG_W``). edge-pair: 8, server-mesh: 64.
+``FLIT_W``    128        Flit payload width, also the AXI data width. 64 or more (a response
+                         header is one 64-bit flit).
+``ID_W``      8          AXI ID width, 1 or more.
+``STREAMS``   16         Ordering streams per direction (ID-tracker slots). Power of two, 2 to
+                         16 (``2**STREAM_W``).
+============  =========  ==================================================================
+
+Illegal values stop elaboration with ``$error``. Derived widths: ``SLOT_W = log2(ENTRIES)``,
+``STREAM_IDX_W = log2(STREAMS)``, ``BEAT_W = log2(MAX_PKT_BEATS) = 4``.
+
+Ports
+-----
+
+``clk, rst``
+  Clock and synchronous reset.
+``slot`` (``bsn_rob_if.rob``)
+  Slot offer, allocation, local decode-error completion and retirement (contract below).
+``net_in`` (``bsn_link_if.rx``)
+  Response flits from the local router, with the credit return.
+``rid, rdata, rresp, rlast, rvalid, rready``
+  AXI4 R channel of the initiator port (``rdata`` is ``FLIT_W`` bits).
+``bid, bresp, bvalid, bready``
+  AXI4 B channel of the initiator port.
+
+Terms
+-----
+
+Slot
+  One entry per request packet: the state of the packet's response and room for up to
+  ``MAX_PKT_BEATS`` = 16 read beats. The slot index is the packet's network tag
+  (``txn_hdr_t.tag``).
+Stream
+  The ordering stream of a slot, ``alloc_stream``, per direction. Read slots are ordered in the
+  R stream of that index, write slots in the B stream of that index; R stream 3 and B stream 3
+  are unrelated. All slots of one stream carry the AXI ID of that stream.
+Transaction
+  One AXI burst: one or more consecutive slots of one stream, the last one allocated with
+  ``alloc_last``. A read transaction is one R burst with one RLAST; a write transaction gives one
+  B.
+Head
+  The oldest slot of a stream that has not released all of its beats (R) or its response (B).
+
+Slot interface contract
+-----------------------
+
+- Offer: ``free_valid`` and ``free_slot`` are registers. ``free_slot`` is the lowest-numbered
+  free slot; ``free_valid`` is low only when no slot is free. After reset ``free_valid`` is high
+  from the first cycle with ``rst`` low, and ``free_slot`` is 0.
+- Allocation: ``alloc_valid`` in a cycle with ``free_valid`` high takes ``free_slot`` with the
+  attributes ``alloc_write``, ``alloc_id``, ``alloc_stream``, ``alloc_len`` (beats - 1 of the
+  packet, reads only; ignored for writes), ``alloc_last`` and ``alloc_decerr``. The slot is busy
+  from the next cycle, and in that next cycle the offer already shows another free slot (or
+  ``free_valid`` low): one allocation per cycle is sustained. ``alloc_valid`` while
+  ``free_valid`` is low is illegal and is ignored.
+- The request path allocates the slots of one transaction in order and consecutively within
+  their stream (no other slot of the same stream and direction between them), and injects the
+  request only after the allocation.
+- Local read DECERR (``alloc_decerr`` and not ``alloc_write``): the slot is complete at
+  allocation. It releases ``alloc_len + 1`` beats with ``rdata`` = 0 and ``rresp`` = DECERR in
+  its place in the R stream; no flit arrives for it.
+- Local write DECERR (``alloc_decerr`` and ``alloc_write``): the slot completes with DECERR when
+  ``lerr_valid`` names it in ``lerr_slot`` (after the NI has drained the W beats). ``lerr_valid``
+  for a slot that is not such a write slot is illegal.
+- Retirement: ``retire_r_valid`` (with ``retire_r_stream``) pulses for one cycle, one cycle after
+  the R handshake of the slot's last beat (``alloc_len + 1`` beats released; this is RLAST only
+  for the slot allocated with ``alloc_last``). ``retire_b_valid`` (with ``retire_b_stream``)
+  pulses one cycle after the B handshake of a slot allocated with ``alloc_last``, and for a write
+  slot without ``alloc_last`` one cycle after its merged internal entry leaves the B output queue
+  (below). Each slot retires exactly once; ``retire_r_valid`` and ``retire_b_valid`` may pulse in
+  the same cycle. The slot is free (it may be offered) from the cycle after its retire pulse.
+
+Network input
+-------------
+
+- Flits arrive only on the response VCs 2 (escape) and 3 (adaptive); packets of the two VCs
+  interleave flit by flit, so the ingress keeps its packet state per VC: the current slot and the
+  beat index of the next data flit. The response VC number is ``vc[0]`` (VC 2 gives state 0, VC 3
+  state 1).
+- Read response: head flit ``rsp_hdr_t`` (bits [63:0]; ``pkt_type`` = PKT_RD_RSP,
+  ``txn.tag`` = slot, ``beat_ofs`` = index within the slot of the packet's first beat), then one
+  flit per R beat: ``data`` = RDATA, ``side[1:0]`` = RRESP, the last one of type TAIL. Beat
+  ``beat_ofs + k`` is the k-th data flit of the packet.
+- Write response: one HEAD_TAIL flit ``rsp_hdr_t`` with ``pkt_type`` = PKT_WR_RSP, ``txn.tag`` =
+  slot and the response in ``resp``.
+- A read slot may be answered by several packets (the target NI splits a response where the
+  subordinate interleaved read data), each with its own ``beat_ofs``, in any order, on either VC;
+  together they carry each beat 0..``alloc_len`` exactly once. A write slot receives exactly one
+  write response. ``txn.stream`` of the header is not used: the slot's stream is the one given
+  at allocation.
+- Credits: one credit per received flit, on the flit's VC, registered: a flit on ``net_in`` in
+  cycle t gives ``crd_valid`` = 1 and ``crd_vc`` = its VC in cycle t+1. The buffer never
+  backpressures (space for every response was reserved at allocation), so the flit is consumed
+  in the cycle after it arrives and the credit returns at once. At most one flit arrives per
+  cycle, so at most one credit is returned per cycle.
+
+Microarchitecture
+-----------------
+
+The unit is split into ``bsn_rob`` (top, data RAM, wiring), ``bsn_rob_ingress`` (input register,
+credit return, per-VC packet state), ``bsn_rob_slots`` (free map, offer, slot attributes, write
+completion), ``bsn_rob_beats`` (beat-valid map and per-slot release state), ``bsn_rob_order``
+(per-stream order list, one instance for R and one for B), ``bsn_rob_rel_r`` (R arbitration,
+bypass, R output queue, R retirement) and ``bsn_rob_rel_b`` (B merge, B output queue, B
+retirement).
+
+Slot state (flops)
+~~~~~~~~~~~~~~~~~~
+
+Per slot: free bit (reset to 1), and, written at allocation, write flag, AXI ID, stream, length
+(``alloc_len``), last flag, DECERR flag, order-list next pointer; for reads the 16-bit beat-valid
+row, the release beat (index of the next beat to release, 0 at allocation) and a registered
+ready bit; for writes the done bit and the 2-bit response. Only the free bits, the list valid
+bits, pipeline valid bits, counters and arbiter pointers are reset; every other per-slot field is
+written at allocation before it is read, so it needs no reset.
+
+Data RAM
+~~~~~~~~
+
+One ``bsn_ram_1r1w`` of ``ENTRIES * 16`` rows of ``FLIT_W + 2`` bits: row ``{slot, beat}``
+(slot * 16 + beat) holds ``{RRESP, RDATA}`` of that beat. Every received R beat is written in
+the cycle after it arrives on ``net_in`` (one write per cycle at most). A beat is read at the
+earliest in the cycle after its write, so the RAM never sees a read of the row being written.
+A row is written once per allocation of its slot and read at most once, after its write; a slot
+is freed only after its last beat has left the R output queue, so a row is never overwritten
+before it was read.
+
+Beat-valid map
+~~~~~~~~~~~~~~
+
+``ENTRIES x 16`` flops: bit ``(slot, beat)`` is set in the cycle the beat is written to the RAM
+and readable from the next cycle; the row is cleared at allocation (set to all ones for a local
+read DECERR slot). Per slot, a registered ready bit holds "the beat at the release beat is in
+the RAM": it is computed from the next values of the map row and of the release beat (a 16:1
+selection per slot, with the incoming beat and the slot's own release as late inputs), so the
+release logic sees one bit per slot and searches no RAM.
+
+Order lists
+~~~~~~~~~~~
+
+Per direction one linked list per stream in flops: a next-slot array (``ENTRIES x SLOT_W``) and
+per stream head, tail and a non-empty bit. Allocation appends the slot at the tail (an empty
+stream gets it as head and tail); a release removes the head (the head moves to its next slot,
+or the stream becomes empty). An allocation into a stream whose only slot leaves in the same
+cycle makes the new slot head and tail. The next pointer of the head is always written before
+it is followed, because a successor is appended at least one cycle before the head can leave.
+
+R release
+~~~~~~~~~
+
+- A read slot releases its beats in order, 0 to ``alloc_len``, only while it is the head of its
+  R stream: per stream, slots are released in allocation order; streams are independent.
+- Cut-through: the head releases each beat as soon as that beat and all earlier beats of the
+  slot have arrived; it does not wait for the rest of the slot.
+- Split bursts: the slots of one transaction are consecutive in the stream, so their beats leave
+  as one burst. RLAST is 1 only on the last beat (``alloc_len``) of the slot allocated with
+  ``alloc_last``.
+- Request of stream s in a cycle: its head exists, and its next beat is in the RAM (the slot's
+  ready bit) or is the beat in the ingress register (bypass, below), and the R output queue has
+  a free credit.
+- Arbitration between streams (``bsn_arb_prio`` over ``STREAMS`` with a priority register):
+  AXI4 allows R beats of different IDs to interleave, but this unit keeps a burst together
+  whenever it can. After a beat that is not RLAST the priority stays on the granted stream, so
+  the burst continues as long as its next beat is ready. After an RLAST beat the priority moves
+  to the stream after the granted one (round-robin). If the burst in progress has no ready beat
+  (a missing beat) in a cycle, the next requesting stream in round-robin order from it gets the
+  beat, and the priority moves to that stream: R data of different IDs then interleaves at beat
+  granularity, only when a burst is stalled by a missing beat. The priority register resets to
+  stream 0.
+- One beat is released per cycle at most: either read from the RAM (issued in cycle t, data in
+  cycle t+1, pushed into the R output queue at the end of t+1) or taken from the ingress
+  register (bypass: pushed at the end of t).
+- Bypass: a received beat that is in the ingress register in cycle t is pushed directly into the
+  R output queue in cycle t when its slot is the head of its R stream, its beat index is the
+  slot's release beat, the stream wins arbitration, and no RAM read was issued in cycle t-1 (so
+  that the queue takes at most one beat per cycle). The beat is also written to the RAM, and its
+  valid bit is set, though it is never read. A beat that misses the bypass is read from the RAM
+  in a later cycle.
+- R output queue: ``bsn_fifo`` of 4 entries ``{RDATA, RRESP, RID, RLAST, slot-end, slot,
+  stream}``; ``rvalid`` = queue not empty and the R outputs are the oldest entry, so they are
+  stable while ``rvalid`` and not ``rready``. Space is counted with a credit counter of 4,
+  decremented at each release decision and incremented at each R handshake, so a RAM read never
+  finds the queue full; with ``rready`` high the queue sustains one beat per cycle.
+- Local read DECERR slot: its beats are released through the RAM path with ``rdata`` = 0 and
+  ``rresp`` = DECERR.
+
+B release and write merge
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A write slot is done when its write response flit has been received (response = the flit's
+  ``resp``) or, for a local DECERR write, when ``lerr_valid`` names it (response DECERR).
+- Stage 1: among the B streams whose head is done, a round-robin arbiter (``bsn_arb_rr``,
+  advanced at each grant) grants one per cycle while the B output queue has a credit; the head
+  of the granted stream is removed.
+- Stage 2 (next cycle): the slot's response is merged into the stream's response accumulator
+  with ``bsn_pkg::resp_merge`` (the accumulator starts at EXOKAY, the identity of the merge).
+  A slot without ``alloc_last`` enters the B output queue as an internal entry and the
+  accumulator keeps the merged value; the slot with ``alloc_last`` enters it with the merged
+  response of all parts of its transaction, as a B entry, and the accumulator returns to EXOKAY.
+- B output queue: ``bsn_fifo`` of 4 entries ``{BID, BRESP, B entry flag, slot, stream}`` with a
+  credit counter of 4. ``bvalid`` = the oldest entry is a B entry. An internal entry at the head
+  leaves without a handshake in one cycle (its slot retires); a B entry leaves on
+  ``bvalid && bready``. So one B is given per transaction, after its last part, with the worst
+  response of its parts (DECERR > SLVERR > OKAY; EXOKAY only if every part returned EXOKAY), and
+  ``retire_b`` pulses at most once per cycle.
+
+Free slot list
+~~~~~~~~~~~~~~
+
+A free bit per slot. The next free map is the current one, less the slot taken by this cycle's
+allocation, plus the slots of the registered retire pulses (at most one read and one write slot
+per cycle); a find-first-set over it gives the next ``free_slot`` register and its OR the next
+``free_valid``. An allocation and two frees can happen in one cycle.
+
+Latency (zero load, cycles of ``clk``)
+--------------------------------------
+
+=========================================================  =======================================
+Event                                                      Result
+=========================================================  =======================================
+flit on ``net_in`` in cycle t                              its credit in cycle t+1
+read response head flit in cycle t, first beat in t+1,     first R beat valid (``rvalid``) in
+slot at the head of its R stream (bypass)                  cycle t+3
+R beat on ``net_in`` in cycle t that misses the bypass     earliest ``rvalid`` with it in t+4
+head slot's release: beat released in cycle t (bypass or   next beat of the stream released in
+RAM issue)                                                 t+1 when ready (one beat per cycle)
+local read DECERR allocated in cycle t, head of stream     first R beat valid in cycle t+3
+write response flit in cycle t                             ``bvalid`` in cycle t+4
+``lerr_valid`` in cycle t                                  ``bvalid`` in cycle t+3
+R (B) handshake of a slot's last beat (its B) in cycle t   ``retire_r`` (``retire_b``) in t+1,
+                                                           slot offerable from t+2
+allocation in cycle t                                      next offer in cycle t+1
+=========================================================  =======================================
+
+The initiator NI's budget counts 3 cycles from the head flit on ``net_in`` to the first R beat
+valid; the bypass meets it. A first beat that arrives while its slot is not yet the head, or in
+the cycle after a RAM read, goes through the RAM and takes one cycle more.
+
+Throughput
+----------
+
+- Ingress: one flit per cycle on any mix of VCs, with no backpressure.
+- R: one beat per cycle with ``rready`` high, across slot and burst boundaries and across
+  streams, from the RAM as well as from the bypass. A beat that arrives in the cycle after a RAM
+  read cannot take the bypass; it is read from the RAM, and its stream then continues from the
+  RAM at one beat per cycle after one idle cycle.
+- B: one B (or internal write part) per cycle with ``bready`` high.
+- Allocation: one per cycle.
+
+Timing
+------
+
+The longest path is the R release decision: per-stream selection of the head slot's ready bit
+(an ``ENTRIES``:1 selection), request, priority arbitration over ``STREAMS``, selection of the
+granted head and release beat, into the RAM read address and the per-slot release state. The
+ingress registers the flit before any decode, and the R and B outputs and the retire and credit
+outputs come from registers or a queue's entry selection.
+
+Assumptions on the environment
+------------------------------
+
+The unit relies on these and does not check them in the RTL (the bound checker does where it
+can): the request path follows the slot interface contract; every response matches a busy slot
+of its direction; a read slot receives each beat 0..``alloc_len`` exactly once and a write slot
+exactly one response or one ``lerr_valid``; at most one flit arrives per cycle, on VC 2 or 3,
+and a packet's flits are contiguous on its VC.
+
+Bound checker
+-------------
+
+``dv/assert/bsn_rob_chk.sv``, bound to every ``bsn_rob`` by ``dv/assert/bsn_rob_bind.sv``
+(file list ``dv/assert/bsn_rob_chk.f``), checks: R and B payload stable while valid and not
+ready, and valid held until the handshake; RLAST exactly once per read transaction, on its last
+beat; no beat released twice and none before it arrived; one credit, on the right VC, in the
+cycle after each received flit and none otherwise; allocation only while ``free_valid`` and only
+of a free slot; each slot retired exactly once per allocation.
+
+Verification status
+-------------------
+
+The unit testbench (``dv/tb/rob/``) is written from this document by another engineer. The
+designer's bring-up test ``rob_smoke`` is listed in ``dv/tests/lists/rob_smoke.list``; the
+results of the runs are given below as they are made.
