@@ -1,0 +1,308 @@
+Initiator network interface (bsn_ini_ni)
+========================================
+
+The initiator NI turns the AXI4 requests of one agent into request packets on the request virtual
+network, and hands the response flits that come back to its reorder buffer (``bsn_rob``, see its
+own section), which returns R and B on the same AXI port. The NI runs on ``noc_clk``; its AXI4
+subordinate port has the flit width as data width (``FLIT_W``, 64 or 128 bits). Width and clock
+conversion happen before it, in the adapter.
+
+This section is the microarchitecture specification. It states cycle timing where the tests may
+rely on it.
+
+Parameters and ports
+--------------------
+
+=====================  ==========  ==========================================================
+Parameter              Default     Meaning
+=====================  ==========  ==========================================================
+``MESH_X``             4           mesh columns (node id = y * MESH_X + x)
+``X``, ``Y``           0, 0        coordinates of this node
+``FLIT_W``             128         flit payload width, also the AXI data width (64 or 128)
+``VC_DEPTH``           4           flits per VC buffer at the router's local input
+``AXI_ID_W``           8           AXI ID width of the port (at most 16)
+``ROB_ENTRIES``        64          reorder buffer slots = remap table entries (2 to 64)
+``ID_TRK_ENTRIES``     16          distinct outstanding AXI IDs per direction (2 to 16)
+``INI_INDEX``          0           initiator index, reported in decode-error events
+``NUM_REGIONS``        2           entries of the address region table
+``REGION_TABLE``       ``'0``      address regions (``bsn_pkg::region_t``)
+``NUM_MEM``            4           interleaved memory set (a power of two)
+``MEM_NODES``          ``'0``      node id of each memory set entry
+=====================  ==========  ==========================================================
+
+=====================  ====  ================================================================
+Port                   Dir   Meaning
+=====================  ====  ================================================================
+``clk``, ``rst``       in    ``noc_clk`` and its synchronous active-high reset
+``axi``                sub   ``bsn_axi_if`` (ADDR_W 40, DATA_W ``FLIT_W``, ID_W ``AXI_ID_W``)
+``net_out``            tx    request flits into the local router, credits back
+``net_in``             rx    response flits from the local router (owned by the reorder buffer,
+                             which returns their credits)
+``decerr_valid``       out   one-cycle pulse per decode error (per AXI transaction)
+``decerr_info``        out   ``bsn_pkg::decerr_event_t`` of that error, valid with the pulse
+=====================  ====  ================================================================
+
+Structure
+---------
+
+::
+
+   AR --> bsn_ini_req (read)  --+                       +--> read queue VC0 --+
+          decode, ID tracker,   |                       |                     |
+          splitting             +--> bsn_ini_alloc -----+--> read queue VC1 --+--> output --> net_out
+   AW --> bsn_ini_req (write) --+    one slot / cycle   |                     |    register
+          decode, ID tracker,        (bsn_rob_if)       +--> write queue -----+
+          splitting                                                           |
+   W  --> W input register (accepted only after its AW) ----------------------+
+                                        (bsn_ini_inject: per-VC sequencing, credits)
+   net_in --> bsn_rob --> R, B                 bsn_rob retire --> ID trackers
+
+==================  ========================================================================
+Module              Function
+==================  ========================================================================
+``bsn_ini_ni``      wrapper: the parts below, the reorder buffer and the slot interface
+``bsn_ini_req``     one direction (instantiated for AR and for AW): input register slice,
+                    address decode, ID tracker, burst splitting, header build
+``bsn_ini_decode``  region match and target coordinates (combinational, constant tables)
+``bsn_ini_id_trk``  one direction's ID tracker (instantiated twice, inside each request path)
+``bsn_ini_alloc``   one reorder slot per cycle between the two directions, decode-error event
+``bsn_ini_inject``  injection queues, W path, per-VC packet sequencing, credit counters,
+                    output register (the link stage), local completion of unmapped writes
+==================  ========================================================================
+
+Pipeline and latency
+--------------------
+
+Request path, zero load (edge numbers are ``clk`` rising edges):
+
+======================  ====================================================================
+Edge or cycle           Action
+======================  ====================================================================
+edge t0                 AR (or AW) handshake; the request is held in the input register
+                        slice of its direction (``arready``/``awready`` are flop outputs)
+cycle t0 .. t0+1        address decode, ID tracker lookup, stall check, slot allocation from
+                        the reorder buffer's free-slot offer, header build
+edge t0+1               slot allocated (``alloc_valid`` was high in the cycle before); the
+                        header is written into the injection queue of its VC (reads) or into
+                        the write queue (writes); ID tracker count updated
+cycle t0+1 .. t0+2      per-VC packet selection, credit check, link arbitration
+edge t0+2               head flit in the output register, i.e. on ``net_out``
+======================  ====================================================================
+
+The AR-to-head-flit latency is therefore 2 cycles, within the architecture budget of 2. With
+64-bit flits the second header flit follows at t0+3 (same VC, unless the other VC interleaves).
+A write header waits for its first W beat: with AW at t0 and that beat accepted at t0+1 the
+header is on the link at t0+2; if the beat is accepted later, at edge tw, the header follows at
+tw+1. Each further part of a split burst takes one more allocation cycle, so a 256-beat INCR read
+puts its 16 read-request flits on the link in 16 consecutive cycles when credits allow.
+
+Throughput: one slot allocation per cycle shared by both directions (the reorder buffer offers
+one slot per cycle), one flit per cycle on the link, one W beat per cycle.
+
+Address decode
+--------------
+
+A request hits region ``r`` when ``addr[39:size_log2] == base[39:size_log2]``. The masks are
+elaboration constants, so each compare is a constant-mask equality of at most 40 bits (an
+XNOR/AND tree, no carry chain). The target of a non-interleaved region is its ``tgt_node``; the
+target of an interleaved region is ``MEM_NODES[addr[12 +: log2(NUM_MEM)]]`` (``MEM_NODES[0]``
+when ``NUM_MEM`` is 1). Node coordinates (x = id mod MESH_X, y = id / MESH_X) and the first-hop
+XY route ``bsn_pkg::xy_route(X, Y, dst_x, dst_y)`` are computed at elaboration for every region
+and memory-set entry; the decoder only selects among these constants. No hit is a decode error.
+
+Elaboration checks: every ``size_log2`` is between 12 and 40 (a region is never smaller than the
+4 KB page, so a burst never spans two targets), every base is aligned to its size, regions do not
+overlap, ``NUM_MEM`` is a power of two, every target coordinate is inside the mesh.
+
+The decode is computed from the input register slice and registered with the header in the
+injection queue (cycle t0 .. t0+1 above). Addresses reach the target unchanged.
+
+Burst splitting
+---------------
+
+A burst of ``len + 1`` beats is sent as ``len[7:4] + 1`` packets (parts): parts ``0 .. len[7:4]-1``
+carry 16 beats (``req_hdr_t.len = 15``), the last part carries ``len[3:0] + 1`` beats. Each part is
+its own packet with its own reorder slot (its tag) and is allocated in its own cycle. Part 0 carries
+the request's address as issued; part ``k >= 1`` carries the address of beat ``16k``:
+``aligned(addr, size) + 16k * 2^size``. Since AXI bursts never cross 4 KB, only bits [11:0]
+change: the next part's page offset is computed by a 12-bit add when a part is allocated and
+registered for the next one; bits [39:12] pass unchanged. There is no 40-bit adder.
+
+FIXED and WRAP bursts never exceed 16 beats (AXI4), so they are always one packet. Exclusive
+accesses are never split: an exclusive access is at most 16 beats in AXI4. Size, burst, cache,
+prot, lock and AxQOS are copied into every part as issued.
+
+Port assumptions (AXI4 rules that the NI relies on; the bound checker flags violations):
+AxSIZE at most log2(FLIT_W/8); INCR bursts do not cross a 4 KB boundary; FIXED and WRAP bursts
+have AxLEN at most 15; an exclusive access has AxLEN at most 15; WLAST is high exactly on the
+last beat of each write (the NI counts beats from AWLEN and does not use WLAST).
+
+ID tracker
+----------
+
+Each direction has its own tracker of ``ID_TRK_ENTRIES`` entries. An entry holds an AXI ID, its
+count of outstanding packets (parts, i.e. allocated and not retired reorder slots, up to
+``ROB_ENTRIES``) and the request VC pinned for that ID. The entry index is the ordering stream:
+it goes into ``txn_hdr_t.stream`` and to the reorder buffer as ``alloc_stream``.
+
+* Lookup (combinational, cycle t0 .. t0+1): the request's ID is compared with every valid entry
+  (content-addressed, at most 16 compares of ``AXI_ID_W`` bits). A hit returns the entry and its
+  pinned VC. A miss takes the lowest-numbered free entry and the VC of the request's QoS class:
+  VC 0 for QoS levels 0 and 1, VC 1 for levels 2 and 3 (QoS level = AxQOS[3:2]).
+* Allocation of a part increments the entry's count; a new entry is written with the ID and
+  the class VC. All parts of one request use the same entry.
+* Retirement (``retire_r_*`` for the read tracker, ``retire_b_*`` for the write tracker, one per
+  reorder slot) decrements the count. An entry with count zero is free from the next cycle.
+  An allocation and a retirement of the same entry in one cycle leave its count unchanged; an
+  entry whose last slot retires in the cycle of a lookup is still seen as valid (so a same-ID
+  request keeps its entry and its VC).
+
+Because all outstanding packets of one ID use one VC and one XY path, same-ID requests to one
+target arrive there in order. A request of an ID that is outstanding takes the pinned VC even
+when its own QoS class differs; its header still carries its own QoS level.
+
+Slot allocation and stalls
+--------------------------
+
+``bsn_ini_alloc`` takes the reorder buffer's free-slot offer (``free_valid``, ``free_slot``) for at
+most one part per cycle. When both directions request in the same cycle, a round-robin arbiter
+alternates between them part by part. The granted part's fields drive the slot interface:
+``alloc_write``, ``alloc_id`` (the AXI ID), ``alloc_stream``, ``alloc_len`` (beats - 1 of the
+part), ``alloc_last`` (last part of the request), ``alloc_decerr`` (unmapped).
+
+A direction requests a slot when its input register holds a request and
+
+* its ID hits the tracker, or the tracker has a free entry, and
+* the queue that the part goes into has space (the read queue of its VC for a mapped read,
+  the write queue for any write; an unmapped read needs no queue).
+
+AR or AW therefore stall only for: no free reorder slot (full remap table), a new ID with its
+tracker full, and flow control from the network (when credits do not return, the injection
+queues fill, then the input register slice, then ``arready``/``awready`` fall). Alternation with
+the other direction delays a part by at most one cycle. Nothing else stalls AR or AW: there is no
+limit per target, per ID or per QoS class beyond these.
+
+Packet header
+-------------
+
+Every part's head flit is a ``bsn_pkg::req_hdr_t``: ``rt.pkt_type`` = ``PKT_RD_REQ`` or
+``PKT_WR_REQ``, ``rt.vnet`` = ``VNET_REQ``, ``rt.qos`` = AxQOS[3:2], ``rt.route`` = the first-hop XY
+port, ``rt.dst_x/dst_y`` from decode, ``rt.src_x/src_y`` = ``X``/``Y``, ``rt.mcast`` = 0,
+``rt.poison`` = 0; ``txn.tag`` = reorder slot, ``txn.stream`` = tracker entry, ``txn.rsvd`` = 0;
+``addr`` = address of the part's first beat, ``len`` = beats - 1 of the part, ``size``, ``burst``,
+``cache``, ``prot``, ``lock``, ``axqos`` as issued; ``rsvd`` = 0. With 128-bit flits the header is
+one flit; with 64-bit flits it is two: bits [63:0] in the head flit, bits [127:64] in the next
+flit (a body flit, or the tail of a read request).
+
+==============  ===============================  ==============================================
+Packet          128-bit flits                    64-bit flits
+==============  ===============================  ==============================================
+read request    HEAD_TAIL (header)               HEAD (header low), TAIL (header high)
+write request   HEAD (header), BODY beats...,    HEAD, BODY (header high), BODY beats...,
+                TAIL (last beat)                 TAIL (last beat)
+==============  ===============================  ==============================================
+
+A data flit carries WDATA as payload and WSTRB as sideband; header flits carry a zero sideband.
+
+W path
+------
+
+* W is never accepted before its AW: a counter of AW handshakes minus WLAST handshakes, held in
+  a register, gates ``wready``. The first W beat of a write can be accepted at the earliest one
+  cycle after its AW handshake.
+* W enters a two-entry register slice (``wready`` is a flop output combined with that counter),
+  so W is accepted at one beat per cycle while the network takes the beats.
+* W beats are attached to write parts in AW order (AXI4 has no WID): parts are sent one at a
+  time from the write queue, each taking the next ``len + 1`` beats. A write part's header goes
+  when its first beat is held in the W register slice, so a write whose data lags its address
+  does not hold a request VC without data. Later beats follow as they arrive; while a write
+  packet is in progress its VC carries nothing else (a packet is contiguous within its VC).
+
+Injection
+---------
+
+``bsn_ini_inject`` sends one flit per cycle from the output register, the link stage of the local
+port (``net_out`` is driven from flops only).
+
+* Credits: one ``bsn_credit_cnt`` per request VC, reset to ``VC_DEPTH``, decremented per flit
+  sent, incremented per ``net_out`` credit return of that VC. A flit is sent on VC ``v`` only when
+  its counter is non-zero.
+* Per VC, packets are contiguous: while a packet is in progress on VC ``v`` (a write packet after
+  its head flit, or with 64-bit flits a read request between HEAD and TAIL), only that packet's
+  flits go on ``v``. At a packet boundary on ``v``, a round-robin arbiter chooses between the head of
+  the read queue of ``v`` and the current write part if its VC is ``v`` (and its first W beat is
+  present).
+* Link: each cycle, a round-robin arbiter chooses among the VCs that have a flit ready and a
+  credit. Packets on the two VCs interleave flit by flit; a VC whose write packet waits for W
+  beats does not block the other VC.
+* Queues: one read-request queue per VC (2 entries of one header each) and one write queue
+  (2 entries, parts in AW order, mapped and unmapped). Read parts of one VC leave in allocation
+  order, write parts in allocation order; reads and writes are not ordered with each other (AXI4
+  does not order the read and write channels).
+
+DECERR behaviour
+----------------
+
+An unmapped request (no region hit) allocates reorder slots like a mapped one, with
+``alloc_decerr`` high, and sends nothing into the network.
+
+* Unmapped read: one slot per part (``len`` <= 15: one slot with ``alloc_len`` = AxLEN; longer:
+  split like a mapped read, the last part with ``alloc_last``). The reorder buffer returns
+  ``len + 1`` R beats with RRESP = DECERR in ID order.
+* Unmapped write: one slot per part, allocated at its AW; the part enters the write queue, its W
+  beats are accepted (at one per cycle, independent of credits) and dropped, and in the cycle
+  after a part's last W beat ``lerr_valid`` pulses with that part's slot. The reorder buffer then
+  returns one B with BRESP = DECERR in ID order.
+
+Decode-error event
+------------------
+
+``decerr_valid`` pulses for one cycle in the cycle after the first part of an unmapped request is
+allocated (t0+1 .. t0+2 for a request accepted at t0), with ``decerr_info`` = {address as issued,
+AXI ID zero-extended to 16 bits, ``is_write``, ``ini`` = ``INI_INDEX``}. Allocation is one part per
+cycle, so two events never coincide; one event is reported per AXI transaction, whatever the
+number of parts. ``decerr_info`` holds its value until the next event.
+
+Responses and retirement
+------------------------
+
+Response flits on ``net_in`` go straight to the reorder buffer, which returns their credits,
+releases R and B on the AXI port in per-ID order, and reports each retired slot on
+``retire_r_*``/``retire_b_*``; these decrement the ID tracker counts. The slot interface
+``bsn_rob_if`` is an instance inside ``bsn_ini_ni`` (``STREAMS`` = ``ID_TRK_ENTRIES``).
+
+Reset
+-----
+
+``rst`` is synchronous. It empties the input register slices, the queues and the W register slice,
+clears the ID trackers, the write sequencer, the per-VC packet state and the AW/W counter, and
+sets the credit counters to ``VC_DEPTH``. Datapath registers (header queue entries, tracker IDs,
+the output register payload) are not reset; every one of them is written before it is used.
+
+Timing
+------
+
+Built for 625 MHz (1.6 ns) on ASAP7. The longest path is cycle t0 .. t0+1: tracker compare, stall
+check, direction arbitration, then the queue write enable and the tracker count update, in
+parallel with the constant-mask region compare feeding the header. The split increment is a
+registered 12-bit add; no 40-bit adder, no divide or modulo on signals. The injection cycle
+selects among registered queue heads with registered credit flags. ``arready``, ``awready``,
+``wready`` and all of ``net_out`` come from flops (``wready`` is the AND of two flops).
+
+Assertions
+----------
+
+The bound checker ``bsn_ini_ni_chk`` (``dv/assert/``) checks, on ``bsn_ini_ni``: AXI handshake
+stability (VALID held and payload stable until READY, on all five channels), no flit without a
+credit (its own credit count per VC) and no flit on a response VC, credits never above
+``VC_DEPTH``, W never accepted before its AW, one slot allocation per packet (every head flit's tag
+was allocated once and not yet injected; an allocation only while ``free_valid``; no more parts
+allocated than the accepted requests contain), packet contiguity per VC, and the port
+assumptions above.
+
+Verification status
+-------------------
+
+See the end of this section; it lists only what was run.
+
+* Not yet run: everything (the RTL is being written).

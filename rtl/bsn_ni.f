@@ -1,0 +1,2 @@
+-f rtl/bsn_pkg.f
+-f rtl/bsn_common.f
