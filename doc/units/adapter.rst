@@ -1,0 +1,284 @@
+Width and clock adapter
+=======================
+
+``bsn_axi_adapter`` sits between an agent's AXI4 port (32, 64 or 128 bits, ``agent_clk``) and
+the initiator NI (flit width, 64 or 128 bits, ``noc_clk``). It converts the data width on all
+five channels and carries the five channels across the clock crossing. This page is the
+microarchitecture specification from which the adapter tests and their reference model are
+written.
+
+Structure
+---------
+
+::
+
+   agent (AGENT_W, agent_clk)
+     |  bsn_axi_if.sub
+     v
+   width converter, agent_clk            AGENT_W <  NI_W : bsn_axi_upsizer
+     |  bsn_axi_if (NI_W, agent_clk)     AGENT_W >  NI_W : bsn_axi_downsizer
+     v                                   AGENT_W == NI_W : wires (no logic, no cycle)
+   bsn_axi_cdc                           SYNC = 0 : five bsn_async_fifo (AW, W, AR: agent to noc;
+     |  bsn_axi_if.mgr                              B, R: noc to agent)
+     v                                   SYNC = 1 : wires (no logic, no cycle)
+   initiator NI (NI_W, noc_clk)
+
+The width conversion runs on ``agent_clk``, so every FIFO carries NI-width beats. With
+``SYNC = 1`` the agent port runs on ``noc_clk`` (``agent_clk`` and ``noc_clk`` are the same
+clock, ``agent_rst`` and ``noc_rst`` the same reset) and the FIFOs are not built. With
+``AGENT_W == NI_W`` the converter is not built. A port with both (edge-pair node 0) is a pure
+wire-through, so the synchronous zero-load latency budget of the architecture holds for it.
+
+Parts (all in ``rtl/adapter``, file list ``rtl/bsn_adapter.f``):
+
+=========================  ==================================================================
+Module                     Function
+=========================  ==================================================================
+``bsn_axi_adapter``        top: selects the converter, instantiates the crossing
+``bsn_axi_upsizer``        narrow agent to wide NI: AW/AR conversion, W packing, R unpacking
+``bsn_axi_downsizer``      wide agent to narrow NI: AW/AR splitting, W splitting, R and B
+                           merging
+``bsn_axi_burst_split``    the AW or AR part generator of the downsizer (one instance per
+                           direction)
+``bsn_axi_resp_trk``       response tracker: per-request conversion state, matched by ID
+``bsn_axi_addr_step``      next beat address (low bits) of an AXI burst, lane select
+``bsn_axi_cdc``            the five asynchronous FIFOs, or the bypass
+=========================  ==================================================================
+
+Parameters (port contract)
+--------------------------
+
+==============  =======  ==================================================================
+Parameter       Default  Meaning
+==============  =======  ==================================================================
+``AGENT_W``     128      agent data width: 32, 64 or 128
+``NI_W``        128      NI data width = flit width: 64 or 128
+``ID_W``        8        AXI ID width, equal on both sides
+``SYNC``        0        1: ``agent_clk`` is ``noc_clk``, FIFOs bypassed
+``FIFO_DEPTH``  8        entries per channel FIFO, power of two, at least 4 (``SYNC = 0``)
+==============  =======  ==================================================================
+
+Both ratios ``AGENT_W / NI_W`` and ``NI_W / AGENT_W`` are powers of two; every combination of
+the listed widths is legal. Elaboration fails on other widths, on ``FIFO_DEPTH`` that is not a
+power of two or is below 4, and when the widths of the connected interfaces differ from
+``AGENT_W``, ``NI_W``, ``ID_W`` or ``bsn_pkg::ADDR_W``. The response trackers have
+``TRK_ENTRIES`` = 8 entries (a local parameter of the adapter).
+
+Shipped uses:
+
+=================  ==========  =======  ===============================================
+Configuration      AGENT_W     NI_W     Built
+=================  ==========  =======  ===============================================
+server-mesh        128         128      FIFOs only (``SYNC = 0``)
+server-mesh        64          128      upsizer and FIFOs (``SYNC = 0``)
+edge-pair node 0   64          64       nothing (``SYNC = 1``): wires
+edge-pair node 1   128         64       downsizer (``SYNC = 1``)
+edge-pair node 2   32          64       upsizer and FIFOs (``SYNC = 0``)
+=================  ==========  =======  ===============================================
+
+Notation
+--------
+
+``A`` = ``AGENT_W/8`` and ``N`` = ``NI_W/8`` bytes. A burst of the agent has address ``addr``,
+``len`` (beats - 1), ``size`` ``s`` (beats of ``2**s`` bytes) and type ``burst``. Its beat
+addresses ``a_0 .. a_len`` follow the AXI4 address rules (AMBA AXI specification, section on
+burst address calculation): ``a_0 = addr``; INCR beats advance to the next ``2**s``-aligned
+address; WRAP beats do the same and wrap at the boundary of ``(len+1) * 2**s`` bytes; FIXED
+beats all have address ``addr``. A *window* of width ``W`` bytes is a ``W``-aligned byte range;
+the *slot* of a beat address in a bus of ``B`` bytes made of ``W``-byte windows is
+``(a mod B) / W``. The data of a byte lane whose strobe is low, and of an R byte lane outside the
+bytes the beat addresses, is not defined and is not checked.
+
+Upsizer (AGENT_W < NI_W)
+------------------------
+
+AW and AR
+~~~~~~~~~
+
+A burst is *packed* when ``burst = INCR``, ``AxCACHE[1] = 1`` (modifiable) and ``AxLOCK = 0``
+(exclusive accesses keep their size and length, so that the exclusive monitor sees the request
+that the agent issued). A packed burst is issued to the NI with the same address, ``size =
+log2(N)``, ``burst = INCR`` and the length recomputed as the number of ``N``-byte windows that
+its bytes touch, minus one:
+
+``len_ni = ((addr mod N) with its low s bits cleared + (len + 1) * 2**s - 1) / N``
+
+Every other burst (FIXED, WRAP, non-modifiable INCR, exclusive, and any burst of size larger
+than ``log2(A)``, which is illegal at the agent) is issued unchanged: same ``len``, ``size``,
+``burst``. ID, cache, prot, lock and QoS always pass unchanged.
+
+W
+~
+
+Each agent beat ``i`` puts its data and strobes on slot ``(a_i mod N) / A`` of the NI beat; the
+strobes of every other slot are zero.
+
+- Packed burst: consecutive agent beats whose addresses lie in the same ``N``-byte window form
+  one NI beat (their bytes merged by strobe); the NI beat is issued with the agent beat that
+  completes its window, or with the last beat. Hence ``len_ni + 1`` NI beats.
+- Other bursts: every agent beat is one NI beat (``len + 1`` NI beats).
+- NI ``WLAST`` is set on the NI beat that carries agent beat ``len``. The converter counts beats
+  against ``len``; it does not use the agent's ``WLAST`` (the bound checker checks it).
+
+R
+~
+
+Agent beat ``i`` takes slot ``(a_i mod N) / A`` of the NI beat that covers its window (packed
+burst: NI beats advance with the windows; other bursts: one NI beat per agent beat) and that
+beat's ``RRESP``. Agent ``RLAST`` is set on beat ``len`` (restored by count; the NI's ``RLAST``
+is not used).
+
+B
+~
+
+Passes unchanged (no logic, no cycle).
+
+Downsizer (AGENT_W > NI_W)
+--------------------------
+
+Narrow bursts (size <= log2(N))
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The burst passes unchanged (same address, ``len``, ``size``, ``burst``). W: NI beat ``i`` is
+slot ``(a_i mod A) / N`` of agent beat ``i`` (data and strobes). R: agent beat ``i`` carries NI
+beat ``i`` in that slot, with its ``RRESP``; agent ``RLAST`` on beat ``len``. B: as below (one
+part).
+
+Wide bursts (size > log2(N))
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let ``k = s - log2(N)``, ``R = 2**k`` and ``skip = (addr mod 2**s) / N`` (the ``N``-byte
+windows of the first beat below its address). Each agent beat becomes NI beats of size
+``log2(N)``, one per ``N``-byte window from its address to the end of its ``2**s``-byte window:
+``R - skip`` for beat 0 and for every FIXED beat, ``R`` for later INCR and WRAP beats (they are
+aligned). The NI beats are issued as one or more NI bursts (*parts*), each of size ``log2(N)``
+with the agent's ID, lock, cache, prot and QoS:
+
+- INCR: ``nb = (len + 1) * R - skip`` NI beats. ``nb <= 256``: one INCR part (``addr``,
+  ``nb - 1``). Otherwise parts of 256 beats and a last part of the remainder; part 0 starts at
+  ``addr``, part ``j`` at ``(addr with its low log2(N) bits cleared) + j * 256 * N``.
+- WRAP (``skip = 0``): ``nb = (len + 1) * R``. ``nb <= 16``: one WRAP part (``addr``,
+  ``nb - 1``); the wrap boundary is unchanged. Otherwise (the NI does not split WRAP bursts past
+  its packet limit) two INCR parts: from ``addr`` to the end of the wrap boundary, then from the
+  wrap base up to ``addr``; the second is omitted when ``addr`` is the wrap base.
+- FIXED: ``len + 1`` INCR parts, one per agent beat, each at ``addr`` with ``R - skip`` beats.
+
+W: NI beats are issued in address order of the agent burst, each carrying its slot's data and
+strobes; ``WLAST`` on the last beat of each part. R: the NI beats are merged back; agent beat
+``i`` carries in each of its slots the NI beat of that window, ``RRESP`` is
+``bsn_pkg::resp_merge`` over its NI beats, ``RLAST`` is set on beat ``len`` only (the ``RLAST``
+of every part but the last is dropped): the R beats of the parts, concatenated in part order,
+are the R beats of the agent burst.
+
+B
+~
+
+One agent B per agent AW, after the B of its last part, with ``BRESP`` =
+``bsn_pkg::resp_merge`` over its parts (DECERR > SLVERR > OKAY; EXOKAY only when every part
+returned EXOKAY).
+
+Decode error on a write in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the NI decodes a write part as unmapped, it accepts and drops that part's W beats and then
+returns DECERR. The downsizer has no dependency from B to W: it issues every W beat of every part
+whatever the responses already received, so the write drains completely; the parts' responses
+merge to one DECERR B, returned after the B of the last part (hence after the last W beat). The
+agent sees exactly one B, and no W beat is held back or lost. The same holds for the upsizer,
+whose B passes unchanged.
+
+ID handling and ordering
+------------------------
+
+IDs pass unchanged on every channel. The converters issue requests on each direction in the
+order the agent issued them (parts of one burst back to back), and W beats in AW order, so the
+NI sees the per-ID order of the agent; responses of one ID come back in that order, so the
+converted responses of one ID reach the agent in order.
+
+Responses of different IDs may return in any order, and R beats of different IDs may interleave
+beat by beat. The conversion state of a response (beat address, beat count, partly merged data
+and response) is therefore held per outstanding request in a response tracker
+(``bsn_axi_resp_trk``): upsizer R, downsizer R and downsizer B each have one with
+``TRK_ENTRIES`` = 8 entries. An entry is allocated when the converter accepts the AR or AW and
+freed with the last agent beat or the merged B. Entries of one ID are linked in issue order; a
+response beat is matched by its ID to the oldest entry of that ID. A full tracker stalls AR (or
+AW); nothing else depends on it. The downsizer R tracker keeps ``AGENT_W - NI_W`` bits of partly
+merged data per entry, so interleaved bursts merge independently.
+
+A response whose ID has no outstanding request is a protocol error of the NI; the converter
+consumes it without effect on tracked state (the bound checker reports it).
+
+Handshakes, throughput and latency
+----------------------------------
+
+All channels are valid/ready. Each converter accepts a beat per cycle on every channel in
+steady state and accepts the next AW or AR while the beats of earlier bursts flow: the conversion
+information of each accepted write burst waits in a four-entry FIFO for the W path, and the
+response state in the trackers. The downsizer's part generator issues one part per cycle and
+accepts a new AW or AR in the cycle its last part is issued. Every converter output and every
+ready toward the agent or the NI comes from a register (``bsn_skid_buf`` stages), except the
+upsizer's B, which passes as wires.
+
+Latency of the converter (``agent_clk`` cycles, zero load):
+
+==============  ==========  ==========================================================
+Channel         Upsizer     Downsizer
+==============  ==========  ==========================================================
+AW, AR          1           1 (part 0; later parts one per cycle)
+W               1           2
+R               2           2
+B               0           2
+==============  ==========  ==========================================================
+
+An upsizer W beat leaves one cycle after the agent beat that completes it.
+
+Clock crossing
+--------------
+
+``bsn_axi_cdc`` puts one ``bsn_async_fifo`` (``SYNC_STAGES`` = 2) on each channel: AW, W and AR
+written on ``agent_clk`` and read on ``noc_clk``, B and R written on ``noc_clk`` and read on
+``agent_clk``. Each FIFO entry holds the whole payload of its channel at NI width.
+
+Depth. A FIFO slot is reused only after its write pointer has crossed to the read side, the
+entry has been read, and the read pointer has crossed back. With the common cell's registered
+gray pointers, two synchronizer flops, registered empty and full flags and its output register,
+that round trip is at most 4 read-clock plus 4 write-clock periods (sampling uncertainty
+included). Full rate on the slower clock ``T_slow`` needs
+``FIFO_DEPTH * T_slow >= 4 * T_rd + 4 * T_wr``, i.e. ``FIFO_DEPTH >= 4 + 4 * T_fast / T_slow``:
+6.6 entries at 400 MHz agent and 625 MHz noc (both directions) and at most 8 for any ratio.
+``FIFO_DEPTH`` = 8 therefore sustains one beat per cycle of the slower clock across every
+shipped crossing (server-mesh and edge-pair ports all run at 400 MHz against 625 MHz). The FIFO's
+output register adds one entry of slack to the depth.
+
+Zero-load latency of a FIFO: up to one write-clock cycle plus four read-clock cycles.
+
+Reset: ``agent_rst`` and ``noc_rst`` (each synchronous to its clock) must be asserted together
+and held for at least 4 cycles of the slower clock; the FIFOs and converters are then empty.
+
+With ``SYNC = 1`` the crossing is wires only: no FIFO, no cycle.
+
+Timing
+------
+
+The converters are written for 625 MHz on ASAP7 (their shipped instances run at 400 MHz, except
+the synchronous edge-pair downsizer, which runs at 625 MHz). The upsizer's length recomputation
+is one 12-bit add; the downsizer's part lengths are wiring and a small decrement (no adder on the
+address except an increment above bit ``log2(N) + 8``). A tracker lookup is one ID compare per
+entry and a one-hot mux, between registers.
+
+Verification
+------------
+
+The bound checker ``bsn_axi_adapter_chk`` (``dv/assert``, bound by ``bsn_adapter_bind``)
+checks, on both sides: valid held and payload stable until ready on all five channels; agent
+``WLAST`` on beat ``len``; NI W beats per agent burst equal to the count this page gives (one NI
+``WLAST`` at its end); exactly one agent ``RLAST`` per AR, on beat ``len`` of that ID's oldest
+outstanding read; one agent B per AW, never a B or R of an ID without an outstanding request.
+
+What was run is recorded in the section below; the unit testbench is written separately from
+this page.
+
+Status
+~~~~~~
+
+Not yet run.
