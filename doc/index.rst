@@ -1,0 +1,19 @@
+Basalt-NoC documentation
+========================
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   packets
+   units/common_cells
+   units/router
+   units/ini_ni
+   units/rob
+   units/tgt_ni
+   units/adapter
+   registers
+   integration
+   testplan
+   testplan_router
+   known_issues
