@@ -1,0 +1,19 @@
+# bsn_arb_prio: combinational properties, proved for all inputs at N = 5 and N = 20.
+[tasks]
+n5
+n20
+
+[options]
+mode prove
+
+[engines]
+smtbmc yices
+
+[script]
+n5: read_slang bsn_arb_prio.sv bsn_arb_prio_formal.sv --top bsn_arb_prio_formal -G N=5
+n20: read_slang bsn_arb_prio.sv bsn_arb_prio_formal.sv --top bsn_arb_prio_formal -G N=20
+prep -top bsn_arb_prio_formal
+
+[files]
+../../../rtl/common/bsn_arb_prio.sv
+bsn_arb_prio_formal.sv
