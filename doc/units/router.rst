@@ -1,0 +1,425 @@
+Router and mesh (bsn_router, bsn_mesh)
+======================================
+
+``bsn_router`` is an input-queued virtual-channel router with credit-based flow control, lookahead
+routing, a separable input-first VC allocator with a centralized priority manager, and a
+speculative separable switch allocator with cooperation priority in its first stage and QoS/age
+ranking in its second. ``bsn_mesh`` places one router per node and a link register on every link
+between two routers. Everything runs on ``noc_clk`` (``clk``) with the synchronous active-high
+reset ``rst``.
+
+This section is the microarchitecture specification. It states the cycle timing that the router
+and mesh tests may rely on; every figure below is a property of the design, and the last
+subsections say which of them were measured and how.
+
+Parameters and ports
+--------------------
+
+``bsn_router``
+
+==================  =======  ================================================================
+Parameter           Default  Meaning
+==================  =======  ================================================================
+``MESH_X``          4        mesh columns (node id = y * MESH_X + x)
+``MESH_Y``          4        mesh rows
+``X``, ``Y``        0, 0     coordinates of this router
+``FLIT_W``          128      flit payload width (64 or 128; at least ``ROUTE_HDR_W`` = 24)
+``VC_DEPTH``        4        flits per input VC buffer, and the credit count of every output VC
+``SA_AGE_BOUND``    16       switch-allocation losses after which a request is lifted (>= 1)
+==================  =======  ================================================================
+
+==================  ====  =====================================================================
+Port                Dir   Meaning
+==================  ====  =====================================================================
+``clk``, ``rst``    in    ``noc_clk`` and its synchronous active-high reset
+``in_link[5]``      rx    ``bsn_link_if`` per input port, index ``bsn_pkg::port_e`` (L, N, E,
+                          S, W): flits in, credits out
+``out_link[5]``     tx    ``bsn_link_if`` per output port: flits out, credits in
+==================  ====  =====================================================================
+
+A port is built when its neighbour exists: L always, N when ``Y < MESH_Y-1``, E when
+``X < MESH_X-1``, S when ``Y > 0``, W when ``X > 0``. The router computes this from its
+parameters. For a port that is not built the router drives ``valid``, ``crd_valid`` and every
+other output field of that port to constant zero and ignores its inputs; no buffer, allocator
+input or output unit is generated for it. An interior server-mesh router has five ports, a corner
+router three (every edge-pair router is a corner router).
+
+``bsn_mesh``
+
+==================  =======  ================================================================
+Parameter           Default  Meaning
+==================  =======  ================================================================
+``MESH_X``          4        mesh columns
+``MESH_Y``          4        mesh rows
+``FLIT_W``          128      flit payload width
+``VC_DEPTH``        4        flits per VC buffer
+``SA_AGE_BOUND``    16       as above, for every router
+==================  =======  ================================================================
+
+=============================  ====  ========================================================
+Port                           Dir   Meaning
+=============================  ====  ========================================================
+``clk``, ``rst``               in    ``noc_clk`` and its synchronous active-high reset
+``local_in[MESH_X*MESH_Y]``    rx    from each node's NI, index = node id; the NI's output
+                                     register is the link stage
+``local_out[MESH_X*MESH_Y]``   tx    to each node's NI, index = node id
+=============================  ====  ========================================================
+
+The shipped configurations are server-mesh (4 x 4, ``FLIT_W`` 128, ``VC_DEPTH`` 4) and edge-pair
+(2 x 2, ``FLIT_W`` 64, ``VC_DEPTH`` 2), both with ``SA_AGE_BOUND`` 16. Every router has
+``NUM_VCS`` = 4 VCs per port (``bsn_pkg``: vc = vnet * 2 + k).
+
+What the router requires at its inputs: a flit is sent on a VC only while the sender holds a
+credit for it (``VC_DEPTH`` per VC after reset); within one VC the flits of a packet are
+contiguous (head, bodies, tail, or one head-tail flit); the ``route`` field of every head flit is
+the XY output port at this router (the NI fills it for the first router with
+``bsn_pkg::xy_route``, every router for the next one); the destination lies inside the mesh. The
+router does not check these; the bound checkers do (see Checkers).
+
+Structure
+---------
+
+::
+
+   in_link[p] --> bsn_router_input[p] ------------------------------ ST register[p] --+
+                  per-VC bsn_fifo, VC state,                                          |
+                  route/lookahead registers,      bsn_vc_prio_mgr (registered)        |
+                  credit return register               | priorities                   |
+                        |  VA requests                 v                              v
+                        +-----------------------> bsn_vc_alloc --- VA grants --+  crossbar
+                        |  SA requests                                          |  (one-hot
+                        +-----------------------> bsn_sw_alloc <----------------+  mux per
+                                                  (bsn_sa_in_arb, bsn_sa_out_arb)   output)
+                                                       | switch grant (registered)    |
+                                                       v                              v
+   out_link[o] <-- output register <--------- bsn_router_output[o]: output VC state, credit
+                                              counters (bsn_credit_cnt), crossbar mux
+
+=======================  =========================================================================
+File                     Content
+=======================  =========================================================================
+``bsn_router_input``     one input port: VC FIFOs, VC state machines, route and lookahead, QoS,
+                         allocated output VC, switch-traversal (ST) register, credit return
+``bsn_vc_prio_mgr``      centralized priority manager of the VC allocator's first stage
+``bsn_vc_alloc``         separable input-first VC allocator
+``bsn_sa_in_arb``        switch allocator first stage of one input port (cooperation priority)
+``bsn_sa_out_arb``       switch allocator second stage of one output port (QoS level and age)
+``bsn_sw_alloc``         non-speculative and speculative switch allocators, grant combination,
+                         age counters, cooperation-priority rotation
+``bsn_router_output``    one output port: output VC state, credit counters, crossbar mux, output
+                         register
+``bsn_link_reg``         link register: flit forward one register, credit backward one register
+``bsn_router``           one router: ports, sub-units, port presence
+``bsn_mesh``             the mesh: routers, link registers, local ports
+=======================  =========================================================================
+
+Per-hop pipeline
+----------------
+
+Four cycles per hop at zero load, the router three and the link one. Cycle numbers below are
+relative to the cycle in which a head flit is on ``in_link`` (valid high) at router A.
+
+=====  ====================================================================================
+Cycle  Head flit of a packet, zero load
+=====  ====================================================================================
+0      Buffer write (BW). The flit is written into its VC FIFO. When the VC holds no packet,
+       its route port, QoS level and the lookahead routes are taken from the flit on the link
+       and registered (lookahead: the XY route at the neighbour behind each candidate output,
+       ``bsn_pkg::xy_route_next``; no allocation logic sees these values before cycle 1).
+1      VC allocation (VA) and speculative switch allocation (SA) in parallel. The flit is at the
+       front of its FIFO. When VA grants an output VC and the speculative grant survives (see
+       Switch allocator), the flit leaves the FIFO at the end of the cycle: it is written into
+       the ST register of its input port (head flits with the new route field), the switch grant
+       is registered, the output VC's credit is taken, and the credit of the freed buffer slot
+       is written into the credit return register.
+2      Switch traversal (ST). The registered switch grant selects the input port's ST register
+       in the crossbar (one-hot AND-OR mux per output); the output register captures the flit.
+3      The output register drives ``out_link`` (valid high). A link register captures the flit
+       at the end of the cycle.
+4      The link register drives ``in_link`` of router B: buffer write at router B.
+=====  ====================================================================================
+
+Body and tail flits skip VA: a flit of a VC whose packet already holds an output VC requests the
+non-speculative switch allocator in the cycle after its buffer write and follows the same
+timing from cycle 1 on. At zero load a packet of n flits injected back to back leaves a router at
+one flit per cycle, as long as the VC's credits last (see Credit round trip).
+
+Head latency at zero load, from ``valid`` on an input link to ``valid`` on an output link of the
+same router: 3 cycles. Through ``bsn_mesh`` from ``local_in[s]`` to ``local_out[d]``, over ``H``
+router-to-router links (``H`` = \|dx\| + \|dy\|): ``4 * H + 3`` cycles. A packet to the node's
+own NI (``H`` = 0) takes 3 cycles. The NI's output and input registers are the link stages of the
+local ports and are counted by the NIs.
+
+Credits, zero load: a flit on ``in_link`` in cycle 0 that leaves the FIFO at the end of cycle 1
+returns its credit on ``in_link.crd_valid`` in cycle 2 (from the credit return register). At most
+one credit per input port and cycle is returned, as at most one flit per input port leaves per
+cycle.
+
+Input unit (bsn_router_input)
+-----------------------------
+
+Per VC:
+
+* a ``bsn_fifo`` of ``VC_DEPTH`` entries; an entry is the flit type, the sideband and the payload
+  as they arrived. Written when ``in_link.valid`` is high and ``in_link.vc`` selects the VC;
+  read (popped) when the switch allocator's final grant selects the VC. There is no bypass: a
+  flit written in cycle t is at the front in cycle t+1 at the earliest.
+* the VC state, a named enum of four states:
+
+  ============  ===========================================================================
+  State         Meaning
+  ============  ===========================================================================
+  ``IDLE``      the FIFO is empty; no packet is being routed or sent
+  ``ROUTING``   the head at the front was queued behind the previous packet's tail; this is
+                its first cycle at the front: its route port, QoS level and lookahead routes
+                are read from the FIFO front and registered, and in the same cycle it requests
+                VA and speculative SA from those values (so it loses no cycle)
+  ``WAIT_VC``   the head at the front requests VA (and speculative SA) from its registered
+                route; it stays here until VA grants it an output VC
+  ``ACTIVE``    the packet holds an output VC: the flit at the front (head after VA, bodies,
+                tail) requests the non-speculative switch allocator when the output VC has a
+                credit
+  ============  ===========================================================================
+
+  Transitions (evaluated every cycle, in this priority):
+
+  * a tail (or head-tail) flit leaves the FIFO: the VC releases its output VC and goes to
+    ``ROUTING`` when further flits remain in the FIFO after this pop (the next one is a head),
+    to ``WAIT_VC`` when the FIFO empties but a head is being written in the same cycle (its
+    route is taken from the link), otherwise to ``IDLE``. This covers a head-tail flit that
+    leaves in its first VA cycle through a speculative grant;
+  * ``IDLE`` and a head is written: ``WAIT_VC``, route registered from the link;
+  * ``ROUTING`` or ``WAIT_VC`` and VA grants an output VC: ``ACTIVE``;
+  * ``ROUTING`` without a VA grant: ``WAIT_VC``.
+
+  The non-atomic case (a tail followed by the next packet's head in the same FIFO) therefore
+  costs no cycle: the new head requests VA in the first cycle it is at the front.
+* registers: route port (``port_e``) of the packet at this router, lookahead routes for the
+  candidate outputs, QoS level (from the head; body flits carry their packet's level from here),
+  allocated output VC, escape-only flag (set for a packet on the escape VC 2).
+
+Lookahead: for each head, two candidate outputs are evaluated: the productive x port (E or W)
+and the productive y port (N or S), each giving the XY route at the neighbour behind it
+(``xy_route_next``); a head whose route is L keeps ``PORT_L``. When a head leaves, its ``route``
+field is replaced by the lookahead route of the port it leaves on; every other bit of the flit
+(payload, sideband, type) passes unchanged, and body and tail flits pass entirely unchanged. The
+computation sits in the buffer-write cycle (from the link) or, for a queued head, in its
+``ROUTING`` cycle (from the FIFO front); the allocation result only selects the prepared value.
+
+ST register: per input port one register of one flit (type, output VC, sideband, payload), loaded
+from the front of the granted VC when the input port receives a final switch grant. Datapath
+only, loaded with an enable, not reset.
+
+Credit return: a register per input port (``crd_valid``, ``crd_vc``) written in every cycle;
+``crd_valid`` is high in the cycle after a flit left the FIFO, with that flit's VC.
+
+VC classes and candidate filter
+-------------------------------
+
+The candidate output VCs of a head are a function of (input VC, selected output port,
+escape-only); the VC allocator masks them with the output VCs that are free at the selected
+port.
+
+==============================  =============================================================
+Input VC                        Candidate output VCs at the selected port
+==============================  =============================================================
+0 (request, normal class)       {0}: a request keeps its VC number at every hop
+1 (request, high-QoS class)     {1}
+2 (response, escape)            {2}: a packet on the escape VC stays on escape VCs
+3 (response, adaptive)          {2, 3} when the selected port is the XY port; {3} on a
+                                non-XY minimal port (used once adaptive routing is built)
+==============================  =============================================================
+
+In this release the selected port is always the XY port from the header and escape-only is set
+exactly for input VC 2, so a response on VC 3 may take VC 2 or VC 3 of its output, and a
+response on VC 2 only VC 2. A request stream keeps its VC and its XY path end to end, and the
+FIFOs keep its order.
+
+VC allocator (bsn_vc_alloc, bsn_vc_prio_mgr)
+--------------------------------------------
+
+Separable input-first, over ``P`` x ``NUM_VCS`` input VCs and the same number of output VCs
+(``P`` = 5 positions, absent ports never request and are never free).
+
+* Requests: every input VC in ``ROUTING`` or ``WAIT_VC`` requests its selected port with its
+  candidate mask, ANDed with the free mask of that port's output VCs. A head whose mask is empty
+  does not request (neither VA nor speculative SA).
+* Stage 1, per input VC: a ``NUM_VCS``:1 ``bsn_arb_prio`` over the masked candidates, with the
+  priority vector from the priority manager.
+* Stage 2, per output VC: a ``bsn_arb_rr`` over all input VCs whose stage-1 winner is that output
+  VC; its pointer moves past the winner on every grant. A stage-2 grant is final: the output VC
+  becomes allocated at the end of the cycle and the input VC goes to ``ACTIVE`` with that output
+  VC, whether or not its speculative switch request succeeds.
+* Centralized priority manager (``bsn_vc_prio_mgr``), after "High Performance and Energy
+  Efficiency in Network on Chip Design" (Yan, 2018), Chapter 3, section "CPMA in Virtual
+  Allocation", Algorithm 1: one unit gives every first-stage arbiter its priority vector, so that
+  input VCs requesting the same output port (and virtual network) get different output VCs as
+  their priority. Input VCs in ``WAIT_VC`` are ranked, per (requested port, virtual network), in
+  index order (port * 4 + vc); the input VC of rank r gets priority on the output VC
+  ``vnet * 2 + ((r + rot) mod 2)``, where ``rot`` toggles every cycle (the rotation for
+  fairness). The manager works from the registered state and route of the input VCs and its
+  priority vectors are registered: the vectors used in cycle t were computed in cycle t-1, so
+  they are ready at the start of the allocation cycle and the manager adds no logic to the
+  allocation path. A head in its first VA cycle therefore uses the vector of its VC index from
+  the previous cycle (still a valid one-hot priority; the coordination applies from its second
+  cycle, the cycles in which several heads compete). On the request network every input VC has
+  one candidate, so the priority only matters on the response network.
+
+Switch allocator (bsn_sw_alloc, bsn_sa_in_arb, bsn_sa_out_arb)
+--------------------------------------------------------------
+
+Two separable allocators run in parallel in the allocation cycle:
+
+* non-speculative: input VCs in ``ACTIVE`` with a flit at the front whose output VC has a credit
+  (a credit counter above zero, or a credit arriving on ``out_link.crd_valid`` for that VC in
+  the same cycle);
+* speculative: input VCs in ``ROUTING`` or ``WAIT_VC`` that request VA this cycle, for their
+  selected port.
+
+Non-speculative grants mask speculative ones per input port and per output port. A speculative
+grant is used only when the VA of the same VC succeeds in the same cycle and the output VC that VA
+granted has a credit (counter or same-cycle arrival). A speculative grant that is not used leaves
+its output port idle in that cycle.
+
+Stage 1, per input port (``bsn_sa_in_arb``), a ``NUM_VCS``:1 arbiter with cooperation priority
+("High Performance and Energy Efficiency in Network on Chip Design" (Yan, 2018), Chapter 4,
+section "Cooperation Priority Arbiter" and Figure 4.4): every input port has a predefined
+favoured output port, and the assignment rotates one position per cycle across the input ports:
+after reset input port i favours output port i, and in every following cycle input port i takes
+the favoured port that input port i-1 had (port order L, N, E, S, W, wrapping), so no two input
+ports favour the same output. Order of precedence within the input port: lifted requests (see
+age bound) first; then requests for the favoured output; then all others; round-robin among
+equals, with one pointer per input port that moves past the VC that receives the final grant. A
+lifted VC that is presented and loses at its output sets the pointer to itself, so the input port
+keeps presenting it until it is granted. The speculative allocator has its own stage-1 arbiters
+and pointers, without lifting.
+
+Stage 2, per output port (``bsn_sa_out_arb``), a ``P``:1 arbiter over the input ports' stage-1
+winners for that output, ranked by QoS level (``route_hdr_t.qos`` of the head; body and tail
+flits use the level registered from their head; higher wins), round-robin among equal levels. A
+lifted request ranks above every level; lifted requests are served round-robin with a pointer of
+their own, which moves only on a lifted grant. The speculative allocator's stage 2 ranks by QoS
+level only.
+
+Age bound. Every input VC has an age counter (0 to ``SA_AGE_BOUND``, saturating) of the
+consecutive switch-allocation losses of the flit at its front: it counts up in every cycle in
+which the VC makes a non-speculative request and does not receive the final grant (lost at its
+input port or at its output port, which is the one output of its packet), holds in cycles without
+a request, and clears when the VC is granted. A VC whose counter is at ``SA_AGE_BOUND`` is
+lifted: it wins its next request unless other lifted requests compete at the same input port or
+output port; among those it is served round-robin. Resulting worst wait of a non-speculative
+request that is present in every cycle (its credit, once there, stays, as only its own packet
+uses that output VC): ``SA_AGE_BOUND`` losses before it is lifted; then at its input port at most
+``NUM_VCS - 1`` lifted VCs ahead of it, and at its output port at most ``P - 1`` lifted input
+ports ahead of each of them, with one lifted grant per output per cycle, so it is granted at the
+latest in cycle ``SA_AGE_BOUND + NUM_VCS * P`` of its wait (``P`` = built ports). Server-mesh
+interior router: 16 + 4 * 5 = 36 cycles; corner router (and every edge-pair router):
+16 + 4 * 3 = 28 cycles. Speculative requests are not aged: a head that loses speculatively is
+either granted an output VC (and becomes a non-speculative request in the next cycle) or waits
+for one in VA, whose second stage is round-robin per output VC.
+
+Crossbar and output unit (bsn_router_output)
+--------------------------------------------
+
+Per output port:
+
+* the switch grant register (one-hot over the input ports, or zero) written from the final
+  switch grant; in the ST cycle it drives a one-hot AND-OR mux over the input ports' ST registers
+  into the output register;
+* the output register: ``valid`` (reset) and type, VC, payload, sideband (enable only), driving
+  ``out_link`` directly;
+* per output VC its allocation state (``FREE`` or ``ALLOCATED``, a named enum, reset ``FREE``)
+  and a ``bsn_credit_cnt`` of ``VC_DEPTH``. VA sets ``ALLOCATED`` at the end of the grant cycle;
+  the switch grant of the packet's tail sets ``FREE`` at the end of that cycle (a head-tail flit
+  granted speculatively never shows ``ALLOCATED``), so a new head may win VA in the next cycle.
+  The credit counter takes a credit on every switch grant to the VC and returns one on every
+  ``crd_valid`` for it; it is not reset on reallocation, so a credit that arrives in the cycle a
+  tail frees the VC and a new head claims it is kept.
+
+Credit round trip
+-----------------
+
+A flit in an output register in cycle c (on ``out_link``) is in the downstream FIFO at the end of
+c+1; at zero load it leaves there at the end of c+2, the downstream credit register returns it in
+c+3, and the link register delivers it on ``out_link.crd_valid`` in c+4. The switch allocator can
+use it in that same cycle c+4 (same-cycle arrival counts as a credit), and the counter holds it
+from c+5. So the credit is usable again at the output 4 cycles after the flit was in its output
+register (at most 5 by the specification). A flit sent on that credit is in the output register
+in c+6: one VC with ``VC_DEPTH`` credits sustains ``VC_DEPTH / 6`` flits per cycle between two
+routers (0.67 at 4 flits, 0.33 at 2), and a port with traffic on several VCs up to one flit per
+cycle. On a local port the loop depends on the NI's registers.
+
+Link register and mesh (bsn_link_reg, bsn_mesh)
+-----------------------------------------------
+
+``bsn_link_reg`` registers every forward field (``valid`` reset, the others enable-only on
+``valid``) and the credit return (``crd_valid`` reset, ``crd_vc`` enable-only) one cycle each.
+``bsn_mesh`` instantiates router (x, y) for node ``y * MESH_X + x``, a link register on each
+direction of each link between neighbours (E of (x, y) to W of (x+1, y), N of (x, y) to S of
+(x, y+1), and back), and connects ``local_in[n]`` and ``local_out[n]`` directly to the L port of
+router n. Ports at the mesh edge are not built; their inputs are tied to zero in the mesh.
+
+Reset
+-----
+
+Synchronous, active high, all control state: VC states ``IDLE``, FIFOs empty, route and output-VC
+registers of the VCs, credit return ``crd_valid`` low, output VC states ``FREE``, credit counters
+at ``VC_DEPTH``, switch grant registers zero, output ``valid`` low, link register ``valid`` and
+``crd_valid`` low, arbiter pointers, age counters zero, rotation of the cooperation priority to
+its initial assignment, priority manager vectors and rotation. Datapath registers (FIFO entries,
+ST registers, output and link register payloads, ``crd_vc``) are loaded with enables only and are
+not reset; no output is used while its ``valid`` is low. Flits and credits may arrive from the
+first cycle after ``rst`` falls; inputs are ignored while ``rst`` is high. Nothing relies on
+initial values.
+
+Timing structure
+----------------
+
+Target 1.6 ns at the slow ASAP7 corner. Every allocation input is a register output or a short
+decode of one: VC state, route, QoS, candidate masks, output VC state, credit availability
+(``bsn_credit_cnt`` registers its ``avail``), the credit return from a link or NI register, the
+priority manager's registered vectors, the rotation and pointer registers. The allocation cycle
+contains VA stage 1 and 2 in parallel with both switch allocators, then the grant combination,
+whose result goes to registers only (FIFO read pointers, VC state, output VC state, credit
+counters, age counters, pointers, switch grant register, ST register enables and select). The ST
+cycle contains only the crossbar mux; the buffer-write cycle only the FIFO write and the route
+and lookahead decode. The synthesis result is recorded below.
+
+Provisions for adaptive routing
+-------------------------------
+
+The congestion monitor and the adaptive route selector plug in without changes to the
+allocators:
+
+* the allocators take, per input VC, a selected output port and a candidate mask; the mask is a
+  function of (input VC, selected port, escape-only) in the input unit. The route selector will
+  provide the selected port (one of the two productive ports held as lookahead candidates) and
+  the escape-only flag, registered and refreshed while a head waits;
+* the lookahead routes for both productive directions are already computed and registered, so a
+  head leaving on either minimal port carries the right ``route`` field;
+* the output unit exposes, per output VC, the credit taken and credit returned strobes and the
+  credit count, which are the congestion monitor's inputs and the selector's free-credit inputs.
+
+Checkers
+--------
+
+Bound checker modules in ``dv/assert/`` (bind file ``bsn_router_bind.sv``, list
+``bsn_router_chk.f``), on the ports of the sub-units:
+
+* ``bsn_router_output_chk``: switch grant register one-hot or zero; no switch grant on an output
+  VC without a credit (counter or same-cycle arrival); VA allocates only a ``FREE`` output VC; a
+  tail is sent only on an ``ALLOCATED`` output VC (or one allocated in the same cycle); credit
+  counter never above ``VC_DEPTH``.
+* ``bsn_router_input_chk``: only the legal VC state transitions above; no write into a full FIFO
+  (unless it is read in the same cycle); no read of an empty FIFO; every flit read from a VC FIFO
+  is the oldest flit written into it and not yet read (a reference queue per VC), so no flit is
+  lost, duplicated or reordered; a head is only written into a VC whose last written flit was a
+  tail (or that is empty after reset); credit returned for every flit read, one cycle later.
+
+The port-level checks and the router and mesh testbenches are written separately from this
+specification (``dv/tb/router/``, ``dv/tb/mesh/``).
+
+Verification and measurements
+-----------------------------
+
+Filled in with the results of the runs; a figure not listed here was not measured.
