@@ -1,2 +1,9 @@
 -f rtl/bsn_pkg.f
 -f rtl/bsn_common.f
+rtl/ni/bsn_rob_ingress.sv
+rtl/ni/bsn_rob_slots.sv
+rtl/ni/bsn_rob_beats.sv
+rtl/ni/bsn_rob_order.sv
+rtl/ni/bsn_rob_rel_r.sv
+rtl/ni/bsn_rob_rel_b.sv
+rtl/ni/bsn_rob.sv

@@ -1,0 +1,290 @@
+// bsn_rob: response reorder buffer of the initiator NI.
+// Function: offers one free slot per cycle for each request packet (the slot is the network tag),
+// sinks response flits from both response VCs without backpressure, stores R beats in a 1R1W
+// RAM of one row per (slot, beat), and releases R beats and B responses per ordering stream in
+// allocation order: cut-through for R (the head slot streams beats as they arrive in order, with
+// a bypass around the RAM), one RLAST per transaction over split parts, one merged B per split
+// write, local DECERR for unmapped reads and writes. Retires each slot when accepted.
+// Latency: response head flit on net_in in cycle t, first beat in t+1: rvalid in t+3 (bypass).
+// Credit one cycle after each flit. Write response flit in t: bvalid in t+4. Offer ready again
+// one cycle after an allocation. Retire one cycle after the last handshake of the slot.
+// Handshakes: AXI R and B valid/ready; bsn_rob_if as its header states; credits on net_in.
+// Throughput: one flit in, one R beat out and one B out per cycle, one allocation per cycle.
+module bsn_rob
+  import bsn_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 64,   // slots; also the number of network tags
+    parameter int unsigned FLIT_W  = 128,  // also the AXI data width
+    parameter int unsigned ID_W    = 8,
+    parameter int unsigned STREAMS = 16    // ID-tracker slots per direction
+) (
+    // Clock and synchronous reset
+    input  logic                       clk,
+    input  logic                       rst,
+    // Slot reservation and retirement toward the request path
+           bsn_rob_if.rob              slot,
+    // Response flits from the local router
+           bsn_link_if.rx              net_in,
+    // AXI R channel of the initiator port
+    output logic          [  ID_W-1:0] rid,
+    output logic          [FLIT_W-1:0] rdata,
+    output logic          [       1:0] rresp,
+    output logic                       rlast,
+    output logic                       rvalid,
+    input  logic                       rready,
+    // AXI B channel of the initiator port
+    output logic          [  ID_W-1:0] bid,
+    output logic          [       1:0] bresp,
+    output logic                       bvalid,
+    input  logic                       bready
+);
+
+  localparam int unsigned SlotW = $clog2(ENTRIES);
+  localparam int unsigned StreamW = $clog2(STREAMS);
+  localparam int unsigned RamDepth = ENTRIES * MAX_PKT_BEATS;
+  localparam int unsigned RamWidth = FLIT_W + 2;
+  localparam int unsigned RamAddrW = $clog2(RamDepth);
+
+  if ((ENTRIES < 2) || (ENTRIES > (1 << TAG_W)) || ((ENTRIES & (ENTRIES - 1)) != 0))
+  begin : g_bad_entries
+    $error("bsn_rob: ENTRIES must be a power of two from 2 to 2**TAG_W");
+  end
+  if ((STREAMS < 2) || (STREAMS > (1 << STREAM_W)) || ((STREAMS & (STREAMS - 1)) != 0))
+  begin : g_bad_streams
+    $error("bsn_rob: STREAMS must be a power of two from 2 to 2**STREAM_W");
+  end
+  if (FLIT_W < RSP_HDR_USED_W) begin : g_bad_flit_w
+    $error("bsn_rob: FLIT_W must be at least 64");
+  end
+  if (ID_W < 1) begin : g_bad_id_w
+    $error("bsn_rob: ID_W must be at least 1");
+  end
+
+  // Ingress
+  logic                                     beat_valid;
+  logic [     SlotW-1:0]                    beat_slot;
+  logic [BEAT_OFS_W-1:0]                    beat_idx;
+  logic [    FLIT_W-1:0]                    beat_data;
+  logic [           1:0]                    beat_resp;
+  logic                                     wrsp_valid;
+  logic [     SlotW-1:0]                    wrsp_slot;
+  logic [           1:0]                    wrsp_resp;
+  // Slot table
+  logic                                     alloc_en;
+  logic [   ENTRIES-1:0]                    slot_free;
+  logic [   ENTRIES-1:0][         ID_W-1:0] slot_id;
+  logic [   ENTRIES-1:0][      StreamW-1:0] slot_stream;
+  logic [   ENTRIES-1:0][    PKT_LEN_W-1:0] slot_len;
+  logic [   ENTRIES-1:0]                    slot_last;
+  logic [   ENTRIES-1:0]                    slot_decerr;
+  logic [   ENTRIES-1:0]                    wr_done;
+  logic [   ENTRIES-1:0][              1:0] wr_resp;
+  // Beat map
+  logic [   ENTRIES-1:0][MAX_PKT_BEATS-1:0] beat_map;
+  logic [   ENTRIES-1:0][   BEAT_OFS_W-1:0] rel_beat;
+  logic [   ENTRIES-1:0]                    slot_ready;
+  // Order lists
+  logic [   STREAMS-1:0][        SlotW-1:0] rhead;
+  logic [   STREAMS-1:0]                    rnonempty;
+  logic [   STREAMS-1:0]                    rpop_oh;
+  logic [   STREAMS-1:0][        SlotW-1:0] bhead;
+  logic [   STREAMS-1:0]                    bnonempty;
+  logic [   STREAMS-1:0]                    bpop_oh;
+  // Release
+  logic                                     rel_valid;
+  logic [     SlotW-1:0]                    rel_slot;
+  logic                                     ram_rd_en;
+  logic [  RamAddrW-1:0]                    ram_rd_addr;
+  logic [  RamWidth-1:0]                    ram_rd_data;
+  logic                                     free_r_valid;
+  logic [   StreamW-1:0]                    free_r_stream;
+  logic [     SlotW-1:0]                    free_r_slot;
+  logic                                     free_b_valid;
+  logic [   StreamW-1:0]                    free_b_stream;
+  logic [     SlotW-1:0]                    free_b_slot;
+
+  bsn_rob_ingress #(
+      .ENTRIES(ENTRIES),
+      .FLIT_W (FLIT_W)
+  ) u_ingress (
+      .clk       (clk),
+      .rst       (rst),
+      .net_in    (net_in),
+      .beat_valid(beat_valid),
+      .beat_slot (beat_slot),
+      .beat_idx  (beat_idx),
+      .beat_data (beat_data),
+      .beat_resp (beat_resp),
+      .wrsp_valid(wrsp_valid),
+      .wrsp_slot (wrsp_slot),
+      .wrsp_resp (wrsp_resp)
+  );
+
+  bsn_rob_slots #(
+      .ENTRIES(ENTRIES),
+      .ID_W   (ID_W),
+      .STREAMS(STREAMS)
+  ) u_slots (
+      .clk         (clk),
+      .rst         (rst),
+      .free_valid  (slot.free_valid),
+      .free_slot   (slot.free_slot),
+      .alloc_valid (slot.alloc_valid),
+      .alloc_write (slot.alloc_write),
+      .alloc_id    (slot.alloc_id),
+      .alloc_stream(slot.alloc_stream),
+      .alloc_len   (slot.alloc_len),
+      .alloc_last  (slot.alloc_last),
+      .alloc_decerr(slot.alloc_decerr),
+      .alloc_en    (alloc_en),
+      .wrsp_valid  (wrsp_valid),
+      .wrsp_slot   (wrsp_slot),
+      .wrsp_resp   (wrsp_resp),
+      .lerr_valid  (slot.lerr_valid),
+      .lerr_slot   (slot.lerr_slot),
+      .free_r_valid(free_r_valid),
+      .free_r_slot (free_r_slot),
+      .free_b_valid(free_b_valid),
+      .free_b_slot (free_b_slot),
+      .slot_free   (slot_free),
+      .slot_id     (slot_id),
+      .slot_stream (slot_stream),
+      .slot_len    (slot_len),
+      .slot_last   (slot_last),
+      .slot_decerr (slot_decerr),
+      .wr_done     (wr_done),
+      .wr_resp     (wr_resp)
+  );
+
+  bsn_rob_beats #(
+      .ENTRIES(ENTRIES)
+  ) u_beats (
+      .clk            (clk),
+      .alloc_en       (alloc_en),
+      .alloc_slot     (slot.free_slot),
+      .alloc_rd_decerr(slot.alloc_decerr && !slot.alloc_write),
+      .beat_valid     (beat_valid),
+      .beat_slot      (beat_slot),
+      .beat_idx       (beat_idx),
+      .rel_valid      (rel_valid),
+      .rel_slot       (rel_slot),
+      .beat_map       (beat_map),
+      .rel_beat       (rel_beat),
+      .slot_ready     (slot_ready)
+  );
+
+  bsn_rob_order #(
+      .ENTRIES(ENTRIES),
+      .STREAMS(STREAMS)
+  ) u_order_r (
+      .clk        (clk),
+      .rst        (rst),
+      .push_valid (alloc_en && !slot.alloc_write),
+      .push_stream(slot.alloc_stream),
+      .push_slot  (slot.free_slot),
+      .pop_oh     (rpop_oh),
+      .head       (rhead),
+      .nonempty   (rnonempty)
+  );
+
+  bsn_rob_order #(
+      .ENTRIES(ENTRIES),
+      .STREAMS(STREAMS)
+  ) u_order_b (
+      .clk        (clk),
+      .rst        (rst),
+      .push_valid (alloc_en && slot.alloc_write),
+      .push_stream(slot.alloc_stream),
+      .push_slot  (slot.free_slot),
+      .pop_oh     (bpop_oh),
+      .head       (bhead),
+      .nonempty   (bnonempty)
+  );
+
+  // Data RAM: row {slot, beat} holds {RRESP, RDATA}. Every received beat is written in the cycle
+  // it leaves the ingress register; it is read at the earliest one cycle later.
+  bsn_ram_1r1w #(
+      .WIDTH(RamWidth),
+      .DEPTH(RamDepth)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (beat_valid),
+      .wr_addr({beat_slot, beat_idx}),
+      .wr_data({beat_resp, beat_data}),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  bsn_rob_rel_r #(
+      .ENTRIES(ENTRIES),
+      .FLIT_W (FLIT_W),
+      .ID_W   (ID_W),
+      .STREAMS(STREAMS)
+  ) u_rel_r (
+      .clk          (clk),
+      .rst          (rst),
+      .rhead        (rhead),
+      .rnonempty    (rnonempty),
+      .rpop_oh      (rpop_oh),
+      .slot_ready   (slot_ready),
+      .rel_beat     (rel_beat),
+      .slot_len     (slot_len),
+      .slot_last    (slot_last),
+      .slot_decerr  (slot_decerr),
+      .slot_id      (slot_id),
+      .slot_stream  (slot_stream),
+      .rel_valid    (rel_valid),
+      .rel_slot     (rel_slot),
+      .beat_valid   (beat_valid),
+      .beat_slot    (beat_slot),
+      .beat_idx     (beat_idx),
+      .beat_data    (beat_data),
+      .beat_resp    (beat_resp),
+      .ram_rd_en    (ram_rd_en),
+      .ram_rd_addr  (ram_rd_addr),
+      .ram_rd_data  (ram_rd_data),
+      .rid          (rid),
+      .rdata        (rdata),
+      .rresp        (rresp),
+      .rlast        (rlast),
+      .rvalid       (rvalid),
+      .rready       (rready),
+      .retire_valid (free_r_valid),
+      .retire_stream(free_r_stream),
+      .retire_slot  (free_r_slot)
+  );
+
+  bsn_rob_rel_b #(
+      .ENTRIES(ENTRIES),
+      .ID_W   (ID_W),
+      .STREAMS(STREAMS)
+  ) u_rel_b (
+      .clk          (clk),
+      .rst          (rst),
+      .bhead        (bhead),
+      .bnonempty    (bnonempty),
+      .bpop_oh      (bpop_oh),
+      .wr_done      (wr_done),
+      .wr_resp      (wr_resp),
+      .slot_last    (slot_last),
+      .slot_id      (slot_id),
+      .bid          (bid),
+      .bresp        (bresp),
+      .bvalid       (bvalid),
+      .bready       (bready),
+      .retire_valid (free_b_valid),
+      .retire_stream(free_b_stream),
+      .retire_slot  (free_b_slot)
+  );
+
+  assign slot.retire_r_valid  = free_r_valid;
+  assign slot.retire_r_stream = free_r_stream;
+  assign slot.retire_b_valid  = free_b_valid;
+  assign slot.retire_b_stream = free_b_stream;
+
+  // The free map and the beat map are observed by the bound checker only.
+  logic unused_state;
+  assign unused_state = ^{slot_free, beat_map};
+
+endmodule

@@ -1,0 +1,103 @@
+// bsn_rob_beats: beat-valid map and per-slot release state of the response reorder buffer.
+// Function: one valid bit per (slot, beat) for the R beats written to the data RAM; per slot the
+// release beat (index of the next beat to release, 0 at allocation) and a registered ready bit,
+// "the beat at the release beat is in the RAM and can be read". A local read DECERR slot gets an
+// all-ones row at allocation, so all its beats are ready at once.
+// Latency: a beat written in cycle t sets its bit and, if it is the release beat, the ready bit
+// for cycle t+1, when the RAM returns it. A release in cycle t advances the release beat and
+// gives the ready bit of the following beat in cycle t+1.
+// Handshakes: none. At most one allocation, one written beat and one release per cycle.
+// Implementation: the ready bit is computed per slot from the current row and release beat, for
+// both outcomes (released or not this cycle); the release of the slot, which comes late from the
+// R arbitration, only selects between them.
+module bsn_rob_beats
+  import bsn_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 64
+) (
+    // Clock
+    input  logic                                          clk,
+    // Allocation of a slot (clears its row; all ones for a local read DECERR)
+    input  logic                                          alloc_en,
+    input  logic [$clog2(ENTRIES)-1:0]                    alloc_slot,
+    input  logic                                          alloc_rd_decerr,
+    // Beat written to the data RAM this cycle
+    input  logic                                          beat_valid,
+    input  logic [$clog2(ENTRIES)-1:0]                    beat_slot,
+    input  logic [     BEAT_OFS_W-1:0]                    beat_idx,
+    // Release of the release beat of one slot this cycle
+    input  logic                                          rel_valid,
+    input  logic [$clog2(ENTRIES)-1:0]                    rel_slot,
+    // Per-slot state
+    output logic [        ENTRIES-1:0][MAX_PKT_BEATS-1:0] beat_map,
+    output logic [        ENTRIES-1:0][   BEAT_OFS_W-1:0] rel_beat,
+    output logic [        ENTRIES-1:0]                    slot_ready
+);
+
+  localparam int unsigned SlotW = $clog2(ENTRIES);
+
+  if (MAX_PKT_BEATS != (1 << BEAT_OFS_W)) begin : g_bad_beats
+    $error("bsn_rob_beats: MAX_PKT_BEATS must be 2**BEAT_OFS_W");
+  end
+
+  logic [      ENTRIES-1:0][MAX_PKT_BEATS-1:0] map_q;
+  logic [      ENTRIES-1:0][MAX_PKT_BEATS-1:0] map_d;
+  logic [      ENTRIES-1:0][   BEAT_OFS_W-1:0] rel_q;
+  logic [      ENTRIES-1:0][   BEAT_OFS_W-1:0] rel_d;
+  logic [      ENTRIES-1:0]                    ready_q;
+  logic [      ENTRIES-1:0]                    ready_d;
+  logic [MAX_PKT_BEATS-1:0]                    beat_oh;
+
+  always_comb begin
+    beat_oh           = '0;
+    beat_oh[beat_idx] = 1'b1;
+  end
+
+  // Row update: clear (or fill) at allocation, set the written beat.
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      map_d[e] = map_q[e];
+      if (alloc_en && (alloc_slot == SlotW'(e))) begin
+        map_d[e] = {MAX_PKT_BEATS{alloc_rd_decerr}};
+      end else if (beat_valid && (beat_slot == SlotW'(e))) begin
+        map_d[e] = map_q[e] | beat_oh;
+      end
+    end
+  end
+
+  // Release beat and ready bit. The written beat counts for the ready bit of the next cycle,
+  // because the RAM can return it from then on.
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      logic                  hit;
+      logic [BEAT_OFS_W-1:0] rel_next;
+      logic                  ready_stay;
+      logic                  ready_next;
+      hit        = beat_valid && (beat_slot == SlotW'(e));
+      rel_next   = rel_q[e] + BEAT_OFS_W'(1);
+      ready_stay = map_q[e][rel_q[e]] || (hit && (beat_idx == rel_q[e]));
+      ready_next = map_q[e][rel_next] || (hit && (beat_idx == rel_next));
+      rel_d[e]   = rel_q[e];
+      ready_d[e] = ready_stay;
+      if (alloc_en && (alloc_slot == SlotW'(e))) begin
+        rel_d[e]   = '0;
+        ready_d[e] = alloc_rd_decerr;
+      end else if (rel_valid && (rel_slot == SlotW'(e))) begin
+        rel_d[e]   = rel_next;
+        ready_d[e] = ready_next;
+      end
+    end
+  end
+
+  // Per-slot state is written at allocation before it is read, so it needs no reset.
+  always_ff @(posedge clk) begin
+    map_q   <= map_d;
+    rel_q   <= rel_d;
+    ready_q <= ready_d;
+  end
+
+  assign beat_map   = map_q;
+  assign rel_beat   = rel_q;
+  assign slot_ready = ready_q;
+
+endmodule

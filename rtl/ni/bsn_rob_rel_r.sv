@@ -1,0 +1,326 @@
+// bsn_rob_rel_r: R release of the response reorder buffer.
+// Function: per R stream, the head slot requests when its release beat is in the RAM (slot ready
+// bit) or is the beat in the ingress register (bypass). A priority arbiter over the streams keeps
+// the priority on a burst until its RLAST beat, then moves it round-robin; a stalled burst loses
+// the beat to the next ready stream. The granted beat is read from the RAM or taken from the
+// ingress register and enters a 4-entry R output queue that drives the AXI R channel.
+// Latency: bypass: beat in the ingress register in cycle t, rvalid in t+1. RAM: read issued in t,
+// data pushed at the end of t+1, rvalid in t+2. A slot's last beat accepted on R in cycle t gives
+// retire_r and the slot free request in cycle t+1.
+// Handshakes: AXI R valid/ready from the queue head, stable until accepted. A credit counter of
+// the queue depth, decremented per release and incremented per R handshake, guarantees space.
+// Hazards: the queue takes one push per cycle, so the bypass is disabled in the cycle after a RAM
+// read (whose data is pushed in that cycle); such a beat is read from the RAM later.
+module bsn_rob_rel_r
+  import bsn_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 64,
+    parameter int unsigned FLIT_W  = 128,
+    parameter int unsigned ID_W    = 8,
+    parameter int unsigned STREAMS = 16
+) (
+    // Clock and synchronous reset
+    input  logic                                                       clk,
+    input  logic                                                       rst,
+    // R order lists: head slot of every stream
+    input  logic [                   STREAMS-1:0][$clog2(ENTRIES)-1:0] rhead,
+    input  logic [                   STREAMS-1:0]                      rnonempty,
+    output logic [                   STREAMS-1:0]                      rpop_oh,
+    // Per-slot release state and attributes
+    input  logic [                   ENTRIES-1:0]                      slot_ready,
+    input  logic [                   ENTRIES-1:0][     BEAT_OFS_W-1:0] rel_beat,
+    input  logic [                   ENTRIES-1:0][      PKT_LEN_W-1:0] slot_len,
+    input  logic [                   ENTRIES-1:0]                      slot_last,
+    input  logic [                   ENTRIES-1:0]                      slot_decerr,
+    input  logic [                   ENTRIES-1:0][           ID_W-1:0] slot_id,
+    input  logic [                   ENTRIES-1:0][$clog2(STREAMS)-1:0] slot_stream,
+    // Release of one beat (to the per-slot release state)
+    output logic                                                       rel_valid,
+    output logic [           $clog2(ENTRIES)-1:0]                      rel_slot,
+    // Beat in the ingress register (bypass candidate)
+    input  logic                                                       beat_valid,
+    input  logic [           $clog2(ENTRIES)-1:0]                      beat_slot,
+    input  logic [                BEAT_OFS_W-1:0]                      beat_idx,
+    input  logic [                    FLIT_W-1:0]                      beat_data,
+    input  logic [                           1:0]                      beat_resp,
+    // Data RAM read port: {RRESP, RDATA}
+    output logic                                                       ram_rd_en,
+    output logic [$clog2(ENTRIES)+BEAT_OFS_W-1:0]                      ram_rd_addr,
+    input  logic [                    FLIT_W+1:0]                      ram_rd_data,
+    // AXI R channel
+    output logic [                      ID_W-1:0]                      rid,
+    output logic [                    FLIT_W-1:0]                      rdata,
+    output logic [                           1:0]                      rresp,
+    output logic                                                       rlast,
+    output logic                                                       rvalid,
+    input  logic                                                       rready,
+    // Retirement of a read slot, and the free request of its slot
+    output logic                                                       retire_valid,
+    output logic [           $clog2(STREAMS)-1:0]                      retire_stream,
+    output logic [           $clog2(ENTRIES)-1:0]                      retire_slot
+);
+
+  localparam int unsigned SlotW = $clog2(ENTRIES);
+  localparam int unsigned StreamW = $clog2(STREAMS);
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned CreditW = $clog2(QueueDepth + 1);
+
+  // R output queue entry.
+  typedef struct packed {
+    logic [FLIT_W-1:0]  data;
+    logic [1:0]         resp;
+    logic [ID_W-1:0]    id;
+    logic               last;      // RLAST
+    logic               slot_end;  // last beat of its slot: retire the slot when accepted
+    logic [SlotW-1:0]   slot;
+    logic [StreamW-1:0] stream;
+  } r_entry_t;
+
+  localparam int unsigned EntryW = $bits(r_entry_t);
+
+  // Per-slot and per-stream request terms
+  logic     [             ENTRIES-1:0]                 slot_at_end;
+  logic     [             STREAMS-1:0]                 head_ready;
+  logic     [             STREAMS-1:0]                 head_end;
+  logic     [             STREAMS-1:0]                 head_last;
+  logic     [             STREAMS-1:0][BEAT_OFS_W-1:0] head_beat;
+  logic     [             STREAMS-1:0]                 byp_hit;
+  logic                                                byp_beat_ok;
+  logic                                                credit_ok;
+  logic     [             STREAMS-1:0]                 req;
+  logic     [             STREAMS-1:0]                 gnt;
+  logic     [             STREAMS-1:0]                 prio_q;
+  logic     [             STREAMS-1:0]                 prio_d;
+  logic     [             STREAMS-1:0]                 gnt_rotated;
+  // Granted beat
+  logic                                                issue;
+  logic                                                issue_ram;
+  logic                                                issue_byp;
+  logic                                                issue_end;
+  logic                                                issue_rlast;
+  logic     [               SlotW-1:0]                 issue_slot;
+  logic     [          BEAT_OFS_W-1:0]                 issue_beat;
+  logic     [             StreamW-1:0]                 issue_stream;
+  // RAM read in flight (data returns in the next cycle)
+  logic                                                rd_pending_q;
+  logic     [               SlotW-1:0]                 rd_slot_q;
+  logic                                                rd_rlast_q;
+  logic                                                rd_end_q;
+  logic     [             StreamW-1:0]                 rd_stream_q;
+  // Output queue
+  r_entry_t                                            byp_entry;
+  r_entry_t                                            ram_entry;
+  r_entry_t                                            push_entry;
+  r_entry_t                                            head_entry;
+  logic                                                push;
+  logic                                                pop;
+  logic                                                q_empty;
+  logic                                                q_full;
+  logic     [$clog2(QueueDepth+1)-1:0]                 q_count;
+  logic     [             CreditW-1:0]                 credit_q;
+  logic     [             CreditW-1:0]                 credit_d;
+  // Retirement
+  logic                                                retire_valid_q;
+  logic     [             StreamW-1:0]                 retire_stream_q;
+  logic     [               SlotW-1:0]                 retire_slot_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Requests
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      slot_at_end[e] = rel_beat[e] == slot_len[e];
+    end
+  end
+
+  // Head state of each stream: one ENTRIES:1 selection per stream from registered state.
+  always_comb begin
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      head_ready[s] = rnonempty[s] && slot_ready[rhead[s]];
+      head_end[s]   = slot_at_end[rhead[s]];
+      head_last[s]  = slot_last[rhead[s]];
+      head_beat[s]  = rel_beat[rhead[s]];
+    end
+  end
+
+  // Bypass: the ingress beat is the release beat of its slot, its slot heads a stream, and no
+  // RAM read was issued in the previous cycle (its data takes the queue's push this cycle).
+  assign byp_beat_ok = beat_valid && !rd_pending_q && (rel_beat[beat_slot] == beat_idx);
+
+  always_comb begin
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      byp_hit[s] = byp_beat_ok && rnonempty[s] && (rhead[s] == beat_slot);
+    end
+  end
+
+  assign credit_ok = credit_q != '0;
+  assign req       = (head_ready | byp_hit) & {STREAMS{credit_ok}};
+
+  bsn_arb_prio #(
+      .N(STREAMS)
+  ) u_arb (
+      .req (req),
+      .prio(prio_q),
+      .gnt (gnt)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Granted beat
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    issue_slot   = '0;
+    issue_beat   = '0;
+    issue_stream = '0;
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      issue_slot   = issue_slot | ({SlotW{gnt[s]}} & rhead[s]);
+      issue_beat   = issue_beat | ({BEAT_OFS_W{gnt[s]}} & head_beat[s]);
+      issue_stream = issue_stream | ({StreamW{gnt[s]}} & StreamW'(s));
+    end
+  end
+
+  assign issue       = gnt != '0;
+  // A beat already in the RAM is never also the ingress beat, so the two are exclusive.
+  assign issue_ram   = (gnt & head_ready) != '0;
+  assign issue_byp   = issue && !issue_ram;
+  assign issue_end   = (gnt & head_end) != '0;
+  assign issue_rlast = (gnt & head_end & head_last) != '0;
+
+  assign rel_valid   = issue;
+  assign rel_slot    = issue_slot;
+  assign rpop_oh     = gnt & head_end;
+  assign ram_rd_en   = issue_ram;
+  assign ram_rd_addr = {issue_slot, issue_beat};
+
+  // Priority stays on a burst until its RLAST beat, then moves past the granted stream.
+  if (STREAMS == 1) begin : g_rotate_one
+    assign gnt_rotated = gnt;
+  end else begin : g_rotate
+    assign gnt_rotated = {gnt[STREAMS-2:0], gnt[STREAMS-1]};
+  end
+
+  always_comb begin
+    prio_d = prio_q;
+    if (issue) begin
+      prio_d = issue_rlast ? gnt_rotated : gnt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      prio_q       <= STREAMS'(1);
+      rd_pending_q <= 1'b0;
+    end else begin
+      prio_q       <= prio_d;
+      rd_pending_q <= issue_ram;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_ram) begin
+      rd_slot_q   <= issue_slot;
+      rd_rlast_q  <= issue_rlast;
+      rd_end_q    <= issue_end;
+      rd_stream_q <= issue_stream;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Output queue
+  // ---------------------------------------------------------------------------------------------
+  // Bypass entry: everything from the ingress register and the slot attributes of its slot, so
+  // that the late grant only enables the push.
+  always_comb begin
+    byp_entry.data     = beat_data;
+    byp_entry.resp     = beat_resp;
+    byp_entry.id       = slot_id[beat_slot];
+    byp_entry.slot_end = beat_idx == slot_len[beat_slot];
+    byp_entry.last     = byp_entry.slot_end && slot_last[beat_slot];
+    byp_entry.slot     = beat_slot;
+    byp_entry.stream   = slot_stream[beat_slot];
+  end
+
+  // RAM entry: a local DECERR slot returns zero data with DECERR instead of the RAM word.
+  always_comb begin
+    ram_entry.data     = ram_rd_data[FLIT_W-1:0];
+    ram_entry.resp     = ram_rd_data[FLIT_W+:2];
+    ram_entry.id       = slot_id[rd_slot_q];
+    ram_entry.last     = rd_rlast_q;
+    ram_entry.slot_end = rd_end_q;
+    ram_entry.slot     = rd_slot_q;
+    ram_entry.stream   = rd_stream_q;
+    if (slot_decerr[rd_slot_q]) begin
+      ram_entry.data = '0;
+      ram_entry.resp = RESP_DECERR;
+    end
+  end
+
+  assign push       = rd_pending_q || issue_byp;
+  assign push_entry = rd_pending_q ? ram_entry : byp_entry;
+  assign pop        = !q_empty && rready;
+
+  bsn_fifo #(
+      .WIDTH(EntryW),
+      .DEPTH(QueueDepth)
+  ) u_queue (
+      .clk      (clk),
+      .rst      (rst),
+      .push     (push),
+      .push_data(push_entry),
+      .full     (q_full),
+      .pop      (pop),
+      .pop_data (head_entry),
+      .empty    (q_empty),
+      .count    (q_count)
+  );
+
+  // Queue space: one credit per entry, taken at the release decision, returned at the handshake.
+  always_comb begin
+    credit_d = credit_q;
+    if (issue && !pop) begin
+      credit_d = credit_q - CreditW'(1);
+    end else if (pop && !issue) begin
+      credit_d = credit_q + CreditW'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      credit_q <= CreditW'(QueueDepth);
+    end else begin
+      credit_q <= credit_d;
+    end
+  end
+
+  assign rid    = head_entry.id;
+  assign rdata  = head_entry.data;
+  assign rresp  = head_entry.resp;
+  assign rlast  = head_entry.last;
+  assign rvalid = !q_empty;
+
+  // ---------------------------------------------------------------------------------------------
+  // Retirement: the slot's last beat was accepted.
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      retire_valid_q <= 1'b0;
+    end else begin
+      retire_valid_q <= pop && head_entry.slot_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      retire_stream_q <= head_entry.stream;
+      retire_slot_q   <= head_entry.slot;
+    end
+  end
+
+  assign retire_valid  = retire_valid_q;
+  assign retire_stream = retire_stream_q;
+  assign retire_slot   = retire_slot_q;
+
+  // The credit counter bounds the queue, so its full flag and count are not needed.
+  logic unused_queue;
+  assign unused_queue = ^{q_full, q_count};
+
+endmodule

@@ -1,0 +1,175 @@
+// bsn_rob_slots: slot table of the response reorder buffer.
+// Function: free map with the registered offer of the lowest-numbered free slot, capture of the
+// slot attributes at allocation (direction, AXI ID, stream, length, last part, local DECERR),
+// and the completion state of write slots (done bit and response, from a write response flit
+// or from a local decode-error completion).
+// Latency: free_valid and free_slot are registers; an allocation in cycle t removes the slot
+// from the offer of cycle t+1, and a free request in cycle t makes the slot offerable from t+1.
+// Attributes and completion state are registers, visible the cycle after the event.
+// Handshakes: alloc_valid is honoured only while free_valid (alloc_en is the accepted form).
+// Implementation: the lowest free slot is found by a log-depth first-one search (bsn_arb_prio
+// with priority position 0) and an OR-tree encoder, from the next free map, so the offer of the
+// cycle after an allocation already excludes the allocated slot.
+module bsn_rob_slots
+  import bsn_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 64,
+    parameter int unsigned ID_W    = 8,
+    parameter int unsigned STREAMS = 16
+) (
+    // Clock and synchronous reset
+    input  logic                                            clk,
+    input  logic                                            rst,
+    // Free slot offer
+    output logic                                            free_valid,
+    output logic [$clog2(ENTRIES)-1:0]                      free_slot,
+    // Allocation request and its accepted form
+    input  logic                                            alloc_valid,
+    input  logic                                            alloc_write,
+    input  logic [           ID_W-1:0]                      alloc_id,
+    input  logic [$clog2(STREAMS)-1:0]                      alloc_stream,
+    input  logic [      PKT_LEN_W-1:0]                      alloc_len,
+    input  logic                                            alloc_last,
+    input  logic                                            alloc_decerr,
+    output logic                                            alloc_en,
+    // Write completions: response flit, local decode error
+    input  logic                                            wrsp_valid,
+    input  logic [$clog2(ENTRIES)-1:0]                      wrsp_slot,
+    input  logic [                1:0]                      wrsp_resp,
+    input  logic                                            lerr_valid,
+    input  logic [$clog2(ENTRIES)-1:0]                      lerr_slot,
+    // Slot frees after retirement (read side and write side, both in one cycle allowed)
+    input  logic                                            free_r_valid,
+    input  logic [$clog2(ENTRIES)-1:0]                      free_r_slot,
+    input  logic                                            free_b_valid,
+    input  logic [$clog2(ENTRIES)-1:0]                      free_b_slot,
+    // Slot attributes (valid while the slot is busy)
+    output logic [        ENTRIES-1:0]                      slot_free,
+    output logic [        ENTRIES-1:0][           ID_W-1:0] slot_id,
+    output logic [        ENTRIES-1:0][$clog2(STREAMS)-1:0] slot_stream,
+    output logic [        ENTRIES-1:0][      PKT_LEN_W-1:0] slot_len,
+    output logic [        ENTRIES-1:0]                      slot_last,
+    output logic [        ENTRIES-1:0]                      slot_decerr,
+    // Write completion state
+    output logic [        ENTRIES-1:0]                      wr_done,
+    output logic [        ENTRIES-1:0][                1:0] wr_resp
+);
+
+  localparam int unsigned SlotW = $clog2(ENTRIES);
+  localparam int unsigned StreamW = $clog2(STREAMS);
+
+  logic [ENTRIES-1:0]                free_q;
+  logic [ENTRIES-1:0]                free_d;
+  logic                              free_valid_q;
+  logic [  SlotW-1:0]                free_slot_q;
+  logic [ENTRIES-1:0]                first_free;
+  logic [  SlotW-1:0]                first_free_idx;
+  logic [ENTRIES-1:0]                alloc_oh;
+  logic [ENTRIES-1:0]                release_oh;
+  logic [ENTRIES-1:0][     ID_W-1:0] id_q;
+  logic [ENTRIES-1:0][  StreamW-1:0] stream_q;
+  logic [ENTRIES-1:0][PKT_LEN_W-1:0] len_q;
+  logic [ENTRIES-1:0]                last_q;
+  logic [ENTRIES-1:0]                decerr_q;
+  logic [ENTRIES-1:0]                done_q;
+  logic [ENTRIES-1:0]                done_d;
+  logic [ENTRIES-1:0][          1:0] resp_q;
+  logic [ENTRIES-1:0][          1:0] resp_d;
+
+  assign alloc_en = alloc_valid && free_valid_q;
+
+  // One-hot forms of the slot events.
+  always_comb begin
+    alloc_oh   = '0;
+    release_oh = '0;
+    if (alloc_en) begin
+      alloc_oh[free_slot_q] = 1'b1;
+    end
+    if (free_r_valid) begin
+      release_oh[free_r_slot] = 1'b1;
+    end
+    if (free_b_valid) begin
+      release_oh[free_b_slot] = 1'b1;
+    end
+  end
+
+  // Next free map: a slot is never allocated and freed in the same cycle (a busy slot is not on
+  // offer), so the order of the two terms does not matter.
+  assign free_d = (free_q & ~alloc_oh) | release_oh;
+
+  bsn_arb_prio #(
+      .N(ENTRIES)
+  ) u_first_free (
+      .req (free_d),
+      .prio('0),
+      .gnt (first_free)
+  );
+
+  // One-hot to index: bit b of the index is the OR of the one-hot bits whose position has b set.
+  always_comb begin
+    first_free_idx = '0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      first_free_idx = first_free_idx | ({SlotW{first_free[e]}} & SlotW'(e));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      free_q       <= '1;
+      free_valid_q <= 1'b1;
+      free_slot_q  <= '0;
+    end else begin
+      free_q       <= free_d;
+      free_valid_q <= (free_d != '0);
+      free_slot_q  <= first_free_idx;
+    end
+  end
+
+  // Attributes: written at allocation only (no reset, read only while the slot is busy).
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (alloc_oh[e]) begin
+        id_q[e]     <= alloc_id;
+        stream_q[e] <= alloc_stream;
+        len_q[e]    <= alloc_write ? '0 : alloc_len;
+        last_q[e]   <= alloc_last;
+        decerr_q[e] <= alloc_decerr;
+      end
+    end
+  end
+
+  // Write completion: cleared at allocation, set by the response flit or the local DECERR
+  // completion (never both for one slot).
+  always_comb begin
+    done_d = done_q;
+    resp_d = resp_q;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (alloc_oh[e]) begin
+        done_d[e] = 1'b0;
+      end else if (wrsp_valid && (wrsp_slot == SlotW'(e))) begin
+        done_d[e] = 1'b1;
+        resp_d[e] = wrsp_resp;
+      end else if (lerr_valid && (lerr_slot == SlotW'(e))) begin
+        done_d[e] = 1'b1;
+        resp_d[e] = RESP_DECERR;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    done_q <= done_d;
+    resp_q <= resp_d;
+  end
+
+  assign free_valid  = free_valid_q;
+  assign free_slot   = free_slot_q;
+  assign slot_free   = free_q;
+  assign slot_id     = id_q;
+  assign slot_stream = stream_q;
+  assign slot_len    = len_q;
+  assign slot_last   = last_q;
+  assign slot_decerr = decerr_q;
+  assign wr_done     = done_q;
+  assign wr_resp     = resp_q;
+
+endmodule
