@@ -2,10 +2,10 @@
 //
 // Function: carries WIDTH-bit entries from the wr_clk domain to the rd_clk domain. DEPTH entries
 // in a flop array written on wr_clk, plus one output register on rd_clk.
-// Latency: an entry written in wr_clk cycle t reaches rd_valid after the write pointer crossing
-// (SYNC_STAGES rd_clk cycles plus up to one of sampling uncertainty), one cycle to update the
-// empty flag and one cycle to load the output register. Full rate: one transfer per cycle on
-// each side while the other side keeps up.
+// Latency: rd_valid rises SYNC_STAGES + 2 rd_clk edges after the write edge (the pointer
+// crossing, the empty flag, the output register; plus up to one edge of sampling uncertainty).
+// Full rate: one transfer per cycle on each side while the other keeps up, given DEPTH of at
+// least the pointer round trip (about 2 * SYNC_STAGES + 3 cycles).
 // Handshakes: valid/ready on both sides; a transfer happens when valid and ready are both high.
 // wr_ready is the registered not-full flag; rd_valid and rd_data are flop outputs and stay stable
 // while rd_valid is high and rd_ready is low.

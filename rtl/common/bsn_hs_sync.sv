@@ -4,8 +4,9 @@
 // four-phase request/acknowledge handshake. The word is captured in a source register when
 // src_valid && src_ready and held stable until the handshake completes; the request and the
 // acknowledge cross through bsn_sync_2ff, the data bus does not cross a synchronizer.
-// Latency: about SYNC_STAGES + 2 dst_clk cycles from the source capture to dst_valid; the source
-// is ready again after a full four-phase cycle, about 2 * (SYNC_STAGES + 1) cycles of each clock.
+// Latency: dst_valid rises SYNC_STAGES + 1 dst_clk edges after the source capture (plus up to
+// one of sampling uncertainty); the source is ready again after the four-phase cycle, which
+// takes 4 * SYNC_STAGES + 3 edges with equal clocks.
 // Handshakes: src_ready is low while a transfer is in flight (request high, or acknowledge not
 // yet returned low). dst_valid is a one-cycle pulse in the cycle that dst_data shows the new word;
 // dst_data holds it until the next transfer.
