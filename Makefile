@@ -51,7 +51,7 @@ lint-slang:
 
 format-check:
 	@echo "verible format check: $(words $(SV_FILES)) files"
-	@$(VERIBLE) --flagfile=lint/verible-format.flags --verify $(SV_FILES)
+	@$(VERIBLE) --flagfile=lint/verible-format.flags --inplace --verify $(SV_FILES)
 
 format:
 	@$(VERIBLE) --flagfile=lint/verible-format.flags --inplace $(SV_FILES)
