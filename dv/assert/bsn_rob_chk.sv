@@ -3,11 +3,12 @@
 // AXI: R and B valid held and payload stable until the handshake; RLAST exactly once per read
 // transaction, on its last beat (reference: per AXI ID, the queue of transaction lengths in
 // allocation order, summed over the parts of split bursts, the youngest possibly still open);
-// no R beat beyond the allocated beats of its ID, no B without an outstanding transaction. Release: no beat released twice, none before it arrived, none past the slot's
-// length. Network: one credit, on the flit's VC, in the cycle after each received flit, and no
-// other credit; no beat received twice. Slots: allocation only while free_valid and only of a
-// slot that the checker's own busy map holds free; the offer names a free slot; each slot
-// retires once per allocation, on the direction and stream it was allocated with.
+// no R beat beyond the allocated beats of its ID, no B without an outstanding transaction.
+// Release: no beat released twice, none before it arrived, none past the slot's length.
+// Network: one credit, on the flit's VC, in the cycle after each received flit, and no other
+// credit; no beat received twice. Slots: allocation only while free_valid and only of a slot
+// that the checker's own busy map holds free; the offer names a free slot; each slot retires
+// once per allocation, on the direction and stream it was allocated with.
 // Checks start after the first reset and are off while rst is high.
 module bsn_rob_chk
   import bsn_pkg::*;
