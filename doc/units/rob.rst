@@ -21,7 +21,8 @@ Parameter     Default    Meaning and legal range
                          16 (``2**STREAM_W``).
 ============  =========  ==================================================================
 
-Illegal values stop elaboration with ``$error``. Derived widths: ``SLOT_W = log2(ENTRIES)``,
+Illegal values stop elaboration with ``$error``. The ``bsn_rob_if`` and ``bsn_link_if`` instances
+connected to the unit must have the same ``ENTRIES``, ``ID_W``, ``STREAMS`` and ``FLIT_W``. Derived widths: ``SLOT_W = log2(ENTRIES)``,
 ``STREAM_IDX_W = log2(STREAMS)``, ``BEAT_W = log2(MAX_PKT_BEATS) = 4``.
 
 Ports
@@ -256,9 +257,11 @@ Throughput
 
 - Ingress: one flit per cycle on any mix of VCs, with no backpressure.
 - R: one beat per cycle with ``rready`` high, across slot and burst boundaries and across
-  streams, from the RAM as well as from the bypass. A beat that arrives in the cycle after a RAM
-  read cannot take the bypass; it is read from the RAM, and its stream then continues from the
-  RAM at one beat per cycle after one idle cycle.
+  streams, from the RAM as well as from the bypass. Two changes of source cost one idle cycle on
+  R each: from the bypass to a beat held in the RAM (a bypass beat is valid one cycle after its
+  release decision, a RAM beat two cycles after it), and from the RAM to the bypass (a beat that
+  arrives in the cycle after a RAM read cannot take the bypass; it is read from the RAM one cycle
+  later, and its stream then continues from the RAM at one beat per cycle).
 - B: one B (or internal write part) per cycle with ``bready`` high.
 - Allocation: one per cycle.
 
@@ -293,6 +296,26 @@ of a free slot; each slot retired exactly once per allocation.
 Verification status
 -------------------
 
-The unit testbench (``dv/tb/rob/``) is written from this document by another engineer. The
-designer's bring-up test ``rob_smoke`` is listed in ``dv/tests/lists/rob_smoke.list``; the
-results of the runs are given below as they are made.
+The unit testbench (``dv/tb/rob/``) is written from this document by another engineer. What the
+designer ran:
+
+- Lint: ``verilator --lint-only -Wall`` and ``slang -Wextra`` clean, and the Yosys elaboration
+  check (no latch, no undriven or multiply driven net) clean, on ``bsn_rob`` with matching
+  interfaces at server-mesh (64, 128, 8, 16) and edge-pair (8, 64, 4, 4) parameters. The unit is
+  not a shipped top, so ``make lint`` and ``make elab`` cover it only through the NI and NoC
+  tops.
+- Bring-up tests, ``make test LIST=rob_smoke``: builds ``rob_smoke`` (server-mesh parameters)
+  and ``rob_smoke_ep`` (edge-pair parameters), with the bound checkers of this unit and of the
+  common cells. ``smoke_latency`` (one read at zero load) measures 3 cycles from the head flit
+  on ``net_in`` to ``rvalid`` at both sizes. ``smoke_stream`` (eight 16-beat reads of one
+  stream, the first answered last) measures 128 beats in 129 cycles: one beat per cycle from the
+  RAM, with the one idle cycle of the change from the bypass to the RAM. ``smoke_random`` (2,000
+  random read and write transactions of one to three parts, split and interleaved response
+  packets on both VCs, out of order, local DECERR, 70 % ``rready`` and ``bready``, reorder
+  buffer often full) passes at both sizes. All six pass; further runs of ``smoke_random`` with
+  seeds 2 to 5 and three settings of backpressure and response delay also passed.
+- Not run: reset under traffic, formal proofs, coverage, ``make synth`` (which does not yet cover
+  this unit). A pre-placement synthesis outside the project flow, at server-mesh parameters
+  with the data RAM replaced by a register model, met 1.6 ns at the slow corner with 178 ps of
+  slack (about 50,000 cells without the RAM); its worst paths are the R release decision into
+  the R list heads and the RAM read address, and the free-slot search.

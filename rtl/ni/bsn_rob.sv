@@ -56,6 +56,11 @@ module bsn_rob
   if (FLIT_W < RSP_HDR_USED_W) begin : g_bad_flit_w
     $error("bsn_rob: FLIT_W must be at least 64");
   end
+  if ((slot.ENTRIES != ENTRIES) || (slot.ID_W != ID_W) || (slot.STREAMS != STREAMS) ||
+      (net_in.FLIT_W != FLIT_W))
+  begin : g_bad_if
+    $error("bsn_rob: the slot and link interfaces must have the parameters of the unit");
+  end
   if (ID_W < 1) begin : g_bad_id_w
     $error("bsn_rob: ID_W must be at least 1");
   end
