@@ -1,0 +1,285 @@
+// bsn_tgt_eject: request ejection of the target NI.
+// Function: one VC_DEPTH-flit FIFO per request VC (0: normal class, 1: high class), per-VC packet
+// state (at a packet boundary or inside an accepted packet), and one flit out per cycle over both
+// VCs. A packet is decided on its header (with 64-bit flits the first header flit is parked in a
+// per-VC register and the packet is decided on the second): it is accepted only when the tracker
+// has an entry of its class, its AR or AW skid buffer has room, and for a write the write data
+// buffer has len + 1 free beats; then the rest of it (the W beats) drains as it arrives. Packets
+// of a reserved type are consumed and dropped. Class selection: VC 1 wins a tie, except that
+// after HI_BURST high-class packets have passed a waiting low-class candidate, VC 0 wins every
+// tie until the tail of its packet leaves.
+// Latency: a flit on net_in is in its FIFO in the next cycle; the acceptance (acc_valid) of a
+// header is combinational from the FIFO head in that cycle. The credit of a flit that leaves a
+// FIFO is on net_in.crd_valid in the next cycle (a register); at most one credit per cycle.
+// Handshakes: net_in has no ready: the upstream router sends only on credits, so a FIFO never
+// overflows. acc_valid and beat_valid are single-cycle events, at most one of them per cycle.
+module bsn_tgt_eject
+  import bsn_pkg::*;
+  import bsn_tgt_pkg::*;
+#(
+    parameter int unsigned FLIT_W   = 128,
+    parameter int unsigned VC_DEPTH = 4
+) (
+    // Clock and synchronous reset
+    input  logic                          clk,
+    input  logic                          rst,
+    // Request link from the local router: flits in, credits out
+           bsn_link_if.rx                 net_in,
+    // Acceptance resources: tracker entry per class, AR/AW skid room, write data buffer space
+    input  logic                          hi_entry_ok,
+    input  logic                          lo_entry_ok,
+    input  logic                          ar_ready,
+    input  logic                          aw_ready,
+    input  logic          [WDB_CNT_W-1:0] wdb_free,
+    // Accepted request packet (one header per cycle at most)
+    output logic                          acc_valid,
+    output logic                          acc_hi,
+    output logic                          acc_write,
+    output req_hdr_t                      acc_hdr,
+    // W beat of an accepted write packet, with the VC it arrived on
+    output logic                          beat_valid,
+    output logic                          beat_hi,
+    output logic                          beat_last,
+    output logic          [   FLIT_W-1:0] beat_data,
+    output logic          [ FLIT_W/8-1:0] beat_strb
+);
+
+  localparam int unsigned SideW = FLIT_W / 8;
+  localparam int unsigned HdrFlits = req_hdr_flits(FLIT_W);
+  localparam int unsigned FifoW = $bits(flit_type_e) + SideW + FLIT_W;
+  localparam int unsigned NumReqVcs = 2;
+  localparam int unsigned VcLo = 0;
+  localparam int unsigned VcHi = 1;
+
+  if (FLIT_W != 64 && FLIT_W != 128) begin : g_bad_flit_w
+    $error("bsn_tgt_eject: FLIT_W must be 64 or 128");
+  end
+  if (VC_DEPTH < 2) begin : g_bad_vc_depth
+    $error("bsn_tgt_eject: VC_DEPTH must be at least 2");
+  end
+
+  typedef struct packed {
+    flit_type_e        ftype;
+    logic [SideW-1:0]  side;
+    logic [FLIT_W-1:0] data;
+  } ej_flit_t;
+
+  // Per-VC FIFO heads and decoded header
+  ej_flit_t                                         head         [NumReqVcs];
+  logic     [NumReqVcs-1:0]                         empty;
+  logic     [NumReqVcs-1:0]                         push;
+  logic     [NumReqVcs-1:0]                         gnt;
+  req_hdr_t                                         hdr          [NumReqVcs];
+  logic     [NumReqVcs-1:0]                         is_rd;
+  logic     [NumReqVcs-1:0]                         is_wr;
+  // Per-VC candidates: W beat of an accepted packet, first header flit, acceptable header
+  logic     [NumReqVcs-1:0]                         body_cand;
+  logic     [NumReqVcs-1:0]                         first_cand;
+  logic     [NumReqVcs-1:0]                         hdr_cand;
+  logic     [NumReqVcs-1:0]                         cand;
+  logic     [NumReqVcs-1:0]                         tail_pop;
+  // Per-VC packet state
+  logic     [NumReqVcs-1:0]                         in_pkt_q;
+  logic     [NumReqVcs-1:0]                         in_pkt_d;
+  logic     [NumReqVcs-1:0]                         drop_q;
+  logic     [NumReqVcs-1:0]                         drop_d;
+  // Starvation guard
+  logic     [ HI_CNT_W-1:0]                         hi_cnt_q;
+  logic     [ HI_CNT_W-1:0]                         hi_cnt_d;
+  logic                                             lo_prio_q;
+  logic                                             lo_prio_d;
+  // Credit return register
+  logic                                             crd_valid_q;
+  vc_t                                              crd_vc_q;
+  logic     [NumReqVcs-1:0]                         unused_full;
+  logic     [NumReqVcs-1:0][$clog2(VC_DEPTH+1)-1:0] unused_count;
+
+  // ---------------------------------------------------------------------------------------------
+  // Ejection FIFOs and per-VC packet decode
+  // ---------------------------------------------------------------------------------------------
+  for (genvar v = 0; v < NumReqVcs; v++) begin : g_vc
+    localparam vc_t ThisVc = (v == VcHi) ? VC_REQ_HIGH : VC_REQ_NORMAL;
+
+    ej_flit_t             push_flit;
+    logic     [HDR_W-1:0] hdr_bits;
+    logic                 hdr_avail;
+    logic                 entry_ok;
+    logic                 space_ok;
+    logic                 res_ok;
+
+    // Flits on response VCs are not expected here (reported by the checker) and not stored.
+    assign push[v]         = net_in.valid && (net_in.vc == ThisVc);
+    assign push_flit.ftype = net_in.ftype;
+    assign push_flit.side  = net_in.side;
+    assign push_flit.data  = net_in.data;
+
+    bsn_fifo #(
+        .WIDTH(FifoW),
+        .DEPTH(VC_DEPTH)
+    ) u_fifo (
+        .clk      (clk),
+        .rst      (rst),
+        .push     (push[v]),
+        .push_data(push_flit),
+        .full     (unused_full[v]),
+        .pop      (gnt[v]),
+        .pop_data (head[v]),
+        .empty    (empty[v]),
+        .count    (unused_count[v])
+    );
+
+    if (HdrFlits == 1) begin : g_hdr_one_flit
+      assign hdr_bits      = head[v].data;
+      assign hdr_avail     = !in_pkt_q[v] && !empty[v];
+      assign first_cand[v] = 1'b0;
+    end else begin : g_hdr_two_flits
+      // The first header flit (bits [63:0]) waits here for the second one; its credit is
+      // returned when it leaves the FIFO, and this register is the one extra slot beyond
+      // VC_DEPTH that holds it.
+      logic              hdr_lo_vld_q;
+      logic              hdr_lo_vld_d;
+      logic [FLIT_W-1:0] hdr_lo_q;
+
+      assign hdr_bits      = {head[v].data, hdr_lo_q};
+      assign hdr_avail     = !in_pkt_q[v] && hdr_lo_vld_q && !empty[v];
+      assign first_cand[v] = !in_pkt_q[v] && !hdr_lo_vld_q && !empty[v];
+
+      always_comb begin
+        hdr_lo_vld_d = hdr_lo_vld_q;
+        if (gnt[v] && first_cand[v]) begin
+          hdr_lo_vld_d = 1'b1;
+        end else if (gnt[v] && hdr_cand[v]) begin
+          hdr_lo_vld_d = 1'b0;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          hdr_lo_vld_q <= 1'b0;
+        end else begin
+          hdr_lo_vld_q <= hdr_lo_vld_d;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (gnt[v] && first_cand[v]) begin
+          hdr_lo_q <= head[v].data;
+        end
+      end
+    end
+
+    assign hdr[v]   = req_hdr_t'(hdr_bits);
+    assign is_rd[v] = (hdr[v].rt.pkt_type == PKT_RD_REQ);
+    assign is_wr[v] = (hdr[v].rt.pkt_type == PKT_WR_REQ);
+
+    // Acceptance at the packet boundary: everything the packet needs must be free now.
+    assign entry_ok = (v == VcHi) ? hi_entry_ok : lo_entry_ok;
+    assign space_ok = (wdb_free > WDB_CNT_W'(hdr[v].len));  // free >= len + 1
+
+    always_comb begin
+      if (is_rd[v]) begin
+        res_ok = entry_ok && ar_ready;
+      end else if (is_wr[v]) begin
+        res_ok = entry_ok && aw_ready && space_ok;
+      end else begin
+        // Reserved packet type: dropped, needs nothing.
+        res_ok = 1'b1;
+      end
+    end
+
+    assign hdr_cand[v]  = hdr_avail && res_ok;
+    assign body_cand[v] = in_pkt_q[v] && !empty[v];
+    assign cand[v]      = body_cand[v] || first_cand[v] || hdr_cand[v];
+    assign tail_pop[v]  = gnt[v] && !first_cand[v] && flit_is_tail(head[v].ftype);
+
+    // Packet state: a decided header opens the packet unless it is also the tail (a read);
+    // the tail of the packet closes it.
+    always_comb begin
+      in_pkt_d[v] = in_pkt_q[v];
+      drop_d[v]   = drop_q[v];
+      if (gnt[v] && hdr_cand[v]) begin
+        in_pkt_d[v] = !flit_is_tail(head[v].ftype);
+        drop_d[v]   = !(is_rd[v] || is_wr[v]);
+      end else if (gnt[v] && body_cand[v] && flit_is_tail(head[v].ftype)) begin
+        in_pkt_d[v] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_pkt_q <= '0;
+      drop_q   <= '0;
+    end else begin
+      in_pkt_q <= in_pkt_d;
+      drop_q   <= drop_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Class selection: one flit per cycle; VC 1 wins a tie unless the guard favours VC 0.
+  // ---------------------------------------------------------------------------------------------
+  assign gnt[VcHi] = cand[VcHi] && !(cand[VcLo] && lo_prio_q);
+  assign gnt[VcLo] = cand[VcLo] && !gnt[VcHi];
+
+  // Starvation guard: counts high-class packets that end while VC 0 is a losing candidate.
+  // While lo_prio_q is set VC 1 wins only when VC 0 has no candidate, so the count stays.
+  always_comb begin
+    hi_cnt_d  = hi_cnt_q;
+    lo_prio_d = lo_prio_q;
+    if (tail_pop[VcLo]) begin
+      hi_cnt_d  = '0;
+      lo_prio_d = 1'b0;
+    end else if (tail_pop[VcHi] && cand[VcLo]) begin
+      if (hi_cnt_q == HI_CNT_W'(HI_BURST - 1)) begin
+        hi_cnt_d  = '0;
+        lo_prio_d = 1'b1;
+      end else begin
+        hi_cnt_d = hi_cnt_q + HI_CNT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hi_cnt_q  <= '0;
+      lo_prio_q <= 1'b0;
+    end else begin
+      hi_cnt_q  <= hi_cnt_d;
+      lo_prio_q <= lo_prio_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Credit return: one credit for the flit that left a FIFO, from a register.
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      crd_valid_q <= 1'b0;
+      crd_vc_q    <= VC_REQ_NORMAL;
+    end else begin
+      crd_valid_q <= |gnt;
+      crd_vc_q    <= gnt[VcHi] ? VC_REQ_HIGH : VC_REQ_NORMAL;
+    end
+  end
+
+  assign net_in.crd_valid = crd_valid_q;
+  assign net_in.crd_vc = crd_vc_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Outputs: the granted VC's header or W beat.
+  // ---------------------------------------------------------------------------------------------
+  assign acc_valid  = (gnt[VcLo] && hdr_cand[VcLo] && (is_rd[VcLo] || is_wr[VcLo])) ||
+                      (gnt[VcHi] && hdr_cand[VcHi] && (is_rd[VcHi] || is_wr[VcHi]));
+  assign acc_hi = gnt[VcHi];
+  assign acc_write = gnt[VcHi] ? is_wr[VcHi] : is_wr[VcLo];
+  assign acc_hdr = gnt[VcHi] ? hdr[VcHi] : hdr[VcLo];
+
+  assign beat_valid = (gnt[VcLo] && body_cand[VcLo] && !drop_q[VcLo]) ||
+                      (gnt[VcHi] && body_cand[VcHi] && !drop_q[VcHi]);
+  assign beat_hi = gnt[VcHi];
+  assign beat_last = flit_is_tail(gnt[VcHi] ? head[VcHi].ftype : head[VcLo].ftype);
+  assign beat_data = gnt[VcHi] ? head[VcHi].data : head[VcLo].data;
+  assign beat_strb = gnt[VcHi] ? head[VcHi].side : head[VcLo].side;
+
+endmodule

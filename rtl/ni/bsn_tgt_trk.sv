@@ -1,0 +1,422 @@
+// bsn_tgt_trk: request tracker and AR/AW issue of the target NI.
+// Function: TRK_ENTRIES entries in flops. An accepted packet takes the lowest free entry; the low
+// class may take one only while more than HI_RESERVED are free and its count is below lo_cap
+// (0 = no cap). Reads are issued with ARID = entry index; writes with AWID = {source node id,
+// stream}, so one ordering stream keeps its order at the subordinate. Writes of one AWID form a
+// chain (head = oldest outstanding, tail = youngest, next index per entry): a B is matched
+// against the chain heads by AWID, and the successor becomes the head when the entry frees.
+// R lookups are direct by ARID. Entry fields and chain links are written in the cycle after
+// acceptance from a registered allocation record; AR and AW leave through skid buffers.
+// Latency: acc_valid in cycle t gives ARVALID or AWVALID in t+1 (skid buffer). The entry flags
+// (hi_entry_ok, lo_entry_ok) are registered from the next free count. Lookups are
+// combinational from the entry flops; frees take effect on the next clock edge.
+// Handshakes: acc_valid only while the entry flag of its class and the skid ready are high.
+// r_take / b_take consume the looked-up entry; r_last frees a read entry with its last beat.
+module bsn_tgt_trk
+  import bsn_pkg::*;
+  import bsn_tgt_pkg::*;
+#(
+    parameter int unsigned MESH_X      = 4,
+    parameter int unsigned X           = 0,
+    parameter int unsigned Y           = 0,
+    parameter int unsigned TGT_ID_W    = 8,
+    parameter int unsigned TRK_ENTRIES = 32,
+    parameter int unsigned HI_RESERVED = 4
+) (
+    // Clock and synchronous reset
+    input  logic                                clk,
+    input  logic                                rst,
+    // Low-class outstanding cap (register block, noc_clk); 0 = no cap
+    input  logic      [                    7:0] lo_cap,
+    // Entry availability per class and skid room, toward the ejection
+    output logic                                hi_entry_ok,
+    output logic                                lo_entry_ok,
+    output logic                                ar_ready,
+    output logic                                aw_ready,
+    // Accepted request packet
+    input  logic                                acc_valid,
+    input  logic                                acc_hi,
+    input  logic                                acc_write,
+    input  req_hdr_t                            acc_hdr,
+    // R lookup by ARID (direct), beat taken, last beat taken (frees the entry)
+    input  logic      [$clog2(TRK_ENTRIES)-1:0] r_idx,
+    output rsp_info_t                           r_info,
+    output logic      [         BEAT_OFS_W-1:0] r_beats,
+    input  logic                                r_take,
+    input  logic                                r_last,
+    // B lookup by AWID (oldest outstanding write of that AWID), B taken (frees the entry)
+    input  logic      [           TGT_ID_W-1:0] b_id,
+    output logic                                b_hit,
+    output rsp_info_t                           b_info,
+    input  logic                                b_take,
+    // AXI AR channel (manager)
+    output logic      [           TGT_ID_W-1:0] arid,
+    output addr_t                               araddr,
+    output logic      [                    7:0] arlen,
+    output logic      [                    2:0] arsize,
+    output logic      [                    1:0] arburst,
+    output logic                                arlock,
+    output logic      [                    3:0] arcache,
+    output logic      [                    2:0] arprot,
+    output logic      [                    3:0] arqos,
+    output logic                                arvalid,
+    input  logic                                arready,
+    // AXI AW channel (manager)
+    output logic      [           TGT_ID_W-1:0] awid,
+    output addr_t                               awaddr,
+    output logic      [                    7:0] awlen,
+    output logic      [                    2:0] awsize,
+    output logic      [                    1:0] awburst,
+    output logic                                awlock,
+    output logic      [                    3:0] awcache,
+    output logic      [                    2:0] awprot,
+    output logic      [                    3:0] awqos,
+    output logic                                awvalid,
+    input  logic                                awready
+);
+
+  localparam int unsigned IdxW = $clog2(TRK_ENTRIES);
+  localparam int unsigned CntW = $clog2(TRK_ENTRIES + 1);
+  localparam int unsigned SrcIdW = TGT_ID_W - STREAM_W;
+  localparam logic [CntW-1:0] CntAll = CntW'(TRK_ENTRIES);
+  localparam logic [CntW-1:0] CntReserved = CntW'(HI_RESERVED);
+
+  if (TRK_ENTRIES < 2) begin : g_bad_entries
+    $error("bsn_tgt_trk: TRK_ENTRIES must be at least 2");
+  end
+  if (IdxW > TGT_ID_W) begin : g_bad_arid
+    $error("bsn_tgt_trk: ARID (entry index) does not fit TGT_ID_W");
+  end
+  if (HI_RESERVED < 1 || HI_RESERVED >= TRK_ENTRIES) begin : g_bad_reserved
+    $error("bsn_tgt_trk: HI_RESERVED must be in 1 .. TRK_ENTRIES-1");
+  end
+  if (STREAM_W >= TGT_ID_W) begin : g_bad_awid_stream
+    $error("bsn_tgt_trk: AWID {source node, stream} does not fit TGT_ID_W");
+  end else if (MESH_X > (1 << SrcIdW) || (Y * MESH_X + X) >= (1 << SrcIdW)) begin : g_bad_awid
+    $error("bsn_tgt_trk: source node id of the AWID does not fit TGT_ID_W - STREAM_W bits");
+  end
+
+  // AR and AW skid buffer payload
+  typedef struct packed {
+    logic [TGT_ID_W-1:0] id;
+    addr_t               addr;
+    logic [7:0]          len;
+    logic [2:0]          size;
+    logic [1:0]          burst;
+    logic                lock;
+    logic [3:0]          cache;
+    logic [2:0]          prot;
+    logic [3:0]          qos;
+  } ax_t;
+
+  // Allocation record, written into the entry in the cycle after acceptance
+  typedef struct packed {
+    logic [IdxW-1:0]     idx;
+    logic                write;
+    logic                hi;
+    rsp_info_t           info;
+    logic [TGT_ID_W-1:0] awid;
+  } alloc_rec_t;
+
+  // Free vector and counts
+  logic       [TRK_ENTRIES-1:0] free_q;
+  logic       [TRK_ENTRIES-1:0] free_d;
+  logic       [       CntW-1:0] free_cnt_q;
+  logic       [       CntW-1:0] free_cnt_d;
+  logic       [       CntW-1:0] lo_cnt_q;
+  logic       [       CntW-1:0] lo_cnt_d;
+  logic                         hi_ok_q;
+  logic                         lo_room_q;
+  logic                         lo_cap_ok_q;
+  logic       [       IdxW-1:0] alloc_idx_w;
+  logic                         alloc;
+  // Allocation record
+  logic                         rec_valid_q;
+  alloc_rec_t                   rec_q;
+  alloc_rec_t                   rec_d;
+  logic       [   TGT_ID_W-1:0] acc_awid;
+  node_id_t                     acc_src_node;
+  // Entry table (flops)
+  rsp_info_t                    ent_info_q      [TRK_ENTRIES];
+  logic       [TRK_ENTRIES-1:0] ent_hi_q;
+  logic       [TRK_ENTRIES-1:0] ent_head_q;
+  logic       [TRK_ENTRIES-1:0] ent_tail_q;
+  logic       [   TGT_ID_W-1:0] ent_awid_q      [TRK_ENTRIES];
+  logic       [       IdxW-1:0] ent_next_q      [TRK_ENTRIES];
+  logic       [ BEAT_OFS_W-1:0] ent_beats_q     [TRK_ENTRIES];
+  // Lookups and frees
+  logic       [TRK_ENTRIES-1:0] b_match;
+  logic       [       IdxW-1:0] b_idx;
+  logic       [TRK_ENTRIES-1:0] r_free_oh;
+  logic       [TRK_ENTRIES-1:0] b_free_oh;
+  logic       [TRK_ENTRIES-1:0] tail_match;
+  logic                         rec_appends;
+  logic       [       IdxW-1:0] rec_prev_tail;
+  logic                         r_free;
+  logic                         b_free;
+  logic                         r_free_lo;
+  logic                         b_free_lo;
+  // Skid buffers
+  ax_t                          ar_in;
+  ax_t                          aw_in;
+  ax_t                          ar_out;
+  ax_t                          aw_out;
+  logic                         unused_acc_hdr;
+  node_id_t                     unused_src_node;
+
+  // ---------------------------------------------------------------------------------------------
+  // Allocation: lowest free entry (priority encoder over the free vector flops)
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    alloc_idx_w = '0;
+    for (int i = TRK_ENTRIES - 1; i >= 0; i--) begin
+      if (free_q[i]) begin
+        alloc_idx_w = IdxW'(i);
+      end
+    end
+  end
+
+  assign alloc  = acc_valid;
+  assign r_free = r_take && r_last;
+  assign b_free = b_take && b_hit;
+
+  always_comb begin
+    r_free_oh        = '0;
+    b_free_oh        = '0;
+    r_free_oh[r_idx] = r_free;
+    b_free_oh[b_idx] = b_free;
+  end
+
+  always_comb begin
+    free_d = (free_q | r_free_oh | b_free_oh);
+    if (alloc) begin
+      free_d[alloc_idx_w] = 1'b0;
+    end
+  end
+
+  assign r_free_lo = r_free && !ent_hi_q[r_idx];
+  assign b_free_lo = b_free && !ent_hi_q[b_idx];
+
+  always_comb begin
+    free_cnt_d = free_cnt_q + CntW'(r_free) + CntW'(b_free) - CntW'(alloc);
+  end
+
+  always_comb begin
+    lo_cnt_d = lo_cnt_q + CntW'(alloc && !acc_hi) - CntW'(r_free_lo) - CntW'(b_free_lo);
+  end
+
+  // Class flags registered from the next counts, so acceptance sees flops only. lo_cap is
+  // sampled one cycle late, which only delays the effect of a new cap by a cycle.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      free_q      <= '1;
+      free_cnt_q  <= CntAll;
+      lo_cnt_q    <= '0;
+      hi_ok_q     <= 1'b1;
+      lo_room_q   <= 1'b1;
+      lo_cap_ok_q <= 1'b0;
+    end else begin
+      free_q      <= free_d;
+      free_cnt_q  <= free_cnt_d;
+      lo_cnt_q    <= lo_cnt_d;
+      hi_ok_q     <= (free_cnt_d != '0);
+      lo_room_q   <= (free_cnt_d > CntReserved);
+      lo_cap_ok_q <= (lo_cap == '0) || (32'(lo_cnt_d) < 32'(lo_cap));
+    end
+  end
+
+  assign hi_entry_ok = hi_ok_q;
+  assign lo_entry_ok = lo_room_q && lo_cap_ok_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Allocation record: response fields and AWID of the accepted packet
+  // ---------------------------------------------------------------------------------------------
+  // Source node id = src_y * MESH_X + src_x: a multiply by a constant.
+  assign acc_src_node = node_id_t'(acc_hdr.rt.src_y) * node_id_t'(MESH_X) +
+                        node_id_t'(acc_hdr.rt.src_x);
+  assign acc_awid = {acc_src_node[SrcIdW-1:0], acc_hdr.txn.stream};
+
+  always_comb begin
+    rec_d.idx         = alloc_idx_w;
+    rec_d.write       = acc_write;
+    rec_d.hi          = acc_hi;
+    rec_d.info.src_x  = acc_hdr.rt.src_x;
+    rec_d.info.src_y  = acc_hdr.rt.src_y;
+    rec_d.info.route  = xy_route(coord_t'(X), coord_t'(Y), acc_hdr.rt.src_x, acc_hdr.rt.src_y);
+    rec_d.info.tag    = acc_hdr.txn.tag;
+    rec_d.info.stream = acc_hdr.txn.stream;
+    rec_d.info.qos    = acc_hdr.rt.qos;
+    rec_d.awid        = acc_awid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rec_valid_q <= 1'b0;
+    end else begin
+      rec_valid_q <= alloc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      rec_q <= rec_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Write ordering chains. The record appends after the tail of its AWID; a tail that frees in
+  // this cycle (its B is taken) does not count, so the record then becomes the head itself.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int i = 0; i < TRK_ENTRIES; i++) begin
+      tail_match[i] = ent_tail_q[i] && (ent_awid_q[i] == rec_q.awid) && !b_free_oh[i];
+    end
+  end
+
+  assign rec_appends = rec_valid_q && rec_q.write && (tail_match != '0);
+
+  always_comb begin
+    rec_prev_tail = '0;
+    for (int i = 0; i < TRK_ENTRIES; i++) begin
+      if (tail_match[i]) begin
+        rec_prev_tail = IdxW'(i);
+      end
+    end
+  end
+
+  // B lookup: parallel compare against the chain heads (at most one head per AWID).
+  always_comb begin
+    for (int i = 0; i < TRK_ENTRIES; i++) begin
+      b_match[i] = ent_head_q[i] && (ent_awid_q[i] == b_id);
+    end
+  end
+
+  always_comb begin
+    b_idx = '0;
+    for (int i = 0; i < TRK_ENTRIES; i++) begin
+      if (b_match[i]) begin
+        b_idx = IdxW'(i);
+      end
+    end
+  end
+
+  assign b_hit   = (b_match != '0);
+  assign b_info  = ent_info_q[b_idx];
+  assign r_info  = ent_info_q[r_idx];
+  assign r_beats = ent_beats_q[r_idx];
+
+  // Head and tail flags: reset (control state). A freed write passes the head to its successor.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ent_head_q <= '0;
+      ent_tail_q <= '0;
+    end else begin
+      if (b_free) begin
+        ent_head_q[b_idx] <= 1'b0;
+        ent_tail_q[b_idx] <= 1'b0;
+        if (!ent_tail_q[b_idx]) begin
+          ent_head_q[ent_next_q[b_idx]] <= 1'b1;
+        end
+      end
+      if (rec_appends) begin
+        ent_tail_q[rec_prev_tail] <= 1'b0;
+      end
+      if (rec_valid_q && rec_q.write) begin
+        ent_head_q[rec_q.idx] <= !rec_appends;
+        ent_tail_q[rec_q.idx] <= 1'b1;
+      end
+    end
+  end
+
+  // Entry fields: datapath, written from the record; next link written on append.
+  always_ff @(posedge clk) begin
+    if (rec_valid_q) begin
+      ent_info_q[rec_q.idx] <= rec_q.info;
+      ent_hi_q[rec_q.idx]   <= rec_q.hi;
+      ent_awid_q[rec_q.idx] <= rec_q.awid;
+    end
+    if (rec_appends) begin
+      ent_next_q[rec_prev_tail] <= rec_q.idx;
+    end
+  end
+
+  // R beats returned per entry: the beat offset of the next response packet of that read.
+  always_ff @(posedge clk) begin
+    if (rec_valid_q) begin
+      ent_beats_q[rec_q.idx] <= '0;
+    end
+    if (r_take) begin
+      ent_beats_q[r_idx] <= ent_beats_q[r_idx] + BEAT_OFS_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // AR and AW issue through skid buffers (registered valid, payload and ready)
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    ar_in.id    = TGT_ID_W'(alloc_idx_w);
+    ar_in.addr  = acc_hdr.addr;
+    ar_in.len   = 8'(acc_hdr.len);
+    ar_in.size  = acc_hdr.size;
+    ar_in.burst = acc_hdr.burst;
+    ar_in.lock  = acc_hdr.lock;
+    ar_in.cache = acc_hdr.cache;
+    ar_in.prot  = acc_hdr.prot;
+    ar_in.qos   = acc_hdr.axqos;
+    aw_in       = ar_in;
+    aw_in.id    = acc_awid;
+  end
+
+  bsn_skid_buf #(
+      .WIDTH($bits(ax_t))
+  ) u_ar_skid (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (acc_valid && !acc_write),
+      .in_ready (ar_ready),
+      .in_data  (ar_in),
+      .out_valid(arvalid),
+      .out_ready(arready),
+      .out_data (ar_out)
+  );
+
+  bsn_skid_buf #(
+      .WIDTH($bits(ax_t))
+  ) u_aw_skid (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (acc_valid && acc_write),
+      .in_ready (aw_ready),
+      .in_data  (aw_in),
+      .out_valid(awvalid),
+      .out_ready(awready),
+      .out_data (aw_out)
+  );
+
+  assign arid = ar_out.id;
+  assign araddr = ar_out.addr;
+  assign arlen = ar_out.len;
+  assign arsize = ar_out.size;
+  assign arburst = ar_out.burst;
+  assign arlock = ar_out.lock;
+  assign arcache = ar_out.cache;
+  assign arprot = ar_out.prot;
+  assign arqos = ar_out.qos;
+  assign awid = aw_out.id;
+  assign awaddr = aw_out.addr;
+  assign awlen = aw_out.len;
+  assign awsize = aw_out.size;
+  assign awburst = aw_out.burst;
+  assign awlock = aw_out.lock;
+  assign awcache = aw_out.cache;
+  assign awprot = aw_out.prot;
+  assign awqos = aw_out.qos;
+
+  // Header fields the tracker does not use (routing of the request, reserved bits), and node id
+  // bits above the AWID's source field (zero in the shipped configurations; checker).
+  assign unused_acc_hdr  = ^{acc_hdr.rsvd, acc_hdr.rt.vnet, acc_hdr.rt.pkt_type, acc_hdr.rt.dst_x,
+                            acc_hdr.rt.dst_y, acc_hdr.rt.route, acc_hdr.rt.mcast,
+                            acc_hdr.rt.poison, acc_hdr.txn.rsvd};
+  assign unused_src_node = acc_src_node;
+
+endmodule
