@@ -1,0 +1,2 @@
+dv/assert/bsn_tgt_ni_chk.sv
+dv/assert/bsn_tgt_ni_bind.sv

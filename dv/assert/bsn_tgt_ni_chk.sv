@@ -1,0 +1,248 @@
+// Bound checker of bsn_tgt_ni (bound into every instance by bsn_tgt_ni_bind.sv).
+//
+// AXI manager: AWVALID, WVALID and ARVALID hold with stable payload until READY; AXI valids and
+// net_out.valid are never unknown out of reset. W: every beat follows the handshake of its AW in
+// an earlier cycle, and WLAST closes each burst after AWLEN + 1 beats. IDs: ARIDs are entry
+// indices, distinct among outstanding reads; RID and BID name outstanding requests (subordinate).
+// Request link: flits only on VC 0 and 1, heads only of read and write requests, source node ids
+// that fit the AWID, no flit beyond VC_DEPTH uncredited (upstream), and never more credits
+// returned than flits received (one credit per ejected flit). Response link: flits only on VC 2
+// and 3, never more than VC_DEPTH uncredited (no flit without credit).
+// Tracker (reference model from the acceptance and free events): no allocation of an entry in
+// use, no free of an idle entry, low-class entries at most TRK_ENTRIES - HI_RESERVED, and a
+// low-class packet accepted only below lo_cap (as sampled in the previous cycle) or with cap 0.
+// Checks start after the first reset and are off while rst is high.
+module bsn_tgt_ni_chk
+  import bsn_pkg::*;
+#(
+    parameter int unsigned MESH_X      = 4,
+    parameter int unsigned FLIT_W      = 128,
+    parameter int unsigned VC_DEPTH    = 4,
+    parameter int unsigned TGT_ID_W    = 8,
+    parameter int unsigned TRK_ENTRIES = 32,
+    parameter int unsigned HI_RESERVED = 4
+) (
+    input logic                                 clk,
+    input logic                                 rst,
+    // Request link
+    input logic                                 in_valid,
+    input flit_type_e                           in_ftype,
+    input vc_t                                  in_vc,
+    input logic       [             FLIT_W-1:0] in_data,
+    input logic                                 in_crd_valid,
+    input vc_t                                  in_crd_vc,
+    // Response link
+    input logic                                 out_valid,
+    input vc_t                                  out_vc,
+    input logic                                 out_crd_valid,
+    input vc_t                                  out_crd_vc,
+    // AXI AW, W, B
+    input logic       [           TGT_ID_W-1:0] awid,
+    input addr_t                                awaddr,
+    input logic       [                    7:0] awlen,
+    input logic       [                    2:0] awsize,
+    input logic       [                    1:0] awburst,
+    input logic                                 awlock,
+    input logic       [                    3:0] awcache,
+    input logic       [                    2:0] awprot,
+    input logic       [                    3:0] awqos,
+    input logic                                 awvalid,
+    input logic                                 awready,
+    input logic       [             FLIT_W-1:0] wdata,
+    input logic       [           FLIT_W/8-1:0] wstrb,
+    input logic                                 wlast,
+    input logic                                 wvalid,
+    input logic                                 wready,
+    input logic       [           TGT_ID_W-1:0] bid,
+    input logic                                 bvalid,
+    input logic                                 bready,
+    // AXI AR, R
+    input logic       [           TGT_ID_W-1:0] arid,
+    input addr_t                                araddr,
+    input logic       [                    7:0] arlen,
+    input logic       [                    2:0] arsize,
+    input logic       [                    1:0] arburst,
+    input logic                                 arlock,
+    input logic       [                    3:0] arcache,
+    input logic       [                    2:0] arprot,
+    input logic       [                    3:0] arqos,
+    input logic                                 arvalid,
+    input logic                                 arready,
+    input logic       [           TGT_ID_W-1:0] rid,
+    input logic                                 rlast,
+    input logic                                 rvalid,
+    input logic                                 rready,
+    // Low-class cap
+    input logic       [                    7:0] lo_cap,
+    // Tracker events: acceptance with its entry, frees by R (last beat) and B
+    input logic                                 acc_valid,
+    input logic                                 acc_hi,
+    input logic       [$clog2(TRK_ENTRIES)-1:0] alloc_idx,
+    input logic                                 r_free,
+    input logic       [$clog2(TRK_ENTRIES)-1:0] r_free_idx,
+    input logic                                 b_free,
+    input logic       [$clog2(TRK_ENTRIES)-1:0] b_free_idx
+);
+
+  localparam int unsigned SrcIdW = TGT_ID_W - STREAM_W;
+  localparam int unsigned NumIds = 1 << TGT_ID_W;
+
+  bit                reset_seen;
+  // Link credit models
+  int unsigned       in_held    [          2];
+  int unsigned       out_held   [          4];
+  // AXI models
+  int unsigned       aw_done;
+  int unsigned       w_bursts;
+  int unsigned       w_beat;
+  int unsigned       aw_len_q   [          $];
+  bit                rd_out     [     NumIds];
+  int unsigned       wr_out     [     NumIds];
+  // Tracker model
+  bit                ent_busy   [TRK_ENTRIES];
+  bit                ent_lo     [TRK_ENTRIES];
+  int unsigned       lo_used;
+  logic        [7:0] lo_cap_q;
+  route_hdr_t        in_rt;
+
+  initial reset_seen = 1'b0;
+
+  assign in_rt = route_hdr_t'(in_data[ROUTE_HDR_W-1:0]);
+
+  task automatic err(string msg);
+    $error("bsn_tgt_ni_chk: %s", msg);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen = 1'b1;
+      in_held    = '{default: 0};
+      out_held   = '{default: 0};
+      aw_done    = 0;
+      w_bursts   = 0;
+      w_beat     = 0;
+      aw_len_q.delete();
+      rd_out   = '{default: 0};
+      wr_out   = '{default: 0};
+      ent_busy = '{default: 0};
+      ent_lo   = '{default: 0};
+      lo_used  = 0;
+      lo_cap_q <= lo_cap;
+    end else if (reset_seen) begin
+      // Request link: upstream sends only on credits; credits only for flits held.
+      if (in_valid) begin
+        if (in_vc > VC_REQ_HIGH) begin
+          err($sformatf("request flit on VC %0d", in_vc));
+        end else begin
+          if (in_held[in_vc[0]] >= VC_DEPTH) err("request flit beyond VC_DEPTH uncredited");
+          in_held[in_vc[0]]++;
+        end
+        if (flit_is_head(in_ftype)) begin
+          if (in_rt.pkt_type != PKT_RD_REQ && in_rt.pkt_type != PKT_WR_REQ) begin
+            err($sformatf("request packet of type %0d", in_rt.pkt_type));
+          end
+          if (int'(in_rt.src_y) * MESH_X + int'(in_rt.src_x) >= (1 << SrcIdW)) begin
+            err("source node id does not fit the AWID");
+          end
+        end
+      end
+      if (in_crd_valid) begin
+        if (in_crd_vc > VC_REQ_HIGH) err("credit returned on a response VC");
+        else if (in_held[in_crd_vc[0]] == 0) err("credit returned without a flit held");
+        else in_held[in_crd_vc[0]]--;
+      end
+      // Response link: a flit needs a free slot at the receiver.
+      if (out_valid) begin
+        if (out_vc != VC_RSP_ESCAPE && out_vc != VC_RSP_ADAPTIVE) begin
+          err($sformatf("response flit on VC %0d", out_vc));
+        end else begin
+          if (out_held[out_vc] >= VC_DEPTH) err("response flit without a credit");
+          out_held[out_vc]++;
+        end
+      end
+      if (out_crd_valid) begin
+        if (out_held[out_crd_vc] == 0) err("response credit for no flit");
+        else out_held[out_crd_vc]--;
+      end
+      // W after its AW (handshaken in an earlier cycle), WLAST after AWLEN + 1 beats.
+      if (wvalid && wready) begin
+        if (aw_done <= w_bursts) begin
+          err("W beat before the handshake of its AW");
+        end else begin
+          if (wlast != (w_beat == aw_len_q[0])) err("WLAST does not match AWLEN");
+          if (wlast) begin
+            void'(aw_len_q.pop_front());
+            w_bursts++;
+            w_beat = 0;
+          end else begin
+            w_beat++;
+          end
+        end
+      end
+      if (awvalid && awready) begin
+        aw_done++;
+        aw_len_q.push_back(int'(awlen));
+        wr_out[awid]++;
+      end
+      if (bvalid && bready) begin
+        if (wr_out[bid] == 0) err($sformatf("B with ID %0h of no outstanding write", bid));
+        else wr_out[bid]--;
+      end
+      // ARIDs: entry indices, distinct among outstanding reads.
+      if (rvalid && rready) begin
+        if (!rd_out[rid]) err($sformatf("R with ID %0h of no outstanding read", rid));
+        else if (rlast) rd_out[rid] = 1'b0;
+      end
+      if (arvalid && arready) begin
+        if (int'(arid) >= TRK_ENTRIES) err("ARID beyond the tracker entries");
+        if (rd_out[arid]) err($sformatf("ARID %0h of an outstanding read reused", arid));
+        rd_out[arid] = 1'b1;
+      end
+      // Tracker model
+      if (r_free) begin
+        if (!ent_busy[r_free_idx]) err("R frees an idle tracker entry");
+        ent_busy[r_free_idx] = 1'b0;
+        if (ent_lo[r_free_idx]) lo_used--;
+      end
+      if (b_free) begin
+        if (!ent_busy[b_free_idx]) err("B frees an idle tracker entry");
+        ent_busy[b_free_idx] = 1'b0;
+        if (ent_lo[b_free_idx]) lo_used--;
+      end
+      if (acc_valid) begin
+        if (ent_busy[alloc_idx]) err("tracker entry allocated while in use");
+        if (!acc_hi && lo_cap_q != 0 && lo_used >= int'(lo_cap_q)) begin
+          err("low-class packet accepted at the low-class cap");
+        end
+        ent_busy[alloc_idx] = 1'b1;
+        ent_lo[alloc_idx]   = !acc_hi;
+        if (!acc_hi) lo_used++;
+        if (lo_used > TRK_ENTRIES - HI_RESERVED) err("low class uses reserved tracker entries");
+      end
+      lo_cap_q <= lo_cap;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst || !reset_seen); a_aw_stable :
+  assert property (awvalid && !awready |=> awvalid && $stable(
+      {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos}
+  ))
+  else $error("bsn_tgt_ni_chk: AW dropped or changed before AWREADY");
+  a_w_stable :
+  assert property (wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}))
+  else $error("bsn_tgt_ni_chk: W dropped or changed before WREADY");
+  a_ar_stable :
+  assert property (arvalid && !arready |=> arvalid && $stable(
+      {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos}
+  ))
+  else $error("bsn_tgt_ni_chk: AR dropped or changed before ARREADY");
+  a_valid_known :
+  assert property (!$isunknown({awvalid, wvalid, arvalid, bready, rready, out_valid}))
+  else $error("bsn_tgt_ni_chk: AXI or link valid unknown");
+  a_credit_known :
+  assert property (!$isunknown(in_crd_valid))
+  else $error("bsn_tgt_ni_chk: request-link credit valid unknown");
+
+endmodule
