@@ -1,0 +1,833 @@
+// tgt_ni_smoke_harness: one target NI with its bring-up environment, for one configuration.
+// Request driver: builds request packets (tgt_ni_smoke_pkg::tgt_ni_req) and sends their flits
+// on the request link under credit flow control, interleaving the two request VCs flit by flit.
+// Subordinate: an AXI4 memory model with random ready, R beats from a data pattern of the
+// address, optional R interleaving across IDs, SLVERR and DECERR address windows, B per AWID in
+// AW order. It checks every AR, AW and W against the request that the driver sent.
+// Response checker: reassembles response packets per VC, checks every header field and beat
+// against the request from the specification (destination, route, tag, stream, QoS, beat
+// offset, data, response code), B order per ordering stream, and returns credits after a random
+// delay. It also checks the low-class cap at the AXI port and measures latency and throughput.
+module tgt_ni_smoke_harness
+  import bsn_pkg::*;
+  import tgt_ni_smoke_pkg::*;
+#(
+    parameter string       NAME        = "server",
+    parameter int unsigned MESH_X      = 4,
+    parameter int unsigned X           = 1,
+    parameter int unsigned Y           = 0,
+    parameter int unsigned FLIT_W      = 128,
+    parameter int unsigned VC_DEPTH    = 4,
+    parameter int unsigned TRK_ENTRIES = 32,
+    parameter int unsigned HI_RESERVED = 4
+) (
+    input  logic        clk,
+    input  logic        rst,
+    output logic        done,
+    output int unsigned errors
+);
+
+  localparam int unsigned SideW = FLIT_W / 8;
+  localparam int unsigned IdW = 8;
+  localparam int unsigned HdrFlits = req_hdr_flits(FLIT_W);
+  localparam int unsigned SrcIdW = IdW - STREAM_W;
+  localparam int unsigned Period = 10;
+
+  typedef struct {
+    flit_type_e        ftype;
+    logic [FLIT_W-1:0] data;
+    logic [SideW-1:0]  side;
+    int                req_id;
+    bit                deciding;  // the flit on which the NI decides the packet
+  } tb_flit_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------------------------
+  bsn_link_if #(.FLIT_W(FLIT_W)) req_link ();
+  bsn_link_if #(.FLIT_W(FLIT_W)) rsp_link ();
+  bsn_axi_if #(
+      .ADDR_W(ADDR_W),
+      .DATA_W(FLIT_W),
+      .ID_W  (IdW)
+  ) axi ();
+  logic [7:0] lo_cap;
+
+  bsn_tgt_ni #(
+      .MESH_X     (MESH_X),
+      .X          (X),
+      .Y          (Y),
+      .FLIT_W     (FLIT_W),
+      .VC_DEPTH   (VC_DEPTH),
+      .TGT_ID_W   (IdW),
+      .TRK_ENTRIES(TRK_ENTRIES),
+      .HI_RESERVED(HI_RESERVED)
+  ) u_dut (
+      .clk    (clk),
+      .rst    (rst),
+      .net_in (req_link),
+      .net_out(rsp_link),
+      .axi    (axi),
+      .lo_cap (lo_cap)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Test settings (from +test=)
+  // ---------------------------------------------------------------------------------------------
+  string       test;
+  int unsigned num_reqs;
+  int unsigned rd_pct;
+  int unsigned max_len;
+  int unsigned idle_pct;
+  int unsigned ar_rdy_pct;
+  int unsigned aw_rdy_pct;
+  int unsigned w_rdy_pct;
+  int unsigned r_gap_pct;
+  int unsigned b_gap_pct;
+  int unsigned crd_delay_max;
+  int unsigned err_pct;
+  int unsigned hi_pct;
+  int unsigned max_out;
+  int unsigned cap_value;
+  bit          interleave;
+  bit          measure_lat;
+  bit          measure_tput;
+  bit          measure_guard;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "smoke_basic";
+    num_reqs      = 40;
+    rd_pct        = 50;
+    max_len       = 3;
+    idle_pct      = 0;
+    ar_rdy_pct    = 100;
+    aw_rdy_pct    = 100;
+    w_rdy_pct     = 100;
+    r_gap_pct     = 0;
+    b_gap_pct     = 0;
+    crd_delay_max = 0;
+    err_pct       = 20;
+    hi_pct        = 50;
+    max_out       = 48;
+    cap_value     = 0;
+    interleave    = 1'b0;
+    measure_lat   = 1'b0;
+    measure_tput  = 1'b0;
+    measure_guard = 1'b0;
+    case (test)
+      "smoke_basic": ;
+      "smoke_random": begin
+        num_reqs      = 600;
+        max_len       = 15;
+        idle_pct      = 20;
+        ar_rdy_pct    = 70;
+        aw_rdy_pct    = 70;
+        w_rdy_pct     = 70;
+        r_gap_pct     = 20;
+        b_gap_pct     = 30;
+        crd_delay_max = 6;
+        interleave    = 1'b1;
+      end
+      "smoke_lo_cap": begin
+        num_reqs   = 300;
+        rd_pct     = 70;
+        max_len    = 7;
+        r_gap_pct  = 60;
+        b_gap_pct  = 60;
+        hi_pct     = 30;
+        cap_value  = 3;
+        interleave = 1'b1;
+      end
+      "smoke_latency": begin
+        num_reqs    = 2;
+        max_len     = 0;
+        max_out     = 1;
+        err_pct     = 0;
+        measure_lat = 1'b1;
+      end
+      "smoke_tput_rd": begin
+        num_reqs     = 120;
+        rd_pct       = 100;
+        max_len      = 15;
+        err_pct      = 0;
+        measure_tput = 1'b1;
+      end
+      "smoke_tput_wr": begin
+        num_reqs     = 120;
+        rd_pct       = 0;
+        max_len      = 15;
+        err_pct      = 0;
+        measure_tput = 1'b1;
+      end
+      "smoke_guard": begin
+        num_reqs      = 400;
+        rd_pct        = 100;
+        max_len       = 0;
+        err_pct       = 0;
+        ar_rdy_pct    = 30;
+        max_out       = 200;
+        measure_guard = 1'b1;
+      end
+      default: begin
+        $display("%s: unknown test %s", NAME, test);
+        errors++;
+      end
+    endcase
+    lo_cap = 8'(cap_value);
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Shared scoreboard state
+  // ---------------------------------------------------------------------------------------------
+  tgt_ni_req reqs[int];  // outstanding requests by id
+  int by_addr[addr_t];  // address -> id
+  int by_tag[int];  // {src node, tag} -> id
+  int wr_order[int][$];  // {src node, stream} -> write ids in send order
+  int unsigned generated;
+  int unsigned completed;
+  int unsigned outstanding;
+  longint cycle;
+
+  function automatic int node_of(coord_t sx, coord_t sy);
+    return int'(sy) * MESH_X + int'(sx);
+  endfunction
+
+  function automatic int tag_key(coord_t sx, coord_t sy, logic [5:0] t);
+    return node_of(sx, sy) * 64 + int'(t);
+  endfunction
+
+  function automatic int stream_key(coord_t sx, coord_t sy, logic [3:0] st);
+    return node_of(sx, sy) * 16 + int'(st);
+  endfunction
+
+  function automatic void fail(string msg);
+    $display("%s ERROR @%0t: %s", NAME, $time, msg);
+    errors++;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  initial begin
+    cycle       = 0;
+    errors      = 0;
+    generated   = 0;
+    completed   = 0;
+    outstanding = 0;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Request driver
+  // ---------------------------------------------------------------------------------------------
+  tb_flit_t    vcq        [2]   [$];
+  int unsigned in_crd     [2];
+  int unsigned tag_next   [int];
+  int unsigned mesh_nodes;
+
+  // Nodes of a MESH_X x MESH_X mesh other than this one can be sources.
+  assign mesh_nodes = MESH_X * MESH_X;
+
+  function automatic void push_packet(tgt_ni_req r);
+    req_hdr_t            h;
+    logic        [127:0] hb;
+    tb_flit_t            f;
+    int unsigned         vc;
+    vc            = r.hi ? 1 : 0;
+    h             = '0;
+    h.rt.pkt_type = r.is_write ? PKT_WR_REQ : PKT_RD_REQ;
+    h.rt.vnet     = VNET_REQ;
+    h.rt.qos      = r.qos;
+    h.rt.route    = PORT_L;
+    h.rt.dst_x    = coord_t'(X);
+    h.rt.dst_y    = coord_t'(Y);
+    h.rt.src_x    = r.src_x;
+    h.rt.src_y    = r.src_y;
+    h.txn.tag     = r.tag;
+    h.txn.stream  = r.stream;
+    h.addr        = r.addr;
+    h.len         = PKT_LEN_W'(r.len);
+    h.size        = r.size;
+    h.burst       = r.burst;
+    h.cache       = r.cache;
+    h.prot        = r.prot;
+    h.axqos       = r.axqos;
+    hb            = h;
+    f.req_id      = int'(r.id);
+    f.side        = '0;
+    for (int i = 0; i < HdrFlits; i++) begin
+      f.data     = FLIT_W'(hb >> (i * FLIT_W));
+      f.deciding = (i == HdrFlits - 1);
+      if (i == 0) begin
+        f.ftype = (HdrFlits == 1 && !r.is_write) ? FLIT_HEAD_TAIL : FLIT_HEAD;
+      end else begin
+        f.ftype = r.is_write ? FLIT_BODY : FLIT_TAIL;
+      end
+      vcq[vc].push_back(f);
+    end
+    if (r.is_write) begin
+      for (int b = 0; b <= int'(r.len); b++) begin
+        f.data     = FLIT_W'(r.wdata[b]);
+        f.side     = SideW'(r.wstrb[b]);
+        f.ftype    = (b == int'(r.len)) ? FLIT_TAIL : FLIT_BODY;
+        f.deciding = 1'b0;
+        vcq[vc].push_back(f);
+      end
+    end
+  endfunction
+
+  // Draws one request with a free tag of a random source; returns 0 when no tag is free.
+  function automatic bit make_request();
+    tgt_ni_req       r;
+    coord_t          sx;
+    coord_t          sy;
+    int              node;
+    logic      [5:0] t;
+    logic      [3:0] st;
+    bit              found;
+    bit              write;
+    bit              high;
+    node = $urandom_range(mesh_nodes - 1);
+    sx   = coord_t'(node % MESH_X);
+    sy   = coord_t'(node / MESH_X);
+    if (!tag_next.exists(node)) tag_next[node] = 0;
+    found = 1'b0;
+    for (int k = 0; k < 64 && !found; k++) begin
+      t = 6'(tag_next[node] + k);
+      if (!by_tag.exists(tag_key(sx, sy, t))) begin
+        found          = 1'b1;
+        tag_next[node] = int'(t) + 1;
+      end
+    end
+    if (!found) return 1'b0;
+    st    = 4'($urandom_range(3));
+    write = ($urandom_range(99) >= rd_pct);
+    // An ordering stream stays on one request VC, as the initiator NI pins it.
+    if (measure_guard) begin
+      // Keep both request VCs backlogged: refill the shorter queue.
+      high = vcq[1].size() <= vcq[0].size();
+    end else begin
+      high = ((node * 7 + int'(st) * 13) % 100) < int'(hi_pct);
+    end
+    // The latency test sends one read, then one write.
+    if (measure_lat) write = (generated == 1);
+    r = new();
+    r.randomize_req(generated, write, high, sx, sy, t, st, max_len, FLIT_W, err_pct);
+    reqs[int'(r.id)]           = r;
+    by_addr[r.addr]            = int'(r.id);
+    by_tag[tag_key(sx, sy, t)] = int'(r.id);
+    if (write) wr_order[stream_key(sx, sy, st)].push_back(int'(r.id));
+    push_packet(r);
+    generated++;
+    outstanding++;
+    return 1'b1;
+  endfunction
+
+  // Generation: keep each VC queue short so that the VCs interleave on the link.
+  always @(posedge clk) begin
+    if (!rst && generated < num_reqs && outstanding < max_out &&
+        (vcq[0].size() < 40 || measure_guard) && vcq[1].size() < 40) begin
+      void'(make_request());
+    end
+  end
+
+  // Link driver: one flit per cycle on a VC that holds a credit; credits come back on crd_*.
+  always @(posedge clk) begin
+    int       cands[$];
+    int       v;
+    tb_flit_t f;
+    if (rst) begin
+      in_crd[0] = VC_DEPTH;
+      in_crd[1] = VC_DEPTH;
+      req_link.valid <= 1'b0;
+    end else begin
+      if (req_link.crd_valid) begin
+        if (req_link.crd_vc > VC_REQ_HIGH) fail("credit on a response VC at the request link");
+        else in_crd[req_link.crd_vc]++;
+        if (in_crd[req_link.crd_vc[0]] > VC_DEPTH) fail("more credits than VC_DEPTH returned");
+      end
+      cands.delete();
+      for (int i = 0; i < 2; i++) begin
+        if (vcq[i].size() != 0 && in_crd[i] != 0) cands.push_back(i);
+      end
+      if (cands.size() != 0 && $urandom_range(99) >= idle_pct) begin
+        v = cands[$urandom_range(cands.size()-1)];
+        f = vcq[v].pop_front();
+        in_crd[v]--;
+        req_link.valid <= 1'b1;
+        req_link.vc    <= vc_t'(v);
+        req_link.ftype <= f.ftype;
+        req_link.data  <= f.data;
+        req_link.side  <= f.side;
+        if (f.deciding && reqs.exists(f.req_id)) reqs[f.req_id].t_hdr = $time;
+      end else begin
+        req_link.valid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI subordinate: AR and R
+  // ---------------------------------------------------------------------------------------------
+  typedef struct {
+    int          req_id;
+    int unsigned beat;
+    int unsigned len;
+    addr_t       addr;
+    logic [2:0]  size;
+    axi_resp_e   resp;
+    bit          hi;
+  } rd_state_t;
+
+  rd_state_t   rd_act        [int];  // by ARID
+  int          rd_ids        [$];
+  int          r_cur;
+  bit          r_pend;
+  int unsigned lo_at_sub;
+  int unsigned lo_at_sub_max;
+  int unsigned ar_hi_cnt;
+  bit          ar_class_seq  [$];  // class of each AR in issue order (1 = high)
+  int unsigned ar_lo_cnt;
+  longint      t_first_ar;
+  longint      t_r_hs;
+  int          lat_ar;
+  int          lat_aw;
+  int          lat_r;
+  int          lat_b;
+
+  initial begin
+    lat_ar = -1;
+    lat_aw = -1;
+    lat_r  = -1;
+    lat_b  = -1;
+  end
+
+  task automatic check_ax(tgt_ni_req r, bit write, logic [IdW-1:0] id, addr_t a, logic [7:0] len,
+                          logic [2:0] size, logic [1:0] burst, logic lock, logic [3:0] cache,
+                          logic [2:0] prot, logic [3:0] qos);
+    logic [IdW-1:0] exp_awid;
+    if (r.is_write != write)
+      fail($sformatf("%s for request %0d of the other direction", write ? "AW" : "AR", r.id));
+    if (len != 8'(r.len) || size != r.size || burst != r.burst || lock != 1'b0 ||
+        cache != r.cache || prot != r.prot || qos != r.axqos) begin
+      fail($sformatf("%s fields of request %0d differ from its header", write ? "AW" : "AR", r.id));
+    end
+    if (write) begin
+      exp_awid = {SrcIdW'(node_of(r.src_x, r.src_y)), r.stream};
+      if (id != exp_awid) fail($sformatf("AWID %0h, expected %0h", id, exp_awid));
+    end
+    if (a != r.addr) fail("address mismatch");
+  endtask
+
+  always @(posedge clk) begin
+    tgt_ni_req r;
+    rd_state_t s;
+    int        pick;
+    int        idx  [$];
+    if (rst) begin
+      axi.arready <= 1'b0;
+      axi.rvalid  <= 1'b0;
+      r_pend        = 1'b0;
+      r_cur         = -1;
+      lo_at_sub     = 0;
+      lo_at_sub_max = 0;
+      ar_hi_cnt     = 0;
+      ar_lo_cnt     = 0;
+      rd_act.delete();
+      rd_ids.delete();
+    end else begin
+      // AR handshake of the previous cycle
+      if (axi.arvalid && axi.arready) begin
+        if (!by_addr.exists(axi.araddr)) begin
+          fail($sformatf("AR to unknown address %0h", axi.araddr));
+        end else begin
+          r = reqs[by_addr[axi.araddr]];
+          check_ax(r, 1'b0, axi.arid, axi.araddr, axi.arlen, axi.arsize, axi.arburst, axi.arlock,
+                   axi.arcache, axi.arprot, axi.arqos);
+          if (rd_act.exists(int'(axi.arid))) fail($sformatf("ARID %0d reused", axi.arid));
+          if (int'(axi.arid) >= TRK_ENTRIES) fail("ARID beyond the tracker");
+          s.req_id               = int'(r.id);
+          s.beat                 = 0;
+          s.len                  = r.len;
+          s.addr                 = r.addr;
+          s.size                 = r.size;
+          s.resp                 = r.exp_resp;
+          s.hi                   = r.hi;
+          rd_act[int'(axi.arid)] = s;
+          rd_ids.push_back(int'(axi.arid));
+          if (r.hi) ar_hi_cnt++;
+          else ar_lo_cnt++;
+          ar_class_seq.push_back(r.hi);
+          if (!r.hi) begin
+            lo_at_sub++;
+            if (lo_at_sub > lo_at_sub_max) lo_at_sub_max = lo_at_sub;
+          end
+          if (measure_lat && lat_ar < 0) lat_ar = int'(($time - Period - r.t_hdr) / Period);
+        end
+      end
+      // R handshake of the previous cycle
+      if (r_pend && axi.rready) begin
+        r_pend = 1'b0;
+        s      = rd_act[r_cur];
+        if (measure_lat && lat_r < 0) t_r_hs = $time - Period;
+        s.beat++;
+        if (s.beat > s.len) begin
+          rd_act.delete(r_cur);
+          idx = rd_ids.find_first_index(x) with (x == r_cur);
+          rd_ids.delete(idx[0]);
+          if (!s.hi) lo_at_sub--;
+        end else begin
+          rd_act[r_cur] = s;
+        end
+      end
+      // Next R beat: continue the current burst, or with interleaving any active read.
+      if (!r_pend && rd_ids.size() != 0 && $urandom_range(99) >= r_gap_pct) begin
+        if (interleave || !rd_act.exists(r_cur)) begin
+          pick  = interleave ? $urandom_range(rd_ids.size() - 1) : 0;
+          r_cur = rd_ids[pick];
+        end
+        s      = rd_act[r_cur];
+        r_pend = 1'b1;
+        axi.rvalid <= 1'b1;
+        axi.rid    <= IdW'(r_cur);
+        axi.rdata  <= FLIT_W'(beat_pattern(s.addr + addr_t'(s.beat << s.size)));
+        axi.rresp  <= s.resp;
+        axi.rlast  <= (s.beat == s.len);
+      end else if (!r_pend) begin
+        axi.rvalid <= 1'b0;
+      end
+      axi.arready <= ($urandom_range(99) < ar_rdy_pct);
+    end
+  end
+
+  // Low-class cap at the subordinate: low-class reads and writes outstanding there.
+  int unsigned lo_wr_at_sub;
+  always @(posedge clk) begin
+    if (!rst && cap_value != 0 && (lo_at_sub + lo_wr_at_sub) > cap_value) begin
+      fail($sformatf(
+           "%0d low-class requests outstanding at the subordinate, cap %0d",
+           lo_at_sub + lo_wr_at_sub,
+           cap_value
+           ));
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI subordinate: AW, W and B
+  // ---------------------------------------------------------------------------------------------
+  int aw_q[$];  // ids of AWs handshaken, W not complete
+  int unsigned w_beat;
+  int b_q[int][$];  // AWID -> ids with W complete, in AW order
+  bit b_pend;
+  int b_cur_id;
+
+  always @(posedge clk) begin
+    tgt_ni_req r;
+    int        awids[$];
+    int        pick;
+    if (rst) begin
+      axi.awready <= 1'b0;
+      axi.wready  <= 1'b0;
+      axi.bvalid  <= 1'b0;
+      w_beat       = 0;
+      b_pend       = 1'b0;
+      lo_wr_at_sub = 0;
+      aw_q.delete();
+      b_q.delete();
+    end else begin
+      // W first: a W beat in the cycle of its own AW handshake finds no AW (W before AW).
+      if (axi.wvalid && axi.wready) begin
+        if (aw_q.size() == 0) begin
+          fail("W beat before its AW");
+        end else begin
+          r = reqs[aw_q[0]];
+          if (FLIT_W'(r.wdata[w_beat]) != axi.wdata || SideW'(r.wstrb[w_beat]) != axi.wstrb) begin
+            fail($sformatf("W beat %0d of request %0d: data or strobes differ", w_beat, r.id));
+          end
+          if (axi.wlast != (w_beat == r.len)) fail($sformatf("WLAST wrong at beat %0d", w_beat));
+          if (w_beat == r.len) begin
+            b_q[int'({SrcIdW'(node_of(r.src_x, r.src_y)), r.stream})].push_back(int'(r.id));
+            void'(aw_q.pop_front());
+            w_beat = 0;
+          end else begin
+            w_beat++;
+          end
+        end
+      end
+      if (axi.awvalid && axi.awready) begin
+        if (!by_addr.exists(axi.awaddr)) begin
+          fail($sformatf("AW to unknown address %0h", axi.awaddr));
+        end else begin
+          r = reqs[by_addr[axi.awaddr]];
+          check_ax(r, 1'b1, axi.awid, axi.awaddr, axi.awlen, axi.awsize, axi.awburst, axi.awlock,
+                   axi.awcache, axi.awprot, axi.awqos);
+          aw_q.push_back(int'(r.id));
+          if (!r.hi) lo_wr_at_sub++;
+          if (measure_lat && lat_aw < 0) lat_aw = int'(($time - Period - r.t_hdr) / Period);
+        end
+      end
+      // B handshake of the previous cycle
+      if (b_pend && axi.bready) begin
+        b_pend = 1'b0;
+        if (!reqs[b_cur_id].hi) lo_wr_at_sub--;
+      end
+      if (!b_pend && $urandom_range(99) >= b_gap_pct) begin
+        awids.delete();
+        foreach (b_q[k]) begin
+          if (b_q[k].size() != 0) awids.push_back(k);
+        end
+        if (awids.size() != 0) begin
+          pick     = awids[$urandom_range(awids.size()-1)];
+          b_cur_id = b_q[pick].pop_front();
+          r        = reqs[b_cur_id];
+          b_pend   = 1'b1;
+          axi.bvalid <= 1'b1;
+          axi.bid    <= IdW'(pick);
+          axi.bresp  <= r.exp_resp;
+        end else begin
+          axi.bvalid <= 1'b0;
+        end
+      end else if (!b_pend) begin
+        axi.bvalid <= 1'b0;
+      end
+      axi.awready <= ($urandom_range(99) < aw_rdy_pct);
+      axi.wready  <= ($urandom_range(99) < w_rdy_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Response checker and credit return
+  // ---------------------------------------------------------------------------------------------
+  bit          rx_open      [4];
+  int          rx_req       [4];
+  int unsigned rx_beat      [4];
+  int unsigned rx_pkt_beats [4];
+  int unsigned out_cnt      [4];
+  longint      crd_due      [$];
+  int          crd_vc_q     [$];
+  int unsigned rsp_flits;
+  int unsigned r_data_flits;
+  longint      t_first_rsp;
+  longint      t_last_rsp;
+
+  function automatic void complete(tgt_ni_req r);
+    if (r.is_write) begin
+      int k;
+      k = stream_key(r.src_x, r.src_y, r.stream);
+      if (wr_order[k].size() == 0 || wr_order[k][0] != int'(r.id)) begin
+        fail($sformatf("B of request %0d out of order in its stream", r.id));
+      end else begin
+        void'(wr_order[k].pop_front());
+      end
+    end
+    by_tag.delete(tag_key(r.src_x, r.src_y, r.tag));
+    by_addr.delete(r.addr);
+    reqs.delete(int'(r.id));
+    completed++;
+    outstanding--;
+  endfunction
+
+  task automatic check_rsp_hdr(rsp_hdr_t h, tgt_ni_req r);
+    if (h.rt.vnet != VNET_RSP || h.rt.qos != r.qos || h.rt.src_x != coord_t'(X) ||
+        h.rt.src_y != coord_t'(Y) || h.rt.route != xy_route(
+            coord_t'(X), coord_t'(Y), r.src_x, r.src_y
+        ) || h.rt.mcast || h.rt.poison || h.txn.stream != r.stream || h.txn.rsvd != '0 ||
+            h.rsvd != '0) begin
+      fail($sformatf("response header fields of request %0d wrong: %p", r.id, h));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    rsp_hdr_t  h;
+    tgt_ni_req r;
+    int        vc;
+    int        key;
+    addr_t     a;
+    if (rst) begin
+      rsp_link.crd_valid <= 1'b0;
+      for (int i = 0; i < 4; i++) begin
+        rx_open[i] = 1'b0;
+        out_cnt[i] = 0;
+      end
+      crd_due.delete();
+      crd_vc_q.delete();
+      rsp_flits    = 0;
+      r_data_flits = 0;
+    end else begin
+      if (rsp_link.valid) begin
+        vc = int'(rsp_link.vc);
+        if (vc < 2) fail("response on a request VC");
+        if (out_cnt[vc] >= VC_DEPTH) fail($sformatf("flit on VC %0d without a credit", vc));
+        out_cnt[vc]++;
+        crd_due.push_back(cycle + longint'($urandom_range(crd_delay_max)));
+        crd_vc_q.push_back(vc);
+        if (rsp_flits == 0) t_first_rsp = $time;
+        t_last_rsp = $time;
+        rsp_flits++;
+        if (flit_is_head(rsp_link.ftype)) begin
+          if (rx_open[vc]) fail($sformatf("head flit inside an open packet on VC %0d", vc));
+          h   = rsp_hdr_t'(HDR_W'(rsp_link.data[RSP_HDR_USED_W-1:0]));
+          key = tag_key(h.rt.dst_x, h.rt.dst_y, h.txn.tag);
+          if ((rsp_link.data >> RSP_HDR_USED_W) != '0) begin
+            fail("upper payload of a response header not zero");
+          end
+          if (!by_tag.exists(key)) begin
+            fail($sformatf(
+                 "response for unknown tag %0d of node (%0d,%0d)", h.txn.tag, h.rt.dst_x, h.rt.dst_y
+                 ));
+          end else begin
+            r = reqs[by_tag[key]];
+            check_rsp_hdr(h, r);
+            if (measure_lat && lat_r < 0 && !r.is_write) begin
+              lat_r = int'(($time - Period - t_r_hs) / Period);
+            end
+            if (r.is_write) begin
+              if (h.rt.pkt_type != PKT_WR_RSP || rsp_link.ftype != FLIT_HEAD_TAIL) begin
+                fail("write response is not a one-flit PKT_WR_RSP");
+              end
+              if (h.resp != r.exp_resp)
+                fail($sformatf("B resp %0d, expected %0d", h.resp, r.exp_resp));
+              complete(r);
+            end else begin
+              if (h.rt.pkt_type != PKT_RD_RSP || rsp_link.ftype != FLIT_HEAD) begin
+                fail("read response does not start with a PKT_RD_RSP head flit");
+              end
+              rx_open[vc]      = 1'b1;
+              rx_req[vc]       = int'(r.id);
+              rx_beat[vc]      = h.beat_ofs;
+              rx_pkt_beats[vc] = 0;
+            end
+          end
+        end else begin
+          if (!rx_open[vc] || !reqs.exists(rx_req[vc])) begin
+            fail($sformatf("data flit without an open packet on VC %0d", vc));
+          end else begin
+            r = reqs[rx_req[vc]];
+            a = r.beat_addr(rx_beat[vc]);
+            if (rx_beat[vc] > r.len) fail("read beat beyond the burst");
+            else if (r.beats_seen[rx_beat[vc]]) fail("read beat returned twice");
+            if (rsp_link.data != FLIT_W'(beat_pattern(a))) begin
+              fail($sformatf("read data of request %0d beat %0d wrong", r.id, rx_beat[vc]));
+            end
+            if (rsp_link.side != SideW'(r.exp_resp)) begin
+              fail($sformatf("RRESP sideband %0h, expected %0h", rsp_link.side, r.exp_resp));
+            end
+            r.beats_seen[rx_beat[vc]] = 1'b1;
+            rx_beat[vc]++;
+            rx_pkt_beats[vc]++;
+            r_data_flits++;
+            if (flit_is_tail(rsp_link.ftype)) begin
+              rx_open[vc] = 1'b0;
+              if (r.beats_seen == 16'((32'h1 << (r.len + 1)) - 1)) complete(r);
+            end
+          end
+        end
+      end
+      // Credit return: at most one per cycle, after its random delay.
+      if (crd_due.size() != 0 && crd_due[0] <= cycle) begin
+        void'(crd_due.pop_front());
+        vc = crd_vc_q.pop_front();
+        out_cnt[vc]--;
+        rsp_link.crd_valid <= 1'b1;
+        rsp_link.crd_vc    <= vc_t'(vc);
+      end else begin
+        rsp_link.crd_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Throughput windows
+  // ---------------------------------------------------------------------------------------------
+  longint      w_first;
+  longint      w_last;
+  int unsigned w_beats;
+  longint      ar_first;
+  longint      ar_last;
+  int unsigned ar_cnt;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      w_beats = 0;
+      ar_cnt  = 0;
+    end else begin
+      if (axi.wvalid && axi.wready) begin
+        if (w_beats == 0) w_first = $time;
+        w_last = $time;
+        w_beats++;
+      end
+      if (axi.arvalid && axi.arready) begin
+        if (ar_cnt == 0) ar_first = $time;
+        ar_last = $time;
+        ar_cnt++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // End of test
+  // ---------------------------------------------------------------------------------------------
+  initial begin
+    done = 1'b0;
+    @(negedge rst);
+    wait (generated == num_reqs && completed == num_reqs);
+    repeat (50) @(posedge clk);
+    if (reqs.size() != 0) fail("requests left outstanding");
+    $display(
+        "%s: %0d requests completed, %0d response flits, %0d R data flits, %0d W beats, %0d errors",
+        NAME, completed, rsp_flits, r_data_flits, w_beats, errors);
+    if (cap_value != 0) begin
+      $display("MEASURE %s lo_outstanding_max=%0d lo_cap=%0d", NAME, lo_at_sub_max, cap_value);
+    end
+    if (measure_lat) begin
+      $display("MEASURE %s latency head_flit_to_arvalid=%0d head_flit_to_awvalid=%0d cycles", NAME,
+               lat_ar, lat_aw);
+      $display("MEASURE %s latency r_beat_to_head_flit=%0d cycles", NAME, lat_r);
+      if (lat_ar != 2) fail("AR latency not 2 cycles");
+      if (lat_aw != 2) fail("AW latency not 2 cycles");
+      if (lat_r != 2) fail("R-to-head-flit latency not 2 cycles");
+    end
+    if (measure_tput && rd_pct == 100) begin
+      $display("MEASURE %s reads: response flits per cycle=%0.3f (%0d flits)", NAME,
+               real'(rsp_flits) * Period / real'(t_last_rsp - t_first_rsp + Period), rsp_flits);
+    end
+    if (measure_tput && rd_pct == 0) begin
+      $display("MEASURE %s writes: W beats per cycle=%0.3f (%0d beats)", NAME,
+               real'(w_beats) * Period / real'(w_last - w_first + Period), w_beats);
+    end
+    if (measure_guard) begin
+      string seq;
+      int    run;
+      int    max_hi_run;
+      int    max_lo_run;
+      seq        = "";
+      run        = 0;
+      max_hi_run = 0;
+      max_lo_run = 0;
+      // Steady state: the middle half of the ARs, while both request VCs are backlogged.
+      for (int i = ar_class_seq.size() / 4; i < 3 * ar_class_seq.size() / 4; i++) begin
+        seq = {seq, ar_class_seq[i] ? "H" : "L"};
+        if (i > ar_class_seq.size() / 4 && ar_class_seq[i] == ar_class_seq[i-1]) run++;
+        else run = 1;
+        if (ar_class_seq[i] && run > max_hi_run) max_hi_run = run;
+        if (!ar_class_seq[i] && run > max_lo_run) max_lo_run = run;
+      end
+      $display("%s guard: AR classes in steady state %s", NAME, seq);
+      $display("MEASURE %s guard: longest high-class run %0d, longest low-class run %0d", NAME,
+               max_hi_run, max_lo_run);
+      // The high class wins every tie, and the guard lets one low-class packet through after
+      // HI_BURST high-class packets. With 128-bit flits the request VCs are backlogged here, so
+      // the pattern is exact; with 64-bit flits the link carries two flits per read header and
+      // only the bound is checked.
+      if (max_hi_run > 4) fail("more than HI_BURST high-class packets passed a waiting one");
+      if (FLIT_W == 128 && (max_hi_run != 4 || max_lo_run != 1)) begin
+        fail("class selection does not give HI_BURST high-class packets per low-class one");
+      end
+      $display("MEASURE %s guard: high-class AR %0d, low-class AR %0d", NAME, ar_hi_cnt, ar_lo_cnt);
+      $display("MEASURE %s requests accepted per cycle=%0.3f", NAME,
+               real'(ar_cnt) * Period / real'(ar_last - ar_first + Period));
+    end
+    done = 1'b1;
+  end
+
+endmodule
