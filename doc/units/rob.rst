@@ -304,17 +304,21 @@ designer ran:
   interfaces at server-mesh (64, 128, 8, 16) and edge-pair (8, 64, 4, 4) parameters. The unit is
   not a shipped top, so ``make lint`` and ``make elab`` cover it only through the NI and NoC
   tops.
-- Bring-up tests, ``make test LIST=rob_smoke``: builds ``rob_smoke`` (server-mesh parameters)
-  and ``rob_smoke_ep`` (edge-pair parameters), with the bound checkers of this unit and of the
-  common cells. ``smoke_latency`` (one read at zero load) measures 3 cycles from the head flit
+- Bring-up tests, ``make test LIST=rob_smoke``: builds ``rob_smoke`` (server-mesh parameters),
+  ``rob_smoke_ep`` (edge-pair parameters) and ``rob_smoke_asap7`` (server-mesh parameters with
+  the ASAP7 RAM wrapper and the register-file macro models, whose read of a row being written is
+  undefined), with the bound checkers of this unit and of the common cells, from random initial
+  state. ``smoke_latency`` (one read at zero load) measures 3 cycles from the head flit
   on ``net_in`` to ``rvalid`` at both sizes. ``smoke_stream`` (eight 16-beat reads of one
   stream, the first answered last) measures 128 beats in 129 cycles: one beat per cycle from the
   RAM, with the one idle cycle of the change from the bypass to the RAM. ``smoke_random`` (2,000
   random read and write transactions of one to three parts, split and interleaved response
   packets on both VCs, out of order, local DECERR, 70 % ``rready`` and ``bready``, reorder
-  buffer often full) passes at both sizes. All six pass; further runs of ``smoke_random`` with
-  seeds 2 to 5 and three settings of backpressure and response delay also passed.
-- Not run: reset under traffic, formal proofs, coverage, ``make synth`` (which does not yet cover
+  buffer often full) passes at both sizes and with the macro models. ``smoke_reset`` (reset
+  while 500 random transactions are in flight, then 500 more) passes at both sizes. All nine
+  pass; further runs of ``smoke_random`` with seeds 2 to 5 and three settings of backpressure and
+  response delay also passed.
+- Not run: formal proofs, coverage, ``make synth`` (which does not yet cover
   this unit). A pre-placement synthesis outside the project flow, at server-mesh parameters
   with the data RAM replaced by a register model, met 1.6 ns at the slow corner with 178 ps of
   slack (about 50,000 cells without the RAM); its worst paths are the R release decision into

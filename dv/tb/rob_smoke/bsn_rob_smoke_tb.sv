@@ -8,9 +8,9 @@
 // per-ID reference queue built at allocation from the specification's rules (per-stream order,
 // one RLAST per transaction, merged B, DECERR data zero), never from the design.
 // Tests (+test=): smoke_latency (one read at zero load: head flit to first R beat), smoke_stream
-// (eight 16-beat reads of one stream, answered in reverse: R beats per cycle from the RAM),
-// smoke_random (random traffic with R and B backpressure). TEST PASSED or TEST FAILED, with a
-// cycle watchdog.
+// (eight 16-beat reads of one stream, the first answered last: R beats per cycle from the RAM),
+// smoke_random (random traffic with R and B backpressure), smoke_reset (reset in the middle of
+// random traffic, then random traffic again). TEST PASSED or TEST FAILED, with a cycle watchdog.
 module bsn_rob_smoke_tb;
   import bsn_pkg::*;
 
@@ -446,6 +446,27 @@ module bsn_rob_smoke_tb;
   // ---------------------------------------------------------------------------------------------
   // Test sequences
   // ---------------------------------------------------------------------------------------------
+  // Empty the models, as a reset of the request path and of the network does.
+  task automatic reset_models();
+    part_q.delete();
+    pool.delete();
+    lerr_slots.delete();
+    lerr_cycle.delete();
+    for (int unsigned i = 0; i < NumIds; i++) begin
+      r_exp[i].delete();
+      b_exp[i].delete();
+    end
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      wr_acc[s]         = 2'b01;
+      outstanding[0][s] = 0;
+      outstanding[1][s] = 0;
+    end
+    for (int unsigned v = 0; v < 2; v++) begin
+      credits[v]  = VcDepth;
+      cur_busy[v] = 1'b0;
+    end
+  endtask
+
   task automatic run_random();
     for (int unsigned t = 0; t < num_txns; t++) begin
       bit write;
@@ -507,6 +528,26 @@ module bsn_rob_smoke_tb;
         if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
         if (!$value$plusargs("delay=%d", max_delay)) max_delay = 40;
         split_rsp = 1'b1;
+        run_random();
+      end
+      "smoke_reset": begin
+        ready_pct = 70;
+        max_delay = 40;
+        split_rsp = 1'b1;
+        run_random();
+        // Traffic in flight: responses queued, beats in the buffer, R and B stalled.
+        @(negedge clk);
+        running = 1'b0;
+        rst     = 1'b1;
+        repeat (4) @(posedge clk);
+        @(negedge clk);
+        reset_models();
+        slot_if.alloc_valid = 1'b0;
+        slot_if.lerr_valid  = 1'b0;
+        link_if.valid       = 1'b0;
+        rst                 = 1'b0;
+        @(posedge clk);
+        running = 1'b1;
         run_random();
       end
       default: begin
