@@ -21,9 +21,10 @@ Parameter     Default    Meaning and legal range
                          16 (``2**STREAM_W``).
 ============  =========  ==================================================================
 
-Illegal values stop elaboration with ``$error``. The ``bsn_rob_if`` and ``bsn_link_if`` instances
-connected to the unit must have the same ``ENTRIES``, ``ID_W``, ``STREAMS`` and ``FLIT_W``. Derived widths: ``SLOT_W = log2(ENTRIES)``,
-``STREAM_IDX_W = log2(STREAMS)``, ``BEAT_W = log2(MAX_PKT_BEATS) = 4``.
+Illegal values stop elaboration with ``$error``; so do ``bsn_rob_if`` and ``bsn_link_if``
+instances whose ``ENTRIES``, ``ID_W``, ``STREAMS`` or ``FLIT_W`` differ from the unit's. Derived
+widths: ``SLOT_W = log2(ENTRIES)``, ``STREAM_IDX_W = log2(STREAMS)``,
+``BEAT_W = log2(MAX_PKT_BEATS) = 4``.
 
 Ports
 -----
@@ -318,8 +319,8 @@ designer ran:
   while 500 random transactions are in flight, then 500 more) passes at both sizes. All nine
   pass; further runs of ``smoke_random`` with seeds 2 to 5 and three settings of backpressure and
   response delay also passed.
-- Not run: formal proofs, coverage, ``make synth`` (which does not yet cover
-  this unit). A pre-placement synthesis outside the project flow, at server-mesh parameters
+- Not run: formal proofs, coverage, ``make synth`` (which does not yet cover this unit), a
+  top-level test with the initiator NI. A pre-placement synthesis outside the project flow, at server-mesh parameters
   with the data RAM replaced by a register model, met 1.6 ns at the slow corner with 178 ps of
   slack (about 50,000 cells without the RAM); its worst paths are the R release decision into
   the R list heads and the RAM read address, and the free-slot search.
