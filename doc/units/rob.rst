@@ -320,7 +320,7 @@ designer ran:
   pass; further runs of ``smoke_random`` with seeds 2 to 5 and three settings of backpressure and
   response delay also passed.
 - Not run: formal proofs, coverage, ``make synth`` (which does not yet cover this unit), a
-  top-level test with the initiator NI. A pre-placement synthesis outside the project flow, at server-mesh parameters
-  with the data RAM replaced by a register model, met 1.6 ns at the slow corner with 178 ps of
-  slack (about 50,000 cells without the RAM); its worst paths are the R release decision into
-  the R list heads and the RAM read address, and the free-slot search.
+  top-level test with the initiator NI. A pre-placement synthesis outside the project flow, at
+  server-mesh parameters with the data RAM replaced by a register model, met 1.6 ns at the slow
+  corner with 178 ps of slack (about 50,000 cells without the RAM); its worst paths are the R
+  release decision into the R list heads and the RAM read address, and the free-slot search.
