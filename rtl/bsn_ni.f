@@ -1,5 +1,11 @@
 -f rtl/bsn_pkg.f
 -f rtl/bsn_common.f
+rtl/ni/bsn_ini_decode.sv
+rtl/ni/bsn_ini_id_trk.sv
+rtl/ni/bsn_ini_req.sv
+rtl/ni/bsn_ini_alloc.sv
+rtl/ni/bsn_ini_inject.sv
+rtl/ni/bsn_ini_ni.sv
 rtl/ni/bsn_rob_ingress.sv
 rtl/ni/bsn_rob_slots.sv
 rtl/ni/bsn_rob_beats.sv

@@ -1,0 +1,133 @@
+// ID tracker of one direction of the initiator NI (one instance for reads, one for writes).
+//
+// Function: ENTRIES entries of {AXI ID, count of outstanding packets, pinned request VC class}.
+// The entry index is the ordering stream of the reorder buffer and of the packet header. A lookup
+// compares lk_id with every valid entry: a hit returns that entry and its pinned class; a miss
+// returns the lowest free entry and the request's own class (lk_class). lk_ok is low only for a
+// miss with no free entry (a new ID while the tracker is full). alloc_valid counts alloc_cnt
+// packets on the looked-up entry (writing ID and class when the entry is new): the request path
+// counts all parts of a request when its first part is allocated, so the entry cannot drain and
+// be reused while later parts of that request are still to be allocated. retire_valid uncounts
+// one packet of retire_stream. An entry is free when its count is zero.
+// Latency: lookup combinational from registers; alloc and retire take effect at the next edge.
+// An entry whose last packet retires in the cycle of a lookup is still seen valid, so a same-ID
+// request keeps its entry and class; an alloc and a retire of one entry leave its count unchanged.
+// Handshakes: alloc_valid only with lk_ok; retire only of a counted entry (bound checker).
+// The count adder is CntW bits (7 at 64 slots), off the lookup path.
+module bsn_ini_id_trk #(
+    parameter int unsigned ENTRIES = 16,
+    parameter int unsigned ID_W = 8,
+    parameter int unsigned MAX_OUTS = 64,  // outstanding packets, max
+    parameter int unsigned IDX_W = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
+) (
+    // Clock and synchronous reset (all entries free)
+    input  logic             clk,
+    input  logic             rst,
+    // Lookup of the request in the input register
+    input  logic [ ID_W-1:0] lk_id,
+    input  logic             lk_class,      // VC class of the request's QoS level
+    output logic             lk_ok,         // hit, or a free entry exists
+    output logic             lk_hit,        // the ID has an entry
+    output logic [IDX_W-1:0] lk_idx,        // its entry, or the entry a new ID takes
+    output logic             lk_vc_class,   // pinned class, or lk_class for a new ID
+    // Count alloc_cnt packets (1 to 16) on the looked-up entry
+    input  logic             alloc_valid,
+    input  logic [      4:0] alloc_cnt,
+    // Uncount one packet (its reorder slot retired)
+    input  logic             retire_valid,
+    input  logic [IDX_W-1:0] retire_stream
+);
+
+  if (ENTRIES < 2) begin : g_bad_entries
+    $error("bsn_ini_id_trk: ENTRIES must be at least 2");
+  end
+  if (MAX_OUTS < 16) begin : g_bad_outs
+    $error("bsn_ini_id_trk: MAX_OUTS must be at least 16 (one request of 16 parts)");
+  end
+
+  localparam int unsigned CntW = $clog2(MAX_OUTS + 1);
+
+  logic [ENTRIES-1:0]           valid_q;
+  logic [ENTRIES-1:0]           valid_d;
+  logic [ENTRIES-1:0][CntW-1:0] cnt_q;
+  logic [ENTRIES-1:0][CntW-1:0] cnt_d;
+  logic [ENTRIES-1:0][ID_W-1:0] id_q;
+  logic [ENTRIES-1:0]           class_q;
+  logic [ENTRIES-1:0]           match;
+  logic [ENTRIES-1:0]           free_first;
+  logic [ENTRIES-1:0]           sel;
+  logic [  IDX_W-1:0]           match_idx;
+  logic [  IDX_W-1:0]           free_idx;
+
+  // Content-addressed compare of the ID with every valid entry (at most one matches).
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_match
+    assign match[i] = valid_q[i] && (id_q[i] == lk_id);
+  end
+
+  // Lowest free entry, one-hot.
+  always_comb begin
+    free_first = '0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (!valid_q[i] && (free_first == '0)) begin
+        free_first[i] = 1'b1;
+      end
+    end
+  end
+
+  // One-hot to index encoders (OR of the indices of the set bits).
+  always_comb begin
+    match_idx = '0;
+    free_idx  = '0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (match[i]) begin
+        match_idx = match_idx | IDX_W'(i);
+      end
+      if (free_first[i]) begin
+        free_idx = free_idx | IDX_W'(i);
+      end
+    end
+  end
+
+  assign lk_hit      = |match;
+  assign lk_ok       = lk_hit || !(&valid_q);
+  assign lk_idx      = lk_hit ? match_idx : free_idx;
+  assign lk_vc_class = lk_hit ? |(match & class_q) : lk_class;
+  assign sel         = lk_hit ? match : free_first;
+
+  // Counts: +alloc_cnt for the allocated entry, -1 for the retired one.
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      logic [CntW-1:0] inc;
+      logic [CntW-1:0] dec;
+      inc = '0;
+      if (alloc_valid && sel[i]) begin
+        inc[4:0] = alloc_cnt;
+      end
+      dec        = (retire_valid && (retire_stream == IDX_W'(i))) ? CntW'(1) : '0;
+      cnt_d[i]   = cnt_q[i] + inc - dec;
+      valid_d[i] = (cnt_d[i] != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cnt_q   <= '0;
+      valid_q <= '0;
+    end else begin
+      cnt_q   <= cnt_d;
+      valid_q <= valid_d;
+    end
+  end
+
+  // ID and pinned class are written when an ID takes a free entry; not reset (read only while
+  // the entry is valid).
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (alloc_valid && !lk_hit && free_first[i]) begin
+        id_q[i]    <= lk_id;
+        class_q[i] <= lk_class;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,445 @@
+// Injection stage of the initiator NI: request queues, W path, per-VC sequencing, credits and
+// the output register that drives the local link.
+//
+// Function: read-request headers wait in one queue per request VC, write parts (mapped and
+// unmapped) in one write queue in AW order. W beats are accepted only after their AW (a count of
+// AW minus WLAST handshakes gates w_ready) into a two-entry register slice and are attached to the
+// write parts in order, len+1 beats per part. Per VC a packet is contiguous: at a packet boundary
+// a round-robin arbiter picks the read queue head or the current write part (once its first W
+// beat is present); mid-packet only that packet continues. Each cycle a round-robin arbiter picks
+// one VC that has a flit ready and a credit, and the flit is loaded into the output register.
+// Unmapped write parts drain their W beats without network traffic and pulse lerr_valid with
+// their slot in the cycle after their last beat.
+// Latency: a header pushed at edge t is on the link from edge t+1; a W beat accepted at edge t
+// is on the link from edge t+1 at the earliest; header flits carry a zero sideband.
+// Handshakes: rd_push/wr_push only while the queue is not full; w_valid/w_ready (AXI); the
+// link has no ready: a flit is sent on a VC only with a credit (bsn_credit_cnt per VC).
+module bsn_ini_inject #(
+    parameter int unsigned FLIT_W      = 128,
+    parameter int unsigned VC_DEPTH    = 4,
+    parameter int unsigned ROB_ENTRIES = 64,
+    parameter int unsigned SLOT_W      = $clog2(ROB_ENTRIES),
+    parameter int unsigned SIDE_W      = FLIT_W / 8
+) (
+    // Clock and synchronous reset
+    input  logic                             clk,
+    input  logic                             rst,
+    // Read-request parts from the allocator
+    input  logic                             rd_push,
+    input  logic                             rd_vc_class,  // 0: VC_REQ_NORMAL, 1: VC_REQ_HIGH
+    input  bsn_pkg::req_hdr_t                rd_hdr,
+    output logic                [       1:0] rdq_full,     // per request VC class
+    // Write-request parts from the allocator
+    input  logic                             wr_push,
+    input  logic                             wr_vc_class,
+    input  logic                             wr_decerr,    // unmapped: drain the W beats locally
+    input  bsn_pkg::req_hdr_t                wr_hdr,
+    output logic                             wrq_full,
+    // AW handshake of the write path (permits one more write's W beats)
+    input  logic                             aw_accept,
+    // AXI W channel
+    input  logic                             w_valid,
+    output logic                             w_ready,
+    input  logic                [FLIT_W-1:0] w_data,
+    input  logic                [SIDE_W-1:0] w_strb,
+    input  logic                             w_last,
+    // Request link to the local router (output register)
+    output logic                             out_valid,
+    output bsn_pkg::flit_type_e              out_ftype,
+    output bsn_pkg::vc_t                     out_vc,
+    output logic                [FLIT_W-1:0] out_data,
+    output logic                [SIDE_W-1:0] out_side,
+    input  logic                             crd_valid,
+    input  bsn_pkg::vc_t                     crd_vc,
+    // Local completion of an unmapped write part
+    output logic                             lerr_valid,
+    output logic                [SLOT_W-1:0] lerr_slot
+);
+  import bsn_pkg::*;
+
+  localparam int unsigned HdrFlits = req_hdr_flits(FLIT_W);
+  localparam int unsigned NumReqVcs = VCS_PER_VNET;  // request VC k = class k
+  localparam int unsigned RdQDepth = 2;
+  localparam int unsigned WrQDepth = 2;
+  // AW accepted and WLAST not yet accepted: at most the two requests of the AW register slice
+  // plus one per reorder slot.
+  localparam int unsigned WPendW = $clog2(ROB_ENTRIES + 3) + 1;
+
+  if (FLIT_W != 64 && FLIT_W != 128) begin : g_bad_flit_w
+    $error("bsn_ini_inject: FLIT_W must be 64 or 128");
+  end
+  if (VC_DEPTH < 1) begin : g_bad_vc_depth
+    $error("bsn_ini_inject: VC_DEPTH must be at least 1");
+  end
+  if (NumReqVcs != 2) begin : g_bad_vcs
+    $error("bsn_ini_inject: two request VCs (normal and high class) are expected");
+  end
+
+  // Write queue entry.
+  typedef struct packed {
+    logic     vc_class;
+    logic     decerr;
+    req_hdr_t hdr;
+  } wr_part_t;
+
+  localparam int unsigned WrPartW = $bits(wr_part_t);
+  localparam int unsigned WBeatW = FLIT_W + SIDE_W;
+
+  // Header flit k of a header (low bits first).
+  function automatic logic [FLIT_W-1:0] hdr_flit(req_hdr_t hdr, logic idx);
+    logic [HDR_W-1:0] bits;
+    bits = hdr;
+    if (HdrFlits == 1 || !idx) begin
+      return bits[FLIT_W-1:0];
+    end
+    return bits[HDR_W-1-:FLIT_W];
+  endfunction
+
+  // -----------------------------------------------------------------------------------------
+  // Read-request queues, one per VC
+  // -----------------------------------------------------------------------------------------
+  logic     [NumReqVcs-1:0][$clog2(RdQDepth+1)-1:0] unused_rdq_count;
+  logic     [NumReqVcs-1:0]                         rdq_push;
+  logic     [NumReqVcs-1:0]                         rdq_pop;
+  logic     [NumReqVcs-1:0]                         rdq_empty;
+  req_hdr_t [NumReqVcs-1:0]                         rdq_head;
+
+  for (genvar v = 0; v < NumReqVcs; v++) begin : g_rdq
+    assign rdq_push[v] = rd_push && (rd_vc_class == 1'(v));
+
+    bsn_fifo #(
+        .WIDTH(HDR_W),
+        .DEPTH(RdQDepth)
+    ) u_rdq (
+        .clk      (clk),
+        .rst      (rst),
+        .push     (rdq_push[v]),
+        .push_data(rd_hdr),
+        .full     (rdq_full[v]),
+        .pop      (rdq_pop[v]),
+        .pop_data (rdq_head[v]),
+        .empty    (rdq_empty[v]),
+        .count    (unused_rdq_count[v])
+    );
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Write queue (parts in AW order)
+  // -----------------------------------------------------------------------------------------
+  logic     [$clog2(WrQDepth+1)-1:0] unused_wrq_count;
+  wr_part_t                          wrq_in;
+  wr_part_t                          wrq_head;
+  logic                              wrq_pop;
+  logic                              wrq_empty;
+
+  assign wrq_in = '{vc_class: wr_vc_class, decerr: wr_decerr, hdr: wr_hdr};
+
+  bsn_fifo #(
+      .WIDTH(WrPartW),
+      .DEPTH(WrQDepth)
+  ) u_wrq (
+      .clk      (clk),
+      .rst      (rst),
+      .push     (wr_push),
+      .push_data(wrq_in),
+      .full     (wrq_full),
+      .pop      (wrq_pop),
+      .pop_data (wrq_head),
+      .empty    (wrq_empty),
+      .count    (unused_wrq_count)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // W input: gate by AW, two-entry register slice
+  // -----------------------------------------------------------------------------------------
+  logic [WPendW-1:0] w_pend_q;
+  logic [WPendW-1:0] w_pend_d;
+  logic              w_allowed_q;
+  logic              w_slice_ready;
+  logic              w_accept;
+  logic              w_beat_valid;
+  logic              w_beat_pop;
+  logic [WBeatW-1:0] w_beat;
+  logic [FLIT_W-1:0] w_beat_data;
+  logic [SIDE_W-1:0] w_beat_strb;
+
+  assign w_ready  = w_slice_ready && w_allowed_q;
+  assign w_accept = w_valid && w_ready;
+
+  // AW handshakes minus WLAST handshakes; W is accepted only while this is non-zero, so a W beat
+  // is accepted at the earliest in the cycle after its AW handshake.
+  always_comb begin
+    w_pend_d = w_pend_q;
+    if (aw_accept && !(w_accept && w_last)) begin
+      w_pend_d = w_pend_q + WPendW'(1);
+    end else if (!aw_accept && (w_accept && w_last)) begin
+      w_pend_d = w_pend_q - WPendW'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      w_pend_q    <= '0;
+      w_allowed_q <= 1'b0;
+    end else begin
+      w_pend_q    <= w_pend_d;
+      w_allowed_q <= (w_pend_d != '0);
+    end
+  end
+
+  bsn_skid_buf #(
+      .WIDTH(WBeatW)
+  ) u_w_slice (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (w_valid && w_allowed_q),
+      .in_ready (w_slice_ready),
+      .in_data  ({w_strb, w_data}),
+      .out_valid(w_beat_valid),
+      .out_ready(w_beat_pop),
+      .out_data (w_beat)
+  );
+
+  assign w_beat_data = w_beat[FLIT_W-1:0];
+  assign w_beat_strb = w_beat[WBeatW-1-:SIDE_W];
+
+  // -----------------------------------------------------------------------------------------
+  // Write sequencer: header flits, then len+1 beats of the write queue head; an unmapped part
+  // drains its beats.
+  // -----------------------------------------------------------------------------------------
+  localparam int unsigned HdrCntW = 2;
+
+  logic [  HdrCntW-1:0] wr_hdr_cnt_q;  // header flits of the head part already sent
+  logic [  HdrCntW-1:0] wr_hdr_cnt_d;
+  logic [PKT_LEN_W-1:0] wr_beat_q;  // beats of the head part already sent or drained
+  logic [PKT_LEN_W-1:0] wr_beat_d;
+  logic                 wr_mapped;
+  logic                 wr_drain;
+  logic                 wr_started;
+  logic                 wr_hdr_left;
+  logic                 wr_beat_last;
+  logic                 wr_start_ok;
+  logic                 wr_next_ok;
+
+  assign wr_mapped    = !wrq_empty && !wrq_head.decerr;
+  assign wr_drain     = !wrq_empty && wrq_head.decerr && w_beat_valid;
+  assign wr_started   = (wr_hdr_cnt_q != '0);
+  assign wr_hdr_left  = (wr_hdr_cnt_q != HdrCntW'(HdrFlits));
+  assign wr_beat_last = (wr_beat_q == wrq_head.hdr.len);
+  // A part starts only when its first W beat is present, so it does not hold its VC waiting.
+  assign wr_start_ok  = wr_mapped && !wr_started && w_beat_valid;
+  assign wr_next_ok   = wr_hdr_left || w_beat_valid;
+
+  // -----------------------------------------------------------------------------------------
+  // Per-VC packet state and packet selection
+  // -----------------------------------------------------------------------------------------
+  logic [NumReqVcs-1:0] rd_busy_q;  // 64-bit flits: read HEAD sent, TAIL pending
+  logic [NumReqVcs-1:0] rd_busy_d;
+  logic [NumReqVcs-1:0] wr_on_vc;
+  logic [NumReqVcs-1:0] vc_mid;
+  logic [NumReqVcs-1:0] rd_start;
+  logic [NumReqVcs-1:0] wr_start;
+  logic [NumReqVcs-1:0] pick_rd;
+  logic [NumReqVcs-1:0] pick_wr;
+  logic [NumReqVcs-1:0] src_rd;
+  logic [NumReqVcs-1:0] src_wr;
+  logic [NumReqVcs-1:0] flit_ok;
+  logic [NumReqVcs-1:0] crd_avail;
+  logic [NumReqVcs-1:0] link_req;
+  logic [NumReqVcs-1:0] link_gnt;
+  logic [NumReqVcs-1:0] vc_send;
+
+  for (genvar v = 0; v < NumReqVcs; v++) begin : g_vc
+    logic [$clog2(VC_DEPTH+1)-1:0] unused_crd_count;
+    logic [                   1:0] pkt_req;
+    logic [                   1:0] pkt_gnt;
+
+    assign wr_on_vc[v] = wr_mapped && wr_started && (wrq_head.vc_class == 1'(v));
+    assign vc_mid[v]   = rd_busy_q[v] || wr_on_vc[v];
+    assign rd_start[v] = !rdq_empty[v] && !vc_mid[v];
+    assign wr_start[v] = wr_start_ok && (wrq_head.vc_class == 1'(v)) && !vc_mid[v];
+
+    // Packet-boundary arbiter of this VC: bit 0 read queue, bit 1 write part.
+    assign pkt_req     = {wr_start[v], rd_start[v]};
+
+    bsn_arb_rr #(
+        .N(2)
+    ) u_pkt_arb (
+        .clk   (clk),
+        .rst   (rst),
+        .req   (pkt_req),
+        .update(vc_send[v] && !vc_mid[v]),
+        .gnt   (pkt_gnt)
+    );
+
+    assign pick_rd[v] = pkt_gnt[0];
+    assign pick_wr[v] = pkt_gnt[1];
+    assign src_rd[v] = rd_busy_q[v] || (!vc_mid[v] && pick_rd[v]);
+    assign src_wr[v] = wr_on_vc[v] || (!vc_mid[v] && pick_wr[v]);
+    assign flit_ok[v] = rd_busy_q[v] || (wr_on_vc[v] && wr_next_ok) ||
+                        (!vc_mid[v] && (rd_start[v] || wr_start[v]));
+    assign link_req[v] = flit_ok[v] && crd_avail[v];
+
+    bsn_credit_cnt #(
+        .DEPTH(VC_DEPTH)
+    ) u_credit (
+        .clk  (clk),
+        .rst  (rst),
+        .dec  (vc_send[v]),
+        .inc  (crd_valid && (crd_vc == vc_t'(v))),
+        .count(unused_crd_count),
+        .avail(crd_avail[v])
+    );
+  end
+
+  // Link arbiter: one flit per cycle among the VCs with a flit and a credit.
+  bsn_arb_rr #(
+      .N(NumReqVcs)
+  ) u_link_arb (
+      .clk   (clk),
+      .rst   (rst),
+      .req   (link_req),
+      .update(1'b1),
+      .gnt   (link_gnt)
+  );
+
+  assign vc_send = link_gnt;
+
+  // -----------------------------------------------------------------------------------------
+  // Flit selection
+  // -----------------------------------------------------------------------------------------
+  logic                    send_any;
+  logic                    send_vc;  // granted VC class
+  logic                    send_rd;
+  logic                    send_wr;
+  logic                    send_wr_hdr;
+  logic                    send_wr_beat;
+  logic                    rd_flit_idx;
+  logic                    rd_flit_tail;
+  flit_type_e              nxt_ftype;
+  logic       [FLIT_W-1:0] nxt_data;
+  logic       [SIDE_W-1:0] nxt_side;
+
+  assign send_any     = |vc_send;
+  assign send_vc      = vc_send[1];
+  assign send_rd      = |(vc_send & src_rd);
+  assign send_wr      = |(vc_send & src_wr);
+  assign send_wr_hdr  = send_wr && wr_hdr_left;
+  assign send_wr_beat = send_wr && !wr_hdr_left;
+  assign rd_flit_idx  = rd_busy_q[send_vc];
+  assign rd_flit_tail = (HdrFlits == 1) || rd_flit_idx;
+
+  always_comb begin
+    nxt_ftype = FLIT_BODY;
+    nxt_data  = w_beat_data;
+    nxt_side  = '0;
+    if (send_rd) begin
+      nxt_data = hdr_flit(rdq_head[send_vc], rd_flit_idx);
+      if (HdrFlits == 1) begin
+        nxt_ftype = FLIT_HEAD_TAIL;
+      end else begin
+        nxt_ftype = rd_flit_idx ? FLIT_TAIL : FLIT_HEAD;
+      end
+    end else if (send_wr_hdr) begin
+      nxt_data  = hdr_flit(wrq_head.hdr, wr_hdr_cnt_q[0]);
+      nxt_ftype = wr_started ? FLIT_BODY : FLIT_HEAD;
+    end else begin
+      nxt_side  = w_beat_strb;
+      nxt_ftype = wr_beat_last ? FLIT_TAIL : FLIT_BODY;
+    end
+  end
+
+  // Read queue pops with the packet's last header flit.
+  for (genvar v = 0; v < NumReqVcs; v++) begin : g_rd_pop
+    assign rdq_pop[v] = vc_send[v] && src_rd[v] && rd_flit_tail;
+  end
+
+  always_comb begin
+    rd_busy_d = rd_busy_q;
+    if (HdrFlits > 1 && send_rd) begin
+      rd_busy_d[send_vc] = !rd_flit_idx;
+    end
+  end
+
+  // Write sequencer next state.
+  logic wr_beat_done;
+
+  assign w_beat_pop   = send_wr_beat || wr_drain;
+  assign wr_beat_done = w_beat_pop && wr_beat_last;
+  assign wrq_pop      = wr_beat_done;
+
+  always_comb begin
+    wr_hdr_cnt_d = wr_hdr_cnt_q;
+    wr_beat_d    = wr_beat_q;
+    if (send_wr_hdr) begin
+      wr_hdr_cnt_d = wr_hdr_cnt_q + HdrCntW'(1);
+    end
+    if (w_beat_pop) begin
+      wr_beat_d = wr_beat_q + PKT_LEN_W'(1);
+    end
+    if (wr_beat_done) begin
+      wr_hdr_cnt_d = '0;
+      wr_beat_d    = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_busy_q    <= '0;
+      wr_hdr_cnt_q <= '0;
+      wr_beat_q    <= '0;
+    end else begin
+      rd_busy_q    <= rd_busy_d;
+      wr_hdr_cnt_q <= wr_hdr_cnt_d;
+      wr_beat_q    <= wr_beat_d;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Output register (the link stage) and local write completion
+  // -----------------------------------------------------------------------------------------
+  logic                    out_valid_q;
+  flit_type_e              out_ftype_q;
+  vc_t                     out_vc_q;
+  logic       [FLIT_W-1:0] out_data_q;
+  logic       [SIDE_W-1:0] out_side_q;
+  logic                    lerr_valid_q;
+  logic       [SLOT_W-1:0] lerr_slot_q;
+  logic                    lerr_fire;
+
+  assign lerr_fire = wr_drain && wr_beat_last;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_valid_q  <= 1'b0;
+      lerr_valid_q <= 1'b0;
+    end else begin
+      out_valid_q  <= send_any;
+      lerr_valid_q <= lerr_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_any) begin
+      out_ftype_q <= nxt_ftype;
+      out_vc_q    <= send_vc ? VC_REQ_HIGH : VC_REQ_NORMAL;
+      out_data_q  <= nxt_data;
+      out_side_q  <= nxt_side;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lerr_fire) begin
+      lerr_slot_q <= wrq_head.hdr.txn.tag[SLOT_W-1:0];
+    end
+  end
+
+  assign out_valid  = out_valid_q;
+  assign out_ftype  = out_ftype_q;
+  assign out_vc     = out_vc_q;
+  assign out_data   = out_data_q;
+  assign out_side   = out_side_q;
+  assign lerr_valid = lerr_valid_q;
+  assign lerr_slot  = lerr_slot_q;
+
+endmodule

@@ -1,0 +1,254 @@
+// Initiator network interface: AXI4 subordinate port at the flit width on noc_clk.
+//
+// Function: request path (bsn_ini_req for AR and for AW: register slice, address decode, ID
+// tracker, burst splitting), reorder-slot allocation (bsn_ini_alloc, one part per cycle),
+// injection (bsn_ini_inject: request queues, W path, per-VC sequencing, credits, output
+// register), and the response reorder buffer (bsn_rob), which sinks the response flits of net_in
+// and drives R and B. Unmapped requests are answered locally with DECERR and reported on the
+// decode-error event port.
+// Latency: AR (or AW with its first W beat one cycle later) accepted at edge t0, head flit on
+// net_out from edge t0+2. Response latency: see bsn_rob.
+// Handshakes: AXI4 valid/ready on all channels (arready, awready, wready from flops); net_out
+// sends only with a credit of its VC; net_in has no backpressure (space reserved per packet).
+module bsn_ini_ni #(
+    parameter int unsigned                         MESH_X         = 4,
+    parameter int unsigned                         X              = 0,    // this node's coordinates
+    parameter int unsigned                         Y              = 0,
+    parameter int unsigned                         FLIT_W         = 128,  // also the AXI data width
+    parameter int unsigned                         VC_DEPTH       = 4,
+    parameter int unsigned                         AXI_ID_W       = 8,
+    parameter int unsigned                         ROB_ENTRIES    = 64,
+    parameter int unsigned                         ID_TRK_ENTRIES = 16,
+    parameter int unsigned                         INI_INDEX      = 0,    // in decode-error events
+    parameter int unsigned                         NUM_REGIONS    = 2,
+    parameter bsn_pkg::region_t  [NUM_REGIONS-1:0] REGION_TABLE   = '0,
+    parameter int unsigned                         NUM_MEM        = 4,
+    parameter bsn_pkg::node_id_t [    NUM_MEM-1:0] MEM_NODES      = '0
+) (
+    // Clock and synchronous reset
+    input  logic                   clk,
+    input  logic                   rst,
+    // AXI4 subordinate port (ADDR_W = bsn_pkg::ADDR_W, DATA_W = FLIT_W)
+           bsn_axi_if.sub          axi,
+    // Request flits into the local router
+           bsn_link_if.tx          net_out,
+    // Response flits from the local router
+           bsn_link_if.rx          net_in,
+    // Decode-error event: one-cycle pulse per unmapped AXI request
+    output logic                   decerr_valid,
+    output bsn_pkg::decerr_event_t decerr_info
+);
+  import bsn_pkg::*;
+
+  // Slot interface between the request path and the reorder buffer.
+  bsn_rob_if #(
+      .ENTRIES(ROB_ENTRIES),
+      .ID_W   (AXI_ID_W),
+      .STREAMS(ID_TRK_ENTRIES)
+  ) rob_slot ();
+
+  // -----------------------------------------------------------------------------------------
+  // Read and write request paths
+  // -----------------------------------------------------------------------------------------
+  logic                    rd_req;
+  logic                    rd_gnt;
+  req_hdr_t                rd_hdr;
+  logic     [AXI_ID_W-1:0] rd_id;
+  logic                    rd_vc_class;
+  logic                    rd_decerr;
+  logic                    rd_first;
+  logic                    rd_last;
+  logic     [         1:0] rdq_full;
+  logic                    unused_ar_accept;
+
+  logic                    wr_req;
+  logic                    wr_gnt;
+  req_hdr_t                wr_hdr;
+  logic     [AXI_ID_W-1:0] wr_id;
+  logic                    wr_vc_class;
+  logic                    wr_decerr;
+  logic                    wr_first;
+  logic                    wr_last;
+  logic                    wrq_full;
+  logic                    aw_accept;
+
+  bsn_ini_req #(
+      .MESH_X        (MESH_X),
+      .X             (X),
+      .Y             (Y),
+      .AXI_ID_W      (AXI_ID_W),
+      .ROB_ENTRIES   (ROB_ENTRIES),
+      .ID_TRK_ENTRIES(ID_TRK_ENTRIES),
+      .IS_WRITE      (1'b0),
+      .NUM_REGIONS   (NUM_REGIONS),
+      .REGION_TABLE  (REGION_TABLE),
+      .NUM_MEM       (NUM_MEM),
+      .MEM_NODES     (MEM_NODES)
+  ) u_rd_req (
+      .clk          (clk),
+      .rst          (rst),
+      .ax_valid     (axi.arvalid),
+      .ax_ready     (axi.arready),
+      .ax_id        (axi.arid),
+      .ax_addr      (axi.araddr),
+      .ax_len       (axi.arlen),
+      .ax_size      (axi.arsize),
+      .ax_burst     (axi.arburst),
+      .ax_lock      (axi.arlock),
+      .ax_cache     (axi.arcache),
+      .ax_prot      (axi.arprot),
+      .ax_qos       (axi.arqos),
+      .ax_accept    (unused_ar_accept),
+      .q_full       (rdq_full),
+      .alloc_req    (rd_req),
+      .alloc_gnt    (rd_gnt),
+      .alloc_slot   (rob_slot.free_slot),
+      .pkt_hdr      (rd_hdr),
+      .pkt_id       (rd_id),
+      .pkt_vc_class (rd_vc_class),
+      .pkt_decerr   (rd_decerr),
+      .pkt_first    (rd_first),
+      .pkt_last     (rd_last),
+      .retire_valid (rob_slot.retire_r_valid),
+      .retire_stream(rob_slot.retire_r_stream)
+  );
+
+  bsn_ini_req #(
+      .MESH_X        (MESH_X),
+      .X             (X),
+      .Y             (Y),
+      .AXI_ID_W      (AXI_ID_W),
+      .ROB_ENTRIES   (ROB_ENTRIES),
+      .ID_TRK_ENTRIES(ID_TRK_ENTRIES),
+      .IS_WRITE      (1'b1),
+      .NUM_REGIONS   (NUM_REGIONS),
+      .REGION_TABLE  (REGION_TABLE),
+      .NUM_MEM       (NUM_MEM),
+      .MEM_NODES     (MEM_NODES)
+  ) u_wr_req (
+      .clk          (clk),
+      .rst          (rst),
+      .ax_valid     (axi.awvalid),
+      .ax_ready     (axi.awready),
+      .ax_id        (axi.awid),
+      .ax_addr      (axi.awaddr),
+      .ax_len       (axi.awlen),
+      .ax_size      (axi.awsize),
+      .ax_burst     (axi.awburst),
+      .ax_lock      (axi.awlock),
+      .ax_cache     (axi.awcache),
+      .ax_prot      (axi.awprot),
+      .ax_qos       (axi.awqos),
+      .ax_accept    (aw_accept),
+      .q_full       ({wrq_full, wrq_full}),
+      .alloc_req    (wr_req),
+      .alloc_gnt    (wr_gnt),
+      .alloc_slot   (rob_slot.free_slot),
+      .pkt_hdr      (wr_hdr),
+      .pkt_id       (wr_id),
+      .pkt_vc_class (wr_vc_class),
+      .pkt_decerr   (wr_decerr),
+      .pkt_first    (wr_first),
+      .pkt_last     (wr_last),
+      .retire_valid (rob_slot.retire_b_valid),
+      .retire_stream(rob_slot.retire_b_stream)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Slot allocation
+  // -----------------------------------------------------------------------------------------
+  bsn_ini_alloc #(
+      .AXI_ID_W      (AXI_ID_W),
+      .ID_TRK_ENTRIES(ID_TRK_ENTRIES),
+      .INI_INDEX     (INI_INDEX)
+  ) u_alloc (
+      .clk         (clk),
+      .rst         (rst),
+      .rd_req      (rd_req),
+      .rd_gnt      (rd_gnt),
+      .rd_hdr      (rd_hdr),
+      .rd_id       (rd_id),
+      .rd_decerr   (rd_decerr),
+      .rd_first    (rd_first),
+      .rd_last     (rd_last),
+      .wr_req      (wr_req),
+      .wr_gnt      (wr_gnt),
+      .wr_hdr      (wr_hdr),
+      .wr_id       (wr_id),
+      .wr_decerr   (wr_decerr),
+      .wr_first    (wr_first),
+      .wr_last     (wr_last),
+      .free_valid  (rob_slot.free_valid),
+      .alloc_valid (rob_slot.alloc_valid),
+      .alloc_write (rob_slot.alloc_write),
+      .alloc_id    (rob_slot.alloc_id),
+      .alloc_stream(rob_slot.alloc_stream),
+      .alloc_len   (rob_slot.alloc_len),
+      .alloc_last  (rob_slot.alloc_last),
+      .alloc_decerr(rob_slot.alloc_decerr),
+      .decerr_valid(decerr_valid),
+      .decerr_info (decerr_info)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Injection and W path
+  // -----------------------------------------------------------------------------------------
+  bsn_ini_inject #(
+      .FLIT_W     (FLIT_W),
+      .VC_DEPTH   (VC_DEPTH),
+      .ROB_ENTRIES(ROB_ENTRIES)
+  ) u_inject (
+      .clk        (clk),
+      .rst        (rst),
+      .rd_push    (rd_gnt && !rd_decerr),
+      .rd_vc_class(rd_vc_class),
+      .rd_hdr     (rd_hdr),
+      .rdq_full   (rdq_full),
+      .wr_push    (wr_gnt),
+      .wr_vc_class(wr_vc_class),
+      .wr_decerr  (wr_decerr),
+      .wr_hdr     (wr_hdr),
+      .wrq_full   (wrq_full),
+      .aw_accept  (aw_accept),
+      .w_valid    (axi.wvalid),
+      .w_ready    (axi.wready),
+      .w_data     (axi.wdata),
+      .w_strb     (axi.wstrb),
+      .w_last     (axi.wlast),
+      .out_valid  (net_out.valid),
+      .out_ftype  (net_out.ftype),
+      .out_vc     (net_out.vc),
+      .out_data   (net_out.data),
+      .out_side   (net_out.side),
+      .crd_valid  (net_out.crd_valid),
+      .crd_vc     (net_out.crd_vc),
+      .lerr_valid (rob_slot.lerr_valid),
+      .lerr_slot  (rob_slot.lerr_slot)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Response reorder buffer
+  // -----------------------------------------------------------------------------------------
+  bsn_rob #(
+      .ENTRIES(ROB_ENTRIES),
+      .FLIT_W (FLIT_W),
+      .ID_W   (AXI_ID_W),
+      .STREAMS(ID_TRK_ENTRIES)
+  ) u_rob (
+      .clk   (clk),
+      .rst   (rst),
+      .slot  (rob_slot),
+      .net_in(net_in),
+      .rid   (axi.rid),
+      .rdata (axi.rdata),
+      .rresp (axi.rresp),
+      .rlast (axi.rlast),
+      .rvalid(axi.rvalid),
+      .rready(axi.rready),
+      .bid   (axi.bid),
+      .bresp (axi.bresp),
+      .bvalid(axi.bvalid),
+      .bready(axi.bready)
+  );
+
+endmodule
