@@ -180,12 +180,14 @@ module bsn_tgt_trk
   assign r_free = r_take && r_last;
   assign b_free = b_take && b_hit;
 
+  // The B match vector is one-hot (one head per AWID), so it is the free vector of the B
+  // directly, without the encode and decode of its index.
   always_comb begin
     r_free_oh        = '0;
-    b_free_oh        = '0;
     r_free_oh[r_idx] = r_free;
-    b_free_oh[b_idx] = b_free;
   end
+
+  assign b_free_oh = b_take ? b_match : '0;
 
   always_comb begin
     free_d = (free_q | r_free_oh | b_free_oh);
