@@ -38,7 +38,8 @@ module tgt_ni_smoke_harness
     logic [FLIT_W-1:0] data;
     logic [SideW-1:0]  side;
     int                req_id;
-    bit                deciding;  // the flit on which the NI decides the packet
+    bit                deciding;    // the flit on which the NI decides the packet
+    bit                first_beat;  // the first W beat of a write
   } tb_flit_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -88,6 +89,9 @@ module tgt_ni_smoke_harness
   int unsigned err_pct;
   int unsigned hi_pct;
   int unsigned max_out;
+  int unsigned src_nodes;
+  int unsigned streams;
+  bit          cap_dynamic;
   int unsigned cap_value;
   bit          interleave;
   bit          measure_lat;
@@ -109,6 +113,9 @@ module tgt_ni_smoke_harness
     err_pct       = 20;
     hi_pct        = 50;
     max_out       = 48;
+    src_nodes     = 0;
+    streams       = 4;
+    cap_dynamic   = 1'b0;
     cap_value     = 0;
     interleave    = 1'b0;
     measure_lat   = 1'b0;
@@ -126,6 +133,38 @@ module tgt_ni_smoke_harness
         r_gap_pct     = 20;
         b_gap_pct     = 30;
         crd_delay_max = 6;
+        interleave    = 1'b1;
+        cap_dynamic   = 1'b1;
+      end
+      "smoke_chain": begin
+        // Writes of few ordering streams: long AWID chains in the tracker, B in AWID order.
+        num_reqs   = 400;
+        rd_pct     = 20;
+        src_nodes  = 1;
+        streams    = 2;
+        w_rdy_pct  = 60;
+        b_gap_pct  = 50;
+        interleave = 1'b1;
+      end
+      "smoke_full": begin
+        // A slow subordinate: the tracker fills and the high class uses its reserved entries.
+        num_reqs   = 400;
+        rd_pct     = 60;
+        max_len    = 7;
+        r_gap_pct  = 85;
+        b_gap_pct  = 85;
+        hi_pct     = 40;
+        max_out    = 100;
+        interleave = 1'b1;
+      end
+      "smoke_reset": begin
+        // The testbench top asserts reset in the middle of this traffic.
+        num_reqs      = 600;
+        max_len       = 15;
+        idle_pct      = 10;
+        r_gap_pct     = 20;
+        b_gap_pct     = 20;
+        crd_delay_max = 3;
         interleave    = 1'b1;
       end
       "smoke_lo_cap": begin
@@ -255,6 +294,7 @@ module tgt_ni_smoke_harness
     hb            = h;
     f.req_id      = int'(r.id);
     f.side        = '0;
+    f.first_beat  = 1'b0;
     for (int i = 0; i < HdrFlits; i++) begin
       f.data     = FLIT_W'(hb >> (i * FLIT_W));
       f.deciding = (i == HdrFlits - 1);
@@ -267,10 +307,11 @@ module tgt_ni_smoke_harness
     end
     if (r.is_write) begin
       for (int b = 0; b <= int'(r.len); b++) begin
-        f.data     = FLIT_W'(r.wdata[b]);
-        f.side     = SideW'(r.wstrb[b]);
-        f.ftype    = (b == int'(r.len)) ? FLIT_TAIL : FLIT_BODY;
-        f.deciding = 1'b0;
+        f.data       = FLIT_W'(r.wdata[b]);
+        f.side       = SideW'(r.wstrb[b]);
+        f.ftype      = (b == int'(r.len)) ? FLIT_TAIL : FLIT_BODY;
+        f.deciding   = 1'b0;
+        f.first_beat = (b == 0);
         vcq[vc].push_back(f);
       end
     end
@@ -287,7 +328,7 @@ module tgt_ni_smoke_harness
     bit              found;
     bit              write;
     bit              high;
-    node = $urandom_range(mesh_nodes - 1);
+    node = $urandom_range(((src_nodes != 0) ? src_nodes : mesh_nodes) - 1);
     sx   = coord_t'(node % MESH_X);
     sy   = coord_t'(node / MESH_X);
     if (!tag_next.exists(node)) tag_next[node] = 0;
@@ -300,7 +341,7 @@ module tgt_ni_smoke_harness
       end
     end
     if (!found) return 1'b0;
-    st    = 4'($urandom_range(3));
+    st    = 4'($urandom_range(streams - 1));
     write = ($urandom_range(99) >= rd_pct);
     // An ordering stream stays on one request VC, as the initiator NI pins it.
     if (measure_guard) begin
@@ -328,6 +369,31 @@ module tgt_ni_smoke_harness
     if (!rst && generated < num_reqs && outstanding < max_out &&
         (vcq[0].size() < 40 || measure_guard) && vcq[1].size() < 40) begin
       void'(make_request());
+    end
+  end
+
+  // Reset under traffic: everything outstanding is dropped with the NI's state.
+  int unsigned dropped;
+  initial dropped = 0;
+
+  always @(posedge clk) begin
+    if (rst && outstanding != 0) begin
+      $display("%s: reset drops %0d outstanding requests", NAME, outstanding);
+      dropped += outstanding;
+      outstanding = 0;
+      reqs.delete();
+      by_addr.delete();
+      by_tag.delete();
+      wr_order.delete();
+      vcq[0].delete();
+      vcq[1].delete();
+    end
+  end
+
+  // Low-class cap changed at run time: the bound checker verifies each acceptance against it.
+  always @(posedge clk) begin
+    if (!rst && cap_dynamic && (cycle % 256) == 0) begin
+      lo_cap <= 8'($urandom_range(4));
     end
   end
 
@@ -360,6 +426,7 @@ module tgt_ni_smoke_harness
         req_link.data  <= f.data;
         req_link.side  <= f.side;
         if (f.deciding && reqs.exists(f.req_id)) reqs[f.req_id].t_hdr = $time;
+        if (f.first_beat && reqs.exists(f.req_id)) reqs[f.req_id].t_w0 = $time;
       end else begin
         req_link.valid <= 1'b0;
       end
@@ -394,12 +461,15 @@ module tgt_ni_smoke_harness
   int          lat_aw;
   int          lat_r;
   int          lat_b;
+  int          lat_w;
+  longint      t_b_hs;
 
   initial begin
     lat_ar = -1;
     lat_aw = -1;
     lat_r  = -1;
     lat_b  = -1;
+    lat_w  = -1;
   end
 
   task automatic check_ax(tgt_ni_req r, bit write, logic [IdW-1:0] id, addr_t a, logic [7:0] len,
@@ -502,7 +572,11 @@ module tgt_ni_smoke_harness
 
   // Low-class cap at the subordinate: low-class reads and writes outstanding there.
   int unsigned lo_wr_at_sub;
+  int unsigned wr_at_sub;
+  int unsigned sub_peak;
   always @(posedge clk) begin
+    if (rst) sub_peak <= 0;
+    else if (rd_act.size() + wr_at_sub > sub_peak) sub_peak <= rd_act.size() + wr_at_sub;
     if (!rst && cap_value != 0 && (lo_at_sub + lo_wr_at_sub) > cap_value) begin
       fail($sformatf(
            "%0d low-class requests outstanding at the subordinate, cap %0d",
@@ -532,6 +606,7 @@ module tgt_ni_smoke_harness
       w_beat       = 0;
       b_pend       = 1'b0;
       lo_wr_at_sub = 0;
+      wr_at_sub    = 0;
       aw_q.delete();
       b_q.delete();
     end else begin
@@ -541,6 +616,7 @@ module tgt_ni_smoke_harness
           fail("W beat before its AW");
         end else begin
           r = reqs[aw_q[0]];
+          if (measure_lat && lat_w < 0) lat_w = int'(($time - Period - r.t_w0) / Period);
           if (FLIT_W'(r.wdata[w_beat]) != axi.wdata || SideW'(r.wstrb[w_beat]) != axi.wstrb) begin
             fail($sformatf("W beat %0d of request %0d: data or strobes differ", w_beat, r.id));
           end
@@ -562,6 +638,7 @@ module tgt_ni_smoke_harness
           check_ax(r, 1'b1, axi.awid, axi.awaddr, axi.awlen, axi.awsize, axi.awburst, axi.awlock,
                    axi.awcache, axi.awprot, axi.awqos);
           aw_q.push_back(int'(r.id));
+          wr_at_sub++;
           if (!r.hi) lo_wr_at_sub++;
           if (measure_lat && lat_aw < 0) lat_aw = int'(($time - Period - r.t_hdr) / Period);
         end
@@ -569,6 +646,8 @@ module tgt_ni_smoke_harness
       // B handshake of the previous cycle
       if (b_pend && axi.bready) begin
         b_pend = 1'b0;
+        if (measure_lat) t_b_hs = $time - Period;
+        wr_at_sub--;
         if (!reqs[b_cur_id].hi) lo_wr_at_sub--;
       end
       if (!b_pend && $urandom_range(99) >= b_gap_pct) begin
@@ -685,6 +764,7 @@ module tgt_ni_smoke_harness
               if (h.rt.pkt_type != PKT_WR_RSP || rsp_link.ftype != FLIT_HEAD_TAIL) begin
                 fail("write response is not a one-flit PKT_WR_RSP");
               end
+              if (measure_lat && lat_b < 0) lat_b = int'(($time - Period - t_b_hs) / Period);
               if (h.resp != r.exp_resp)
                 fail($sformatf("B resp %0d, expected %0d", h.resp, r.exp_resp));
               complete(r);
@@ -770,12 +850,15 @@ module tgt_ni_smoke_harness
   initial begin
     done = 1'b0;
     @(negedge rst);
-    wait (generated == num_reqs && completed == num_reqs);
+    wait (generated == num_reqs && completed + dropped == num_reqs);
     repeat (50) @(posedge clk);
     if (reqs.size() != 0) fail("requests left outstanding");
     $display(
         "%s: %0d requests completed, %0d response flits, %0d R data flits, %0d W beats, %0d errors",
         NAME, completed, rsp_flits, r_data_flits, w_beats, errors);
+    $display("MEASURE %s peak requests outstanding at the subordinate=%0d (tracker %0d)", NAME,
+             sub_peak, TRK_ENTRIES);
+    if (test == "smoke_full" && sub_peak != TRK_ENTRIES) fail("the tracker never filled");
     if (cap_value != 0) begin
       $display("MEASURE %s lo_outstanding_max=%0d lo_cap=%0d", NAME, lo_at_sub_max, cap_value);
     end
@@ -783,6 +866,8 @@ module tgt_ni_smoke_harness
       $display("MEASURE %s latency head_flit_to_arvalid=%0d head_flit_to_awvalid=%0d cycles", NAME,
                lat_ar, lat_aw);
       $display("MEASURE %s latency r_beat_to_head_flit=%0d cycles", NAME, lat_r);
+      $display("MEASURE %s latency w_flit_to_wvalid=%0d b_handshake_to_b_flit=%0d cycles", NAME,
+               lat_w, lat_b);
       if (lat_ar != 2) fail("AR latency not 2 cycles");
       if (lat_aw != 2) fail("AW latency not 2 cycles");
       if (lat_r != 2) fail("R-to-head-flit latency not 2 cycles");

@@ -45,6 +45,7 @@ package tgt_ni_smoke_pkg;
     axi_resp_e           exp_resp;
     bit          [ 15:0] beats_seen;
     longint              t_hdr;  // time of the deciding header flit on the link
+    longint              t_w0;  // time of the first W beat flit on the link
 
     // Draws the transaction. The address is unique per request (id in bits [31:12]), the
     // burst stays within its 4 KB page, and bits [33:32] pick the response window.

@@ -2,8 +2,8 @@
 // Two harnesses run the same test (+test=): the server-mesh target NI (128-bit flits, 4-flit
 // VCs, 32 tracker entries, node (1,0) of a 4-wide mesh) and the edge-pair target NI (64-bit
 // flits, 2-flit VCs, 8 tracker entries, node (1,1) of a 2-wide mesh). Tests: smoke_basic,
-// smoke_random, smoke_lo_cap, smoke_latency, smoke_tput_rd, smoke_tput_wr, smoke_guard (see
-// the harness). Prints one final TEST PASSED or TEST FAILED; a cycle watchdog fails the test.
+// smoke_random, smoke_lo_cap, smoke_chain, smoke_full, smoke_reset, smoke_latency,
+// smoke_tput_rd, smoke_tput_wr, smoke_guard (see the harness). Prints one final TEST PASSED or TEST FAILED; a cycle watchdog fails the test.
 module tgt_ni_smoke_tb;
 
   localparam int unsigned Period = 10;
@@ -21,10 +21,18 @@ module tgt_ni_smoke_tb;
     forever #(Period / 2) clk = ~clk;
   end
 
+  // Reset, and in smoke_reset a second reset under traffic.
   initial begin
+    string test;
     rst = 1'b1;
     repeat (10) @(posedge clk);
     rst <= 1'b0;
+    if ($value$plusargs("test=%s", test) && test == "smoke_reset") begin
+      repeat (1500) @(posedge clk);
+      rst <= 1'b1;
+      repeat (12) @(posedge clk);
+      rst <= 1'b0;
+    end
   end
 
   tgt_ni_smoke_harness #(
