@@ -135,9 +135,10 @@ AXI IDs:
 Low-class cap: the tracker counts the low-class entries in use (from acceptance until the last R
 beat or the B is taken from the subordinate). A low-class packet is accepted only while this
 count is below ``lo_cap`` (``lo_cap`` = 0: only the tracker reservation limits it). Counting from
-acceptance bounds the low-class requests outstanding at the subordinate. Lowering ``lo_cap``
-below the current count stops new low-class acceptance until enough complete; it never cancels
-anything.
+acceptance bounds the low-class requests outstanding at the subordinate. The cap flag is registered
+from ``lo_cap`` and the next count, so a new ``lo_cap`` takes effect one cycle after it is
+written. Lowering ``lo_cap`` below the current count stops new low-class acceptance until enough
+complete; it never cancels anything.
 
 AR and AW issue. AR and AW each leave through a ``bsn_skid_buf`` (registered valid, payload and
 ready toward the subordinate). Fields: ARID/AWID as above, ``AxADDR`` = ``addr``, ``AxLEN`` =
@@ -149,8 +150,9 @@ by AWID: the writes of one AWID form an ordering chain in the tracker: each writ
 AWID, a *head* flag (oldest outstanding write of that AWID), a *tail* flag (youngest) and the
 index of the next entry in the chain. A B is matched against the entries whose head flag is set
 (a parallel compare of ``TGT_ID_W`` bits over the flop entries; at most one head per AWID), which
-names the oldest outstanding write of that AWID, the one AXI ordering says the B belongs to. When
-that entry frees, its successor becomes the head. A new write appends after the entry whose tail
+names the oldest outstanding write of that AWID, the one AXI ordering says the B belongs to. The
+match vector is one-hot and is used directly as the free vector of the B. When that entry frees,
+its successor becomes the head. A new write appends after the entry whose tail
 flag matches its AWID; when that entry frees in the same cycle, the new write becomes the head.
 The compare, the one-hot select and the field multiplexer are a few gate levels, built for
 1.6 ns.
@@ -220,17 +222,17 @@ its responses before injecting the request.
 Latency and throughput
 ----------------------
 
-=================================================  ==========================================
-Path                                               Cycles (zero load)
-=================================================  ==========================================
-request head flit on ``net_in`` to ARVALID/AWVALID 2 (64-bit flits: from the second header
-                                                   flit)
-first R beat handshake to response head flit on    2
+====================================================  ========================================
+Path                                                  Cycles (zero load)
+====================================================  ========================================
+request head flit on ``net_in`` to ARVALID / AWVALID  2 (64-bit flits: from the second header
+                                                      flit)
+first R beat handshake to response head flit on       2
 ``net_out``
-R beat handshake to its flit on ``net_out``        3 (the beat is held one cycle)
-B handshake to the B flit on ``net_out``           3
-W beat on ``net_in`` to WVALID (AW already done)   3
-=================================================  ==========================================
+R beat handshake to its flit on ``net_out``           3 (the beat is held one cycle)
+B handshake to the B flit on ``net_out``              3
+W beat on ``net_in`` to WVALID (AW already done)      4
+====================================================  ========================================
 
 Cycle by cycle for a read at 128-bit flits: cycle 0 the head flit is on ``net_in`` and is
 written into its ejection FIFO; cycle 1 the packet is accepted from the FIFO head (entry
@@ -275,9 +277,53 @@ Assertions
 Verification status
 -------------------
 
-The unit is tested end to end by the top-level environment from this specification. A bring-up
-test of the unit alone, ``tgt_ni_smoke`` (list ``dv/tests/lists/tgt_ni_smoke.list``), drives
-request flits with credit flow control into the NI and answers with a memory subordinate model
-that interleaves R data across IDs and returns SLVERR for one address window; it checks AXI
-requests, W data and every response flit against its own model of this specification. Results
-and what was run are given below as they are obtained.
+The unit is tested end to end by the top-level environment from this specification. The
+designer's bring-up test ``tgt_ni_smoke`` (``make test LIST=tgt_ni_smoke``, list
+``dv/tests/lists/tgt_ni_smoke.list``, build ``dv/builds/tgt_ni_smoke.f``) runs two target NIs at
+once, one per shipped configuration (128-bit flits, 4-flit VCs, 32 tracker entries, 4 reserved;
+64-bit flits, 2-flit VCs, 8 entries, 2 reserved), with the checker bound. It drives request
+packets on both request VCs under credit flow control, answers with an AXI memory model (random
+ready, R interleaved across IDs, SLVERR and DECERR address windows, B per AWID in AW order), and
+checks every AR, AW and W against the request sent and every response flit against this
+specification (destination, route, tag, stream, QoS, beat offset, data, RRESP sideband, B code, B
+order per ordering stream).
+
+=================  ==============================================================================
+Test               What it covers
+=================  ==============================================================================
+smoke_basic        40 short reads and writes, no backpressure
+smoke_random       600 requests up to 16 beats, random ready, gaps, credit delays, R
+                   interleaving, ``lo_cap`` changed every 256 cycles (checker verifies each
+                   acceptance against it)
+smoke_lo_cap       ``lo_cap`` = 3 with a slow subordinate; low-class requests at the
+                   subordinate counted by the test
+smoke_chain        writes of one source and two streams: long AWID chains, B in AWID order
+smoke_full         slow subordinate: tracker full, high class on its reserved entries
+smoke_reset        reset in the middle of traffic, then traffic to completion
+smoke_latency      zero-load latencies
+smoke_tput_rd/wr   streams of reads or writes at full rate
+smoke_guard        both request VCs backlogged with reads: class selection and starvation guard
+=================  ==============================================================================
+
+Results, measured by ``make test LIST=tgt_ni_smoke`` (all ten pass at seed 1; ``smoke_random``
+and ``smoke_lo_cap`` also passed with seeds 2 to 9, run by hand):
+
+==================================================  =============  =============
+Figure                                              128-bit        64-bit
+==================================================  =============  =============
+head flit on ``net_in`` to ARVALID / AWVALID        2 / 2          2 / 2
+first R beat handshake to response head flit        2              2
+first W flit on ``net_in`` to WVALID                4              4
+B handshake to B flit on ``net_out``                3              3
+read stream, response flits per cycle               1.000          0.690
+write stream, W beats per cycle                     0.882          0.607
+low-class requests outstanding, cap 3 (peak)        3              3
+high/low ARs with both VCs backlogged (longest      4 / 1          4 / 1
+run of each class)
+==================================================  =============  =============
+
+The test's credit return takes one cycle; the 64-bit figures are bounded by the 2-flit VCs
+(a credit loop of three cycles for two credits) and, for writes, by the two header flits of each
+packet on the link; the 128-bit write figure is bounded by the header flit of each packet
+(random lengths of 1 to 16 beats). Not run yet: the unit inside the top level, coverage
+collection with exclusions, formal proofs, synthesis and timing.
