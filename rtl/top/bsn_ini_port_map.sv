@@ -68,6 +68,12 @@ module bsn_ini_port_map #(
   assign axi.awvalid = awvalid;
   assign awready     = axi.awready;
 
+  // The upper lanes of a narrow port carry nothing.
+  if (AW < MAX_AXI_W) begin : g_narrow
+    logic unused_upper_lanes;
+    assign unused_upper_lanes = ^{wdata[MAX_AXI_W-1:AW], wstrb[MAX_AXI_W/8-1:AW/8]};
+  end
+
   assign axi.wdata   = wdata[AW-1:0];
   assign axi.wstrb   = wstrb[AW/8-1:0];
   assign axi.wlast   = wlast;

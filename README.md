@@ -1,0 +1,75 @@
+# Basalt-NoC
+
+A configurable 2D-mesh network on chip in SystemVerilog for a many-core server processor:
+five-port virtual-channel routers with credit-based flow control, separate request and response
+virtual networks, AXI4 initiator network interfaces with ID remapping and a response reorder
+buffer, AXI4 target network interfaces, per-port width and clock adapters, and an APB4 register
+block. The RTL is written for 625 MHz on ASAP7 and simulated in Verilator 5.052.
+
+## Block diagram
+
+```
+ agent_clk[i]                        | noc_clk                                        | apb_clk
+ AXI4 sub port --> width converter --|--> initiator NI --> router (x,y) <==> links   |
+ (32/64/128 b)     async FIFOs x5 ===|===>  + reorder buffer    ^                     | APB4 -->
+                                     | target NI <------- router (x,y)               | register
+                                     |  --> AXI4 manager port (flit width)           | block
+                                     |                                               | irq <--
+```
+
+## Features
+
+- 2D mesh, dimension-order XY on the request network; five-port input-queued routers with a
+  four-stage pipeline (buffer write with lookahead route computation, VC allocation with
+  speculative switch allocation, switch traversal, registered link).
+- Separable input-first VC allocation with a centralized priority manager; switch allocation with
+  cooperation-priority first-stage arbiters and QoS-ranked second-stage arbiters with an age bound.
+- Two virtual networks (requests, responses) with two VCs each; credit-based flow control.
+- AXI4 initiator NI: address decode, 4 KB interleaving over the memory targets, burst splitting at
+  16 beats, ID remap table, same-ID VC pinning, DECERR for unmapped addresses; reorder buffer with
+  per-ID in-order release, reassembly and write-response merge.
+- AXI4 target NI: own ID space, high-class priority with a starvation guard, low-class issue cap,
+  packet-boundary backpressure, response packetization.
+- Width and clock adapter: upsizer and downsizer between 32-, 64- and 128-bit AXI and the flit
+  width; gray-pointer asynchronous FIFOs on all five channels, or a bypass for synchronous ports.
+- APB4 register block: identification, decode-error log, interrupt, target low-class cap.
+
+## Configurations
+
+| | server-mesh (main) | edge-pair (smallest) |
+|---|---|---|
+| top | `bsn_server_mesh_top` | `bsn_edge_pair_top` |
+| mesh | 4 x 4 | 2 x 2 (three-port routers) |
+| flit | 128 bits | 64 bits |
+| VCs | 2 networks x 2 VCs x 4 flits | 2 x 2 x 2 flits |
+| initiators | 12 (10 x 128-bit, 2 x 64-bit), asynchronous | 3 (64-bit sync, 128-bit sync, 32-bit async) |
+| targets | 4 memory targets, 4 KB interleaved | 1 |
+| reorder buffer | 64 transactions | 8 transactions |
+
+## Build and test
+
+The test command (what CI runs, through `.ci/run`):
+
+```
+make lint test elab
+```
+
+- `make lint`: Verilator `-Wall` and slang on each shipped top (waivers with reasons in
+  `lint/`), Verible format check, generated-register check, driver compile.
+- `make test`: every self-checking test of `dv/tests/lists/*.list` on fixed seeds, from random
+  initial state; prints `N passed, N failed`. `make test LIST=<name>` runs one list.
+- `make elab`: Yosys (`read_slang`) elaborates each shipped top and fails on any latch,
+  combinational loop, undriven or multiply driven net.
+- `make formal`: SymbiYosys proofs of the arbiters, FIFO and credit counter.
+
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, SymbiYosys, GNU make, g++,
+Python 3.
+
+## Documents
+
+`doc/` (reStructuredText): architecture, packet formats, one section per unit, registers,
+integration guide, test plans, known issues.
+
+## Measured results
+
+See `doc/known_issues.rst` for what is not built or not met.
