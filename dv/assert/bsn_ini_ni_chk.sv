@@ -1,0 +1,331 @@
+// Bound checker of bsn_ini_ni (bound into every instance by bsn_ini_ni_bind.sv).
+//
+// AXI port: VALID held and payload stable until READY on AR, AW and W (manager side) and on R
+// and B (NI side); the port assumptions of the NI (AxSIZE within the bus, INCR bursts inside one
+// 4 KB page, FIXED and WRAP and exclusive bursts at most 16 beats, WLAST exactly on the last beat
+// of each write); W never accepted before its AW (counts of AW and WLAST handshakes of earlier
+// cycles). Link: a flit only on a request VC and only with a credit (own counter per VC, reset
+// to VC_DEPTH), never more than VC_DEPTH credits, packets contiguous per VC. Slots: allocation
+// only while free_valid; per direction no more parts allocated than the accepted requests
+// contain; every mapped allocation is injected exactly once (its tag is pending until its head
+// flit), every head flit carries a pending tag; lerr_valid only for a pending unmapped write;
+// retirement only of a stream with allocated slots; a decode-error event only in the cycle after
+// the allocation of an unmapped part.
+// Checks start after the first reset and are off while rst is high.
+module bsn_ini_ni_chk
+  import bsn_pkg::*;
+#(
+    parameter int unsigned FLIT_W         = 128,
+    parameter int unsigned VC_DEPTH       = 4,
+    parameter int unsigned AXI_ID_W       = 8,
+    parameter int unsigned ROB_ENTRIES    = 64,
+    parameter int unsigned ID_TRK_ENTRIES = 16
+) (
+    input logic                                    clk,
+    input logic                                    rst,
+    // AXI AR
+    input logic                                    arvalid,
+    input logic                                    arready,
+    input logic       [              AXI_ID_W-1:0] arid,
+    input addr_t                                   araddr,
+    input logic       [                       7:0] arlen,
+    input logic       [                       2:0] arsize,
+    input logic       [                       1:0] arburst,
+    input logic                                    arlock,
+    input logic       [                       3:0] arcache,
+    input logic       [                       2:0] arprot,
+    input logic       [                       3:0] arqos,
+    // AXI AW
+    input logic                                    awvalid,
+    input logic                                    awready,
+    input logic       [              AXI_ID_W-1:0] awid,
+    input addr_t                                   awaddr,
+    input logic       [                       7:0] awlen,
+    input logic       [                       2:0] awsize,
+    input logic       [                       1:0] awburst,
+    input logic                                    awlock,
+    input logic       [                       3:0] awcache,
+    input logic       [                       2:0] awprot,
+    input logic       [                       3:0] awqos,
+    // AXI W
+    input logic                                    wvalid,
+    input logic                                    wready,
+    input logic       [                FLIT_W-1:0] wdata,
+    input logic       [              FLIT_W/8-1:0] wstrb,
+    input logic                                    wlast,
+    // AXI R and B
+    input logic                                    rvalid,
+    input logic                                    rready,
+    input logic       [              AXI_ID_W-1:0] rid,
+    input logic       [                FLIT_W-1:0] rdata,
+    input logic       [                       1:0] rresp,
+    input logic                                    rlast,
+    input logic                                    bvalid,
+    input logic                                    bready,
+    input logic       [              AXI_ID_W-1:0] bid,
+    input logic       [                       1:0] bresp,
+    // Request link
+    input logic                                    out_valid,
+    input flit_type_e                              out_ftype,
+    input vc_t                                     out_vc,
+    input logic       [                FLIT_W-1:0] out_data,
+    input logic                                    out_crd_valid,
+    input vc_t                                     out_crd_vc,
+    // Slot interface
+    input logic                                    free_valid,
+    input logic       [   $clog2(ROB_ENTRIES)-1:0] free_slot,
+    input logic                                    alloc_valid,
+    input logic                                    alloc_write,
+    input logic                                    alloc_decerr,
+    input logic                                    alloc_last,
+    input logic       [$clog2(ID_TRK_ENTRIES)-1:0] alloc_stream,
+    input logic                                    lerr_valid,
+    input logic       [   $clog2(ROB_ENTRIES)-1:0] lerr_slot,
+    input logic                                    retire_r_valid,
+    input logic       [$clog2(ID_TRK_ENTRIES)-1:0] retire_r_stream,
+    input logic                                    retire_b_valid,
+    input logic       [$clog2(ID_TRK_ENTRIES)-1:0] retire_b_stream,
+    // Decode-error event
+    input logic                                    decerr_valid
+);
+
+  localparam int unsigned NumReqVcs = VCS_PER_VNET;
+  localparam int unsigned MaxSize = $clog2(FLIT_W / 8);
+
+  bit                      reset_seen;
+  int                      credits      [  NumReqVcs];
+  bit                      in_pkt       [  NumReqVcs];
+  bit                      inj_pending  [ROB_ENTRIES];
+  bit                      lerr_pending [ROB_ENTRIES];
+  int unsigned             parts_due    [          2];
+  int unsigned             stream_slots [          2] [ID_TRK_ENTRIES];
+  int unsigned             aw_hs_cnt;
+  int unsigned             wlast_hs_cnt;
+  int unsigned             w_beat;
+  int unsigned             aw_len_q     [          $];
+  logic        [TAG_W-1:0] head_tag;
+
+  initial reset_seen = 1'b0;
+
+  assign head_tag = out_data[ROUTE_HDR_W+:TAG_W];
+
+  // Port assumption on one address request.
+  function automatic bit ax_legal(addr_t addr, logic [7:0] len, logic [2:0] size, logic [1:0] burst,
+                                  logic lock);
+    logic [12:0] end_ofs;
+    bit          ok;
+    ok = (int'(size) <= MaxSize) && (burst != 2'b11);
+    if (burst == BURST_INCR) begin
+      end_ofs = {1'b0, addr[11:0] & ~((12'd1 << size) - 12'd1)} +
+                (13'(len) << size) + (13'd1 << size);
+      ok = ok && (end_ofs <= 13'h1000);
+    end else begin
+      ok = ok && (len <= 8'd15);
+    end
+    if (lock) ok = ok && (len <= 8'd15);
+    return ok;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+      for (int v = 0; v < NumReqVcs; v++) begin
+        credits[v] = int'(VC_DEPTH);
+        in_pkt[v]  = 1'b0;
+      end
+      for (int e = 0; e < ROB_ENTRIES; e++) begin
+        inj_pending[e]  = 1'b0;
+        lerr_pending[e] = 1'b0;
+      end
+      for (int d = 0; d < 2; d++) begin
+        parts_due[d] = 0;
+        for (int s = 0; s < ID_TRK_ENTRIES; s++) stream_slots[d][s] = 0;
+      end
+      aw_hs_cnt    = 0;
+      wlast_hs_cnt = 0;
+      w_beat       = 0;
+      aw_len_q.delete();
+    end else if (reset_seen) begin
+      // ---- W never before its AW: counts of earlier cycles only
+      if (wvalid && wready) begin
+        a_w_after_aw :
+        assert (aw_hs_cnt > wlast_hs_cnt)
+        else $error("bsn_ini_ni_chk: W beat accepted before its AW");
+        if (aw_len_q.size() != 0) begin
+          a_wlast :
+          assert (wlast == (w_beat == aw_len_q[0]))
+          else
+            $error(
+                "bsn_ini_ni_chk: WLAST %0d on beat %0d of a %0d-beat write",
+                wlast,
+                w_beat,
+                aw_len_q[0] + 1
+            );
+          if (w_beat == aw_len_q[0]) begin
+            void'(aw_len_q.pop_front());
+            w_beat = 0;
+          end else begin
+            w_beat++;
+          end
+        end
+        if (wlast) wlast_hs_cnt++;
+      end
+      // ---- Address requests
+      if (arvalid && arready) begin
+        a_ar_legal :
+        assert (ax_legal(araddr, arlen, arsize, arburst, arlock))
+        else
+          $error(
+              "bsn_ini_ni_chk: AR outside the port assumptions (addr %h len %0d size %0d)",
+              araddr,
+              arlen,
+              arsize
+          );
+        parts_due[0] += int'(arlen[7:4]) + 1;
+      end
+      if (awvalid && awready) begin
+        a_aw_legal :
+        assert (ax_legal(awaddr, awlen, awsize, awburst, awlock))
+        else
+          $error(
+              "bsn_ini_ni_chk: AW outside the port assumptions (addr %h len %0d size %0d)",
+              awaddr,
+              awlen,
+              awsize
+          );
+        parts_due[1] += int'(awlen[7:4]) + 1;
+        aw_len_q.push_back(int'(awlen));
+        aw_hs_cnt++;
+      end
+      // ---- Link: credits, VCs, contiguity, one injection per allocated slot
+      if (out_crd_valid) begin
+        a_crd_vc :
+        assert (int'(out_crd_vc) < NumReqVcs)
+        else $error("bsn_ini_ni_chk: credit returned on response VC %0d", out_crd_vc);
+        if (int'(out_crd_vc) < NumReqVcs) begin
+          credits[out_crd_vc]++;
+          a_crd_max :
+          assert (credits[out_crd_vc] <= int'(VC_DEPTH))
+          else $error("bsn_ini_ni_chk: more than VC_DEPTH credits on VC %0d", out_crd_vc);
+        end
+      end
+      if (out_valid) begin
+        a_flit_vc :
+        assert (int'(out_vc) < NumReqVcs)
+        else $error("bsn_ini_ni_chk: request flit on VC %0d", out_vc);
+        if (int'(out_vc) < NumReqVcs) begin
+          a_flit_credit :
+          assert (credits[out_vc] > 0)
+          else $error("bsn_ini_ni_chk: flit on VC %0d without a credit", out_vc);
+          credits[out_vc]--;
+          if (flit_is_head(out_ftype)) begin
+            a_head_outside :
+            assert (!in_pkt[out_vc])
+            else $error("bsn_ini_ni_chk: head flit inside a packet on VC %0d", out_vc);
+            a_head_tag :
+            assert ((int'(head_tag) < ROB_ENTRIES) && inj_pending[head_tag])
+            else $error("bsn_ini_ni_chk: head flit with tag %0d that was not allocated", head_tag);
+            if (int'(head_tag) < ROB_ENTRIES) inj_pending[head_tag] = 1'b0;
+          end else begin
+            a_body_inside :
+            assert (in_pkt[out_vc])
+            else $error("bsn_ini_ni_chk: body or tail flit outside a packet on VC %0d", out_vc);
+          end
+          in_pkt[out_vc] = !flit_is_tail(out_ftype);
+        end
+      end
+      // ---- Local completion of unmapped writes
+      if (lerr_valid) begin
+        a_lerr :
+        assert (lerr_pending[lerr_slot])
+        else
+          $error(
+              "bsn_ini_ni_chk: lerr_valid for slot %0d, not a pending unmapped write", lerr_slot
+          );
+        lerr_pending[lerr_slot] = 1'b0;
+      end
+      // ---- Retirement
+      if (retire_r_valid) begin
+        a_retire_r :
+        assert (stream_slots[0][retire_r_stream] != 0)
+        else $error("bsn_ini_ni_chk: read retirement on stream %0d without slots", retire_r_stream);
+        if (stream_slots[0][retire_r_stream] != 0) stream_slots[0][retire_r_stream]--;
+      end
+      if (retire_b_valid) begin
+        a_retire_b :
+        assert (stream_slots[1][retire_b_stream] != 0)
+        else
+          $error("bsn_ini_ni_chk: write retirement on stream %0d without slots", retire_b_stream);
+        if (stream_slots[1][retire_b_stream] != 0) stream_slots[1][retire_b_stream]--;
+      end
+      // ---- Allocation
+      if (alloc_valid && free_valid) begin
+        a_parts :
+        assert (parts_due[alloc_write] != 0)
+        else $error("bsn_ini_ni_chk: more parts allocated than requested (write %0d)", alloc_write);
+        if (parts_due[alloc_write] != 0) parts_due[alloc_write]--;
+        a_alloc_once :
+        assert (!inj_pending[free_slot] && !lerr_pending[free_slot])
+        else $error("bsn_ini_ni_chk: slot %0d allocated again before its packet", free_slot);
+        if (!alloc_decerr) inj_pending[free_slot] = 1'b1;
+        if (alloc_decerr && alloc_write) lerr_pending[free_slot] = 1'b1;
+        stream_slots[alloc_write][alloc_stream]++;
+      end
+    end
+  end
+
+  // ---- Handshake stability
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      arvalid && !arready |=> arvalid &&
+      $stable(
+      {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos}
+  ))
+  else $error("bsn_ini_ni_chk: AR dropped or changed before arready");
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      awvalid && !awready |=> awvalid &&
+      $stable(
+      {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos}
+  ))
+  else $error("bsn_ini_ni_chk: AW dropped or changed before awready");
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      wvalid && !wready |=> wvalid && $stable(
+      {wdata, wstrb, wlast}
+  ))
+  else $error("bsn_ini_ni_chk: W dropped or changed before wready");
+
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      rvalid && !rready |=> rvalid && $stable(
+      {rid, rdata, rresp, rlast}
+  ))
+  else $error("bsn_ini_ni_chk: R dropped or changed before rready");
+
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      bvalid && !bready |=> bvalid && $stable(
+      {bid, bresp}
+  ))
+  else $error("bsn_ini_ni_chk: B dropped or changed before bready");
+
+  // ---- Slot interface
+  a_alloc_offer :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) alloc_valid |-> free_valid)
+  else $error("bsn_ini_ni_chk: allocation without a free slot");
+
+  a_decerr_event :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) decerr_valid |-> $past(
+      alloc_valid && free_valid && alloc_decerr
+  ))
+  else $error("bsn_ini_ni_chk: decode-error event without an unmapped allocation");
+
+  // Signals checked only for stability, or not at all (response contents are the reorder
+  // buffer's checker's).
+  logic unused_chk;
+  assign unused_chk = ^{alloc_last};
+
+endmodule
