@@ -151,7 +151,8 @@ AWID, a *head* flag (oldest outstanding write of that AWID), a *tail* flag (youn
 index of the next entry in the chain. A B is matched against the entries whose head flag is set
 (a parallel compare of ``TGT_ID_W`` bits over the flop entries; at most one head per AWID), which
 names the oldest outstanding write of that AWID, the one AXI ordering says the B belongs to. The
-match vector is one-hot and is used directly as the free vector of the B. When that entry frees,
+match vector is one-hot: it is the free vector of the B and selects the entry's response fields
+and successor by AND-OR, so no index is encoded on the B path. When that entry frees,
 its successor becomes the head. A new write appends after the entry whose tail
 flag matches its AWID; when that entry frees in the same cycle, the new write becomes the head.
 The compare, the one-hot select and the field multiplexer are a few gate levels, built for

@@ -61,6 +61,5 @@ bind bsn_tgt_ni bsn_tgt_ni_chk #(
     .alloc_idx    (u_trk.alloc_idx_w),
     .r_free       (u_trk.r_free),
     .r_free_idx   (r_idx),
-    .b_free       (u_trk.b_free),
-    .b_free_idx   (u_trk.b_idx)
+    .b_free_vec   (u_trk.b_free_oh)
 );

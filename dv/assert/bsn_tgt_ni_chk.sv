@@ -74,14 +74,13 @@ module bsn_tgt_ni_chk
     input logic                                 rready,
     // Low-class cap
     input logic       [                    7:0] lo_cap,
-    // Tracker events: acceptance with its entry, frees by R (last beat) and B
+    // Tracker events: acceptance with its entry, frees by R (last beat) and B (one-hot)
     input logic                                 acc_valid,
     input logic                                 acc_hi,
     input logic       [$clog2(TRK_ENTRIES)-1:0] alloc_idx,
     input logic                                 r_free,
     input logic       [$clog2(TRK_ENTRIES)-1:0] r_free_idx,
-    input logic                                 b_free,
-    input logic       [$clog2(TRK_ENTRIES)-1:0] b_free_idx
+    input logic       [        TRK_ENTRIES-1:0] b_free_vec
 );
 
   localparam int unsigned SrcIdW = TGT_ID_W - STREAM_W;
@@ -204,10 +203,13 @@ module bsn_tgt_ni_chk
         ent_busy[r_free_idx] = 1'b0;
         if (ent_lo[r_free_idx]) lo_used--;
       end
-      if (b_free) begin
-        if (!ent_busy[b_free_idx]) err("B frees an idle tracker entry");
-        ent_busy[b_free_idx] = 1'b0;
-        if (ent_lo[b_free_idx]) lo_used--;
+      if ($countones(b_free_vec) > 1) err("B frees more than one tracker entry");
+      for (int i = 0; i < TRK_ENTRIES; i++) begin
+        if (b_free_vec[i]) begin
+          if (!ent_busy[i]) err("B frees an idle tracker entry");
+          ent_busy[i] = 1'b0;
+          if (ent_lo[i]) lo_used--;
+        end
       end
       if (acc_valid) begin
         if (ent_busy[alloc_idx]) err("tracker entry allocated while in use");

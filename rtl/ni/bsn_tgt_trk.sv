@@ -78,6 +78,7 @@ module bsn_tgt_trk
   localparam int unsigned IdxW = $clog2(TRK_ENTRIES);
   localparam int unsigned CntW = $clog2(TRK_ENTRIES + 1);
   localparam int unsigned SrcIdW = TGT_ID_W - STREAM_W;
+  localparam int unsigned CmpW = (CntW > 8) ? CntW : 8;  // lo_cap compare width
   localparam logic [CntW-1:0] CntAll = CntW'(TRK_ENTRIES);
   localparam logic [CntW-1:0] CntReserved = CntW'(HI_RESERVED);
 
@@ -146,12 +147,15 @@ module bsn_tgt_trk
   logic       [ BEAT_OFS_W-1:0] ent_beats_q     [TRK_ENTRIES];
   // Lookups and frees
   logic       [TRK_ENTRIES-1:0] b_match;
-  logic       [       IdxW-1:0] b_idx;
+  logic       [       IdxW-1:0] b_next_idx;
+  logic                         b_has_next;
+  logic                         rec_write;
+  logic       [TRK_ENTRIES-1:0] ent_head_d;
+  logic       [TRK_ENTRIES-1:0] ent_tail_d;
   logic       [TRK_ENTRIES-1:0] r_free_oh;
   logic       [TRK_ENTRIES-1:0] b_free_oh;
   logic       [TRK_ENTRIES-1:0] tail_match;
   logic                         rec_appends;
-  logic       [       IdxW-1:0] rec_prev_tail;
   logic                         r_free;
   logic                         b_free;
   logic                         r_free_lo;
@@ -197,7 +201,8 @@ module bsn_tgt_trk
   end
 
   assign r_free_lo = r_free && !ent_hi_q[r_idx];
-  assign b_free_lo = b_free && !ent_hi_q[b_idx];
+  // One-hot select of the class of the B's entry, not through its encoded index.
+  assign b_free_lo = b_take && ((b_match & ~ent_hi_q) != '0);
 
   always_comb begin
     free_cnt_d = free_cnt_q + CntW'(r_free) + CntW'(b_free) - CntW'(alloc);
@@ -223,7 +228,7 @@ module bsn_tgt_trk
       lo_cnt_q    <= lo_cnt_d;
       hi_ok_q     <= (free_cnt_d != '0);
       lo_room_q   <= (free_cnt_d > CntReserved);
-      lo_cap_ok_q <= (lo_cap == '0) || (32'(lo_cnt_d) < 32'(lo_cap));
+      lo_cap_ok_q <= (lo_cap == '0) || (CmpW'(lo_cnt_d) < CmpW'(lo_cap));
     end
   end
 
@@ -275,18 +280,12 @@ module bsn_tgt_trk
     end
   end
 
-  assign rec_appends = rec_valid_q && rec_q.write && (tail_match != '0);
+  assign rec_write   = rec_valid_q && rec_q.write;
+  assign rec_appends = rec_write && (tail_match != '0);
 
-  always_comb begin
-    rec_prev_tail = '0;
-    for (int i = 0; i < TRK_ENTRIES; i++) begin
-      if (tail_match[i]) begin
-        rec_prev_tail = IdxW'(i);
-      end
-    end
-  end
-
-  // B lookup: parallel compare against the chain heads (at most one head per AWID).
+  // B lookup: parallel compare against the chain heads (at most one head per AWID). The match
+  // vector is one-hot; the entry's fields and its successor are AND-OR selected with it, so no
+  // index is encoded on this path.
   always_comb begin
     for (int i = 0; i < TRK_ENTRIES; i++) begin
       b_match[i] = ent_head_q[i] && (ent_awid_q[i] == b_id);
@@ -294,39 +293,42 @@ module bsn_tgt_trk
   end
 
   always_comb begin
-    b_idx = '0;
+    b_info     = '0;
+    b_next_idx = '0;
     for (int i = 0; i < TRK_ENTRIES; i++) begin
-      if (b_match[i]) begin
-        b_idx = IdxW'(i);
-      end
+      b_info     = rsp_info_t'(b_info | (b_match[i] ? ent_info_q[i] : '0));
+      b_next_idx = b_next_idx | (b_match[i] ? ent_next_q[i] : '0);
     end
   end
 
-  assign b_hit   = (b_match != '0);
-  assign b_info  = ent_info_q[b_idx];
-  assign r_info  = ent_info_q[r_idx];
-  assign r_beats = ent_beats_q[r_idx];
+  assign b_hit      = (b_match != '0);
+  assign b_has_next = ((b_match & ~ent_tail_q) != '0);
+  assign r_info     = ent_info_q[r_idx];
+  assign r_beats    = ent_beats_q[r_idx];
 
-  // Head and tail flags: reset (control state). A freed write passes the head to its successor.
+  // Head and tail flags. A freed write passes the head to its successor; an appended record
+  // takes the tail from its predecessor. The successor of the freed entry is never the record
+  // (its link is written in this same cycle), so the two head updates touch different entries.
+  always_comb begin
+    ent_head_d = ent_head_q & ~b_free_oh;
+    ent_tail_d = ent_tail_q & ~b_free_oh;
+    if (b_take && b_has_next) begin
+      ent_head_d[b_next_idx] = 1'b1;
+    end
+    if (rec_write) begin
+      ent_tail_d            = ent_tail_d & ~tail_match;
+      ent_head_d[rec_q.idx] = !rec_appends;
+      ent_tail_d[rec_q.idx] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       ent_head_q <= '0;
       ent_tail_q <= '0;
     end else begin
-      if (b_free) begin
-        ent_head_q[b_idx] <= 1'b0;
-        ent_tail_q[b_idx] <= 1'b0;
-        if (!ent_tail_q[b_idx]) begin
-          ent_head_q[ent_next_q[b_idx]] <= 1'b1;
-        end
-      end
-      if (rec_appends) begin
-        ent_tail_q[rec_prev_tail] <= 1'b0;
-      end
-      if (rec_valid_q && rec_q.write) begin
-        ent_head_q[rec_q.idx] <= !rec_appends;
-        ent_tail_q[rec_q.idx] <= 1'b1;
-      end
+      ent_head_q <= ent_head_d;
+      ent_tail_q <= ent_tail_d;
     end
   end
 
@@ -337,8 +339,10 @@ module bsn_tgt_trk
       ent_hi_q[rec_q.idx]   <= rec_q.hi;
       ent_awid_q[rec_q.idx] <= rec_q.awid;
     end
-    if (rec_appends) begin
-      ent_next_q[rec_prev_tail] <= rec_q.idx;
+    for (int i = 0; i < TRK_ENTRIES; i++) begin
+      if (rec_write && tail_match[i]) begin
+        ent_next_q[i] <= rec_q.idx;
+      end
     end
   end
 
