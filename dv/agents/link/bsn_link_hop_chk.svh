@@ -1,0 +1,181 @@
+// bsn_link_hop_chk: per-hop checker of the routers, fed by the flit monitor bound into every
+// bsn_router (bsn_router_flit_mon); one instance for the whole simulation (get()).
+// Function: for every head flit that leaves router (x,y) on port q it checks that q is the XY
+// route at (x,y) and the route field that the head carried in, that the head entered that router
+// (matched on its head flit with the route field masked), that no packet turns back the way it
+// came, that its route field is the XY route at the next router (PORT_L on the local port), and
+// that its VC follows the rules (a request keeps its VC; a response on the escape VC stays on
+// it). It records each router's head latency (input link to output link) and, per output VC
+// of an inter-router port, the interval from a flit on the link to its credit. Reset of a
+// router drops its state.
+class bsn_link_hop_chk;
+  typedef struct {
+    port_e  in_port;
+    vc_t    in_vc;
+    port_e  in_route;
+    longint cycle;
+  } hop_t;
+  typedef logic [MAX_FLIT_W+NODE_W-1:0] hop_key_t;
+
+  static bsn_link_hop_chk inst;
+
+  hop_t                   pend       [hop_key_t][$];
+  longint                 sent[int]             [$];  // key: node, port, VC
+  int unsigned            mesh_x                                             = 4;
+
+  longint unsigned        heads;
+  longint                 hop_lat_min                                        = -1;
+  longint                 hop_lat_max                                        = -1;
+  longint                 crd_int_min                                        = -1;
+  longint                 crd_int_max                                        = -1;
+
+  static function bsn_link_hop_chk get();
+    if (inst == null) inst = new();
+    return inst;
+  endfunction
+
+  function void clear_stats();
+    hop_lat_min = -1;
+    hop_lat_max = -1;
+    crd_int_min = -1;
+    crd_int_max = -1;
+  endfunction
+
+  function hop_key_t key(int x, int y, flit_data_t d);
+    return {NODE_W'(y * mesh_x + x), set_route(d, PORT_L)};
+  endfunction
+
+  function int crd_key(int x, int y, int port, vc_t vc);
+    return ((y * mesh_x + x) * NUM_PORTS + port) * NUM_VCS + int'(vc);
+  endfunction
+
+  // Reset of router (x,y): drops its heads in flight and its credit tracking.
+  function void reset_router(int x, int y);
+    hop_key_t k;
+    hop_key_t drop [$];
+    int       node;
+    node = y * mesh_x + x;
+    if (pend.first(k)) begin
+      do begin if (int'(k[MAX_FLIT_W+:NODE_W]) == node) drop.push_back(k);
+          end while (pend.next(k));
+    end
+    foreach (drop[i]) pend.delete(drop[i]);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) sent.delete(crd_key(x, y, p, vc_t'(v)));
+    end
+  endfunction
+
+  function void on_in_head(int x, int y, port_e p, vc_t vc, flit_data_t d, longint cycle);
+    hop_t h;
+    h.in_port  = p;
+    h.in_vc    = vc;
+    h.in_route = get_hdr(d).route;
+    h.cycle    = cycle;
+    pend[key(x, y, d)].push_back(h);
+  endfunction
+
+  function void on_out_head(int x, int y, port_e q, vc_t vc, flit_data_t d, longint cycle);
+    route_hdr_t h;
+    hop_key_t   k;
+    hop_t       in;
+    port_e      exp_route;
+    longint     lat;
+    h = get_hdr(d);
+    heads++;
+    k = key(x, y, d);
+    if (q != xy_route(coord_t'(x), coord_t'(y), h.dst_x, h.dst_y)) begin
+      tb_error($sformatf(
+               "router (%0d,%0d): head to (%0d,%0d) left on port %s, XY route is %s",
+               x,
+               y,
+               h.dst_x,
+               h.dst_y,
+               q.name(),
+               xy_route(
+                   coord_t'(x), coord_t'(y), h.dst_x, h.dst_y
+               ).name()
+               ));
+    end
+    exp_route = (q == PORT_L) ? PORT_L :
+        xy_route_next(coord_t'(x), coord_t'(y), q, h.dst_x, h.dst_y);
+    if (h.route != exp_route) begin
+      tb_error($sformatf(
+               "router (%0d,%0d): head to (%0d,%0d) left port %s with route %s, %s%s",
+               x,
+               y,
+               h.dst_x,
+               h.dst_y,
+               q.name(),
+               h.route.name(),
+               "expected ",
+               exp_route.name()
+               ));
+    end
+    if (!pend.exists(k) || pend[k].size() == 0) begin
+      tb_error($sformatf(
+               "router (%0d,%0d): head to (%0d,%0d) left port %s but never entered",
+               x,
+               y,
+               h.dst_x,
+               h.dst_y,
+               q.name()
+               ));
+      return;
+    end
+    in = pend[k].pop_front();
+    if (pend[k].size() == 0) pend.delete(k);
+    if (in.in_route != q) begin
+      tb_error($sformatf(
+               "router (%0d,%0d): head with route field %s left on port %s",
+               x,
+               y,
+               in.in_route.name(),
+               q.name()
+               ));
+    end
+    if (in.in_port == q && q != PORT_L) begin
+      tb_error($sformatf("router (%0d,%0d): head turned back on port %s", x, y, q.name()));
+    end
+    if (in.in_vc / VCS_PER_VNET != vc / VCS_PER_VNET
+        || (in.in_vc < VC_RSP_ESCAPE && in.in_vc != vc)
+        || (in.in_vc == VC_RSP_ESCAPE && vc != VC_RSP_ESCAPE)) begin
+      tb_error(
+          $sformatf(
+          "router (%0d,%0d): head in on VC %0d left port %s on VC %0d", x, y, in.in_vc, q.name(), vc
+          ));
+    end
+    lat = cycle - in.cycle;
+    if (hop_lat_min < 0 || lat < hop_lat_min) hop_lat_min = lat;
+    if (lat > hop_lat_max) hop_lat_max = lat;
+  endfunction
+
+  // Credit tracking on inter-router output ports (the local port's receiver is the NI).
+  function void on_out_flit(int x, int y, port_e q, vc_t vc, longint cycle);
+    if (q != PORT_L) sent[crd_key(x, y, q, vc)].push_back(cycle);
+  endfunction
+
+  function void on_out_credit(int x, int y, port_e q, vc_t vc, longint cycle);
+    int     k;
+    longint t;
+    if (q == PORT_L) return;
+    k = crd_key(x, y, q, vc);
+    if (!sent.exists(k) || sent[k].size() == 0) return;  // the link checker reports this
+    t = cycle - sent[k].pop_front();
+    if (crd_int_min < 0 || t < crd_int_min) crd_int_min = t;
+    if (t > crd_int_max) crd_int_max = t;
+  endfunction
+
+  function int unsigned in_flight();
+    int unsigned n;
+    n = 0;
+    foreach (pend[k]) n += pend[k].size();
+    return n;
+  endfunction
+
+  function void final_check();
+    if (in_flight() != 0) begin
+      tb_error($sformatf("hop checker: %0d head flits entered a router and never left", in_flight()
+               ));
+    end
+  endfunction
+endclass

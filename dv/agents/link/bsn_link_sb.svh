@@ -1,0 +1,164 @@
+// bsn_link_sb: end-to-end scoreboard of flit packets. Expected packets come from the drivers
+// (on_inject), received ones from the monitors at the sinks (on_packet). Each packet must be
+// delivered exactly once (a second copy is a duplicate, an unknown id a corrupted head), intact
+// (flit count and types, every payload and sideband bit, the head except its route field), at
+// its expected sink with its expected route field, on an allowed VC (a request keeps its VC; a
+// response injected on the escape VC arrives on it, an adaptive response on the escape or
+// adaptive VC), and, on the request network, in order per (injection link, source,
+// destination, VC). It keeps head-latency statistics and the cycle of the last delivery.
+class bsn_link_sb extends bsn_link_listener;
+  bsn_link_pkt     exp[int unsigned];
+  bit              done[int unsigned];
+  int unsigned     order[longint]     [$];
+  bit              check_order             = 1'b1;
+
+  longint unsigned n_inj;
+  longint unsigned n_del;
+  longint unsigned flits_del;
+  longint          last_del_cycle;
+  longint          lat_sum;
+  longint          lat_min;
+  longint          lat_max;
+
+  function new();
+    clear_stats();
+  endfunction
+
+  function void clear_stats();
+    n_del     = 0;
+    flits_del = 0;
+    lat_sum   = 0;
+    lat_min   = -1;
+    lat_max   = -1;
+  endfunction
+
+  function longint stream_key(bsn_link_pkt p);
+    return {16'(p.inj_link), 8'(p.src_x), 8'(p.src_y), 8'(p.dst_x), 8'(p.dst_y), 8'(p.vc)};
+  endfunction
+
+  function int unsigned outstanding();
+    return exp.size();
+  endfunction
+
+  // Drops every expectation (the network was reset with these packets in flight).
+  function void flush();
+    exp.delete();
+    order.delete();
+  endfunction
+
+  virtual function void on_inject(int link, bsn_link_pkt p);
+    if (exp.exists(p.id) || done.exists(p.id)) begin
+      tb_error($sformatf("scoreboard: packet id %0d injected twice", p.id));
+    end
+    exp[p.id] = p;
+    n_inj++;
+    if (p.vnet == VNET_REQ) order[stream_key(p)].push_back(p.id);
+  endfunction
+
+  function bit vc_allowed(bsn_link_pkt e, vc_t arr);
+    if (e.vnet == VNET_REQ) return arr == e.vc;
+    if (e.vc == VC_RSP_ESCAPE) return arr == VC_RSP_ESCAPE;
+    return (arr == VC_RSP_ESCAPE) || (arr == VC_RSP_ADAPTIVE);
+  endfunction
+
+  virtual function void on_packet(int link, bsn_link_pkt a);
+    bsn_link_pkt e;
+    string       why;
+    longint      key;
+    longint      lat;
+
+    if (!exp.exists(a.id)) begin
+      if (done.exists(a.id)) begin
+        tb_error($sformatf("scoreboard: duplicate delivery of packet %0d at sink %0d", a.id, link));
+      end else begin
+        tb_error($sformatf(
+                 "scoreboard: unknown packet (id %0d, corrupted head?) at sink %0d", a.id, link));
+      end
+      return;
+    end
+    e = exp[a.id];
+    exp.delete(a.id);
+    done[a.id]       = 1'b1;
+    e.delivered      = 1'b1;
+    e.arr_link       = link;
+    e.arr_vc         = a.arr_vc;
+    e.arr_route      = a.arr_route;
+    e.arr_cycle      = a.arr_cycle;
+    e.arr_tail_cycle = a.arr_tail_cycle;
+    e.arr_fcycle     = a.arr_fcycle;
+    n_del++;
+    flits_del += a.nflits();
+    last_del_cycle = a.arr_tail_cycle;
+    lat            = a.arr_cycle - e.inj_cycle;
+    lat_sum += lat;
+    if (lat_min < 0 || lat < lat_min) lat_min = lat;
+    if (lat > lat_max) lat_max = lat;
+
+    if (!e.compare(a, why)) begin
+      tb_error($sformatf("scoreboard: %s corrupted at sink %0d: %s", e.sprint(), link, why));
+    end
+    if (link != e.exp_sink) begin
+      tb_error($sformatf(
+               "scoreboard: %s delivered at sink %0d, expected %0d", e.sprint(), link, e.exp_sink));
+    end
+    if (a.arr_route != e.exp_route) begin
+      tb_error($sformatf(
+               "scoreboard: %s route field %s at sink %0d, expected %s",
+               e.sprint(),
+               a.arr_route.name(),
+               link,
+               e.exp_route.name()
+               ));
+    end
+    if (!vc_allowed(e, a.arr_vc)) begin
+      tb_error($sformatf("scoreboard: %s arrived on VC %0d", e.sprint(), a.arr_vc));
+    end
+    if (e.vnet == VNET_REQ) begin
+      key = stream_key(e);
+      if (check_order && order[key].size() != 0 && order[key][0] != e.id) begin
+        tb_error($sformatf(
+                 "scoreboard: %s out of order (packet %0d of its stream is older)",
+                 e.sprint(),
+                 order[key][0]
+                 ));
+      end
+      foreach (order[key][i]) begin
+        if (order[key][i] == e.id) begin
+          order[key].delete(i);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // At the end of a test: everything injected has been delivered.
+  function void final_check();
+    int n;
+    n = 0;
+    foreach (exp[id]) begin
+      if (n < 10) begin
+        tb_error($sformatf(
+                 "scoreboard: %s injected in cycle %0d never delivered",
+                 exp[id].sprint(),
+                 exp[id].inj_cycle
+                 ));
+      end
+      n++;
+    end
+  endfunction
+
+  function string stats();
+    return $sformatf(
+        {
+          "%0d packets injected, %0d delivered (%0d flits), ",
+          "head latency min %0d max %0d mean %0.2f"
+        },
+        n_inj,
+        n_del,
+        flits_del,
+        lat_min,
+        lat_max,
+        (n_del != 0) ? real'(lat_sum) / real'(n_del) : 0.0
+    );
+  endfunction
+endclass

@@ -1,0 +1,14 @@
+// Binds the flit monitor (per-hop checks) into every bsn_router. Included in a build through
+// dv/agents/link/bsn_link.f.
+bind bsn_router bsn_router_flit_mon #(
+    .MESH_X(MESH_X),
+    .MESH_Y(MESH_Y),
+    .X     (X),
+    .Y     (Y),
+    .FLIT_W(FLIT_W)
+) u_flit_mon (
+    .clk     (clk),
+    .rst     (rst),
+    .in_link (in_link),
+    .out_link(out_link)
+);
