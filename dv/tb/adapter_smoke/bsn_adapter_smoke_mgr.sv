@@ -6,6 +6,7 @@
 // write is generated) predicts every read whatever the order of IDs. B and R are checked per ID
 // in issue order: response code, read data on the addressed byte lanes, RLAST on the last beat.
 // Mode 1 (rate): back-to-back 16-beat full-width INCR writes, then reads, always ready.
+// Mode 2 (edge): directed corner bursts (see run_edge), then random phases.
 // Counts W and R beats and the cycles they span, for the throughput measurement.
 module bsn_adapter_smoke_mgr #(
     parameter int unsigned DATA_W = 64,
@@ -27,6 +28,16 @@ module bsn_adapter_smoke_mgr #(
   localparam int unsigned RateBursts = 64;
 
   typedef bsn_adapter_smoke_txn txn_t;
+
+  // One directed burst of the edge test.
+  typedef struct {
+    int unsigned     burst;
+    int unsigned     size;
+    int unsigned     len;
+    longint unsigned ofs;
+    int unsigned     id;
+    bit              err;
+  } spec_t;
 
   byte unsigned    ref_mem      [longint unsigned];
   txn_t            aw_q         [$];
@@ -138,6 +149,58 @@ module bsn_adapter_smoke_mgr #(
     while (pending != 0) @(posedge clk);
   endtask
 
+  // Directed corner bursts, each in its own 4 KB page: longest INCR (split at 256 NI beats by a
+  // downsizer, unaligned too), WRAP of 16 full beats at and off the wrap base, FIXED full beats
+  // at an unaligned address, narrow bursts of every type, unaligned single beats, the same at
+  // DECERR addresses (a long write whose parts all answer DECERR), eight same-ID bursts in a
+  // row. Written first, then read back with the same shapes (IDs from the write's ID + 1).
+  task automatic run_edge();
+    spec_t           specs                [$];
+    int unsigned     full = $clog2(Bytes);
+    txn_t            t;
+    longint unsigned page;
+    specs.push_back('{BURST_INCR, full, 255, 0, 1, 0});
+    specs.push_back('{BURST_INCR, full, (Bytes == 16) ? 254 : 255, Bytes / 2, 2, 0});
+    specs.push_back('{BURST_WRAP, full, 15, 5 * Bytes, 3, 0});
+    specs.push_back('{BURST_WRAP, full, 15, 0, 3, 0});
+    specs.push_back('{BURST_WRAP, full, 7, 3 * Bytes, 4, 0});
+    specs.push_back('{BURST_WRAP, full, 1, Bytes, 4, 0});
+    specs.push_back('{BURST_FIXED, full, 7, Bytes / 2 + 1, 5, 0});
+    specs.push_back('{BURST_FIXED, full, 3, 0, 5, 0});
+    specs.push_back('{BURST_INCR, 0, 37, 3, 6, 0});
+    specs.push_back('{BURST_INCR, 1, 99, 6, 6, 0});
+    specs.push_back('{BURST_WRAP, 1, 7, 2, 7, 0});
+    specs.push_back('{BURST_FIXED, 0, 9, 5, 7, 0});
+    specs.push_back('{BURST_INCR, full, 0, 1, 8, 0});
+    specs.push_back('{BURST_INCR, full, 255, 0, 9, 1});
+    specs.push_back('{BURST_WRAP, full, 15, 3 * Bytes, 9, 1});
+    for (int unsigned k = 0; k < 8; k++) specs.push_back('{BURST_INCR, full, 3, 64 * k, 10, 0});
+    for (int pass = 0; pass < 2; pass++) begin
+      foreach (specs[i]) begin
+        page       = 64'h1000 * (i + 1);
+        t          = new();
+        t.is_write = (pass == 0);
+        t.id       = (specs[i].id + pass) % (IdMax + 1);
+        t.burst    = specs[i].burst;
+        t.size     = specs[i].size;
+        t.len      = specs[i].len;
+        t.addr     = (specs[i].err ? DECERR_BASE : 0) + page + specs[i].ofs;
+        if ((t.burst == BURST_INCR) && (specs[i].len == 3) && (specs[i].id == 10))
+          t.addr = 64'h1000 * (specs.size() + 1) + specs[i].ofs;
+        t.cache = 4'b0011;
+        t.lock  = 1'b0;
+        if (t.is_write) begin
+          t.fill_wdata(Bytes);
+          ref_write(t);
+        end else begin
+          ref_read(t);
+        end
+        issue(t);
+      end
+      while (pending != 0) @(posedge clk);
+    end
+  endtask
+
   task automatic run_rate();
     txn_t t;
     for (int unsigned n = 0; n < 2 * RateBursts; n++) begin
@@ -167,8 +230,11 @@ module bsn_adapter_smoke_mgr #(
   initial begin
     done = 1'b0;
     wait (start);
-    stress = (mode == 0);
+    stress = (mode != 1);
     if (mode == 0) begin
+      for (int unsigned p = 0; p < phases; p++) run_phase();
+    end else if (mode == 2) begin
+      run_edge();
       for (int unsigned p = 0; p < phases; p++) run_phase();
     end else begin
       run_rate();

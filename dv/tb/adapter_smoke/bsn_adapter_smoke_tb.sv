@@ -6,7 +6,7 @@
 // an agent-side manager with a reference memory and an NI-side subordinate memory model; the
 // bound checker runs on every adapter.
 // Tests (+test=): adapter_rand (random traffic, backpressure, reordered and interleaved
-// responses, DECERR), adapter_rate (streaming throughput on the narrower port, printed as
+// responses, DECERR), adapter_edge (directed corner bursts, then random), adapter_rate (streaming throughput on the narrower port, printed as
 // MEASURE lines; fails below 0.95 beats per cycle). Prints one TEST PASSED or TEST FAILED.
 module bsn_adapter_smoke_tb;
   import bsn_adapter_smoke_pkg::*;
@@ -88,7 +88,7 @@ module bsn_adapter_smoke_tb;
     ) u_sub (
         .clk   (noc_clk),
         .rst   (n_rst),
-        .stress(mode == 0),
+        .stress(mode != 1),
         .axi   (ni)
     );
   end
@@ -175,6 +175,9 @@ module bsn_adapter_smoke_tb;
     end else if (test == "adapter_rate") begin
       mode   = 1;
       phases = 0;
+    end else if (test == "adapter_edge") begin
+      mode   = 2;
+      phases = 2;
     end else begin
       $display("ERROR: unknown test %s", test);
       $display("TEST FAILED");
