@@ -214,10 +214,16 @@ Handshakes, throughput and latency
 All channels are valid/ready. Each converter accepts a beat per cycle on every channel in
 steady state and accepts the next AW or AR while the beats of earlier bursts flow: the conversion
 information of each accepted write burst waits in a four-entry FIFO for the W path, and the
-response state in the trackers. The downsizer's part generator issues one part per cycle and
-accepts a new AW or AR in the cycle its last part is issued. Every converter output and every
-ready toward the agent or the NI comes from a register (``bsn_skid_buf`` stages), except the
-upsizer's B, which passes as wires.
+response state in the trackers. The downsizer's part generator issues one part per cycle; it
+issues part 0 of a burst in the cycle after the burst's handshake and accepts the next burst in
+the cycle after the last part has entered its output register. Every valid and payload that a
+converter drives comes from a register (``bsn_skid_buf`` stages), and every ready it drives
+depends on registers only, so no combinational path runs from one port to the other; the
+upsizer's B channel, which passes as wires, is the exception.
+
+A downsizer converts on ``agent_clk``: it issues at most one NI beat per ``agent_clk`` cycle.
+With ``SYNC = 1`` (the shipped use) that is one NI beat per cycle; an asynchronous downsizer
+with a slower ``agent_clk`` cannot fill the NI port.
 
 Latency of the converter (``agent_clk`` cycles, zero load):
 
@@ -225,9 +231,9 @@ Latency of the converter (``agent_clk`` cycles, zero load):
 Channel         Upsizer     Downsizer
 ==============  ==========  ==========================================================
 AW, AR          1           1 (part 0; later parts one per cycle)
-W               1           2
-R               2           2
-B               0           2
+W               1           2 (first NI beat of an agent beat)
+R               2           2 (after the NI beat that completes the agent beat)
+B               0           2 (after the B of the last part)
 ==============  ==========  ==========================================================
 
 An upsizer W beat leaves one cycle after the agent beat that completes it.
@@ -266,6 +272,12 @@ is one 12-bit add; the downsizer's part lengths are wiring and a small decrement
 address except an increment above bit ``log2(N) + 8``). A tracker lookup is one ID compare per
 entry and a one-hot mux, between registers.
 
+A synthesis-only check was run by hand (the OpenROAD flow's synthesis step for ASAP7, then
+OpenSTA at the slow corner, ideal clock, 1.6 ns period, 20 % of the period as input and output
+delay on every port, ``ID_W`` = 4, ``SYNC`` = 1): 128 to 64 downsizer, worst setup slack
++632 ps, 1879 um2; 64 to 128 upsizer, +723 ps, 1127 um2. There is no make target for it yet,
+and nothing was placed or routed.
+
 Verification
 ------------
 
@@ -281,4 +293,29 @@ this page.
 Status
 ~~~~~~
 
-Not yet run.
+Run (``make test LIST=adapter_smoke``, build ``adapter_smoke``): a bring-up test of seven
+adapters in one simulation, the five shipped uses plus 32 to 128 and 128 to 64 asynchronous,
+``agent_clk`` 400 MHz and ``noc_clk`` 625 MHz, ``ID_W`` = 4, with the bound checker and the
+common-cell checkers. The agent side is a manager with a reference memory; the NI side a
+subordinate memory model that checks every NI burst for AXI legality (size, WRAP length and
+alignment, 4 KB page, strobes only on the beat's lanes), backpressures at random, answers IDs in
+random order and interleaves R beats of different IDs. Results, seed 1:
+
+- ``adapter_rand``: eight phases of random writes and reads of every type, size and length,
+  unaligned starts, random strobes, exclusive single beats and DECERR addresses; passes (also run
+  by hand with seeds 2 to 9: passes).
+- ``adapter_edge``: directed corners (256-beat INCR split into two parts, an unaligned 255-beat
+  INCR, 16-beat WRAP at and off its base, FIXED full beats at an unaligned address, narrow
+  bursts of each type, a long write and a split WRAP at DECERR addresses, eight same-ID bursts),
+  read back, then random phases; passes.
+- ``adapter_rate``: 64 back-to-back 16-beat full-width INCR writes, then 64 reads, no
+  backpressure. Measured on the narrower port: 1.00 W and 1.00 R beats per cycle for every
+  instance (for the asynchronous 128 to 64 instance, per ``agent_clk`` cycle). Zero-load read
+  latency from the agent AR handshake to NI ARVALID, and from NI RVALID to agent RVALID:
+  128 to 128 asynchronous 7.5 ns and 10.9 ns; 64 to 128 and 32 to 64 asynchronous 10.4 ns and
+  15.4 ns; 64 to 64 synchronous 0 and 0; 128 to 64 synchronous 1.6 ns (one cycle) and 4.8 ns
+  (two cycles after the second NI beat of the first agent beat).
+
+Five one-line faults planted by hand in the converters and the tracker were each reported by
+``adapter_rand`` or ``adapter_edge``. Not run: reset under traffic, clock ratios other than
+400/625 MHz, ``ID_W`` = 8, the adapter inside the full NoC, formal proofs, coverage.
