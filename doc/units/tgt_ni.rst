@@ -264,7 +264,8 @@ Assertions
 - AXI manager handshakes: AWVALID, WVALID and ARVALID stay high with stable payload until READY;
   no AXI output is unknown out of reset;
 - no response flit without a credit (an independent credit count per response VC), responses only
-  on VC 2 or 3;
+  on VC 2 or 3, packets contiguous per VC, and a new packet on VC 2 only when VC 3 had no credit
+  or held an open packet in the cycle of the decision;
 - one credit per ejected flit: per request VC, credits returned never exceed flits received, and
   flits held never exceed ``VC_DEPTH`` (plus the 64-bit header register);
 - request flits only on VC 0 and 1, and only read and write request packet types;
@@ -299,11 +300,13 @@ smoke_random       600 requests up to 16 beats, random ready, gaps, credit delay
 smoke_lo_cap       ``lo_cap`` = 3 with a slow subordinate; low-class requests at the
                    subordinate counted by the test
 smoke_chain        writes of one source and two streams: long AWID chains, B in AWID order
-smoke_full         slow subordinate: tracker full, high class on its reserved entries
+smoke_full         slow subordinate; low class alone, then mixed: low class at its limit of
+                   ``TRK_ENTRIES - HI_RESERVED``, then the tracker full
 smoke_reset        reset in the middle of traffic, then traffic to completion
 smoke_latency      zero-load latencies
 smoke_tput_rd/wr   streams of reads or writes at full rate
 smoke_guard        both request VCs backlogged with reads: class selection and starvation guard
+                   (exact 4:1 pattern checked at 128-bit flits, low-class share at 64-bit)
 =================  ==============================================================================
 
 Results, measured by ``make test LIST=tgt_ni_smoke`` (all ten pass at seed 1; ``smoke_random``
@@ -316,15 +319,26 @@ head flit on ``net_in`` to ARVALID / AWVALID        2 / 2          2 / 2
 first R beat handshake to response head flit        2              2
 first W flit on ``net_in`` to WVALID                4              4
 B handshake to B flit on ``net_out``                3              3
-read stream, response flits per cycle               1.000          0.690
-write stream, W beats per cycle                     0.882          0.607
+read stream, response flits per cycle               1.000          0.697
+write stream, W beats per cycle                     0.896          0.796
 low-class requests outstanding, cap 3 (peak)        3              3
-high/low ARs with both VCs backlogged (longest      4 / 1          4 / 1
+high/low ARs with both VCs backlogged (longest      4 / 1          5 / 1
 run of each class)
 ==================================================  =============  =============
 
 The test's credit return takes one cycle; the 64-bit figures are bounded by the 2-flit VCs
 (a credit loop of three cycles for two credits) and, for writes, by the two header flits of each
 packet on the link; the 128-bit write figure is bounded by the header flit of each packet
-(random lengths of 1 to 16 beats). Not run yet: the unit inside the top level, coverage
-collection with exclusions, formal proofs, synthesis and timing.
+(random lengths of 1 to 16 beats). At 64-bit flits a high-class run of 5 occurs when a
+low-class header is incomplete (its second flit not yet in the 2-flit VC buffer) as a
+high-class packet ends; that packet does not count for the guard, as specified above.
+
+Also run by hand, not by a make target: Verilator line coverage (``--coverage-line``) over the
+ten tests hits every line of ``bsn_tgt_eject``, ``bsn_tgt_trk``, ``bsn_tgt_wdb`` and
+``bsn_tgt_rsp``, though the drop of reserved packet types is not exercised functionally (the
+checker rejects such packets); Verilator ``-Wall`` and slang lint of both shipped tops, and a
+Yosys elaboration of the unit at both configurations (no latch, no loop). A Yosys generic-gate
+synthesis (not ASAP7) gives a longest combinational path of 34 two-input gate levels at 128-bit
+flits (free vector, priority encoder, free-vector update of the tracker) and 28 at 64-bit flits.
+Not run yet: the unit inside the top level, coverage with exclusions as a make target, formal
+proofs, ASAP7 synthesis and timing.

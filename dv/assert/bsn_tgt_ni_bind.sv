@@ -18,6 +18,7 @@ bind bsn_tgt_ni bsn_tgt_ni_chk #(
     .in_crd_valid (net_in.crd_valid),
     .in_crd_vc    (net_in.crd_vc),
     .out_valid    (net_out.valid),
+    .out_ftype    (net_out.ftype),
     .out_vc       (net_out.vc),
     .out_crd_valid(net_out.crd_valid),
     .out_crd_vc   (net_out.crd_vc),

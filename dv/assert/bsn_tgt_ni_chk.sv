@@ -7,7 +7,8 @@
 // Request link: flits only on VC 0 and 1, heads only of read and write requests, source node ids
 // that fit the AWID, no flit beyond VC_DEPTH uncredited (upstream), and never more credits
 // returned than flits received (one credit per ejected flit). Response link: flits only on VC 2
-// and 3, never more than VC_DEPTH uncredited (no flit without credit).
+// and 3, never more than VC_DEPTH uncredited (no flit without credit), packets contiguous per
+// VC, and a new packet on VC 2 only when VC 3 had no credit or held an open packet.
 // Tracker (reference model from the acceptance and free events): no allocation of an entry in
 // use, no free of an idle entry, low-class entries at most TRK_ENTRIES - HI_RESERVED, and a
 // low-class packet accepted only below lo_cap (as sampled in the previous cycle) or with cap 0.
@@ -33,6 +34,7 @@ module bsn_tgt_ni_chk
     input vc_t                                  in_crd_vc,
     // Response link
     input logic                                 out_valid,
+    input flit_type_e                           out_ftype,
     input vc_t                                  out_vc,
     input logic                                 out_crd_valid,
     input vc_t                                  out_crd_vc,
@@ -88,18 +90,20 @@ module bsn_tgt_ni_chk
 
   bit                reset_seen;
   // Link credit models
-  int unsigned       in_held    [          2];
-  int unsigned       out_held   [          4];
+  int unsigned       in_held      [          2];
+  int unsigned       out_held     [          4];
+  bit                out_open     [          4];
+  bit                crd_ada_last;
   // AXI models
   int unsigned       aw_done;
   int unsigned       w_bursts;
   int unsigned       w_beat;
-  int unsigned       aw_len_q   [          $];
-  bit                rd_out     [     NumIds];
-  int unsigned       wr_out     [     NumIds];
+  int unsigned       aw_len_q     [          $];
+  bit                rd_out       [     NumIds];
+  int unsigned       wr_out       [     NumIds];
   // Tracker model
-  bit                ent_busy   [TRK_ENTRIES];
-  bit                ent_lo     [TRK_ENTRIES];
+  bit                ent_busy     [TRK_ENTRIES];
+  bit                ent_lo       [TRK_ENTRIES];
   int unsigned       lo_used;
   logic        [7:0] lo_cap_q;
   route_hdr_t        in_rt;
@@ -114,12 +118,14 @@ module bsn_tgt_ni_chk
 
   always @(posedge clk) begin
     if (rst) begin
-      reset_seen = 1'b1;
-      in_held    = '{default: 0};
-      out_held   = '{default: 0};
-      aw_done    = 0;
-      w_bursts   = 0;
-      w_beat     = 0;
+      reset_seen   = 1'b1;
+      in_held      = '{default: 0};
+      out_held     = '{default: 0};
+      out_open     = '{default: 0};
+      crd_ada_last = 1'b0;
+      aw_done      = 0;
+      w_bursts     = 0;
+      w_beat       = 0;
       aw_len_q.delete();
       rd_out   = '{default: 0};
       wr_out   = '{default: 0};
@@ -150,15 +156,28 @@ module bsn_tgt_ni_chk
         else if (in_held[in_crd_vc[0]] == 0) err("credit returned without a flit held");
         else in_held[in_crd_vc[0]]--;
       end
-      // Response link: a flit needs a free slot at the receiver.
+      // Response link: a flit needs a free slot at the receiver; packets are contiguous per
+      // VC; a new packet takes VC 3 when the NI held a credit for it and no packet was open on
+      // it in the cycle of the decision (the cycle before the flit is on the link). The NI's
+      // count then was VC_DEPTH minus the flits held, less a credit still on its way.
       if (out_valid) begin
         if (out_vc != VC_RSP_ESCAPE && out_vc != VC_RSP_ADAPTIVE) begin
           err($sformatf("response flit on VC %0d", out_vc));
         end else begin
           if (out_held[out_vc] >= VC_DEPTH) err("response flit without a credit");
+          if (flit_is_head(out_ftype) && out_open[out_vc]) err("head flit inside an open packet");
+          if (!flit_is_head(out_ftype) && !out_open[out_vc]) err("data flit without a head");
+          if (flit_is_head(
+                  out_ftype
+              ) && out_vc == VC_RSP_ESCAPE && !out_open[VC_RSP_ADAPTIVE] &&
+                  (out_held[VC_RSP_ADAPTIVE] + int'(crd_ada_last)) < VC_DEPTH) begin
+            err("new response packet on VC 2 while VC 3 was free with a credit");
+          end
           out_held[out_vc]++;
+          out_open[out_vc] = !flit_is_tail(out_ftype);
         end
       end
+      crd_ada_last = out_crd_valid && (out_crd_vc == VC_RSP_ADAPTIVE);
       if (out_crd_valid) begin
         if (out_held[out_crd_vc] == 0) err("response credit for no flit");
         else out_held[out_crd_vc]--;
