@@ -1,0 +1,13 @@
+-f rtl/bsn_pkg.f
+-f rtl/bsn_common.f
+rtl/router/bsn_router_pkg.sv
+rtl/router/bsn_router_input.sv
+rtl/router/bsn_vc_prio_mgr.sv
+rtl/router/bsn_vc_alloc.sv
+rtl/router/bsn_sa_in_arb.sv
+rtl/router/bsn_sa_out_arb.sv
+rtl/router/bsn_sw_alloc.sv
+rtl/router/bsn_router_output.sv
+rtl/router/bsn_link_reg.sv
+rtl/router/bsn_router.sv
+rtl/router/bsn_mesh.sv

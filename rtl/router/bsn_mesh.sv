@@ -1,0 +1,141 @@
+// bsn_mesh: MESH_X x MESH_Y mesh of bsn_router with registered links between neighbours.
+// Function: router (x, y) serves node y * MESH_X + x. Every link between two neighbouring
+// routers has one bsn_link_reg per direction (flit forward one register, credit backward one
+// register): E of (x, y) to W of (x+1, y) and N of (x, y) to S of (x, y+1), and back. The local
+// port of router n connects directly to local_in[n] and local_out[n]; the NI's own registers are
+// the link stage there. Ports at the mesh edge are not built; the mesh ties their inputs to zero.
+// Latency: zero-load head flit from local_in[s] to local_out[d] over H router-to-router links:
+// 4 * H + 3 cycles.
+// Handshakes: credit-based on every link, as bsn_link_if states.
+module bsn_mesh
+  import bsn_pkg::*;
+#(
+    parameter int unsigned MESH_X       = 4,
+    parameter int unsigned MESH_Y       = 4,
+    parameter int unsigned FLIT_W       = 128,
+    parameter int unsigned VC_DEPTH     = 4,
+    parameter int unsigned SA_AGE_BOUND = 16
+) (
+    // Clock and synchronous reset
+    input logic          clk,
+    input logic          rst,
+    // Local ports, index = node id: flits from each NI, credits back to it
+          bsn_link_if.rx local_in [MESH_X*MESH_Y],
+    // Local ports, index = node id: flits to each NI, credits from it
+          bsn_link_if.tx local_out[MESH_X*MESH_Y]
+);
+
+  localparam int unsigned NumNodes = MESH_X * MESH_Y;
+  localparam int unsigned NumLinks = NumNodes * NUM_PORTS;
+  localparam int unsigned PortL = int'(PORT_L);
+  localparam int unsigned PortN = int'(PORT_N);
+  localparam int unsigned PortE = int'(PORT_E);
+  localparam int unsigned PortS = int'(PORT_S);
+  localparam int unsigned PortW = int'(PORT_W);
+
+  if ((MESH_X < 1) || (MESH_Y < 1)) begin : g_bad_mesh
+    $error("bsn_mesh: MESH_X and MESH_Y must be at least 1");
+  end
+
+  // Router output links at mesh level, index = node * NUM_PORTS + port, so that a link register
+  // of one node can reach the output of its neighbour.
+  bsn_link_if #(.FLIT_W(FLIT_W)) rt_out[NumLinks] ();
+
+  for (genvar n = 0; n < NumNodes; n++) begin : g_node
+    localparam int unsigned NodeX = n % MESH_X;
+    localparam int unsigned NodeY = n / MESH_X;
+    // Neighbour node and the port it uses toward this node, per direction.
+    localparam int unsigned NodeN = n + MESH_X;
+    localparam int unsigned NodeE = n + 1;
+    localparam int unsigned NodeS = n - MESH_X;
+    localparam int unsigned NodeW = n - 1;
+
+    bsn_link_if #(.FLIT_W(FLIT_W)) rin[NUM_PORTS] ();
+    bsn_link_if #(.FLIT_W(FLIT_W)) rout[NUM_PORTS] ();
+
+    bsn_router #(
+        .MESH_X      (MESH_X),
+        .MESH_Y      (MESH_Y),
+        .X           (NodeX),
+        .Y           (NodeY),
+        .FLIT_W      (FLIT_W),
+        .VC_DEPTH    (VC_DEPTH),
+        .SA_AGE_BOUND(SA_AGE_BOUND)
+    ) u_router (
+        .clk     (clk),
+        .rst     (rst),
+        .in_link (rin),
+        .out_link(rout)
+    );
+
+    // Local port: direct connection to the NI.
+    assign rin[PORT_L].valid               = local_in[n].valid;
+    assign rin[PORT_L].ftype               = local_in[n].ftype;
+    assign rin[PORT_L].vc                  = local_in[n].vc;
+    assign rin[PORT_L].data                = local_in[n].data;
+    assign rin[PORT_L].side                = local_in[n].side;
+    assign local_in[n].crd_valid           = rin[PORT_L].crd_valid;
+    assign local_in[n].crd_vc              = rin[PORT_L].crd_vc;
+
+    assign local_out[n].valid              = rout[PORT_L].valid;
+    assign local_out[n].ftype              = rout[PORT_L].ftype;
+    assign local_out[n].vc                 = rout[PORT_L].vc;
+    assign local_out[n].data               = rout[PORT_L].data;
+    assign local_out[n].side               = rout[PORT_L].side;
+    assign rout[PORT_L].crd_valid          = local_out[n].crd_valid;
+    assign rout[PORT_L].crd_vc             = local_out[n].crd_vc;
+
+    assign rt_out[n*NUM_PORTS+PortL].valid = 1'b0;
+    assign rt_out[n*NUM_PORTS+PortL].ftype = FLIT_BODY;
+    assign rt_out[n*NUM_PORTS+PortL].vc    = '0;
+    assign rt_out[n*NUM_PORTS+PortL].data  = '0;
+    assign rt_out[n*NUM_PORTS+PortL].side  = '0;
+
+    // Mesh ports: the router outputs go to the mesh-level array; each input comes through the
+    // link register from the neighbour's output that faces this node.
+    for (genvar p = 1; p < NUM_PORTS; p++) begin : g_port
+      localparam bit Present = ((p == PortN) && (NodeY + 1 < MESH_Y)) ||
+                               ((p == PortE) && (NodeX + 1 < MESH_X)) ||
+                               ((p == PortS) && (NodeY > 0)) ||
+                               ((p == PortW) && (NodeX > 0));
+      localparam int unsigned Peer = (p == PortN) ? NodeN : (p == PortE) ? NodeE :
+                                     (p == PortS) ? NodeS : NodeW;
+      localparam int unsigned PeerPort = (p == PortN) ? PortS : (p == PortE) ? PortW :
+                                         (p == PortS) ? PortN : PortE;
+
+      assign rt_out[n*NUM_PORTS+p].valid = rout[p].valid;
+      assign rt_out[n*NUM_PORTS+p].ftype = rout[p].ftype;
+      assign rt_out[n*NUM_PORTS+p].vc    = rout[p].vc;
+      assign rt_out[n*NUM_PORTS+p].data  = rout[p].data;
+      assign rt_out[n*NUM_PORTS+p].side  = rout[p].side;
+      assign rout[p].crd_valid           = rt_out[n*NUM_PORTS+p].crd_valid;
+      assign rout[p].crd_vc              = rt_out[n*NUM_PORTS+p].crd_vc;
+
+      if (Present) begin : g_link
+        bsn_link_reg u_link_reg (
+            .clk (clk),
+            .rst (rst),
+            .up  (rt_out[Peer*NUM_PORTS+PeerPort]),
+            .down(rin[p])
+        );
+      end else begin : g_edge
+        // Edge port: inputs tied to zero, the router ignores them and drives zero outputs.
+        assign rin[p].valid                    = 1'b0;
+        assign rin[p].ftype                    = FLIT_BODY;
+        assign rin[p].vc                       = '0;
+        assign rin[p].data                     = '0;
+        assign rin[p].side                     = '0;
+        assign rt_out[n*NUM_PORTS+p].crd_valid = 1'b0;
+        assign rt_out[n*NUM_PORTS+p].crd_vc    = '0;
+
+        logic unused_edge;
+        assign unused_edge = ^{rin[p].crd_valid, rin[p].crd_vc};
+      end
+    end
+
+    // The local slot of the mesh-level array carries no link.
+    assign rt_out[n*NUM_PORTS+PortL].crd_valid = 1'b0;
+    assign rt_out[n*NUM_PORTS+PortL].crd_vc    = '0;
+  end
+
+endmodule

@@ -1,0 +1,272 @@
+// bsn_router: input-queued virtual-channel router of the mesh, five port positions (L, N, E, S, W).
+// Function: per-VC input buffers with lookahead routing (bsn_router_input), a separable
+// input-first VC allocator with a centralized priority manager (bsn_vc_alloc, bsn_vc_prio_mgr),
+// a speculative separable switch allocator with cooperation priority and QoS/age ranking
+// (bsn_sw_alloc), and per output port the crossbar column, output VC state, credit counters and
+// output register (bsn_router_output). Ports absent at the mesh edge (from X, Y, MESH_X, MESH_Y)
+// are not built: their outputs are constant zero and their inputs are ignored.
+// Latency: zero-load head flit 3 cycles from in_link to out_link (buffer write with lookahead
+// route; VC allocation with speculative switch allocation; switch traversal into the output
+// register). Body flits skip VC allocation. A flit granted in cycle g leaves its buffer and
+// returns its credit on in_link in g+1; a credit on out_link in cycle c counts from c+1.
+// Handshakes: credit-based, no ready: a flit is sent on an output VC only with a credit, and the
+// sender upstream must hold one for every flit it sends. At most one flit per input port and per
+// output port per cycle.
+module bsn_router
+  import bsn_pkg::*;
+  import bsn_router_pkg::*;
+#(
+    parameter int unsigned MESH_X       = 4,
+    parameter int unsigned MESH_Y       = 4,
+    parameter int unsigned X            = 0,
+    parameter int unsigned Y            = 0,
+    parameter int unsigned FLIT_W       = 128,
+    parameter int unsigned VC_DEPTH     = 4,
+    parameter int unsigned SA_AGE_BOUND = 16
+) (
+    // Clock and synchronous reset
+    input logic          clk,
+    input logic          rst,
+    // Input links, index = port_e: flits in, credits out
+          bsn_link_if.rx in_link [NUM_PORTS],
+    // Output links, index = port_e: flits out, credits in
+          bsn_link_if.tx out_link[NUM_PORTS]
+);
+
+  localparam int unsigned SideW = FLIT_W / 8;
+  localparam int unsigned CountW = $clog2(VC_DEPTH + 1);
+  localparam logic [NUM_PORTS-1:0] Built = ports_built(MESH_X, MESH_Y, X, Y);
+
+  if ((MESH_X < 1) || (MESH_Y < 1) || (MESH_X > 2 ** COORD_W) || (MESH_Y > 2 ** COORD_W))
+  begin : g_bad_mesh
+    $error("bsn_router: MESH_X and MESH_Y must be 1 to 2**COORD_W");
+  end
+  if ((X >= MESH_X) || (Y >= MESH_Y)) begin : g_bad_xy
+    $error("bsn_router: X and Y must lie inside the mesh");
+  end
+  if ((FLIT_W < ROUTE_HDR_W) || (FLIT_W % 8 != 0)) begin : g_bad_flit_w
+    $error("bsn_router: FLIT_W must be a multiple of 8 of at least ROUTE_HDR_W");
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Per input VC (index port * NUM_VCS + vc)
+  // -------------------------------------------------------------------------------------------
+  logic  [   NUM_IVCS-1:0] va_req;
+  logic  [   NUM_IVCS-1:0] sa_ready;
+  port_e                   req_port   [NUM_IVCS];
+  logic  [    NUM_VCS-1:0] va_cand    [NUM_IVCS];
+  logic  [QOS_LEVEL_W-1:0] qos        [NUM_IVCS];
+  vc_t                     out_vc     [NUM_IVCS];
+  logic  [   NUM_IVCS-1:0] wait_vc;
+  port_e                   route_reg  [NUM_IVCS];
+  logic  [    NUM_VCS-1:0] va_prio    [NUM_IVCS];
+  logic  [   NUM_IVCS-1:0] va_req_ok;
+  logic  [    NUM_VCS-1:0] va_pick    [NUM_IVCS];
+  vc_t                     va_pick_vc [NUM_IVCS];
+  logic  [   NUM_IVCS-1:0] va_gnt;
+  logic  [  NUM_PORTS-1:0] req_port_oh[NUM_IVCS];
+
+  // Port decode and VC number of the VA pick, shared by both allocators and the input units.
+  for (genvar k = 0; k < NUM_IVCS; k++) begin : g_ivc
+    assign req_port_oh[k] = port_onehot(req_port[k]);
+
+    always_comb begin
+      va_pick_vc[k] = '0;
+      for (int unsigned v = 0; v < NUM_VCS; v++) begin
+        if (va_pick[k][v]) begin
+          va_pick_vc[k] = va_pick_vc[k] | vc_t'(v);
+        end
+      end
+    end
+  end
+
+  // Per output port
+  logic       [  NUM_VCS-1:0] ovc_free   [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] ovc_alloc  [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] crd_avail  [NUM_PORTS];
+  logic       [NUM_PORTS-1:0] out_gnt    [NUM_PORTS];
+  logic       [  NUM_VCS-1:0] out_gnt_ovc[NUM_PORTS];
+
+  // Per input port
+  logic       [NUM_PORTS-1:0] in_gnt;
+  logic       [  NUM_VCS-1:0] in_gnt_vc  [NUM_PORTS];
+  flit_type_e                 st_ftype   [NUM_PORTS];
+  vc_t                        st_vc      [NUM_PORTS];
+  logic       [   FLIT_W-1:0] st_data    [NUM_PORTS];
+  logic       [    SideW-1:0] st_side    [NUM_PORTS];
+
+  // -------------------------------------------------------------------------------------------
+  // Input units
+  // -------------------------------------------------------------------------------------------
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
+    if (Built[p]) begin : g_built
+      logic  [    NUM_VCS-1:0] u_va_req;
+      logic  [    NUM_VCS-1:0] u_sa_ready;
+      port_e                   u_req_port [NUM_VCS];
+      logic  [    NUM_VCS-1:0] u_va_cand  [NUM_VCS];
+      logic  [QOS_LEVEL_W-1:0] u_qos      [NUM_VCS];
+      vc_t                     u_out_vc   [NUM_VCS];
+      logic  [    NUM_VCS-1:0] u_wait_vc;
+      port_e                   u_route_reg[NUM_VCS];
+      vc_t                     u_va_gnt_vc[NUM_VCS];
+
+      for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+        assign req_port[p*NUM_VCS+v]  = u_req_port[v];
+        assign va_cand[p*NUM_VCS+v]   = u_va_cand[v];
+        assign qos[p*NUM_VCS+v]       = u_qos[v];
+        assign out_vc[p*NUM_VCS+v]    = u_out_vc[v];
+        assign route_reg[p*NUM_VCS+v] = u_route_reg[v];
+        assign u_va_gnt_vc[v]         = va_pick_vc[p*NUM_VCS+v];
+      end
+      assign va_req[p*NUM_VCS+:NUM_VCS]   = u_va_req;
+      assign sa_ready[p*NUM_VCS+:NUM_VCS] = u_sa_ready;
+      assign wait_vc[p*NUM_VCS+:NUM_VCS]  = u_wait_vc;
+
+      bsn_router_input #(
+          .X       (X),
+          .Y       (Y),
+          .FLIT_W  (FLIT_W),
+          .VC_DEPTH(VC_DEPTH)
+      ) u_input (
+          .clk      (clk),
+          .rst      (rst),
+          .in_link  (in_link[p]),
+          .va_req   (u_va_req),
+          .sa_ready (u_sa_ready),
+          .req_port (u_req_port),
+          .va_cand  (u_va_cand),
+          .qos      (u_qos),
+          .out_vc   (u_out_vc),
+          .wait_vc  (u_wait_vc),
+          .route_reg(u_route_reg),
+          .va_gnt   (va_gnt[p*NUM_VCS+:NUM_VCS]),
+          .va_gnt_vc(u_va_gnt_vc),
+          .sa_gnt   (in_gnt[p]),
+          .sa_gnt_vc(in_gnt_vc[p]),
+          .st_ftype (st_ftype[p]),
+          .st_vc    (st_vc[p]),
+          .st_data  (st_data[p]),
+          .st_side  (st_side[p])
+      );
+    end else begin : g_absent
+      for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+        assign req_port[p*NUM_VCS+v]  = PORT_L;
+        assign va_cand[p*NUM_VCS+v]   = '0;
+        assign qos[p*NUM_VCS+v]       = '0;
+        assign out_vc[p*NUM_VCS+v]    = '0;
+        assign route_reg[p*NUM_VCS+v] = PORT_L;
+      end
+      assign va_req[p*NUM_VCS+:NUM_VCS]   = '0;
+      assign sa_ready[p*NUM_VCS+:NUM_VCS] = '0;
+      assign wait_vc[p*NUM_VCS+:NUM_VCS]  = '0;
+      assign st_ftype[p]                  = FLIT_BODY;
+      assign st_vc[p]                     = '0;
+      assign st_data[p]                   = '0;
+      assign st_side[p]                   = '0;
+      assign in_link[p].crd_valid         = 1'b0;
+      assign in_link[p].crd_vc            = '0;
+
+      // The inputs of a port that is not built are ignored; no grant reaches it.
+      logic unused_in;
+      assign unused_in = ^{in_link[p].valid, in_link[p].ftype, in_link[p].vc, in_link[p].data,
+                           in_link[p].side, in_gnt[p], in_gnt_vc[p], va_gnt[p*NUM_VCS+:NUM_VCS]};
+    end
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // VC allocation
+  // -------------------------------------------------------------------------------------------
+  bsn_vc_prio_mgr u_prio_mgr (
+      .clk    (clk),
+      .rst    (rst),
+      .wait_vc(wait_vc),
+      .route  (route_reg),
+      .prio   (va_prio)
+  );
+
+  bsn_vc_alloc u_vc_alloc (
+      .clk      (clk),
+      .rst      (rst),
+      .req      (va_req),
+      .req_port (req_port_oh),
+      .cand     (va_cand),
+      .prio     (va_prio),
+      .ovc_free (ovc_free),
+      .req_valid(va_req_ok),
+      .pick     (va_pick),
+      .gnt      (va_gnt),
+      .ovc_alloc(ovc_alloc)
+  );
+
+  // -------------------------------------------------------------------------------------------
+  // Switch allocation
+  // -------------------------------------------------------------------------------------------
+  bsn_sw_alloc #(
+      .SA_AGE_BOUND(SA_AGE_BOUND)
+  ) u_sw_alloc (
+      .clk        (clk),
+      .rst        (rst),
+      .ns_ready   (sa_ready),
+      .out_vc     (out_vc),
+      .sp_req     (va_req_ok),
+      .va_pick    (va_pick),
+      .va_gnt     (va_gnt),
+      .req_port   (req_port_oh),
+      .qos        (qos),
+      .crd_avail  (crd_avail),
+      .in_gnt     (in_gnt),
+      .in_gnt_vc  (in_gnt_vc),
+      .out_gnt    (out_gnt),
+      .out_gnt_ovc(out_gnt_ovc)
+  );
+
+  // -------------------------------------------------------------------------------------------
+  // Output units
+  // -------------------------------------------------------------------------------------------
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
+    if (Built[o]) begin : g_built
+      logic [NUM_VCS-1:0] crd_take;
+      logic [NUM_VCS-1:0] crd_ret;
+      logic [ CountW-1:0] crd_count[NUM_VCS];
+
+      bsn_router_output #(
+          .FLIT_W  (FLIT_W),
+          .VC_DEPTH(VC_DEPTH)
+      ) u_output (
+          .clk       (clk),
+          .rst       (rst),
+          .out_link  (out_link[o]),
+          .va_alloc  (ovc_alloc[o]),
+          .ovc_free  (ovc_free[o]),
+          .sa_gnt    (out_gnt[o]),
+          .sa_gnt_ovc(out_gnt_ovc[o]),
+          .crd_avail (crd_avail[o]),
+          .crd_take  (crd_take),
+          .crd_ret   (crd_ret),
+          .crd_count (crd_count),
+          .st_ftype  (st_ftype),
+          .st_vc     (st_vc),
+          .st_data   (st_data),
+          .st_side   (st_side)
+      );
+
+      // Congestion monitor inputs, used once adaptive routing is built.
+      logic unused_monitor;
+      assign unused_monitor = ^{crd_take, crd_ret, crd_count[0], crd_count[NUM_VCS-1]};
+    end else begin : g_absent
+      assign ovc_free[o]       = '0;
+      assign crd_avail[o]      = '0;
+      assign out_link[o].valid = 1'b0;
+      assign out_link[o].ftype = FLIT_BODY;
+      assign out_link[o].vc    = '0;
+      assign out_link[o].data  = '0;
+      assign out_link[o].side  = '0;
+
+      // The credit inputs of a port that is not built are ignored; no grant reaches it.
+      logic unused_out;
+      assign unused_out = ^{out_link[o].crd_valid, out_link[o].crd_vc, ovc_alloc[o], out_gnt[o],
+                            out_gnt_ovc[o]};
+    end
+  end
+
+endmodule

@@ -1,0 +1,333 @@
+// bsn_router_input: one input port of the router.
+// Function: per-VC flit FIFOs (bsn_fifo, non-atomic: a tail may be followed by the next head),
+// the VC state machine (IDLE, ROUTING, WAIT_VC, ACTIVE), the route, lookahead and QoS registers of
+// the packet at the front, the allocated output VC, the switch grant register, the read side of
+// switch traversal (the granted flit with its rewritten route field), and the credit return.
+// Latency: a flit on in_link in cycle t is at the FIFO front in t+1. A final switch grant in
+// cycle g is registered; in g+1 (switch traversal) the granted flit is read from the FIFO front
+// onto st_* and leaves the FIFO at the end of g+1; its credit is on in_link.crd_valid in g+1.
+// The route of a head is registered from the link in its buffer-write cycle, or from the FIFO
+// front in its ROUTING cycle when it was queued behind a tail.
+// Handshakes: in_link has no ready: the sender holds a credit for every flit. At most one flit
+// per cycle is granted (sa_gnt with a one-hot sa_gnt_vc). While a VC's granted flit waits for
+// its read (the cycle after the grant), the VC requests the switch for the flit behind it only,
+// and not at all when the granted flit is a tail.
+module bsn_router_input
+  import bsn_pkg::*;
+  import bsn_router_pkg::*;
+#(
+    parameter int unsigned X        = 0,
+    parameter int unsigned Y        = 0,
+    parameter int unsigned FLIT_W   = 128,
+    parameter int unsigned VC_DEPTH = 4
+) (
+    // Clock and synchronous reset
+    input  logic                            clk,
+    input  logic                            rst,
+    // Input link: flits from upstream, credits back to it
+           bsn_link_if.rx                   in_link,
+    // Requests to the allocators, per VC
+    output logic          [    NUM_VCS-1:0] va_req,              // head requests VA
+    output logic          [    NUM_VCS-1:0] sa_ready,            // ACTIVE, an ungranted flit
+    output port_e                           req_port [NUM_VCS],  // selected output port
+    output logic          [    NUM_VCS-1:0] va_cand  [NUM_VCS],  // candidate output VCs
+    output logic          [QOS_LEVEL_W-1:0] qos      [NUM_VCS],  // QoS level of the packet
+    output vc_t                             out_vc   [NUM_VCS],  // allocated output VC
+    // Registered state for the priority manager
+    output logic          [    NUM_VCS-1:0] wait_vc,             // VC in WAIT_VC
+    output port_e                           route_reg[NUM_VCS],  // registered route port
+    // VC allocation result of this cycle
+    input  logic          [    NUM_VCS-1:0] va_gnt,
+    input  vc_t                             va_gnt_vc[NUM_VCS],
+    // Final switch grant of this input port (one VC, one-hot)
+    input  logic                            sa_gnt,
+    input  logic          [    NUM_VCS-1:0] sa_gnt_vc,
+    // Switch traversal: the flit granted in the previous cycle
+    output flit_type_e                      st_ftype,
+    output vc_t                             st_vc,
+    output logic          [     FLIT_W-1:0] st_data,
+    output logic          [   FLIT_W/8-1:0] st_side
+);
+
+  localparam int unsigned SideW = FLIT_W / 8;
+  localparam int unsigned TypeW = $bits(flit_type_e);
+  localparam int unsigned FifoW = TypeW + SideW + FLIT_W;
+  localparam int unsigned CountW = $clog2(VC_DEPTH + 1);
+  localparam coord_t CurX = coord_t'(X);
+  localparam coord_t CurY = coord_t'(Y);
+
+  if (FLIT_W < ROUTE_HDR_W) begin : g_bad_flit_w
+    $error("bsn_router_input: FLIT_W must hold the routing fields");
+  end
+  if (VC_DEPTH < 2) begin : g_bad_depth
+    $error("bsn_router_input: VC_DEPTH must be at least 2");
+  end
+
+  // Routing fields of the flit on the link (valid for a head flit).
+  route_hdr_t link_hdr;
+  assign link_hdr = route_hdr_t'(in_link.data[ROUTE_HDR_W-1:0]);
+
+  // Only the route, QoS and destination fields are registered; the rest pass in the FIFO.
+  logic unused_link_hdr;
+  assign unused_link_hdr = ^{link_hdr.poison, link_hdr.mcast, link_hdr.src_y, link_hdr.src_x,
+                             link_hdr.vnet, link_hdr.pkt_type};
+
+  // Lookahead routes from the link, for a head that becomes the front packet at buffer write.
+  port_e link_la_x;
+  port_e link_la_y;
+  assign link_la_x = lookahead_x(CurX, CurY, link_hdr.dst_x, link_hdr.dst_y);
+  assign link_la_y = lookahead_y(CurX, CurY, link_hdr.dst_x, link_hdr.dst_y);
+
+  // Switch grant register: the VC whose front flit is read in this cycle (switch traversal).
+  logic      [NUM_VCS-1:0] rd_vc_q;
+
+  // Front flit of every VC with its route field rewritten for the port it leaves on, and its
+  // output VC; state and occupancy of every VC (also read by the bound checker).
+  logic      [  FifoW-1:0] front_out[NUM_VCS];
+  vc_t                     front_vc [NUM_VCS];
+  vc_state_e               vc_state [NUM_VCS];
+  logic      [ CountW-1:0] vc_count [NUM_VCS];
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+    localparam vc_t VcNum = vc_t'(v);
+    // This release: a packet on the escape VC stays on escape VCs; the selected port is the XY
+    // port from the header. The adaptive route selector will drive both.
+    localparam logic EscapeOnly = (VcNum == VC_RSP_ESCAPE);
+
+    logic                         push;
+    logic                         push_head;
+    logic                         pop;
+    logic                         pop_tail;
+    logic                         fifo_full;
+    logic                         fifo_empty;
+    logic       [     CountW-1:0] fifo_count;
+    logic       [      FifoW-1:0] pop_data;
+    flit_type_e                   front_type;
+    route_hdr_t                   front_hdr;
+    port_e                        front_la_x;
+    port_e                        front_la_y;
+    vc_state_e                    state_q;
+    vc_state_e                    state_d;
+    port_e                        route_q;
+    port_e                        route_d;
+    port_e                        la_x_q;
+    port_e                        la_x_d;
+    port_e                        la_y_q;
+    port_e                        la_y_d;
+    logic       [QOS_LEVEL_W-1:0] qos_q;
+    logic       [QOS_LEVEL_W-1:0] qos_d;
+    vc_t                          out_vc_q;
+    vc_t                          out_vc_d;
+    logic                         load_link;
+    logic                         load_front;
+    logic                         in_routing;
+    logic                         next_flit;
+    route_hdr_t                   out_hdr;
+    logic       [     FLIT_W-1:0] out_payload;
+
+    assign push      = in_link.valid && (in_link.vc == VcNum);
+    assign push_head = push && flit_is_head(in_link.ftype);
+    // The flit granted in the previous cycle leaves the FIFO now.
+    assign pop       = rd_vc_q[v];
+
+    bsn_fifo #(
+        .WIDTH(FifoW),
+        .DEPTH(VC_DEPTH)
+    ) u_fifo (
+        .clk      (clk),
+        .rst      (rst),
+        .push     (push),
+        .push_data({in_link.ftype, in_link.side, in_link.data}),
+        .full     (fifo_full),
+        .pop      (pop),
+        .pop_data (pop_data),
+        .empty    (fifo_empty),
+        .count    (fifo_count)
+    );
+
+    assign front_type  = flit_type_e'(pop_data[FifoW-1-:TypeW]);
+    assign front_hdr   = route_hdr_t'(pop_data[ROUTE_HDR_W-1:0]);
+    assign front_la_x  = lookahead_x(CurX, CurY, front_hdr.dst_x, front_hdr.dst_y);
+    assign front_la_y  = lookahead_y(CurX, CurY, front_hdr.dst_x, front_hdr.dst_y);
+    assign pop_tail    = pop && flit_is_tail(front_type);
+    assign vc_state[v] = state_q;
+    assign vc_count[v] = fifo_count;
+    assign in_routing  = (vc_state[v] == VC_ROUTING);
+
+    // VC state. The packet ends when its tail leaves the FIFO; the next packet's head is either
+    // already queued (ROUTING: its route comes from the FIFO front next cycle), being written
+    // now into the emptied FIFO (WAIT_VC: its route comes from the link now), or absent (IDLE).
+    always_comb begin
+      state_d = state_q;
+      case (state_q)
+        VC_IDLE: begin
+          if (push_head) begin
+            state_d = VC_WAIT_VC;
+          end
+        end
+        VC_ROUTING: begin
+          state_d = va_gnt[v] ? VC_ACTIVE : VC_WAIT_VC;
+        end
+        VC_WAIT_VC: begin
+          if (va_gnt[v]) begin
+            state_d = VC_ACTIVE;
+          end
+        end
+        default: begin
+          if (pop_tail) begin
+            if (vc_count[v] > CountW'(1)) begin
+              state_d = VC_ROUTING;
+            end else if (push_head) begin
+              state_d = VC_WAIT_VC;
+            end else begin
+              state_d = VC_IDLE;
+            end
+          end
+        end
+      endcase
+    end
+
+    // Route, lookahead and QoS of the front packet: from the link when a head becomes the front
+    // at buffer write, from the FIFO front in the ROUTING cycle of a queued head.
+    assign load_link  = push_head && ((state_q == VC_IDLE) || pop_tail);
+    assign load_front = in_routing;
+
+    always_comb begin
+      route_d = route_q;
+      la_x_d  = la_x_q;
+      la_y_d  = la_y_q;
+      qos_d   = qos_q;
+      if (load_link) begin
+        route_d = link_hdr.route;
+        la_x_d  = link_la_x;
+        la_y_d  = link_la_y;
+        qos_d   = link_hdr.qos;
+      end else if (load_front) begin
+        route_d = front_hdr.route;
+        la_x_d  = front_la_x;
+        la_y_d  = front_la_y;
+        qos_d   = front_hdr.qos;
+      end
+    end
+
+    always_comb begin
+      out_vc_d = out_vc_q;
+      if (va_gnt[v]) begin
+        out_vc_d = va_gnt_vc[v];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        state_q  <= VC_IDLE;
+        route_q  <= PORT_L;
+        la_x_q   <= PORT_L;
+        la_y_q   <= PORT_L;
+        qos_q    <= '0;
+        out_vc_q <= VcNum;
+      end else begin
+        state_q  <= state_d;
+        route_q  <= route_d;
+        la_x_q   <= la_x_d;
+        la_y_q   <= la_y_d;
+        qos_q    <= qos_d;
+        out_vc_q <= out_vc_d;
+      end
+    end
+
+    // Requests. In ROUTING the route fields come straight from the FIFO front (a flop and the
+    // FIFO read mux), so the queued head loses no cycle. An ACTIVE VC whose front flit is being
+    // read requests for the flit behind it, unless the front flit is the packet's tail.
+    assign next_flit = pop ? ((vc_count[v] > CountW'(1)) && !flit_is_tail(
+        front_type
+    )) : !fifo_empty;
+    assign req_port[v] = in_routing ? front_hdr.route : route_q;
+    assign qos[v] = in_routing ? front_hdr.qos : qos_q;
+    assign va_req[v] = in_routing || (vc_state[v] == VC_WAIT_VC);
+    assign sa_ready[v] = (vc_state[v] == VC_ACTIVE) && next_flit;
+    assign va_cand[v] = vc_candidates(VcNum, req_port[v], req_port[v], EscapeOnly);
+    assign out_vc[v] = out_vc_q;
+    assign wait_vc[v] = (vc_state[v] == VC_WAIT_VC);
+    assign route_reg[v] = route_q;
+
+    // Switch traversal read: the packet's registers hold its route, lookahead and output VC
+    // (a speculatively granted head is ACTIVE by now). A head gets the lookahead route of the
+    // port it leaves on; nothing else changes.
+    always_comb begin
+      out_hdr       = front_hdr;
+      out_hdr.route = outgoing_route(route_q, la_x_q, la_y_q);
+      out_payload   = pop_data[FLIT_W-1:0];
+      if (flit_is_head(front_type)) begin
+        out_payload[ROUTE_HDR_W-1:0] = out_hdr;
+      end
+    end
+
+    assign front_out[v] = {pop_data[FifoW-1-:TypeW+SideW], out_payload};
+    assign front_vc[v]  = out_vc_q;
+
+    // Occupancy is tracked through fifo_count; the credits upstream keep the FIFO from filling
+    // past VC_DEPTH.
+    logic unused_fifo;
+    assign unused_fifo = fifo_full;
+  end
+
+  // Switch grant register (one-hot VC, or zero).
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_vc_q <= '0;
+    end else begin
+      rd_vc_q <= sa_gnt ? sa_gnt_vc : '0;
+    end
+  end
+
+  // Switch traversal: the granted VC's front flit (one-hot AND-OR mux) toward the crossbar.
+  logic [FifoW-1:0] st_sel;
+  vc_t              st_vc_sel;
+  always_comb begin
+    st_sel    = '0;
+    st_vc_sel = '0;
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      if (rd_vc_q[v]) begin
+        st_sel    = st_sel | front_out[v];
+        st_vc_sel = st_vc_sel | front_vc[v];
+      end
+    end
+  end
+
+  assign st_ftype = flit_type_e'(st_sel[FifoW-1-:TypeW]);
+  assign st_side  = st_sel[FLIT_W+:SideW];
+  assign st_data  = st_sel[FLIT_W-1:0];
+  assign st_vc    = st_vc_sel;
+
+  // Credit return in the cycle after the grant, for the granted VC; the flit leaves the FIFO in
+  // that cycle, and no new flit can reach the FIFO before the next cycle.
+  logic crd_valid_q;
+  vc_t  crd_vc_q;
+  vc_t  crd_vc_d;
+  always_comb begin
+    crd_vc_d = '0;
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      if (sa_gnt_vc[v]) begin
+        crd_vc_d = crd_vc_d | vc_t'(v);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      crd_valid_q <= 1'b0;
+    end else begin
+      crd_valid_q <= sa_gnt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sa_gnt) begin
+      crd_vc_q <= crd_vc_d;
+    end
+  end
+
+  assign in_link.crd_valid = crd_valid_q;
+  assign in_link.crd_vc    = crd_vc_q;
+
+endmodule

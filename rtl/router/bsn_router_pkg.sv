@@ -1,0 +1,146 @@
+// bsn_router_pkg: definitions shared by the router sub-units (bsn_router and its parts).
+// Function: VC and output-VC state encodings, router-internal sizes, port presence from the
+// mesh position, the VC candidate filter and the lookahead route of a head flit.
+// Latency: none (definitions only). Handshakes: none.
+package bsn_router_pkg;
+  import bsn_pkg::*;
+
+  // Input VCs and output VCs of one router: NUM_PORTS positions x NUM_VCS (absent ports included,
+  // they never request and are never free). Index = port * NUM_VCS + vc.
+  localparam int unsigned NUM_IVCS = NUM_PORTS * NUM_VCS;
+
+  // Input VC state.
+  typedef enum logic [1:0] {
+    VC_IDLE    = 2'd0,  // FIFO empty, no packet
+    VC_ROUTING = 2'd1,  // queued head in its first cycle at the front: route read from the FIFO
+    VC_WAIT_VC = 2'd2,  // head at the front requests VA from its registered route
+    VC_ACTIVE  = 2'd3   // packet holds an output VC: flits request the switch
+  } vc_state_e;
+
+  // Output VC allocation state.
+  typedef enum logic {
+    OVC_FREE      = 1'b0,
+    OVC_ALLOCATED = 1'b1
+  } ovc_state_e;
+
+  // Ports that exist at router (x, y) of a mesh_x x mesh_y mesh; L always.
+  function automatic logic [NUM_PORTS-1:0] ports_built(int unsigned mesh_x, int unsigned mesh_y,
+                                                       int unsigned x, int unsigned y);
+    logic [NUM_PORTS-1:0] m;
+    m         = '0;
+    m[PORT_L] = 1'b1;
+    m[PORT_N] = (y + 1 < mesh_y);
+    m[PORT_E] = (x + 1 < mesh_x);
+    m[PORT_S] = (y > 0);
+    m[PORT_W] = (x > 0);
+    return m;
+  endfunction
+
+  // Candidate output VCs of a head on input VC in_vc that requests sel_port (xy_port: its XY
+  // port). Request network: its own VC number. Response network: the escape VC only for a packet
+  // on the escape VC (escape_only); otherwise escape and adaptive VCs on the XY port and the
+  // adaptive VC alone on another minimal port.
+  function automatic logic [NUM_VCS-1:0] vc_candidates(vc_t in_vc, port_e sel_port, port_e xy_port,
+                                                       logic escape_only);
+    logic [NUM_VCS-1:0] m;
+    m = '0;
+    if (in_vc < vc_t'(VCS_PER_VNET)) begin
+      m[in_vc] = 1'b1;
+    end else if (escape_only) begin
+      m[VC_RSP_ESCAPE] = 1'b1;
+    end else if (sel_port == xy_port) begin
+      m[VC_RSP_ESCAPE]   = 1'b1;
+      m[VC_RSP_ADAPTIVE] = 1'b1;
+    end else begin
+      m[VC_RSP_ADAPTIVE] = 1'b1;
+    end
+    return m;
+  endfunction
+
+  // Output VCs that input VC in_vc may ever request, over every selected port (a constant per
+  // VC pair; it sizes the second-stage arbiters of the VC allocator).
+  function automatic bit vc_may_request(vc_t in_vc, vc_t out_vc);
+    logic [NUM_VCS-1:0] m;
+    logic               esc;
+    esc = (in_vc == VC_RSP_ESCAPE);
+    m   = vc_candidates(in_vc, PORT_E, PORT_E, esc) | vc_candidates(in_vc, PORT_E, PORT_N, esc);
+    return m[out_vc];
+  endfunction
+
+  // Number of input VCs of the router that may request output VC out_vc (at one output port).
+  function automatic int unsigned vc_requesters(vc_t out_vc);
+    int unsigned n;
+    n = 0;
+    for (int unsigned k = 0; k < NUM_IVCS; k++) begin
+      if (vc_may_request(vc_t'(k % NUM_VCS), out_vc)) n++;
+    end
+    return n;
+  endfunction
+
+  // Input VC index of the j-th requester of output VC out_vc (in input VC index order).
+  function automatic int unsigned vc_requester(vc_t out_vc, int unsigned j);
+    int unsigned n;
+    n = 0;
+    for (int unsigned k = 0; k < NUM_IVCS; k++) begin
+      if (vc_may_request(vc_t'(k % NUM_VCS), out_vc)) begin
+        if (n == j) return k;
+        n++;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Position of input VC k among the requesters of output VC out_vc (valid when it may request).
+  function automatic int unsigned vc_requester_pos(vc_t out_vc, int unsigned k);
+    int unsigned n;
+    n = 0;
+    for (int unsigned i = 0; i < k; i++) begin
+      if (vc_may_request(vc_t'(i % NUM_VCS), out_vc)) n++;
+    end
+    return n;
+  endfunction
+
+  // One-hot decode of a port number (compare per position, no variable bit select).
+  function automatic logic [NUM_PORTS-1:0] port_onehot(port_e p);
+    logic [NUM_PORTS-1:0] m;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      m[i] = (p == port_e'(i));
+    end
+    return m;
+  endfunction
+
+  // One-hot decode of a VC number.
+  function automatic logic [NUM_VCS-1:0] vc_onehot(vc_t v);
+    logic [NUM_VCS-1:0] m;
+    for (int unsigned i = 0; i < NUM_VCS; i++) begin
+      m[i] = (v == vc_t'(i));
+    end
+    return m;
+  endfunction
+
+  // Lookahead routes of a head at router (cur_x, cur_y) toward (dst_x, dst_y): the XY route at
+  // the neighbour behind the productive x port and behind the productive y port (PORT_L when
+  // there is no such direction).
+  function automatic port_e lookahead_x(coord_t cur_x, coord_t cur_y, coord_t dst_x, coord_t dst_y);
+    if (dst_x > cur_x) return xy_route_next(cur_x, cur_y, PORT_E, dst_x, dst_y);
+    if (dst_x < cur_x) return xy_route_next(cur_x, cur_y, PORT_W, dst_x, dst_y);
+    return PORT_L;
+  endfunction
+
+  function automatic port_e lookahead_y(coord_t cur_x, coord_t cur_y, coord_t dst_x, coord_t dst_y);
+    if (dst_y > cur_y) return xy_route_next(cur_x, cur_y, PORT_N, dst_x, dst_y);
+    if (dst_y < cur_y) return xy_route_next(cur_x, cur_y, PORT_S, dst_x, dst_y);
+    return PORT_L;
+  endfunction
+
+  // Route field of a head leaving on out_port, from its two lookahead routes. A head to the
+  // local port keeps PORT_L.
+  function automatic port_e outgoing_route(port_e out_port, port_e la_x, port_e la_y);
+    case (out_port)
+      PORT_E, PORT_W: return la_x;
+      PORT_N, PORT_S: return la_y;
+      default:        return PORT_L;
+    endcase
+  endfunction
+
+endpackage
