@@ -79,5 +79,9 @@ elab:
 formal:
 	@bash dv/scripts/run_formal.sh
 
+# make synth: one server-mesh router synthesized for ASAP7 and timed at the slow corner
+synth:
+	@bash syn/synth.sh
+
 clean:
 	rm -rf build

@@ -1,0 +1,13 @@
+# Timing constraints of one bsn_router (synthesis wrapper bsn_router_synth_top), ASAP7 units (ps).
+# noc_clk at 625 MHz. Every link input comes from a register (the upstream output or link
+# register, or the NI) and every output drives a register, so the input and output delays leave
+# the router each side of the link its share of the cycle.
+current_design bsn_router_synth_top
+
+set clk_period 1600
+set io_delay   [expr {$clk_period * 0.2}]
+
+create_clock -name noc_clk -period $clk_period [get_ports clk]
+
+set_input_delay  $io_delay -clock noc_clk [delete_from_list [all_inputs] [get_ports clk]]
+set_output_delay $io_delay -clock noc_clk [all_outputs]

@@ -1,0 +1,73 @@
+// bsn_router_synth_top: flat-port wrapper of one bsn_router for synthesis and timing.
+// Function: brings every field of the five input and five output links of router (X, Y) out to
+// packed arrays indexed by port (L, N, E, S, W). Defaults: server-mesh, router (1, 1), which has
+// all five ports.
+// Latency: that of bsn_router. Handshakes: those of bsn_link_if.
+module bsn_router_synth_top
+  import bsn_pkg::*;
+#(
+    parameter int unsigned MESH_X       = 4,
+    parameter int unsigned MESH_Y       = 4,
+    parameter int unsigned X            = 1,
+    parameter int unsigned Y            = 1,
+    parameter int unsigned FLIT_W       = 128,
+    parameter int unsigned VC_DEPTH     = 4,
+    parameter int unsigned SA_AGE_BOUND = 16
+) (
+    // Clock and synchronous reset
+    input  logic                               clk,
+    input  logic                               rst,
+    // Input links: flits in, credits out
+    input  logic [NUM_PORTS-1:0]               in_valid,
+    input  logic [NUM_PORTS-1:0][         1:0] in_ftype,
+    input  logic [NUM_PORTS-1:0][    VC_W-1:0] in_vc,
+    input  logic [NUM_PORTS-1:0][  FLIT_W-1:0] in_data,
+    input  logic [NUM_PORTS-1:0][FLIT_W/8-1:0] in_side,
+    output logic [NUM_PORTS-1:0]               in_crd_valid,
+    output logic [NUM_PORTS-1:0][    VC_W-1:0] in_crd_vc,
+    // Output links: flits out, credits in
+    output logic [NUM_PORTS-1:0]               out_valid,
+    output logic [NUM_PORTS-1:0][         1:0] out_ftype,
+    output logic [NUM_PORTS-1:0][    VC_W-1:0] out_vc,
+    output logic [NUM_PORTS-1:0][  FLIT_W-1:0] out_data,
+    output logic [NUM_PORTS-1:0][FLIT_W/8-1:0] out_side,
+    input  logic [NUM_PORTS-1:0]               out_crd_valid,
+    input  logic [NUM_PORTS-1:0][    VC_W-1:0] out_crd_vc
+);
+
+  bsn_link_if #(.FLIT_W(FLIT_W)) in_link[NUM_PORTS] ();
+  bsn_link_if #(.FLIT_W(FLIT_W)) out_link[NUM_PORTS] ();
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign in_link[p].valid      = in_valid[p];
+    assign in_link[p].ftype      = flit_type_e'(in_ftype[p]);
+    assign in_link[p].vc         = in_vc[p];
+    assign in_link[p].data       = in_data[p];
+    assign in_link[p].side       = in_side[p];
+    assign in_crd_valid[p]       = in_link[p].crd_valid;
+    assign in_crd_vc[p]          = in_link[p].crd_vc;
+    assign out_valid[p]          = out_link[p].valid;
+    assign out_ftype[p]          = out_link[p].ftype;
+    assign out_vc[p]             = out_link[p].vc;
+    assign out_data[p]           = out_link[p].data;
+    assign out_side[p]           = out_link[p].side;
+    assign out_link[p].crd_valid = out_crd_valid[p];
+    assign out_link[p].crd_vc    = out_crd_vc[p];
+  end
+
+  bsn_router #(
+      .MESH_X      (MESH_X),
+      .MESH_Y      (MESH_Y),
+      .X           (X),
+      .Y           (Y),
+      .FLIT_W      (FLIT_W),
+      .VC_DEPTH    (VC_DEPTH),
+      .SA_AGE_BOUND(SA_AGE_BOUND)
+  ) u_router (
+      .clk     (clk),
+      .rst     (rst),
+      .in_link (in_link),
+      .out_link(out_link)
+  );
+
+endmodule
