@@ -336,8 +336,9 @@ high-class packet ends; that packet does not count for the guard, as specified a
 Also run by hand, not by a make target: Verilator line coverage (``--coverage-line``) over the
 ten tests hits every line of ``bsn_tgt_eject``, ``bsn_tgt_trk``, ``bsn_tgt_wdb`` and
 ``bsn_tgt_rsp``, though the drop of reserved packet types is not exercised functionally (the
-checker rejects such packets); Verilator ``-Wall`` and slang lint of both shipped tops, and a
-Yosys elaboration of the unit at both configurations (no latch, no loop). A Yosys generic-gate
+checker rejects such packets); Verilator ``-Wall`` lint of both shipped tops (clean); slang on
+both shipped tops reports nothing in the target NI files (the run stopped on a warning in
+another unit); and a Yosys elaboration of the unit at both configurations (no latch, no loop). A Yosys generic-gate
 synthesis (not ASAP7) gives a longest combinational path of 34 two-input gate levels at 128-bit
 flits (free vector, priority encoder, free-vector update of the tracker) and 28 at 64-bit flits.
 Not run yet: the unit inside the top level, coverage with exclusions as a make target, formal

@@ -241,7 +241,7 @@ module bsn_tgt_trk
   // Source node id = src_y * MESH_X + src_x: a multiply by a constant.
   assign acc_src_node = node_id_t'(acc_hdr.rt.src_y) * node_id_t'(MESH_X) +
                         node_id_t'(acc_hdr.rt.src_x);
-  assign acc_awid = {acc_src_node[SrcIdW-1:0], acc_hdr.txn.stream};
+  assign acc_awid = {SrcIdW'(acc_src_node), acc_hdr.txn.stream};
 
   always_comb begin
     rec_d.idx         = alloc_idx_w;
