@@ -81,17 +81,17 @@ Structure
 
 ::
 
-   in_link[p] --> bsn_router_input[p] ------------------------------ ST register[p] --+
-                  per-VC bsn_fifo, VC state,                                          |
-                  route/lookahead registers,      bsn_vc_prio_mgr (registered)        |
-                  credit return register               | priorities                   |
-                        |  VA requests                 v                              v
-                        +-----------------------> bsn_vc_alloc --- VA grants --+  crossbar
-                        |  SA requests                                          |  (one-hot
-                        +-----------------------> bsn_sw_alloc <----------------+  mux per
-                                                  (bsn_sa_in_arb, bsn_sa_out_arb)   output)
-                                                       | switch grant (registered)    |
-                                                       v                              v
+   in_link[p] --> bsn_router_input[p] ---------------- FIFO read of the granted VC -----+
+                  per-VC bsn_fifo, VC state,                                            |
+                  route/lookahead registers,      bsn_vc_prio_mgr (registered)          |
+                  credit return register               | priorities                     |
+                        |  VA requests                 v                                v
+                        +-----------------------> bsn_vc_alloc --- VA grants --+    crossbar
+                        |  SA requests                                          |    (one-hot
+                        +-----------------------> bsn_sw_alloc <----------------+    mux per
+                                                  (bsn_sa_in_arb, bsn_sa_out_arb)     output)
+                                                       | switch grants (registered)     |
+                                                       v                                v
    out_link[o] <-- output register <--------- bsn_router_output[o]: output VC state, credit
                                               counters (bsn_credit_cnt), crossbar mux
 
@@ -99,7 +99,8 @@ Structure
 File                     Content
 =======================  =========================================================================
 ``bsn_router_input``     one input port: VC FIFOs, VC state machines, route and lookahead, QoS,
-                         allocated output VC, switch-traversal (ST) register, credit return
+                         allocated output VC, switch grant register and FIFO read, credit
+                         return
 ``bsn_vc_prio_mgr``      centralized priority manager of the VC allocator's first stage
 ``bsn_vc_alloc``         separable input-first VC allocator
 ``bsn_sa_in_arb``        switch allocator first stage of one input port (cooperation priority)
@@ -128,12 +129,14 @@ Cycle  Head flit of a packet, zero load
        ``bsn_pkg::xy_route_next``; no allocation logic sees these values before cycle 1).
 1      VC allocation (VA) and speculative switch allocation (SA) in parallel. The flit is at the
        front of its FIFO. When VA grants an output VC and the speculative grant survives (see
-       Switch allocator), the flit leaves the FIFO at the end of the cycle: it is written into
-       the ST register of its input port (head flits with the new route field), the switch grant
-       is registered, the output VC's credit is taken, and the credit of the freed buffer slot
-       is written into the credit return register.
-2      Switch traversal (ST). The registered switch grant selects the input port's ST register
-       in the crossbar (one-hot AND-OR mux per output); the output register captures the flit.
+       Switch allocator), the switch grant is registered (per input port the VC, per output
+       port the input port and the output VC) and the credit of the buffer slot is written into
+       the credit return register. Nothing else follows the grant in this cycle.
+2      Switch traversal (ST). The registered grant reads the flit at the front of the granted
+       VC (head flits with the new route field) and selects it in the crossbar (one-hot AND-OR
+       mux per output); the output register captures it. The flit leaves the FIFO at the end of
+       the cycle, the output VC's credit counter takes its credit, and a tail frees its output
+       VC.
 3      The output register drives ``out_link`` (valid high). A link register captures the flit
        at the end of the cycle.
 4      The link register drives ``in_link`` of router B: buffer write at router B.
@@ -150,9 +153,10 @@ router-to-router links (``H`` = \|dx\| + \|dy\|): ``4 * H + 3`` cycles. A packet
 own NI (``H`` = 0) takes 3 cycles. The NI's output and input registers are the link stages of the
 local ports and are counted by the NIs.
 
-Credits, zero load: a flit on ``in_link`` in cycle 0 that leaves the FIFO at the end of cycle 1
-returns its credit on ``in_link.crd_valid`` in cycle 2 (from the credit return register). At most
-one credit per input port and cycle is returned, as at most one flit per input port leaves per
+Credits, zero load: a flit on ``in_link`` in cycle 0 that is granted in cycle 1 returns its
+credit on ``in_link.crd_valid`` in cycle 2 (from the credit return register), the cycle in which
+it leaves the FIFO; no flit sent on that credit can reach the FIFO before cycle 3. At most one
+credit per input port and cycle is returned, as at most one flit per input port is granted per
 cycle.
 
 Input unit (bsn_router_input)
@@ -162,8 +166,8 @@ Per VC:
 
 * a ``bsn_fifo`` of ``VC_DEPTH`` entries; an entry is the flit type, the sideband and the payload
   as they arrived. Written when ``in_link.valid`` is high and ``in_link.vc`` selects the VC;
-  read (popped) when the switch allocator's final grant selects the VC. There is no bypass: a
-  flit written in cycle t is at the front in cycle t+1 at the earliest.
+  read (popped) in the cycle after the switch allocator's final grant selected the VC. There
+  is no bypass: a flit written in cycle t is at the front in cycle t+1 at the earliest.
 * the VC state, a named enum of four states:
 
   ============  ===========================================================================
@@ -181,19 +185,22 @@ Per VC:
                 credit
   ============  ===========================================================================
 
-  Transitions (evaluated every cycle, in this priority):
+  Transitions:
 
-  * a tail (or head-tail) flit leaves the FIFO: the VC releases its output VC and goes to
-    ``ROUTING`` when further flits remain in the FIFO after this pop (the next one is a head),
-    to ``WAIT_VC`` when the FIFO empties but a head is being written in the same cycle (its
-    route is taken from the link), otherwise to ``IDLE``. This covers a head-tail flit that
-    leaves in its first VA cycle through a speculative grant;
   * ``IDLE`` and a head is written: ``WAIT_VC``, route registered from the link;
-  * ``ROUTING`` or ``WAIT_VC`` and VA grants an output VC: ``ACTIVE``;
-  * ``ROUTING`` without a VA grant: ``WAIT_VC``.
+  * ``ROUTING`` or ``WAIT_VC`` and VA grants an output VC: ``ACTIVE`` (also when the head is
+    granted speculatively in the same cycle);
+  * ``ROUTING`` without a VA grant: ``WAIT_VC``;
+  * ``ACTIVE`` and its tail (or head-tail) flit leaves the FIFO (the cycle after its grant):
+    ``ROUTING`` when further flits remain in the FIFO (the next one is a head), ``WAIT_VC`` when
+    the FIFO empties but a head is being written in the same cycle (its route is taken from the
+    link), otherwise ``IDLE``.
 
-  The non-atomic case (a tail followed by the next packet's head in the same FIFO) therefore
-  costs no cycle: the new head requests VA in the first cycle it is at the front.
+  In the cycle in which a VC's granted flit is read, the VC requests the switch for the flit
+  behind it (when there is one and the flit read is not a tail), so one VC can send a flit every
+  cycle. The non-atomic case (a tail followed by the next packet's head in the same FIFO) costs
+  no cycle beyond the tail's read: the new head requests VA in the first cycle it is at the
+  front.
 * registers: route port (``port_e``) of the packet at this router, lookahead routes for the
   candidate outputs, QoS level (from the head; body flits carry their packet's level from here),
   allocated output VC, escape-only flag (set for a packet on the escape VC 2).
@@ -204,14 +211,15 @@ and the productive y port (N or S), each giving the XY route at the neighbour be
 field is replaced by the lookahead route of the port it leaves on; every other bit of the flit
 (payload, sideband, type) passes unchanged, and body and tail flits pass entirely unchanged. The
 computation sits in the buffer-write cycle (from the link) or, for a queued head, in its
-``ROUTING`` cycle (from the FIFO front); the allocation result only selects the prepared value.
+``ROUTING`` cycle (from the FIFO front); in switch traversal the registered grant only selects
+the prepared value.
 
-ST register: per input port one register of one flit (type, output VC, sideband, payload), loaded
-from the front of the granted VC when the input port receives a final switch grant. Datapath
-only, loaded with an enable, not reset.
+Switch grant register: per input port the granted VC (one-hot, or zero), written from the final
+switch grant; in the next cycle it selects that VC's FIFO front toward the crossbar (with the
+VC's output VC) and reads it.
 
 Credit return: a register per input port (``crd_valid``, ``crd_vc``) written in every cycle;
-``crd_valid`` is high in the cycle after a flit left the FIFO, with that flit's VC.
+``crd_valid`` is high in the cycle after a grant, with the granted VC.
 
 VC classes and candidate filter
 -------------------------------
@@ -270,16 +278,17 @@ Switch allocator (bsn_sw_alloc, bsn_sa_in_arb, bsn_sa_out_arb)
 
 Two separable allocators run in parallel in the allocation cycle:
 
-* non-speculative: input VCs in ``ACTIVE`` with a flit at the front whose output VC has a credit
-  (a credit counter above zero, or a credit arriving on ``out_link.crd_valid`` for that VC in
-  the same cycle);
+* non-speculative: input VCs in ``ACTIVE`` with a flit to send (the front flit, or the flit
+  behind it while the front flit is being read) whose output VC has a credit (the output
+  unit's registered credit flag, which already counts the grant of the previous cycle);
 * speculative: input VCs in ``ROUTING`` or ``WAIT_VC`` that request VA this cycle, for their
   selected port.
 
 Non-speculative grants mask speculative ones per input port and per output port. A speculative
-grant is used only when the VA of the same VC succeeds in the same cycle and the output VC that VA
-granted has a credit (counter or same-cycle arrival). A speculative grant that is not used leaves
-its output port idle in that cycle.
+grant is used only when, in addition, the VA of the same VC succeeds in the same cycle and the
+output VC that VA picked has a credit. The grant combination is one AND per speculative grant
+after the allocators. A speculative grant that is not used leaves its output port idle in that
+cycle.
 
 Stage 1, per input port (``bsn_sa_in_arb``), a ``NUM_VCS``:1 arbiter with cooperation priority
 ("High Performance and Energy Efficiency in Network on Chip Design" (Yan, 2018), Chapter 4,
@@ -302,7 +311,7 @@ their own, which moves only on a lifted grant. The speculative allocator's stage
 level only.
 
 Age bound. Every input VC has an age counter (0 to ``SA_AGE_BOUND``, saturating) of the
-consecutive switch-allocation losses of the flit at its front: it counts up in every cycle in
+consecutive switch-allocation losses of its next flit: it counts up in every cycle in
 which the VC makes a non-speculative request and does not receive the final grant (lost at its
 input port or at its output port, which is the one output of its packet), holds in cycles without
 a request, and clears when the VC is granted. A VC whose counter is at ``SA_AGE_BOUND`` is
@@ -323,31 +332,39 @@ Crossbar and output unit (bsn_router_output)
 
 Per output port:
 
-* the switch grant register (one-hot over the input ports, or zero) written from the final
-  switch grant; in the ST cycle it drives a one-hot AND-OR mux over the input ports' ST registers
-  into the output register;
+* the switch grant register (one-hot over the input ports, or zero) and the granted output VC,
+  written from the final switch grant; in the ST cycle the first drives a one-hot AND-OR mux over
+  the input ports' switch-traversal flits into the output register;
 * the output register: ``valid`` (reset) and type, VC, payload, sideband (enable only), driving
   ``out_link`` directly;
-* per output VC its allocation state (``FREE`` or ``ALLOCATED``, a named enum, reset ``FREE``)
-  and a ``bsn_credit_cnt`` of ``VC_DEPTH``. VA sets ``ALLOCATED`` at the end of the grant cycle;
-  the switch grant of the packet's tail sets ``FREE`` at the end of that cycle (a head-tail flit
-  granted speculatively never shows ``ALLOCATED``), so a new head may win VA in the next cycle.
-  The credit counter takes a credit on every switch grant to the VC and returns one on every
-  ``crd_valid`` for it; it is not reset on reallocation, so a credit that arrives in the cycle a
-  tail frees the VC and a new head claims it is kept.
+* per output VC its allocation state (``FREE`` or ``ALLOCATED``, a named enum, reset ``FREE``),
+  a ``bsn_credit_cnt`` of ``VC_DEPTH``, and the registered credit flag of the switch allocator.
+  VA sets ``ALLOCATED`` at the end of the grant cycle; the switch traversal of the packet's tail
+  sets ``FREE`` at the end of the ST cycle, so a new head may win VA from the cycle in which the
+  tail is in the output register. The credit counter takes a credit in the ST cycle of every
+  flit on the VC and returns one on every ``crd_valid`` for it; it is not reset on
+  reallocation, so a credit that arrives in the cycle a tail frees the VC and a new head claims
+  it is kept. The credit flag for cycle t+1 is the counter's value at t+1 less the credit of a
+  grant in cycle t (that grant's credit is taken only in t+1); both cases are computed ahead and
+  the grant selects one, so the flag is a register.
 
 Credit round trip
 -----------------
 
 A flit in an output register in cycle c (on ``out_link``) is in the downstream FIFO at the end of
-c+1; at zero load it leaves there at the end of c+2, the downstream credit register returns it in
-c+3, and the link register delivers it on ``out_link.crd_valid`` in c+4. The switch allocator can
-use it in that same cycle c+4 (same-cycle arrival counts as a credit), and the counter holds it
-from c+5. So the credit is usable again at the output 4 cycles after the flit was in its output
-register (at most 5 by the specification). A flit sent on that credit is in the output register
-in c+6: one VC with ``VC_DEPTH`` credits sustains ``VC_DEPTH / 6`` flits per cycle between two
-routers (0.67 at 4 flits, 0.33 at 2), and a port with traffic on several VCs up to one flit per
-cycle. On a local port the loop depends on the NI's registers.
+c+1; at zero load it is granted there in c+2, the downstream credit register returns its credit
+in c+3, and the link register delivers it on ``out_link.crd_valid`` in c+4. The counter and the
+allocator's credit flag hold it from c+5, when the switch allocator can use it: the credit is
+usable again at the output 5 cycles after the flit was in its output register (the
+specification's limit). A flit sent on that credit is in the output register in c+7: one VC with
+``VC_DEPTH`` credits sustains ``VC_DEPTH / 7`` flits per cycle between two routers (0.57 at 4
+flits, 0.29 at 2), and a port with traffic on several VCs up to one flit per cycle. On a local
+port the loop depends on the NI's registers.
+
+The shorter loop that the architecture's figure of 0.8 flits per cycle assumes (5 cycles from a
+flit's output register to the next one on the same credit) is not reachable with a registered
+credit return in the router and a credit register in the link: the flit and its credit each
+cross two registers between the allocators, and the downstream allocation takes one cycle.
 
 Link register and mesh (bsn_link_reg, bsn_mesh)
 -----------------------------------------------
@@ -364,11 +381,11 @@ Reset
 
 Synchronous, active high, all control state: VC states ``IDLE``, FIFOs empty, route and output-VC
 registers of the VCs, credit return ``crd_valid`` low, output VC states ``FREE``, credit counters
-at ``VC_DEPTH``, switch grant registers zero, output ``valid`` low, link register ``valid`` and
-``crd_valid`` low, arbiter pointers, age counters zero, rotation of the cooperation priority to
-its initial assignment, priority manager vectors and rotation. Datapath registers (FIFO entries,
-ST registers, output and link register payloads, ``crd_vc``) are loaded with enables only and are
-not reset; no output is used while its ``valid`` is low. Flits and credits may arrive from the
+at ``VC_DEPTH`` and credit flags set, switch grant registers zero, output ``valid`` low, link
+register ``valid`` and ``crd_valid`` low, arbiter pointers, age counters zero, rotation of the
+cooperation priority to its initial assignment, priority manager vectors and rotation. Datapath
+registers (FIFO entries, output and link register payloads, ``crd_vc``) are loaded with enables
+only and are not reset; no output is used while its ``valid`` is low. Flits and credits may arrive from the
 first cycle after ``rst`` falls; inputs are ignored while ``rst`` is high. Nothing relies on
 initial values.
 
@@ -376,14 +393,17 @@ Timing structure
 ----------------
 
 Target 1.6 ns at the slow ASAP7 corner. Every allocation input is a register output or a short
-decode of one: VC state, route, QoS, candidate masks, output VC state, credit availability
-(``bsn_credit_cnt`` registers its ``avail``), the credit return from a link or NI register, the
-priority manager's registered vectors, the rotation and pointer registers. The allocation cycle
-contains VA stage 1 and 2 in parallel with both switch allocators, then the grant combination,
-whose result goes to registers only (FIFO read pointers, VC state, output VC state, credit
-counters, age counters, pointers, switch grant register, ST register enables and select). The ST
-cycle contains only the crossbar mux; the buffer-write cycle only the FIFO write and the route
-and lookahead decode. The synthesis result is recorded below.
+decode of one: VC state, FIFO occupancy, route, QoS, candidate masks, output VC state, the
+registered credit flags, the priority manager's registered vectors, the rotation, age and pointer
+registers; no link input enters the allocation. The allocation cycle contains VA stage 1 and 2 in
+parallel with both switch allocators (each first-stage class and each second-stage QoS level has
+its own round-robin search, in parallel, and the class or level selects afterwards), then the
+grant combination; its results go to registers only (switch grant registers, credit return,
+credit flags, VC state, output VC allocation, age counters, pointers). Everything that follows a
+grant (FIFO read and pointer update, credit counter, output VC release, state after a tail) runs
+in the ST cycle from the registered grant, next to the FIFO read and crossbar mux. The
+buffer-write cycle holds only the FIFO write and the route and lookahead decode. The synthesis
+result is recorded below.
 
 Provisions for adaptive routing
 -------------------------------
@@ -406,15 +426,18 @@ Checkers
 Bound checker modules in ``dv/assert/`` (bind file ``bsn_router_bind.sv``, list
 ``bsn_router_chk.f``), on the ports of the sub-units:
 
-* ``bsn_router_output_chk``: switch grant register one-hot or zero; no switch grant on an output
-  VC without a credit (counter or same-cycle arrival); VA allocates only a ``FREE`` output VC; a
-  tail is sent only on an ``ALLOCATED`` output VC (or one allocated in the same cycle); credit
-  counter never above ``VC_DEPTH``.
+* ``bsn_router_output_chk``: switch grant and crossbar select one-hot or zero; output register
+  valid exactly two cycles after a grant, on the granted VC; no grant on an output VC without
+  its credit flag, and the credit taken in the next cycle from a non-zero counter (or with a
+  returned credit); VA allocates only a ``FREE`` output VC; a grant only on an ``ALLOCATED``
+  output VC (or one allocated in the same cycle); a tail in the output register has freed its
+  VC, any other flit has not; credit counter never above ``VC_DEPTH``.
 * ``bsn_router_input_chk``: only the legal VC state transitions above; no write into a full FIFO
-  (unless it is read in the same cycle); no read of an empty FIFO; every flit read from a VC FIFO
-  is the oldest flit written into it and not yet read (a reference queue per VC), so no flit is
-  lost, duplicated or reordered; a head is only written into a VC whose last written flit was a
-  tail (or that is empty after reset); credit returned for every flit read, one cycle later.
+  (unless it is read in the same cycle); no read of an empty FIFO; occupancy equal to a
+  reference count; every flit read from a VC FIFO is the oldest flit written into it and not yet
+  read (a reference buffer per VC; the route field of a head excepted), so no flit is lost,
+  duplicated or reordered; no grant of a VC in the cycle its tail is read; one credit in the
+  cycle after every grant, for the granted VC.
 
 The port-level checks and the router and mesh testbenches are written separately from this
 specification (``dv/tb/router/``, ``dv/tb/mesh/``).
@@ -422,4 +445,29 @@ specification (``dv/tb/router/``, ``dv/tb/mesh/``).
 Verification and measurements
 -----------------------------
 
-Filled in with the results of the runs; a figure not listed here was not measured.
+Synthesis and timing (``make synth``, run once on this RTL): router (1, 1) of server-mesh (five
+ports, 128-bit flits, 4-flit VCs, ``SA_AGE_BOUND`` 16) through the OpenROAD flow's synthesis for
+ASAP7 (slang front end), then OpenSTA on the netlist at the slow corner (SS liberty, 0.63 V,
+100 C) with ``syn/bsn_router.sdc`` (``noc_clk`` 1.6 ns, 320 ps input and output delays on every
+port), ideal clock, before placement (the reset net, unbuffered until placement, is excluded).
+
+===================================  ===========================================================
+Figure                               Result
+===================================  ===========================================================
+worst setup slack, slow corner       +111.4 ps (arrival 1480.9 ps, required 1592.3 ps), total
+                                     negative slack 0
+worst path                           an input-unit register through VA and switch allocation
+                                     and the grant combination into the credit return register
+                                     of input port W
+cell area                            10,721 um2, of which 46 percent in flops
+===================================  ===========================================================
+
+Not run: placement and routing, the fast corner, hold timing, the edge-pair routers (three
+ports, a subset of the same logic).
+
+Lint and elaboration (run on this RTL): ``verilator --lint-only -Wall`` and slang (the project's
+flags) clean on ``bsn_mesh`` at both configurations through the wrapper ``dv/lint/
+bsn_mesh_lint_top.sv`` (edge-pair by parameter overrides); Yosys ``read_slang``, ``proc``,
+``check -assert`` and no latch on the same wrapper.
+
+Simulation results are added below as the tests run.
