@@ -3,7 +3,7 @@
 //
 // Function: read-request headers wait in one queue per request VC, write parts (mapped and
 // unmapped) in one write queue in AW order. W beats are accepted only after their AW (a count of
-// AW minus WLAST handshakes gates w_ready) into a two-entry register slice and are attached to the
+// AW minus WLAST handshakes gates w_ready) into a two-entry FIFO and are attached to the
 // write parts in order, len+1 beats per part. Per VC a packet is contiguous: at a packet boundary
 // a round-robin arbiter picks the read queue head or the current write part (once its first W
 // beat is present); mid-packet only that packet continues. Each cycle a round-robin arbiter picks
@@ -61,7 +61,8 @@ module bsn_ini_inject #(
   localparam int unsigned NumReqVcs = VCS_PER_VNET;  // request VC k = class k
   localparam int unsigned RdQDepth = 2;
   localparam int unsigned WrQDepth = 2;
-  // AW accepted and WLAST not yet accepted: at most the two requests of the AW register slice
+  localparam int unsigned WFifoDepth = 2;
+  // AW accepted and WLAST not yet accepted: at most the two requests of the AW input FIFO
   // plus one per reorder slot.
   localparam int unsigned WPendW = $clog2(ROB_ENTRIES + 3) + 1;
 
@@ -150,12 +151,12 @@ module bsn_ini_inject #(
   );
 
   // -----------------------------------------------------------------------------------------
-  // W input: gate by AW, two-entry register slice
+  // W input: gate by AW, two-entry FIFO
   // -----------------------------------------------------------------------------------------
   logic [WPendW-1:0] w_pend_q;
   logic [WPendW-1:0] w_pend_d;
   logic              w_allowed_q;
-  logic              w_slice_ready;
+  logic              w_fifo_ready;
   logic              w_accept;
   logic              w_beat_valid;
   logic              w_beat_pop;
@@ -163,7 +164,7 @@ module bsn_ini_inject #(
   logic [FLIT_W-1:0] w_beat_data;
   logic [SIDE_W-1:0] w_beat_strb;
 
-  assign w_ready  = w_slice_ready && w_allowed_q;
+  assign w_ready  = w_fifo_ready && w_allowed_q;
   assign w_accept = w_valid && w_ready;
 
   // AW handshakes minus WLAST handshakes; W is accepted only while this is non-zero, so a W beat
@@ -187,21 +188,31 @@ module bsn_ini_inject #(
     end
   end
 
-  bsn_skid_buf #(
-      .WIDTH(WBeatW)
-  ) u_w_slice (
+  // A two-entry FIFO rather than a register slice: the pop (decided by the link arbitration late
+  // in the cycle) moves a read pointer only, and no data register has its enable on that path.
+  logic                            w_fifo_full;
+  logic                            w_fifo_empty;
+  logic [$clog2(WFifoDepth+1)-1:0] unused_w_count;
+
+  bsn_fifo #(
+      .WIDTH(WBeatW),
+      .DEPTH(WFifoDepth)
+  ) u_w_fifo (
       .clk      (clk),
       .rst      (rst),
-      .in_valid (w_valid && w_allowed_q),
-      .in_ready (w_slice_ready),
-      .in_data  ({w_strb, w_data}),
-      .out_valid(w_beat_valid),
-      .out_ready(w_beat_pop),
-      .out_data (w_beat)
+      .push     (w_accept),
+      .push_data({w_strb, w_data}),
+      .full     (w_fifo_full),
+      .pop      (w_beat_pop),
+      .pop_data (w_beat),
+      .empty    (w_fifo_empty),
+      .count    (unused_w_count)
   );
 
-  assign w_beat_data = w_beat[FLIT_W-1:0];
-  assign w_beat_strb = w_beat[WBeatW-1-:SIDE_W];
+  assign w_fifo_ready = !w_fifo_full;
+  assign w_beat_valid = !w_fifo_empty;
+  assign w_beat_data  = w_beat[FLIT_W-1:0];
+  assign w_beat_strb  = w_beat[WBeatW-1-:SIDE_W];
 
   // -----------------------------------------------------------------------------------------
   // Write sequencer: header flits, then len+1 beats of the write queue head; an unmapped part

@@ -1,6 +1,6 @@
 // Request path of one direction of the initiator NI (instantiated for AR and for AW).
 //
-// Function: takes AXI address requests into a two-entry register slice, decodes the address,
+// Function: takes AXI address requests into a two-entry input FIFO, decodes the address,
 // looks the ID up in the direction's ID tracker, splits INCR bursts into parts of at most
 // MAX_PKT_BEATS beats, and offers one part per cycle for reorder-slot allocation together with
 // its request header (tag = the offered slot, stream = the tracker entry). Part 0 carries the
@@ -8,9 +8,10 @@
 // since a burst never crosses 4 KB, so the increment is a registered 12-bit add.
 // Latency: a request accepted at edge t0 offers its first part in cycle t0..t0+1; each further
 // part one cycle after its predecessor was granted.
-// Handshakes: ax_valid/ax_ready (AXI; ax_ready is a flop output). alloc_req is high when a part
-// can be allocated (tracker entry available, queue space); the part is taken in a cycle with
-// alloc_gnt, which the allocator raises only with alloc_req. pkt_* are valid with alloc_req.
+// Handshakes: ax_valid/ax_ready (AXI; ax_ready is the FIFO's registered full flag, inverted).
+// alloc_req is high when a part can be allocated (tracker entry available, queue space); the part
+// is taken in a cycle with alloc_gnt, which the allocator raises only with alloc_req. pkt_* are
+// valid with alloc_req. The ID tracker counts all parts of a request at its first part.
 module bsn_ini_req #(
     parameter int unsigned                         MESH_X         = 4,
     parameter int unsigned                         X              = 0,
@@ -75,7 +76,7 @@ module bsn_ini_req #(
   localparam int unsigned PartIdxW = 4;  // up to 16 parts of 16 beats (AxLEN[7:4])
   localparam logic [PageOfsW-1:0] PartStepBase = PageOfsW'(MAX_PKT_BEATS);  // beats per part
 
-  // Address request as held in the register slice.
+  // Address request as held in the input FIFO.
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
     addr_t               addr;
@@ -91,7 +92,7 @@ module bsn_ini_req #(
   localparam int unsigned AxW = $bits(ax_t);
 
   // -----------------------------------------------------------------------------------------
-  // Input register slice (registered ax_ready)
+  // Input FIFO (registered ax_ready)
   // -----------------------------------------------------------------------------------------
   ax_t  ax_in;
   ax_t  cur;
@@ -110,19 +111,29 @@ module bsn_ini_req #(
           qos: ax_qos
       };
 
-  bsn_skid_buf #(
-      .WIDTH(AxW)
-  ) u_in_slice (
+  // A two-entry FIFO rather than a register slice: the pop (the grant of the last part, late in
+  // the cycle) moves a read pointer only, and no request register has its enable on that path.
+  logic                   in_full;
+  logic                   in_empty;
+  logic [$clog2(2+1)-1:0] unused_in_count;
+
+  bsn_fifo #(
+      .WIDTH(AxW),
+      .DEPTH(2)
+  ) u_in_fifo (
       .clk      (clk),
       .rst      (rst),
-      .in_valid (ax_valid),
-      .in_ready (ax_ready),
-      .in_data  (ax_in),
-      .out_valid(cur_valid),
-      .out_ready(cur_pop),
-      .out_data (cur)
+      .push     (ax_valid && !in_full),
+      .push_data(ax_in),
+      .full     (in_full),
+      .pop      (cur_pop),
+      .pop_data (cur),
+      .empty    (in_empty),
+      .count    (unused_in_count)
   );
 
+  assign ax_ready  = !in_full;
+  assign cur_valid = !in_empty;
   assign ax_accept = ax_valid && ax_ready;
 
   // -----------------------------------------------------------------------------------------
@@ -200,7 +211,7 @@ module bsn_ini_req #(
     end
   end
 
-  // The request leaves the register slice with its last part.
+  // The request leaves the input FIFO with its last part.
   assign cur_pop = alloc_gnt && part_last;
 
   // -----------------------------------------------------------------------------------------
