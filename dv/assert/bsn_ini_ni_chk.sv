@@ -10,7 +10,9 @@
 // contain; every mapped allocation is injected exactly once (its tag is pending until its head
 // flit), every head flit carries a pending tag; lerr_valid only for a pending unmapped write;
 // retirement only of a stream with allocated slots; a decode-error event only in the cycle after
-// the allocation of an unmapped part.
+// the allocation of an unmapped part. VC pinning: while a stream (ID tracker entry) of a direction
+// has allocated slots, all its packets use one VC, and the first packet of the stream takes the
+// VC of its QoS class (level 2 and 3: VC 1).
 // Checks start after the first reset and are off while rst is high.
 module bsn_ini_ni_chk
   import bsn_pkg::*;
@@ -92,22 +94,33 @@ module bsn_ini_ni_chk
   localparam int unsigned NumReqVcs = VCS_PER_VNET;
   localparam int unsigned MaxSize = $clog2(FLIT_W / 8);
 
-  bit                      reset_seen;
-  int                      credits      [  NumReqVcs];
-  bit                      in_pkt       [  NumReqVcs];
-  bit                      inj_pending  [ROB_ENTRIES];
-  bit                      lerr_pending [ROB_ENTRIES];
-  int unsigned             parts_due    [          2];
-  int unsigned             stream_slots [          2] [ID_TRK_ENTRIES];
-  int unsigned             aw_hs_cnt;
-  int unsigned             wlast_hs_cnt;
-  int unsigned             w_beat;
-  int unsigned             aw_len_q     [          $];
-  logic        [TAG_W-1:0] head_tag;
+  bit reset_seen;
+  int credits[NumReqVcs];
+  bit in_pkt[NumReqVcs];
+  bit inj_pending[ROB_ENTRIES];
+  bit lerr_pending[ROB_ENTRIES];
+  int unsigned parts_due[2];
+  int unsigned stream_slots[2][ID_TRK_ENTRIES];
+  int unsigned aw_hs_cnt;
+  int unsigned wlast_hs_cnt;
+  int unsigned w_beat;
+  int unsigned aw_len_q[$];
+  logic [TAG_W-1:0] head_tag;
+  route_hdr_t head_rt;
+  txn_hdr_t head_txn;
+  bit pin_valid[2][ID_TRK_ENTRIES];
+  vc_t pin_vc[2][ID_TRK_ENTRIES];
+  bit epoch_cls[2][ID_TRK_ENTRIES];  // class of a stream's first request
+  int unsigned stream_outs[2][ID_TRK_ENTRIES];  // parts counted as the ID tracker does
+  bit ax_cls_q[2][$];  // QoS class of each accepted request, in order
+  int unsigned ax_parts_q[2][$];  // its parts not yet allocated
+  bit ax_started_q[2][$];  // its first part is allocated
 
   initial reset_seen = 1'b0;
 
   assign head_tag = out_data[ROUTE_HDR_W+:TAG_W];
+  assign head_rt  = out_data[ROUTE_HDR_W-1:0];
+  assign head_txn = out_data[ROUTE_HDR_W+:TXN_HDR_W];
 
   // Port assumption on one address request.
   function automatic bit ax_legal(addr_t addr, logic [7:0] len, logic [2:0] size, logic [1:0] burst,
@@ -139,11 +152,21 @@ module bsn_ini_ni_chk
       end
       for (int d = 0; d < 2; d++) begin
         parts_due[d] = 0;
-        for (int s = 0; s < ID_TRK_ENTRIES; s++) stream_slots[d][s] = 0;
+        for (int s = 0; s < ID_TRK_ENTRIES; s++) begin
+          stream_slots[d][s] = 0;
+          stream_outs[d][s]  = 0;
+          pin_valid[d][s]    = 1'b0;
+        end
       end
       aw_hs_cnt    = 0;
       wlast_hs_cnt = 0;
-      w_beat       = 0;
+      ax_cls_q[0].delete();
+      ax_cls_q[1].delete();
+      ax_parts_q[0].delete();
+      ax_parts_q[1].delete();
+      ax_started_q[0].delete();
+      ax_started_q[1].delete();
+      w_beat = 0;
       aw_len_q.delete();
     end else if (reset_seen) begin
       // ---- W never before its AW: counts of earlier cycles only
@@ -182,6 +205,9 @@ module bsn_ini_ni_chk
               arsize
           );
         parts_due[0] += int'(arlen[7:4]) + 1;
+        ax_cls_q[0].push_back(arqos[3]);
+        ax_parts_q[0].push_back(int'(arlen[7:4]) + 1);
+        ax_started_q[0].push_back(1'b0);
       end
       if (awvalid && awready) begin
         a_aw_legal :
@@ -194,21 +220,13 @@ module bsn_ini_ni_chk
               awsize
           );
         parts_due[1] += int'(awlen[7:4]) + 1;
+        ax_cls_q[1].push_back(awqos[3]);
+        ax_parts_q[1].push_back(int'(awlen[7:4]) + 1);
+        ax_started_q[1].push_back(1'b0);
         aw_len_q.push_back(int'(awlen));
         aw_hs_cnt++;
       end
       // ---- Link: credits, VCs, contiguity, one injection per allocated slot
-      if (out_crd_valid) begin
-        a_crd_vc :
-        assert (int'(out_crd_vc) < NumReqVcs)
-        else $error("bsn_ini_ni_chk: credit returned on response VC %0d", out_crd_vc);
-        if (int'(out_crd_vc) < NumReqVcs) begin
-          credits[out_crd_vc]++;
-          a_crd_max :
-          assert (credits[out_crd_vc] <= int'(VC_DEPTH))
-          else $error("bsn_ini_ni_chk: more than VC_DEPTH credits on VC %0d", out_crd_vc);
-        end
-      end
       if (out_valid) begin
         a_flit_vc :
         assert (int'(out_vc) < NumReqVcs)
@@ -226,12 +244,56 @@ module bsn_ini_ni_chk
             assert ((int'(head_tag) < ROB_ENTRIES) && inj_pending[head_tag])
             else $error("bsn_ini_ni_chk: head flit with tag %0d that was not allocated", head_tag);
             if (int'(head_tag) < ROB_ENTRIES) inj_pending[head_tag] = 1'b0;
+            begin
+              int d;
+              int st;
+              d  = (head_rt.pkt_type == PKT_WR_REQ) ? 1 : 0;
+              st = int'(head_txn.stream);
+              if (st < ID_TRK_ENTRIES) begin
+                if (pin_valid[d][st]) begin
+                  a_vc_pinned :
+                  assert (out_vc == pin_vc[d][st])
+                  else
+                    $error(
+                        "bsn_ini_ni_chk: stream %0d (write %0d) moved from VC %0d to VC %0d",
+                        st,
+                        d,
+                        pin_vc[d][st],
+                        out_vc
+                    );
+                end else begin
+                  a_vc_class :
+                  assert (out_vc == (epoch_cls[d][st] ? VC_REQ_HIGH : VC_REQ_NORMAL))
+                  else
+                    $error(
+                        "bsn_ini_ni_chk: stream %0d on VC %0d, its first request's class %0d",
+                        st,
+                        out_vc,
+                        epoch_cls[d][st]
+                    );
+                  pin_valid[d][st] = 1'b1;
+                  pin_vc[d][st]    = out_vc;
+                end
+              end
+            end
           end else begin
             a_body_inside :
             assert (in_pkt[out_vc])
             else $error("bsn_ini_ni_chk: body or tail flit outside a packet on VC %0d", out_vc);
           end
           in_pkt[out_vc] = !flit_is_tail(out_ftype);
+        end
+      end
+      // A credit sampled at this edge is usable only for flits sent from now on.
+      if (out_crd_valid) begin
+        a_crd_vc :
+        assert (int'(out_crd_vc) < NumReqVcs)
+        else $error("bsn_ini_ni_chk: credit returned on response VC %0d", out_crd_vc);
+        if (int'(out_crd_vc) < NumReqVcs) begin
+          credits[out_crd_vc]++;
+          a_crd_max :
+          assert (credits[out_crd_vc] <= int'(VC_DEPTH))
+          else $error("bsn_ini_ni_chk: more than VC_DEPTH credits on VC %0d", out_crd_vc);
         end
       end
       // ---- Local completion of unmapped writes
@@ -244,21 +306,8 @@ module bsn_ini_ni_chk
           );
         lerr_pending[lerr_slot] = 1'b0;
       end
-      // ---- Retirement
-      if (retire_r_valid) begin
-        a_retire_r :
-        assert (stream_slots[0][retire_r_stream] != 0)
-        else $error("bsn_ini_ni_chk: read retirement on stream %0d without slots", retire_r_stream);
-        if (stream_slots[0][retire_r_stream] != 0) stream_slots[0][retire_r_stream]--;
-      end
-      if (retire_b_valid) begin
-        a_retire_b :
-        assert (stream_slots[1][retire_b_stream] != 0)
-        else
-          $error("bsn_ini_ni_chk: write retirement on stream %0d without slots", retire_b_stream);
-        if (stream_slots[1][retire_b_stream] != 0) stream_slots[1][retire_b_stream]--;
-      end
-      // ---- Allocation
+      // ---- Allocation, before this cycle's retirement: the ID tracker sees an entry whose last
+      // slot retires in this cycle as still valid
       if (alloc_valid && free_valid) begin
         a_parts :
         assert (parts_due[alloc_write] != 0)
@@ -269,7 +318,41 @@ module bsn_ini_ni_chk
         else $error("bsn_ini_ni_chk: slot %0d allocated again before its packet", free_slot);
         if (!alloc_decerr) inj_pending[free_slot] = 1'b1;
         if (alloc_decerr && alloc_write) lerr_pending[free_slot] = 1'b1;
+        if (ax_parts_q[alloc_write].size() != 0) begin
+          if (!ax_started_q[alloc_write][0]) begin
+            // The ID tracker counts every part of a request from its first part on.
+            if (stream_outs[alloc_write][alloc_stream] == 0) begin
+              epoch_cls[alloc_write][alloc_stream] = ax_cls_q[alloc_write][0];
+            end
+            stream_outs[alloc_write][alloc_stream] += ax_parts_q[alloc_write][0];
+            ax_started_q[alloc_write][0] = 1'b1;
+          end
+          ax_parts_q[alloc_write][0]--;
+          if (ax_parts_q[alloc_write][0] == 0) begin
+            void'(ax_parts_q[alloc_write].pop_front());
+            void'(ax_cls_q[alloc_write].pop_front());
+            void'(ax_started_q[alloc_write].pop_front());
+          end
+        end
         stream_slots[alloc_write][alloc_stream]++;
+      end
+      // ---- Retirement
+      if (retire_r_valid) begin
+        a_retire_r :
+        assert (stream_slots[0][retire_r_stream] != 0)
+        else $error("bsn_ini_ni_chk: read retirement on stream %0d without slots", retire_r_stream);
+        if (stream_slots[0][retire_r_stream] != 0) stream_slots[0][retire_r_stream]--;
+        if (stream_outs[0][retire_r_stream] != 0) stream_outs[0][retire_r_stream]--;
+        if (stream_outs[0][retire_r_stream] == 0) pin_valid[0][retire_r_stream] = 1'b0;
+      end
+      if (retire_b_valid) begin
+        a_retire_b :
+        assert (stream_slots[1][retire_b_stream] != 0)
+        else
+          $error("bsn_ini_ni_chk: write retirement on stream %0d without slots", retire_b_stream);
+        if (stream_slots[1][retire_b_stream] != 0) stream_slots[1][retire_b_stream]--;
+        if (stream_outs[1][retire_b_stream] != 0) stream_outs[1][retire_b_stream]--;
+        if (stream_outs[1][retire_b_stream] == 0) pin_valid[1][retire_b_stream] = 1'b0;
       end
     end
   end
