@@ -201,15 +201,22 @@ module ini_ni_smoke_mgr #(
     repeat ($urandom_range(gap_max, 0)) @(posedge clk);
   endtask
 
-  // AR driver
+  // AR driver: back-to-back requests keep arvalid high; a random gap lowers it.
   initial begin
     axi.arvalid <= 1'b0;
     forever begin
-      @(posedge clk);
-      if (!rst && ar_q.size() > 0) begin
-        txn_t t;
+      if (rst || ar_q.size() == 0) begin
+        axi.arvalid <= 1'b0;
+        @(posedge clk);
+      end else begin
+        txn_t        t;
+        int unsigned n;
         t = ar_q[0];
-        gap();
+        n = $urandom_range(gap_max, 0);
+        if (n > 0) begin
+          axi.arvalid <= 1'b0;
+          repeat (n) @(posedge clk);
+        end
         axi.arvalid <= 1'b1;
         axi.arid    <= AXI_ID_W'(t.id);
         axi.araddr  <= addr_t'(t.addr);
@@ -222,21 +229,27 @@ module ini_ni_smoke_mgr #(
         axi.arqos   <= 4'(t.qos);
         do @(posedge clk); while (!axi.arready);
         last_ar_cycle = cycle;
-        axi.arvalid <= 1'b0;
         void'(ar_q.pop_front());
       end
     end
   end
 
-  // AW driver
+  // AW driver: back-to-back requests keep awvalid high; a random gap lowers it.
   initial begin
     axi.awvalid <= 1'b0;
     forever begin
-      @(posedge clk);
-      if (!rst && aw_q.size() > 0) begin
-        txn_t t;
+      if (rst || aw_q.size() == 0) begin
+        axi.awvalid <= 1'b0;
+        @(posedge clk);
+      end else begin
+        txn_t        t;
+        int unsigned n;
         t = aw_q[0];
-        gap();
+        n = $urandom_range(gap_max, 0);
+        if (n > 0) begin
+          axi.awvalid <= 1'b0;
+          repeat (n) @(posedge clk);
+        end
         axi.awvalid <= 1'b1;
         axi.awid    <= AXI_ID_W'(t.id);
         axi.awaddr  <= addr_t'(t.addr);
@@ -249,18 +262,20 @@ module ini_ni_smoke_mgr #(
         axi.awqos   <= 4'(t.qos);
         do @(posedge clk); while (!axi.awready);
         last_aw_cycle = cycle;
-        axi.awvalid <= 1'b0;
         void'(aw_q.pop_front());
       end
     end
   end
 
-  // W driver: beats of queued writes in order, independent of AW.
+  // W driver: beats of queued writes in order, independent of AW; back-to-back beats keep wvalid
+  // high, a random gap lowers it.
   initial begin
     axi.wvalid <= 1'b0;
     forever begin
-      @(posedge clk);
-      if (!rst && w_q.size() > 0) begin
+      if (rst || w_q.size() == 0) begin
+        axi.wvalid <= 1'b0;
+        @(posedge clk);
+      end else begin
         txn_t t;
         t = w_q[0];
         for (int unsigned i = 0; i <= t.len; i++) begin
@@ -276,7 +291,6 @@ module ini_ni_smoke_mgr #(
           axi.wlast  <= (i == t.len);
           do @(posedge clk); while (!axi.wready);
         end
-        axi.wvalid <= 1'b0;
         void'(w_q.pop_front());
       end
     end
