@@ -47,13 +47,13 @@ Structure
 
 ::
 
-   AR --> bsn_ini_req (read)  --+                       +--> read queue VC0 --+
-          decode, ID tracker,   |                       |                     |
-          splitting             +--> bsn_ini_alloc -----+--> read queue VC1 --+--> output --> net_out
-   AW --> bsn_ini_req (write) --+    one slot / cycle   |                     |    register
-          decode, ID tracker,        (bsn_rob_if)       +--> write queue -----+
-          splitting                                                           |
-   W  --> W input register (accepted only after its AW) ----------------------+
+   AR --> bsn_ini_req (read)  --+                    +--> read queue VC0 --+
+          decode, ID tracker,   |                    |                     |
+          splitting             +--> bsn_ini_alloc --+--> read queue VC1 --+--> output --> net_out
+   AW --> bsn_ini_req (write) --+    one slot/cycle  |                     |    register
+          decode, ID tracker,        (bsn_rob_if)    +--> write queue -----+
+          splitting                                                        |
+   W  --> W FIFO (accepted only after its AW) -----------------------------+
                                         (bsn_ini_inject: per-VC sequencing, credits)
    net_in --> bsn_rob --> R, B                 bsn_rob retire --> ID trackers
 
@@ -61,7 +61,7 @@ Structure
 Module              Function
 ==================  ========================================================================
 ``bsn_ini_ni``      wrapper: the parts below, the reorder buffer and the slot interface
-``bsn_ini_req``     one direction (instantiated for AR and for AW): input register slice,
+``bsn_ini_req``     one direction (instantiated for AR and for AW): two-entry input FIFO,
                     address decode, ID tracker, burst splitting, header build
 ``bsn_ini_decode``  region match and target coordinates (combinational, constant tables)
 ``bsn_ini_id_trk``  one direction's ID tracker (instantiated twice, inside each request path)
@@ -78,8 +78,9 @@ Request path, zero load (edge numbers are ``clk`` rising edges):
 ======================  ====================================================================
 Edge or cycle           Action
 ======================  ====================================================================
-edge t0                 AR (or AW) handshake; the request is held in the input register
-                        slice of its direction (``arready``/``awready`` are flop outputs)
+edge t0                 AR (or AW) handshake; the request is held in the two-entry input
+                        FIFO of its direction (``arready``/``awready`` are its registered
+                        full flags, inverted)
 cycle t0 .. t0+1        address decode, ID tracker lookup, stall check, slot allocation from
                         the reorder buffer's free-slot offer, header build
 edge t0+1               slot allocated (``alloc_valid`` was high in the cycle before); the
@@ -97,7 +98,9 @@ tw+1. Each further part of a split burst takes one more allocation cycle, so a 2
 puts its 16 read-request flits on the link in 16 consecutive cycles when credits allow.
 
 Throughput: one slot allocation per cycle shared by both directions (the reorder buffer offers
-one slot per cycle), one flit per cycle on the link, one W beat per cycle.
+one slot per cycle), one flit per cycle on the link, one W beat per cycle. The input FIFOs and
+the W FIFO are FIFOs rather than register slices so that their pop, decided late in the cycle by
+the allocation grant or the link arbitration, moves a read pointer only.
 
 Address decode
 --------------
@@ -114,7 +117,7 @@ Elaboration checks: every ``size_log2`` is between 12 and 40 (a region is never 
 4 KB page, so a burst never spans two targets), every base is aligned to its size, regions do not
 overlap, ``NUM_MEM`` is a power of two, every target coordinate is inside the mesh.
 
-The decode is computed from the input register slice and registered with the header in the
+The decode is computed from the head of the input FIFO and registered with the header in the
 injection queue (cycle t0 .. t0+1 above). Addresses reach the target unchanged.
 
 Burst splitting
@@ -141,16 +144,22 @@ ID tracker
 ----------
 
 Each direction has its own tracker of ``ID_TRK_ENTRIES`` entries. An entry holds an AXI ID, its
-count of outstanding packets (parts, i.e. allocated and not retired reorder slots, up to
-``ROB_ENTRIES``) and the request VC pinned for that ID. The entry index is the ordering stream:
-it goes into ``txn_hdr_t.stream`` and to the reorder buffer as ``alloc_stream``.
+count of outstanding packets and the request VC pinned for that ID. The entry index is the
+ordering stream: it goes into ``txn_hdr_t.stream`` and to the reorder buffer as
+``alloc_stream``. The count covers every part of the ID's requests from the allocation of a
+request's first part until each part's slot retires, so it is at most ``ROB_ENTRIES + 15``.
 
 * Lookup (combinational, cycle t0 .. t0+1): the request's ID is compared with every valid entry
   (content-addressed, at most 16 compares of ``AXI_ID_W`` bits). A hit returns the entry and its
   pinned VC. A miss takes the lowest-numbered free entry and the VC of the request's QoS class:
   VC 0 for QoS levels 0 and 1, VC 1 for levels 2 and 3 (QoS level = AxQOS[3:2]).
-* Allocation of a part increments the entry's count; a new entry is written with the ID and
-  the class VC. All parts of one request use the same entry.
+* Allocation of a request's first part adds the request's number of parts (``len[7:4] + 1``) to
+  the entry's count; a new entry is written with the ID and the class VC. Later parts hit the
+  entry and add nothing. Counting all parts up front matters: the first parts of a split request
+  can retire (their R beats or their local DECERR completion) before its last parts are
+  allocated, and a count of allocated slots only could then reach zero, free the entry and move
+  the rest of the request to another stream, which breaks the reorder buffer's rule that the
+  slots of one transaction are consecutive within one stream.
 * Retirement (``retire_r_*`` for the read tracker, ``retire_b_*`` for the write tracker, one per
   reorder slot) decrements the count. An entry with count zero is free from the next cycle.
   An allocation and a retirement of the same entry in one cycle leave its count unchanged; an
@@ -210,11 +219,12 @@ W path
 * W is never accepted before its AW: a counter of AW handshakes minus WLAST handshakes, held in
   a register, gates ``wready``. The first W beat of a write can be accepted at the earliest one
   cycle after its AW handshake.
-* W enters a two-entry register slice (``wready`` is a flop output combined with that counter),
-  so W is accepted at one beat per cycle while the network takes the beats.
+* W enters a two-entry FIFO (``wready`` is its registered not-full flag ANDed with the
+  registered counter flag), so W is accepted at one beat per cycle while the network takes the
+  beats.
 * W beats are attached to write parts in AW order (AXI4 has no WID): parts are sent one at a
   time from the write queue, each taking the next ``len + 1`` beats. A write part's header goes
-  when its first beat is held in the W register slice, so a write whose data lags its address
+  when its first beat is held in the W FIFO, so a write whose data lags its address
   does not hold a request VC without data. Later beats follow as they arrive; while a write
   packet is in progress its VC carries nothing else (a packet is contiguous within its VC).
 
@@ -227,11 +237,11 @@ port (``net_out`` is driven from flops only).
 * Credits: one ``bsn_credit_cnt`` per request VC, reset to ``VC_DEPTH``, decremented per flit
   sent, incremented per ``net_out`` credit return of that VC. A flit is sent on VC ``v`` only when
   its counter is non-zero.
-* Per VC, packets are contiguous: while a packet is in progress on VC ``v`` (a write packet after
-  its head flit, or with 64-bit flits a read request between HEAD and TAIL), only that packet's
-  flits go on ``v``. At a packet boundary on ``v``, a round-robin arbiter chooses between the head of
-  the read queue of ``v`` and the current write part if its VC is ``v`` (and its first W beat is
-  present).
+* Per VC, packets are contiguous: while a packet is in progress on VC ``v`` (a write packet
+  after its head flit, or with 64-bit flits a read request between HEAD and TAIL), only that
+  packet's flits go on ``v``. At a packet boundary on ``v``, a round-robin arbiter chooses between
+  the head of the read queue of ``v`` and the current write part if its VC is ``v`` (and its
+  first W beat is present).
 * Link: each cycle, a round-robin arbiter chooses among the VCs that have a flit ready and a
   credit. Packets on the two VCs interleave flit by flit; a VC whose write packet waits for W
   beats does not block the other VC.
@@ -248,7 +258,7 @@ An unmapped request (no region hit) allocates reorder slots like a mapped one, w
 
 * Unmapped read: one slot per part (``len`` <= 15: one slot with ``alloc_len`` = AxLEN; longer:
   split like a mapped read, the last part with ``alloc_last``). The reorder buffer returns
-  ``len + 1`` R beats with RRESP = DECERR in ID order.
+  ``len + 1`` R beats with RRESP = DECERR (RDATA zero) in ID order.
 * Unmapped write: one slot per part, allocated at its AW; the part enters the write queue, its W
   beats are accepted (at one per cycle, independent of credits) and dropped, and in the cycle
   after a part's last W beat ``lerr_valid`` pulses with that part's slot. The reorder buffer then
@@ -274,7 +284,7 @@ releases R and B on the AXI port in per-ID order, and reports each retired slot 
 Reset
 -----
 
-``rst`` is synchronous. It empties the input register slices, the queues and the W register slice,
+``rst`` is synchronous. It empties the input FIFOs, the queues and the W FIFO,
 clears the ID trackers, the write sequencer, the per-VC packet state and the AW/W counter, and
 sets the credit counters to ``VC_DEPTH``. Datapath registers (header queue entries, tracker IDs,
 the output register payload) are not reset; every one of them is written before it is used.
@@ -282,27 +292,91 @@ the output register payload) are not reset; every one of them is written before 
 Timing
 ------
 
-Built for 625 MHz (1.6 ns) on ASAP7. The longest path is cycle t0 .. t0+1: tracker compare, stall
-check, direction arbitration, then the queue write enable and the tracker count update, in
-parallel with the constant-mask region compare feeding the header. The split increment is a
-registered 12-bit add; no 40-bit adder, no divide or modulo on signals. The injection cycle
-selects among registered queue heads with registered credit flags. ``arready``, ``awready``,
-``wready`` and all of ``net_out`` come from flops (``wready`` is the AND of two flops).
+Built for 625 MHz (1.6 ns) on ASAP7. The allocation cycle (t0 .. t0+1) carries the tracker
+compare, the stall check, the direction arbitration and then the queue write enables, the tracker
+count update and the input FIFO pop, in parallel with the constant-mask region compare feeding
+the header. The injection cycle selects among registered queue heads with registered credit
+flags, then pops the W FIFO or a queue. The split increment is a registered 12-bit add; there is
+no 40-bit adder and no divide or modulo on signals. ``arready``, ``awready``, ``wready`` and all of
+``net_out`` come from flops (``wready`` is the AND of two flops).
+
+Estimate (not a sign-off): Yosys synthesis of ``bsn_ini_ni`` at the server-mesh parameters with
+the reorder buffer replaced by registers, mapped to the ASAP7 RVT cells at the slow corner, then
+OpenROAD ``repair_design`` and ``repair_timing`` without placement (wire RC from the platform's
+layer settings, no placement parasitics), inputs and outputs constrained at zero delay to the
+clock: the design met a 1.3 ns clock and missed a 1.1 ns clock by 0.23 ns, about 7,200 cells.
+The first run, with register slices at the inputs, showed the link arbitration driving the load
+enables of the W slice's data registers (fanout of about 290) as the longest path; the FIFOs
+described above remove it. The project's ``make synth`` is the timing reference; it was not run
+for this section.
+
+Known limitations
+-----------------
+
+* Requests leave each direction's input FIFO in order. A read whose VC queue is full (its VC
+  held by a write packet waiting for W beats, or out of credits) holds the reads behind it, also
+  those of the other VC, until the queue drains.
+* A write packet holds its VC from its head flit to its tail; only its first W beat is waited
+  for before the head is sent, so a manager that pauses W inside a packet stalls that VC for the
+  pause.
+* The NI counts W beats from AWLEN and does not use WLAST to end a packet; the bound checker
+  flags a WLAST that does not match.
+* The port assumptions (AxSIZE within the bus, INCR within one 4 KB page, FIXED, WRAP and
+  exclusive bursts of at most 16 beats) are not checked in the RTL; the bound checker flags them.
+* The two request VCs share the link round-robin flit by flit; the NI does not favour the high
+  class (the routers rank switch allocation by QoS level).
+* Exclusive accesses pass to the target unchanged; an EXOKAY response is the target's.
+* ``REGION_TABLE`` has no usable default: the default ``'0`` fails the elaboration checks, so
+  ``bsn_ini_ni`` is elaborated only with a configuration table.
 
 Assertions
 ----------
 
-The bound checker ``bsn_ini_ni_chk`` (``dv/assert/``) checks, on ``bsn_ini_ni``: AXI handshake
-stability (VALID held and payload stable until READY, on all five channels), no flit without a
-credit (its own credit count per VC) and no flit on a response VC, credits never above
-``VC_DEPTH``, W never accepted before its AW, one slot allocation per packet (every head flit's tag
-was allocated once and not yet injected; an allocation only while ``free_valid``; no more parts
-allocated than the accepted requests contain), packet contiguity per VC, and the port
-assumptions above.
+The bound checker ``bsn_ini_ni_chk`` (``dv/assert/``, bound to every ``bsn_ini_ni`` by
+``bsn_ini_ni_bind.sv``, file list ``bsn_ini_ni_chk.f``) checks: AXI handshake stability (VALID
+held and payload stable until READY, on all five channels); the port assumptions above and WLAST;
+W never accepted before its AW (counts of AW and WLAST handshakes of earlier cycles); flits only
+on the request VCs, and only with a credit (its own count per VC, where a credit sampled in the
+cycle a flit is on the link does not count for that flit), never more than ``VC_DEPTH`` credits;
+packet contiguity per VC; one slot allocation per packet (every head flit carries a tag that was
+allocated and not yet injected, every mapped allocation is injected once, ``lerr_valid`` only once
+for each unmapped write slot, no more parts allocated than the accepted requests contain, an
+allocation only while ``free_valid``); retirement only of a stream that has slots; VC pinning
+(while an ID's tracker entry is counted, all its packets use one VC, the VC of the class of the
+entry's first request); a decode-error event only in the cycle after an unmapped allocation.
 
 Verification status
 -------------------
 
-See the end of this section; it lists only what was run.
+Run (``make test LIST=ini_ni_smoke``, Verilator 5.052, seed 1, with the checkers of the common
+cells, of the reorder buffer and of this unit bound): the bring-up test ``ini_ni_smoke``
+(``dv/tb/ini_ni_smoke/``) runs a server-mesh NI at node (1,1) and an edge-pair NI at node (0,0)
+(64-bit flits, two-flit headers, 8 slots, 4 tracker entries) side by side, each with the real
+``bsn_rob``, an AXI manager with a scoreboard (shadow memory, per-ID order, RDATA on the active
+lanes, RRESP, RLAST, BRESP, decode-error events) and a response loop that checks credits,
+per-VC contiguity and every header field against its own decode of the address and answers in
+random order.
 
-* Not yet run: everything (the RTL is being written).
+* ``directed``: passes. Zero-load AR to head flit 2 cycles and AW (with W one cycle later) to
+  head flit 2 cycles at both configurations; single and 16-beat bursts; a 256-beat INCR (16
+  parts); narrow unaligned INCR of 40 and 41 beats; WRAP and FIXED; 24 same-ID reads over
+  several targets answered out of order; unmapped reads and writes, short and split; with
+  responses held, a new ID stalls after ``ID_TRK_ENTRIES`` IDs and a full reorder buffer stalls
+  after ``ROB_ENTRIES`` packets, as specified.
+* Measured by ``directed`` (``MEASURE`` lines of ``make test LIST=ini_ni_smoke``), with a
+  response loop that returns each credit 2 cycles after the flit (a 4-cycle credit loop at the
+  NI): W at 0.941 beats per cycle at server-mesh over four 256-beat writes (16/17 = 0.94 is the
+  limit with one header flit per 16 beats), 0.445 at edge-pair (2 credits per 4-cycle loop give
+  0.5 flits per cycle, two header flits per 16 beats); AR accepted at 1.0 per cycle at
+  server-mesh over 32 single-beat reads, 0.27 at edge-pair (two-flit read requests on 2
+  credits).
+* ``random``: passes. Six rounds of 40 random writes (INCR, WRAP, FIXED, all sizes, up to 256
+  beats, some exclusive, some unmapped) with 40 concurrent random reads, then a full read-back;
+  random IDs (more than the tracker holds), QoS, manager gaps, R/B ready, credit and response
+  delays.
+* Planted faults (one-line changes to copies of the RTL, run with ``directed``): flits sent
+  without a credit (caught by ``a_flit_credit``, and by the credit counter's checker), W accepted
+  before its AW (``a_w_after_aw``), an unmapped read injected into the network (``a_head_tag``).
+
+Not run: the end-to-end tests through the mesh (another engineer's), coverage, formal, synthesis
+and layout beyond the estimate above.
