@@ -338,8 +338,25 @@ ten tests hits every line of ``bsn_tgt_eject``, ``bsn_tgt_trk``, ``bsn_tgt_wdb``
 ``bsn_tgt_rsp``, though the drop of reserved packet types is not exercised functionally (the
 checker rejects such packets); Verilator ``-Wall`` lint of both shipped tops (clean); slang on
 both shipped tops reports nothing in the target NI files (the run stopped on a warning in
-another unit); and a Yosys elaboration of the unit at both configurations (no latch, no loop). A Yosys generic-gate
-synthesis (not ASAP7) gives a longest combinational path of 34 two-input gate levels at 128-bit
-flits (free vector, priority encoder, free-vector update of the tracker) and 28 at 64-bit flits.
-Not run yet: the unit inside the top level, coverage with exclusions as a make target, formal
-proofs, ASAP7 synthesis and timing.
+another unit); and a Yosys elaboration of the unit at both configurations (no latch, no loop).
+
+Synthesis, also run by hand: the OpenROAD flow scripts for ASAP7 (Yosys through slang,
+``-noabc``) on a flat-port wrapper of the unit, timed with OpenSTA at the slow corner at 1.6 ns
+with 20 % of the cycle as input and output delay, before placement (ideal clock, reset excluded
+as in ``make synth``):
+
+==========================  ==========================  ==========================
+Parameters                  server-mesh                 edge-pair
+==========================  ==========================  ==========================
+cells                       21,045                      20,692
+area (um2)                  3,331, with four            2,953, write data buffer
+                            ``fakeregfile_32x46``       in flops
+                            macros for the write data
+                            buffer
+worst setup slack (ps)      +584                        +802
+worst path ends at          a beat-valid flag of the    a write pointer of the
+                            write data buffer           write data buffer
+==========================  ==========================  ==========================
+
+``make synth`` does not include the target NI yet. Not run yet: the unit inside the top level,
+coverage with exclusions as a make target, formal proofs, placement and routing.
