@@ -114,10 +114,11 @@ registered from its next value: *high-class entry free* (count > 0) and *low-cla
 of a request is the VC it arrived on; the initiator NI pins an ordering stream to one VC, so all
 requests of one stream have one class here.
 
-Each entry holds: class, read or write, source coordinates (the response destination), the XY
-output port of the response at this router (computed at allocation), tag, stream, QoS level, the
-AWID (writes), the count of R beats returned (reads; the beat offset of the next response
-packet), and for writes the ordering-chain fields below. The entry fields are written in the
+Each entry holds: class, source coordinates (the response destination), the XY output port of
+the response at this router (computed at allocation), tag, stream, QoS level, the AWID (writes),
+the count of R beats returned (reads; the beat offset of the next response packet), and for
+writes the ordering-chain fields below (a read entry never carries a head or tail flag, so it
+never matches a B). The entry fields are written in the
 cycle after acceptance from a registered allocation record; neither R nor B of an entry can
 arrive before then, because AR and AW leave two cycles after acceptance at the earliest.
 
