@@ -374,9 +374,12 @@ random order.
   beats, some exclusive, some unmapped) with 40 concurrent random reads, then a full read-back;
   random IDs (more than the tracker holds), QoS, manager gaps, R/B ready, credit and response
   delays.
+* Also run once by hand, not in the list: ``directed`` and ``random`` with seeds 2 to 7, all
+  passed.
 * Planted faults (one-line changes to copies of the RTL, run with ``directed``): flits sent
-  without a credit (caught by ``a_flit_credit``, and by the credit counter's checker), W accepted
-  before its AW (``a_w_after_aw``), an unmapped read injected into the network (``a_head_tag``).
+  without a credit (caught by ``a_flit_credit`` when the common-cell checkers are left out; with
+  them, the credit counter's checker stops the run first), W accepted before its AW
+  (``a_w_after_aw``), an unmapped read injected into the network (``a_head_tag``).
 
 Not run: the end-to-end tests through the mesh (another engineer's), coverage, formal, synthesis
 and layout beyond the estimate above.
