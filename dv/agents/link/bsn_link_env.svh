@@ -23,6 +23,7 @@ class bsn_link_env;
   longint          last_progress      = 0;
   longint unsigned last_flits         = 0;
   bit              finished           = 1'b0;
+  bit              reset_seen         = 1'b0;
 
   function new(int unsigned n_in, int unsigned n_out, int unsigned vc_depth, int unsigned flit_w);
     this.n_in     = n_in;
@@ -46,8 +47,13 @@ class bsn_link_env;
     mon[i].listeners.push_back(sb);
   endfunction
 
-  function void tick(bit rst);
+  // rst is the reset the design sees in the cycle before this edge; until the first reset the
+  // design's outputs are not defined, so the agents treat those cycles as reset too.
+  function void tick(bit rst_in);
     longint unsigned f;
+    bit              rst;
+    if (rst_in) reset_seen = 1'b1;
+    rst = rst_in || !reset_seen;
     cycle++;
     tb_cycle = cycle;
     f        = 0;

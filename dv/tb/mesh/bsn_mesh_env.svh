@@ -1,0 +1,86 @@
+// bsn_mesh_env: the link agents around bsn_mesh. Every node's local input link has a driver (the
+// NI's transmitter), every local output link a receiver and a monitor (the NI's receiver); link
+// index = node id. Packets are built as an NI builds them: route field = XY route at the source
+// router; expected sink = destination node, expected route field there = PORT_L.
+class bsn_mesh_env extends bsn_link_env;
+  int unsigned mesh_x;
+  int unsigned mesh_y;
+
+  function new(int unsigned mesh_x, int unsigned mesh_y, int unsigned flit_w,
+               int unsigned vc_depth);
+    super.new(mesh_x * mesh_y, mesh_x * mesh_y, vc_depth, flit_w);
+    this.mesh_x = mesh_x;
+    this.mesh_y = mesh_y;
+  endfunction
+
+  function int unsigned num_nodes();
+    return mesh_x * mesh_y;
+  endfunction
+
+  function int unsigned node(int unsigned x, int unsigned y);
+    return y * mesh_x + x;
+  endfunction
+
+  function int unsigned hops(int unsigned s, int unsigned d);
+    int sx;
+    int sy;
+    int dx;
+    int dy;
+    sx = s % mesh_x;
+    sy = s / mesh_x;
+    dx = d % mesh_x;
+    dy = d / mesh_x;
+    return ((sx > dx) ? sx - dx : dx - sx) + ((sy > dy) ? sy - dy : dy - sy);
+  endfunction
+
+  function bsn_link_pkt make_pkt(int unsigned s, int unsigned d, vc_t vc, int unsigned len,
+                                 int unsigned qos);
+    bsn_link_pkt p;
+    p = new();
+    p.set_fields(coord_t'(s % mesh_x), coord_t'(s / mesh_x), coord_t'(d % mesh_x),
+                 coord_t'(d / mesh_x), vc, (QOS_LEVEL_W)'(qos), len, flit_w);
+    p.exp_sink  = int'(d);
+    p.exp_route = PORT_L;
+    return p;
+  endfunction
+
+  // Random packet from node s within cfg; the source itself is never a destination.
+  function bsn_link_pkt rand_pkt(int unsigned s, bsn_link_pkt_cfg cfg);
+    bsn_link_pkt_cfg c;
+    bsn_link_pkt     p;
+    c             = cfg.copy();
+    c.dst_mask[s] = 1'b0;
+    p             = new();
+    p.randomize_pkt(c, coord_t'(s % mesh_x), coord_t'(s / mesh_x));
+    p.exp_sink  = int'(p.dst_y) * mesh_x + int'(p.dst_x);
+    p.exp_route = PORT_L;
+    return p;
+  endfunction
+
+  function bsn_link_pkt_cfg new_cfg();
+    bsn_link_pkt_cfg c;
+    c = new(mesh_x, mesh_y, flit_w);
+    return c;
+  endfunction
+
+  // Every NI driver holds all its credits after a drain.
+  function void check_idle_credits();
+    foreach (drv[i]) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (drv[i].credits[v] != vc_depth) begin
+          tb_error($sformatf(
+                   "node %0d VC %0d: %0d of %0d credits returned after drain",
+                   i,
+                   v,
+                   drv[i].credits[v],
+                   vc_depth
+                   ));
+        end
+      end
+    end
+  endfunction
+
+  function void set_send_pct(int unsigned lo, int unsigned hi);
+    foreach (drv[i]) drv[i].send_pct = $urandom_range(hi, lo);
+  endfunction
+endclass

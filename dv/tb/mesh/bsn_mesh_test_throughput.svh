@@ -1,0 +1,56 @@
+// throughput: uniform random traffic of five-flit packets at saturation. Every node keeps a
+// source queue of at least QUEUE_MIN packets (uniformly random other destination, the virtual
+// network at random per packet, the VC at random within it), the NI receivers return credits at
+// once. After WARMUP cycles the flits delivered at all local outputs over WINDOW cycles give the
+// accepted throughput per node and cycle; the target is at least 0.45. Then generation stops and
+// everything must drain and check.
+class bsn_mesh_test_throughput extends bsn_mesh_test;
+  localparam real TARGET = 0.45;
+  int unsigned warmup      = 1000;
+  int unsigned window      = 4000;
+  int unsigned queue_min   = 6;
+  bit          generating;
+
+  function new(bsn_mesh_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    bsn_link_pkt_cfg cfg;
+    longint unsigned f0;
+    longint unsigned f1;
+    real             thr;
+    void'($value$plusargs("window=%d", window));
+    cfg         = env.new_cfg();
+    cfg.len_min = 5;
+    cfg.len_max = 5;
+    env.set_rcv_delay(0, 0);
+    foreach (env.drv[s]) env.drv[s].send_pct = 100;
+    generating = 1'b1;
+    fork
+      while (generating) begin
+        for (int unsigned s = 0; s < env.num_nodes(); s++) begin
+          while (env.drv[s].queued() < queue_min) env.drv[s].push(env.rand_pkt(s, cfg));
+        end
+        env.wait_cycles(1);
+      end
+    join_none
+    env.wait_cycles(warmup);
+    f0 = 0;
+    foreach (env.mon[d]) f0 += env.mon[d].flits;
+    env.wait_cycles(window);
+    f1 = 0;
+    foreach (env.mon[d]) f1 += env.mon[d].flits;
+    generating = 1'b0;
+    thr        = real'(f1 - f0) / real'(window) / real'(env.num_nodes());
+    $display("throughput: %0d flits delivered in %0d cycles by %0d nodes", f1 - f0, window,
+             env.num_nodes());
+    $display("MEASURE uniform_throughput=%0.3f flits/node/cycle (target >= %0.2f)", thr, TARGET);
+    if (thr < TARGET) begin
+      tb_error($sformatf("throughput: %0.3f flits/node/cycle below the target %0.2f", thr, TARGET));
+    end
+    env.wait_cycles(2);
+    env.drain(40000);
+    env.check_idle_credits();
+  endtask
+endclass
