@@ -1,0 +1,197 @@
+// bsn_router_env: the link agents around one bsn_router at mesh position (x,y). Every present
+// port has a driver on its input link and a receiver and monitor on its output link (link index
+// = port_e). Packet helpers build packets that are legal at this router under XY routing: the
+// destination is reachable through the chosen input port without a forbidden turn, the source
+// lies upstream of that port, the route field is the XY route here, and the expected sink and
+// route field are the XY output port here and the XY route at the next router.
+class bsn_router_env extends bsn_link_env;
+  int unsigned mesh_x;
+  int unsigned mesh_y;
+  int unsigned x;
+  int unsigned y;
+  int unsigned age_bound;
+  bit          present   [NUM_PORTS];
+
+  function new(int unsigned mesh_x, int unsigned mesh_y, int unsigned x, int unsigned y,
+               int unsigned flit_w, int unsigned vc_depth, int unsigned age_bound);
+    super.new(NUM_PORTS, NUM_PORTS, vc_depth, flit_w);
+    this.mesh_x     = mesh_x;
+    this.mesh_y     = mesh_y;
+    this.x          = x;
+    this.y          = y;
+    this.age_bound  = age_bound;
+    present[PORT_L] = 1'b1;
+    present[PORT_N] = (y + 1 < mesh_y);
+    present[PORT_E] = (x + 1 < mesh_x);
+    present[PORT_S] = (y > 0);
+    present[PORT_W] = (x > 0);
+  endfunction
+
+  function int unsigned num_nodes();
+    return mesh_x * mesh_y;
+  endfunction
+
+  function port_e out_of(int unsigned dst);
+    return xy_route(coord_t'(x), coord_t'(y), coord_t'(dst % mesh_x), coord_t'(dst / mesh_x));
+  endfunction
+
+  // A packet that entered on port i may leave toward dst (no U-turn, no y-to-x turn).
+  function bit legal(port_e i, int unsigned dst);
+    int unsigned dx;
+    int unsigned dy;
+    dx = dst % mesh_x;
+    dy = dst / mesh_x;
+    if (!present[i]) return 1'b0;
+    case (i)
+      PORT_L:  return !(dx == x && dy == y);
+      PORT_W:  return dx >= x;
+      PORT_E:  return dx <= x;
+      PORT_N:  return dx == x && dy <= y;
+      PORT_S:  return dx == x && dy >= y;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function void legal_dsts(port_e i, output int unsigned d[$]);
+    d.delete();
+    for (int unsigned n = 0; n < num_nodes(); n++) if (legal(i, n)) d.push_back(n);
+  endfunction
+
+  // Destinations legal from input i that leave on output o.
+  function void dsts_to(port_e i, port_e o, output int unsigned d[$]);
+    d.delete();
+    for (int unsigned n = 0; n < num_nodes(); n++) begin
+      if (legal(i, n) && out_of(n) == o) d.push_back(n);
+    end
+  endfunction
+
+  // A source upstream of input port i (XY: x first, then y).
+  function void src_for(port_e i, output coord_t sx, output coord_t sy);
+    sx = coord_t'(x);
+    sy = coord_t'(y);
+    case (i)
+      PORT_W:  sx = coord_t'($urandom_range(x - 1, 0));
+      PORT_E:  sx = coord_t'($urandom_range(mesh_x - 1, x + 1));
+      PORT_N: begin
+        sx = coord_t'($urandom_range(mesh_x - 1, 0));
+        sy = coord_t'($urandom_range(mesh_y - 1, y + 1));
+      end
+      PORT_S: begin
+        sx = coord_t'($urandom_range(mesh_x - 1, 0));
+        sy = coord_t'($urandom_range(y - 1, 0));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function bsn_link_pkt make_pkt(port_e i, int unsigned dst, vc_t vc, int unsigned len,
+                                 int unsigned qos);
+    bsn_link_pkt p;
+    coord_t      sx;
+    coord_t      sy;
+    port_e       o;
+    src_for(i, sx, sy);
+    p = new();
+    p.set_fields(sx, sy, coord_t'(dst % mesh_x), coord_t'(dst / mesh_x), vc, (QOS_LEVEL_W)'(qos),
+                 len, flit_w);
+    o = out_of(dst);
+    p.set_first_route(o);
+    p.exp_sink = int'(o);
+    p.exp_route = (o == PORT_L) ? PORT_L :
+        xy_route_next(coord_t'(x), coord_t'(y), o, p.dst_x, p.dst_y);
+    return p;
+  endfunction
+
+  // Random legal packet from input i within cfg (destination mask, VCs, length, QoS).
+  function bsn_link_pkt rand_pkt(port_e i, bsn_link_pkt_cfg cfg);
+    int unsigned d  [$];
+    int unsigned c  [$];
+    int unsigned vcs[$];
+    legal_dsts(i, d);
+    foreach (d[k]) if (cfg.dst_mask[d[k]]) c.push_back(d[k]);
+    for (int v = 0; v < NUM_VCS; v++) if (cfg.vc_mask[v]) vcs.push_back(v);
+    if (c.size() == 0 || vcs.size() == 0) return null;
+    return make_pkt(
+        i,
+        c[$urandom_range(
+            c.size()-1
+        )],
+        vc_t'(vcs[$urandom_range(
+            vcs.size()-1
+        )]),
+        $urandom_range(
+            cfg.len_max, cfg.len_min
+        ),
+        $urandom_range(
+            cfg.qos_max, cfg.qos_min)
+    );
+  endfunction
+
+  function bsn_link_pkt_cfg new_cfg();
+    bsn_link_pkt_cfg c;
+    c = new(mesh_x, mesh_y, flit_w);
+    return c;
+  endfunction
+
+  // Every driver holds all its credits and every receiver buffer is empty (after a drain).
+  function void check_idle_credits();
+    foreach (drv[i]) begin
+      if (drv[i] == null) continue;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (drv[i].credits[v] != vc_depth) begin
+          tb_error($sformatf(
+                   "input %s VC %0d: %0d of %0d credits returned after drain",
+                   port_name(
+                       i
+                   ),
+                   v,
+                   drv[i].credits[v],
+                   vc_depth
+                   ));
+        end
+      end
+    end
+  endfunction
+
+  // Credit probe of output o, VC v: with credits withheld, the router must send exactly
+  // vc_depth flits on (o, v) and then stop. Needs an input i that can reach o. A response on
+  // the adaptive VC may take the escape VC of its output, so for v = VC_RSP_ADAPTIVE the escape
+  // VC of o is first kept allocated by an open packet (its head sent, the rest held back at the
+  // driver), which leaves VC 3 as the only candidate.
+  task credit_probe(port_e i, port_e o, vc_t v);
+    int unsigned     d        [$];
+    longint unsigned n_before;
+    longint unsigned got;
+    bit              block;
+    dsts_to(i, o, d);
+    if (d.size() == 0) return;
+    // Let every credit of earlier traffic reach the router first.
+    while (rcv[o].occupancy(v) != 0) wait_cycles(1);
+    wait_cycles(4);
+    block = (v == VC_RSP_ADAPTIVE);
+    if (block) begin
+      drv[i].push(make_pkt(i, d[0], VC_RSP_ESCAPE, 3, 0));
+      while (drv[i].pos[VC_RSP_ESCAPE] == 0) wait_cycles(1);
+      drv[i].vc_hold[VC_RSP_ESCAPE] = 1'b1;
+      wait_cycles(8);
+    end
+    rcv[o].vc_hold[v] = 1'b1;
+    n_before          = rcv[o].flits_rcvd_vc[v];
+    for (int k = 0; k < 2 * vc_depth + 2; k++) drv[i].push(make_pkt(i, d[0], v, 1, 0));
+    wait_cycles(60);
+    got = rcv[o].flits_rcvd_vc[v] - n_before;
+    if (got != vc_depth) begin
+      tb_error($sformatf(
+               "credit probe %s VC %0d: %0d flits sent with credits withheld, %s %0d",
+               o.name(),
+               v,
+               got,
+               "expected VC_DEPTH =",
+               vc_depth
+               ));
+    end
+    rcv[o].vc_hold[v]             = 1'b0;
+    drv[i].vc_hold[VC_RSP_ESCAPE] = 1'b0;
+    drain();
+  endtask
+endclass

@@ -1,0 +1,144 @@
+// Router testbench top: one bsn_router at position (X, Y) of the configuration selected at build
+// time (server-mesh by default, edge-pair with BSN_TB_EDGE_PAIR defined), a driver on every
+// present input link and a receiver and monitor on every present output link (bsn_router_env),
+// and the test named by +test=<name>. Absent ports are tied to zero at the inputs the bench
+// drives; the bound link checkers check that the router drives their outputs to zero. The bench
+// prints one final line TEST PASSED or TEST FAILED.
+module bsn_router_tb
+  import bsn_pkg::*;
+  import bsn_link_pkg::*;
+  import bsn_router_tb_pkg::*;
+#(
+    parameter int unsigned X = 1,
+    parameter int unsigned Y = 1
+);
+  timeunit 1ns; timeprecision 1ps;
+
+`ifdef BSN_TB_EDGE_PAIR
+  localparam int unsigned MESH_X = bsn_cfg_edge_pair_pkg::MESH_X;
+  localparam int unsigned MESH_Y = bsn_cfg_edge_pair_pkg::MESH_Y;
+  localparam int unsigned FLIT_W = bsn_cfg_edge_pair_pkg::FLIT_W;
+  localparam int unsigned VC_DEPTH = bsn_cfg_edge_pair_pkg::VC_DEPTH;
+  localparam int unsigned SA_AGE_BOUND = bsn_cfg_edge_pair_pkg::SA_AGE_BOUND;
+`else
+  localparam int unsigned MESH_X = bsn_cfg_server_mesh_pkg::MESH_X;
+  localparam int unsigned MESH_Y = bsn_cfg_server_mesh_pkg::MESH_Y;
+  localparam int unsigned FLIT_W = bsn_cfg_server_mesh_pkg::FLIT_W;
+  localparam int unsigned VC_DEPTH = bsn_cfg_server_mesh_pkg::VC_DEPTH;
+  localparam int unsigned SA_AGE_BOUND = bsn_cfg_server_mesh_pkg::SA_AGE_BOUND;
+`endif
+
+  localparam logic [NUM_PORTS-1:0] PortPresent = {
+    X > 0, Y > 0, X + 1 < MESH_X, Y + 1 < MESH_Y, 1'b1
+  };
+
+  logic clk;
+  logic rst;
+
+  bsn_link_if #(.FLIT_W(FLIT_W)) in_if[NUM_PORTS] ();
+  bsn_link_if #(.FLIT_W(FLIT_W)) out_if[NUM_PORTS] ();
+
+  bsn_router #(
+      .MESH_X      (MESH_X),
+      .MESH_Y      (MESH_Y),
+      .X           (X),
+      .Y           (Y),
+      .FLIT_W      (FLIT_W),
+      .VC_DEPTH    (VC_DEPTH),
+      .SA_AGE_BOUND(SA_AGE_BOUND)
+  ) u_dut (
+      .clk     (clk),
+      .rst     (rst),
+      .in_link (in_if),
+      .out_link(out_if)
+  );
+
+  bsn_link_port_base in_port [NUM_PORTS];
+  bsn_link_port_base out_port[NUM_PORTS];
+  bsn_router_env     env;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    if (PortPresent[p]) begin : g_present
+      initial begin
+        bsn_link_port #(FLIT_W) pi;
+        bsn_link_port #(FLIT_W) po;
+        pi          = new(in_if[p]);
+        po          = new(out_if[p]);
+        in_port[p]  = pi;
+        out_port[p] = po;
+      end
+    end else begin : g_absent
+      assign in_if[p].valid      = 1'b0;
+      assign in_if[p].ftype      = FLIT_BODY;
+      assign in_if[p].vc         = '0;
+      assign in_if[p].data       = '0;
+      assign in_if[p].side       = '0;
+      assign out_if[p].crd_valid = 1'b0;
+      assign out_if[p].crd_vc    = '0;
+    end
+  end
+
+  initial clk = 1'b0;
+  always #0.8 clk = ~clk;
+
+  always @(posedge clk) begin
+    rst <= (env == null) || env.rst_req;
+    if (env != null) env.tick(rst);
+  end
+
+  initial begin
+    string          name;
+    bsn_router_test t;
+    #0.1;
+    env = new(MESH_X, MESH_Y, X, Y, FLIT_W, VC_DEPTH, SA_AGE_BOUND);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (in_port[p] != null) begin
+        env.add_in(p, $sformatf("in_%s", port_name(p)), in_port[p]);
+        env.add_out(p, $sformatf("out_%s", port_name(p)), out_port[p]);
+      end
+    end
+    if (!$value$plusargs("test=%s", name)) name = "random_all";
+    $display("bsn_router_tb: router (%0d,%0d) in %0dx%0d, FLIT_W %0d, VC_DEPTH %0d, test %s", X, Y,
+             MESH_X, MESH_Y, FLIT_W, VC_DEPTH, name);
+    case (name)
+      "single_hop": begin
+        bsn_router_test_single_hop c;
+        c = new(env);
+        t = c;
+      end
+      "random_all": begin
+        bsn_router_test_random_all c;
+        c = new(env);
+        t = c;
+      end
+      "credit_race": begin
+        bsn_router_test_credit_race c;
+        c = new(env);
+        t = c;
+      end
+      "va_contention": begin
+        bsn_router_test_va_contention c;
+        c = new(env);
+        t = c;
+      end
+      "age_bound": begin
+        bsn_router_test_age_bound c;
+        c = new(env);
+        t = c;
+      end
+      "reset_traffic": begin
+        bsn_router_test_reset_traffic c;
+        c = new(env);
+        t = c;
+      end
+      default: begin
+        tb_error($sformatf("unknown test %s", name));
+        env.finish();
+      end
+    endcase
+    env.reset(8);
+    t.run();
+    env.finish();
+  end
+
+endmodule

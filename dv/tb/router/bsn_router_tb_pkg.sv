@@ -1,0 +1,14 @@
+// bsn_router_tb_pkg: environment and tests of the router testbench (bsn_router_tb).
+package bsn_router_tb_pkg;
+  import bsn_pkg::*;
+  import bsn_link_pkg::*;
+
+  `include "bsn_router_env.svh"
+  `include "bsn_router_test.svh"
+  `include "bsn_router_test_single_hop.svh"
+  `include "bsn_router_test_random_all.svh"
+  `include "bsn_router_test_credit_race.svh"
+  `include "bsn_router_test_va_contention.svh"
+  `include "bsn_router_test_age_bound.svh"
+  `include "bsn_router_test_reset_traffic.svh"
+endpackage
