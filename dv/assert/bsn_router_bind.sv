@@ -1,0 +1,44 @@
+// Binds the router's internal checkers into every instance of its sub-units.
+// Included in a build through dv/assert/bsn_router_chk.f.
+bind bsn_router_input bsn_router_input_chk #(
+    .FLIT_W  (FLIT_W),
+    .VC_DEPTH(VC_DEPTH)
+) u_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .in_valid (in_link.valid),
+    .in_ftype (in_link.ftype),
+    .in_vc    (in_link.vc),
+    .in_data  (in_link.data),
+    .in_side  (in_link.side),
+    .crd_valid(in_link.crd_valid),
+    .crd_vc   (in_link.crd_vc),
+    .vc_state (vc_state),
+    .vc_count (vc_count),
+    .va_req   (va_req),
+    .va_gnt   (va_gnt),
+    .sa_gnt   (sa_gnt),
+    .sa_gnt_vc(sa_gnt_vc),
+    .st_ftype (st_ftype),
+    .st_data  (st_data),
+    .st_side  (st_side)
+);
+
+bind bsn_router_output bsn_router_output_chk #(
+    .VC_DEPTH(VC_DEPTH)
+) u_chk (
+    .clk       (clk),
+    .rst       (rst),
+    .va_alloc  (va_alloc),
+    .ovc_free  (ovc_free),
+    .sa_gnt    (sa_gnt),
+    .sa_gnt_ovc(sa_gnt_ovc),
+    .crd_avail (crd_avail),
+    .crd_take  (crd_take),
+    .crd_ret   (crd_ret),
+    .crd_count (crd_count),
+    .xbar_sel_q(xbar_sel_q),
+    .out_valid (out_link.valid),
+    .out_ftype (out_link.ftype),
+    .out_vc    (out_link.vc)
+);

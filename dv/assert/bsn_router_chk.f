@@ -1,0 +1,3 @@
+dv/assert/bsn_router_input_chk.sv
+dv/assert/bsn_router_output_chk.sv
+dv/assert/bsn_router_bind.sv

@@ -1,0 +1,239 @@
+// Bound checker of bsn_router_input (bound into every instance by bsn_router_bind.sv).
+//
+// VC state: only the transitions of the specification (IDLE -> WAIT_VC on a head write; ROUTING
+// and WAIT_VC -> ACTIVE on a VA grant, ROUTING -> WAIT_VC without one; ACTIVE is left toward
+// IDLE, ROUTING or WAIT_VC only when a tail leaves); IDLE only with an empty FIFO; ROUTING and
+// WAIT_VC only with a head at the front; VA grants only to VCs that request VA; switch grants
+// only to ACTIVE VCs or with a VA grant in the same cycle.
+// FIFO: no write into a full VC FIFO (unless it is read in the same cycle), no read of an empty
+// one, occupancy equal to the reference count.
+// Flits: a reference buffer per VC holds the flits written and not yet read. A flit granted in
+// cycle g is read in g+1: the switch-traversal output then equals the oldest buffered flit (the
+// route field of a head excepted, which the router rewrites), so no flit is lost, duplicated or
+// reordered. No grant of a VC in the cycle its tail is read.
+// Credits: one credit in the cycle after every grant, for the VC granted, and none otherwise.
+// Checks start after the first reset and are off while rst is high. Next-cycle properties are
+// written |-> ##1: Verilator 5.052 mis-evaluates |=> whose antecedent is a net declared in a
+// generate loop.
+module bsn_router_input_chk
+  import bsn_pkg::*;
+  import bsn_router_pkg::*;
+#(
+    parameter int unsigned FLIT_W   = 128,
+    parameter int unsigned VC_DEPTH = 4
+) (
+    input logic                                clk,
+    input logic                                rst,
+    // Input link (read only)
+    input logic                                in_valid,
+    input flit_type_e                          in_ftype,
+    input vc_t                                 in_vc,
+    input logic       [            FLIT_W-1:0] in_data,
+    input logic       [          FLIT_W/8-1:0] in_side,
+    input logic                                crd_valid,
+    input vc_t                                 crd_vc,
+    // VC state and occupancy
+    input vc_state_e                           vc_state [NUM_VCS],
+    input logic       [$clog2(VC_DEPTH+1)-1:0] vc_count [NUM_VCS],
+    // Allocation
+    input logic       [           NUM_VCS-1:0] va_req,
+    input logic       [           NUM_VCS-1:0] va_gnt,
+    input logic                                sa_gnt,
+    input logic       [           NUM_VCS-1:0] sa_gnt_vc,
+    // Switch traversal output
+    input flit_type_e                          st_ftype,
+    input logic       [            FLIT_W-1:0] st_data,
+    input logic       [          FLIT_W/8-1:0] st_side
+);
+
+  localparam int unsigned SideW = FLIT_W / 8;
+  localparam int unsigned CountW = $clog2(VC_DEPTH + 1);
+  localparam int unsigned EntryW = 2 + SideW + FLIT_W;
+  localparam int unsigned RefDepth = VC_DEPTH + 1;
+  localparam int unsigned PtrW = $clog2(RefDepth);
+  localparam int unsigned RefCntW = $clog2(RefDepth + 1);
+
+  typedef logic [EntryW-1:0] entry_t;
+
+  bit                                reset_seen;
+  entry_t                            ref_mem    [NUM_VCS] [RefDepth];
+  logic   [NUM_VCS-1:0][   PtrW-1:0] ref_rd;
+  logic   [NUM_VCS-1:0][   PtrW-1:0] ref_wr;
+  logic   [NUM_VCS-1:0][RefCntW-1:0] ref_cnt;
+  logic   [NUM_VCS-1:0]              rd_vc;
+  entry_t                            ref_front  [NUM_VCS];
+
+  initial reset_seen = 1'b0;
+
+  function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] p);
+    return (p == PtrW'(RefDepth - 1)) ? '0 : p + PtrW'(1);
+  endfunction
+
+  // Route field of a head (route_hdr_t.route) is rewritten; everything else must match.
+  function automatic entry_t route_mask();
+    route_hdr_t m;
+    m       = '0;
+    m.route = port_e'(3'b111);
+    return entry_t'(m);
+  endfunction
+
+  // Reference buffers; a granted flit is read in the next cycle.
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+      rd_vc      <= '0;
+      ref_rd     <= '0;
+      ref_wr     <= '0;
+      ref_cnt    <= '0;
+    end else begin
+      rd_vc <= sa_gnt ? sa_gnt_vc : '0;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        logic do_rd;
+        logic do_wr;
+        do_rd = rd_vc[v] && (ref_cnt[v] != '0);
+        do_wr = in_valid && (in_vc == vc_t'(v)) && (ref_cnt[v] != RefCntW'(RefDepth));
+        if (do_rd) ref_rd[v] <= next_ptr(ref_rd[v]);
+        if (do_wr) begin
+          ref_mem[v][ref_wr[v]] <= {in_ftype, in_side, in_data};
+          ref_wr[v]             <= next_ptr(ref_wr[v]);
+        end
+        ref_cnt[v] <= ref_cnt[v] + RefCntW'(do_wr) - RefCntW'(do_rd);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      ref_front[v] = ref_mem[v][ref_rd[v]];
+    end
+  end
+
+  // The flit expected on the switch-traversal output in this cycle.
+  entry_t expect_st;
+  logic   expect_valid;
+  logic   expect_head;
+
+  always_comb begin
+    expect_st    = '0;
+    expect_valid = 1'b0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (rd_vc[v] && (ref_cnt[v] != '0)) begin
+        expect_st    = ref_front[v];
+        expect_valid = 1'b1;
+      end
+    end
+  end
+
+  assign expect_head = flit_is_head(flit_type_e'(expect_st[EntryW-1-:2]));
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst || !reset_seen);
+
+  // One-hot grant select.
+  a_gnt_onehot :
+  assert property (sa_gnt |-> $onehot(sa_gnt_vc))
+  else $error("bsn_router_input_chk: switch grant VC select not one-hot");
+
+  // Flits: the flit read equals the oldest written flit.
+  a_flit_order :
+  assert property (expect_valid |->
+      (({st_ftype, st_side, st_data} ^ expect_st) & ~(expect_head ? route_mask() : '0)) == '0)
+  else $error("bsn_router_input_chk: flit read differs from the oldest flit written");
+
+  // Credits: exactly one per grant, one cycle later.
+  a_credit_after_grant :
+  assert property (sa_gnt |-> ##1 crd_valid)
+  else $error("bsn_router_input_chk: no credit after a grant");
+  a_credit_only_after_grant :
+  assert property (!sa_gnt |-> ##1 !crd_valid)
+  else $error("bsn_router_input_chk: credit without a grant");
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+    logic push;
+    logic gnt;
+    logic pop;
+    logic pop_tail;
+    logic push_head;
+    logic front_head;
+    assign push = in_valid && (in_vc == vc_t'(v));
+    assign push_head = push && flit_is_head(in_ftype);
+    assign gnt = sa_gnt && sa_gnt_vc[v];
+    assign pop = rd_vc[v];
+    assign front_head = (ref_cnt[v] != '0) && flit_is_head(flit_type_e'(ref_front[v][EntryW-1-:2]));
+    assign pop_tail = pop && (ref_cnt[v] != '0) && flit_is_tail(
+        flit_type_e'(ref_front[v][EntryW-1-:2])
+    );
+
+    a_credit_vc :
+    assert property (gnt |-> ##1 crd_vc == vc_t'(v))
+    else $error("bsn_router_input_chk: credit for the wrong VC (granted VC %0d)", v);
+
+    // FIFO bounds and occupancy.
+    a_no_overflow :
+    assert property (push && !pop |-> vc_count[v] != CountW'(VC_DEPTH))
+    else $error("bsn_router_input_chk: write into the full FIFO of VC %0d", v);
+    a_no_underflow :
+    assert property (pop |-> vc_count[v] != '0)
+    else $error("bsn_router_input_chk: read of the empty FIFO of VC %0d", v);
+    a_no_lost_read :
+    assert property (pop |-> ref_cnt[v] != '0)
+    else $error("bsn_router_input_chk: VC %0d read with no flit written", v);
+    a_count_ref :
+    assert property (RefCntW'(vc_count[v]) == ref_cnt[v])
+    else
+      $error(
+          "bsn_router_input_chk: VC %0d occupancy %0d, reference %0d", v, vc_count[v], ref_cnt[v]
+      );
+    a_no_grant_after_tail :
+    assert property (pop_tail |-> !gnt)
+    else $error("bsn_router_input_chk: VC %0d granted while its tail is read", v);
+
+    // State invariants.
+    a_idle_empty :
+    assert property (vc_state[v] == VC_IDLE |-> vc_count[v] == '0)
+    else $error("bsn_router_input_chk: VC %0d IDLE with flits in its FIFO", v);
+    a_head_waits :
+    assert property (vc_state[v] inside {VC_ROUTING, VC_WAIT_VC} |-> front_head)
+    else $error("bsn_router_input_chk: VC %0d waits for VA without a head at the front", v);
+    a_va_req :
+    assert property (va_req[v] == (vc_state[v] inside {VC_ROUTING, VC_WAIT_VC}))
+    else $error("bsn_router_input_chk: VC %0d VA request inconsistent with its state", v);
+    a_va_gnt_req :
+    assert property (va_gnt[v] |-> va_req[v])
+    else $error("bsn_router_input_chk: VA grant to VC %0d without a request", v);
+    a_gnt_state :
+    assert property (gnt |-> (vc_state[v] == VC_ACTIVE) || va_gnt[v])
+    else $error("bsn_router_input_chk: VC %0d granted without an output VC", v);
+
+    // State transitions.
+    a_idle_next :
+    assert property (vc_state[v] == VC_IDLE |-> ##1 vc_state[v] inside {VC_IDLE, VC_WAIT_VC})
+    else $error("bsn_router_input_chk: VC %0d left IDLE other than to WAIT_VC", v);
+    a_idle_stay :
+    assert property (vc_state[v] == VC_IDLE && !push_head |-> ##1 vc_state[v] == VC_IDLE)
+    else $error("bsn_router_input_chk: VC %0d left IDLE without a head", v);
+    a_wait_stay :
+    assert property (vc_state[v] inside {VC_ROUTING, VC_WAIT_VC} && !va_gnt[v]
+        |-> ##1 vc_state[v] == VC_WAIT_VC)
+    else $error("bsn_router_input_chk: VC %0d left VA without a grant", v);
+    a_va_to_active :
+    assert property (vc_state[v] inside {VC_ROUTING, VC_WAIT_VC} && va_gnt[v]
+        |-> ##1 vc_state[v] == VC_ACTIVE)
+    else $error("bsn_router_input_chk: VC %0d granted VA but not ACTIVE", v);
+    a_active_stay :
+    assert property (vc_state[v] == VC_ACTIVE && !pop_tail |-> ##1 vc_state[v] == VC_ACTIVE)
+    else $error("bsn_router_input_chk: VC %0d left ACTIVE before its tail", v);
+    a_tail_ends :
+    assert property (pop_tail |-> ##1 vc_state[v] != VC_ACTIVE)
+    else $error("bsn_router_input_chk: VC %0d still ACTIVE after its tail", v);
+
+    c_routing :
+    cover property (vc_state[v] == VC_ROUTING);
+    c_routing_to_active :
+    cover property (vc_state[v] == VC_ROUTING && va_gnt[v]);
+    c_tail_head_same_cycle :
+    cover property (pop_tail && push_head && (vc_count[v] == CountW'(1)));
+  end
+
+endmodule
