@@ -1,0 +1,6 @@
+-f rtl/bsn_router.f
+-f dv/assert/bsn_link_chk.f
+-f dv/assert/bsn_router_chk.f
+dv/tb/router_smoke/bsn_router_smoke_pkg.sv
+dv/tb/router_smoke/bsn_router_smoke_tb.sv
+--top-module bsn_router_smoke_tb
