@@ -8,8 +8,8 @@
 // Handshakes: decerr_valid is a one-cycle pulse per error (no backpressure); clear is a one-cycle
 // pulse; snap_valid / snap_ready: the snapshot is taken when both are high; the latest log state
 // is always sent (a snapshot that could not be sent is replaced by a newer one).
-// Each snapshot carries the clear epoch, which toggles at every clear, so that the register block
-// can drop a snapshot taken before its clear was applied.
+// Each snapshot carries the clear epoch, a two-bit count of the clears applied, so that the
+// register block can drop a snapshot taken before its clear was applied.
 module bsn_err_log
   import bsn_pkg::*;
 #(
@@ -29,7 +29,7 @@ module bsn_err_log
     output logic                        snap_log_valid,
     output decerr_event_t               snap_info,
     output logic          [COUNT_W-1:0] snap_count,
-    output logic                        snap_epoch
+    output logic          [        1:0] snap_epoch
 );
   localparam int unsigned POP_W = $clog2(NUM_INI + 1);
 
@@ -48,7 +48,7 @@ module bsn_err_log
   logic                        log_capture;
   logic          [COUNT_W-1:0] count_q;
   logic          [COUNT_W-1:0] count_d;
-  logic                        epoch_q;
+  logic          [        1:0] epoch_q;
   logic                        dirty_q;
   logic                        dirty_d;
 
@@ -113,12 +113,12 @@ module bsn_err_log
     if (rst) begin
       log_valid_q <= 1'b0;
       count_q     <= '0;
-      epoch_q     <= 1'b0;
+      epoch_q     <= '0;
       dirty_q     <= 1'b0;
     end else begin
       log_valid_q <= log_valid_d;
       count_q     <= count_d;
-      epoch_q     <= epoch_q ^ clear;
+      epoch_q     <= epoch_q + 2'(clear);
       dirty_q     <= dirty_d;
     end
   end

@@ -34,7 +34,7 @@ module bsn_regblock
     output logic                        irq
 );
   localparam int unsigned COUNT_W = ERR_STATUS_COUNT_W;
-  localparam int unsigned SNAP_W = 1 + 1 + $bits(decerr_event_t) + COUNT_W;
+  localparam int unsigned SNAP_W = 2 + 1 + $bits(decerr_event_t) + COUNT_W;
   localparam int unsigned CTRL_W = 1 + TGT_LO_CAP_CAP_W;
 
   if (CONFIG_ID > 255 || MESH_X > 15 || MESH_Y > 15 || NUM_INI > 16 || NUM_TGT > 255) begin
@@ -54,7 +54,7 @@ module bsn_regblock
   logic                        snap_log_valid;
   decerr_event_t               snap_info;
   logic          [COUNT_W-1:0] snap_count;
-  logic                        snap_epoch;
+  logic          [        1:0] snap_epoch;
 
   assign noc_clear = ctrl_dst_valid && ctrl_dst_data[CTRL_W-1];
 
@@ -161,28 +161,29 @@ module bsn_regblock
   // ---------------------------------------------------------------------------------------------
   // apb_clk domain: registers
   // ---------------------------------------------------------------------------------------------
-  logic                                 irq_en_q;
-  logic                                 irq_stat_q;
-  logic                                 irq_stat_d;
-  logic          [TGT_LO_CAP_CAP_W-1:0] cap_q;
-  logic                                 ctrl_pending_q;
-  logic                                 ctrl_pending_d;
-  logic                                 clear_pending_q;
-  logic                                 clear_pending_d;
-  logic                                 epoch_q;  // epoch of the snapshots to accept
-  logic                                 log_valid_q;
-  decerr_event_t                        log_info_q;
-  logic          [         COUNT_W-1:0] log_count_q;
+  logic irq_en_q;
+  logic irq_stat_q;
+  logic irq_stat_d;
+  logic [TGT_LO_CAP_CAP_W-1:0] cap_q;
+  logic ctrl_pending_q;
+  logic ctrl_pending_d;
+  logic clear_pending_q;
+  logic clear_pending_d;
+  logic [1:0] epoch_q;  // clears sent to noc_clk: snapshot epoch to accept
+  logic irq_en_d;
+  logic log_valid_q;
+  decerr_event_t log_info_q;
+  logic [COUNT_W-1:0] log_count_q;
 
-  logic                                 wr_irq_en;
-  logic                                 wr_irq_stat;
-  logic                                 wr_err_clear;
-  logic                                 wr_cap;
-  logic                                 snap_accept;
-  logic                                 snap_epoch_in;
-  logic                                 snap_log_valid_in;
-  decerr_event_t                        snap_info_in;
-  logic          [         COUNT_W-1:0] snap_count_in;
+  logic wr_irq_en;
+  logic wr_irq_stat;
+  logic wr_err_clear;
+  logic wr_cap;
+  logic snap_accept;
+  logic [1:0] snap_epoch_in;
+  logic snap_log_valid_in;
+  decerr_event_t snap_info_in;
+  logic [COUNT_W-1:0] snap_count_in;
 
   assign wr_irq_en = wr_access && (ofs == REG_IRQ_ENABLE);
   assign wr_irq_stat = wr_access && (ofs == REG_IRQ_STATUS);
@@ -190,8 +191,10 @@ module bsn_regblock
   assign wr_cap = wr_access && (ofs == REG_TGT_LO_CAP);
 
   assign {snap_epoch_in, snap_log_valid_in, snap_info_in, snap_count_in} = snap_dst_data;
-  // A snapshot taken before the last clear reached noc_clk carries the old epoch: drop it.
-  assign snap_accept = snap_dst_valid && (snap_epoch_in == epoch_q);
+  // A snapshot taken before the last clear reached noc_clk carries an older epoch: drop it. While
+  // a clear waits to be sent, every snapshot predates it: drop those too. Clears that are written
+  // while one is pending merge into one, and epoch_q counts the clears actually sent.
+  assign snap_accept = snap_dst_valid && !clear_pending_q && (snap_epoch_in == epoch_q);
 
   // Interrupt status: set when a newly accepted snapshot shows a logged error that was not shown
   // before; a W1C write clears it (a set in the same cycle wins).
@@ -199,6 +202,13 @@ module bsn_regblock
     irq_stat_d = irq_stat_q;
     if (wr_irq_stat && wr_value_w1c[IRQ_STATUS_DECERR_LSB]) irq_stat_d = 1'b0;
     if (snap_accept && snap_log_valid_in && !log_valid_q) irq_stat_d = 1'b1;
+  end
+
+  always_comb begin
+    irq_en_d = irq_en_q;
+    if (wr_irq_en) begin
+      irq_en_d = strobe_merge({31'b0, irq_en_q}, apb.pwdata, apb.pstrb) [IRQ_ENABLE_DECERR_LSB];
+    end
   end
 
   // Control bundle toward noc_clk: a cap write or a log clear marks it pending; it is sent as
@@ -224,7 +234,7 @@ module bsn_regblock
       cap_q           <= TGT_LO_CAP_CAP_RESET;
       ctrl_pending_q  <= 1'b0;
       clear_pending_q <= 1'b0;
-      epoch_q         <= 1'b0;
+      epoch_q         <= '0;
       log_valid_q     <= 1'b0;
       log_count_q     <= '0;
       irq             <= 1'b0;
@@ -232,17 +242,19 @@ module bsn_regblock
       irq_stat_q      <= irq_stat_d;
       ctrl_pending_q  <= ctrl_pending_d;
       clear_pending_q <= clear_pending_d;
-      irq             <= irq_stat_d && irq_en_q;
-      if (wr_irq_en) begin
-        irq_en_q <= strobe_merge({31'b0, irq_en_q}, apb.pwdata, apb.pstrb) [IRQ_ENABLE_DECERR_LSB];
+      irq_en_q        <= irq_en_d;
+      // irq is registered from the next status and enable, so it equals IRQ_STATUS & IRQ_ENABLE
+      // in every cycle.
+      irq             <= irq_stat_d && irq_en_d;
+      if (ctrl_src_valid && ctrl_src_ready && clear_pending_q) begin
+        epoch_q <= epoch_q + 2'd1;
       end
       if (wr_cap) begin
         cap_q <= strobe_merge({24'b0, cap_q}, apb.pwdata, apb.pstrb) [TGT_LO_CAP_CAP_W-1:0];
       end
-      // A clear empties the visible log at once and moves to the next epoch; the noc_clk log
-      // follows when the control bundle arrives.
+      // A clear empties the visible log at once; the noc_clk log follows when the control bundle
+      // arrives.
       if (wr_err_clear) begin
-        epoch_q     <= !epoch_q;
         log_valid_q <= 1'b0;
         log_count_q <= '0;
       end else if (snap_accept) begin
