@@ -1,0 +1,228 @@
+Router and mesh test plan
+=========================
+
+This plan covers ``bsn_router`` and ``bsn_mesh``: the features of the router and mesh
+specification (architecture, ``doc/units/router.rst``, the link protocol of ``bsn_link_if``), the
+tests and checkers that verify each one, the cover points that show the stimulus reached it, and
+what was run with what result. Expected values come from the specification, never from the RTL.
+
+Verification components
+-----------------------
+
+Port-level checker (``dv/assert/bsn_link_chk.sv``)
+  One per input and output link of every router, bound into every ``bsn_router`` by
+  ``dv/assert/bsn_link_bind.sv`` (through ``bsn_router_link_chk``; list
+  ``dv/assert/bsn_link_chk.f``). Per VC: flits outstanding at the receiver (sent minus credits)
+  within 0..``VC_DEPTH``, a flit only while a credit is held (a credit arriving in the same
+  cycle is not yet held), a credit only for an outstanding flit; packet framing (no body or tail
+  without an open packet, no head inside one); ``valid`` and ``crd_valid`` known after reset
+  (checked in four-state simulators; Verilator is two-state). On a port absent at the mesh edge:
+  the router-driven side is constant zero. A failure stops the simulation with
+  ``Assertion failed``, which the test runner counts as a failed test.
+
+Link agents (``dv/agents/link/``, package ``bsn_link_pkg``, list ``bsn_link.f``)
+  ``bsn_link_pkt`` (packet: source, destination, virtual network, VC, QoS, 1..N flits, random
+  payload and sideband; the testbench packet id sits in the head above the routing fields),
+  ``bsn_link_pkt_cfg`` (its constraints), ``bsn_link_drv`` (transmitter: a source queue and a
+  credit counter per VC, VCs interleaved flit by flit, injection throttle, random values on idle
+  cycles), ``bsn_link_rcv`` (receiver: a VC buffer model per VC, credits after a random delay,
+  random stalls, credit hold per VC), ``bsn_link_mon`` (monitor: rebuilds packets per VC, framing
+  check, flit and packet counts), ``bsn_link_sb`` (scoreboard), ``bsn_link_hop_chk`` with the
+  bound module ``bsn_router_flit_mon`` (per-hop checks on every router port), ``bsn_link_env``
+  (ticks the agents once per clock, reset, test and deadlock watchdogs, drain). The agents have no
+  width parameter; ``bsn_link_port`` adapts them to a ``bsn_link_if`` of any width.
+
+Scoreboard (``bsn_link_sb``)
+  Every injected packet delivered exactly once (duplicate and unknown ids are errors), intact
+  (flit count and types, all payload and sideband bits, the head except its route field), at the
+  expected sink, with the expected route field (the XY route at the next router; ``PORT_L`` on a
+  local port), on an allowed VC (a request keeps its VC; a response on VC 2 stays on VC 2; a
+  response on VC 3 may arrive on VC 2 or 3), and on the request network in order per (injection
+  link, source, destination, VC). At the end nothing is outstanding.
+
+Per-hop checker (``bsn_link_hop_chk``, ``bsn_router_flit_mon``)
+  For every head leaving a router: the output port is the XY route at that router and the route
+  field the head carried in; the head entered that router; no U-turn; the new route field is the
+  XY route at the next router; the VC rule per hop. Records each router's head latency and the
+  interval from a flit on a router-to-router link to its credit.
+
+Benches
+  ``dv/tb/router/``: one router, a driver on every present input, a receiver and monitor on every
+  present output; absent ports tied to zero. Builds ``router`` (router (1,1) of the server mesh:
+  five ports, 128-bit flits, ``VC_DEPTH`` 4) and ``router_edge`` (router (0,0) of the edge pair:
+  three ports, 64-bit flits, ``VC_DEPTH`` 2). Only packets that are legal at that router under XY
+  routing are generated (destination reachable through the input port without a U-turn or a
+  y-to-x turn, source upstream of the port).
+  ``dv/tb/mesh/``: ``bsn_mesh`` with an NI-side driver and receiver/monitor on every local port,
+  the link checker and flit monitor on every router port. Builds ``mesh_server`` (parameters of
+  ``bsn_cfg_server_mesh_pkg``) and ``mesh_edge`` (``bsn_cfg_edge_pair_pkg``).
+  Every test is self-checking, runs on fixed seeds, starts from random initial state
+  (``+verilator+rand+reset+2``), has a cycle watchdog and (where packets are outstanding) a
+  deadlock watchdog, and prints one final line ``TEST PASSED`` or ``TEST FAILED``. Run one list
+  with ``make test LIST=router`` or ``make test LIST=mesh``.
+
+Features, tests and cover points
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Feature (specification)
+     - Tests and checks
+     - Cover points
+   * - Credit flow control per VC; at most one credit per cycle; credit of every flit returned
+     - link checker on every port; receiver overflow check; ``check_idle_credits`` after every
+       drain; credit probe (with credits withheld exactly ``VC_DEPTH`` flits leave per output
+       VC) in ``random_all``, ``credit_race``, ``reset_traffic``
+     - ``c_vc_full`` (a VC with all credits out), ``c_flit_and_credit`` (flit and credit of one
+       VC in one cycle) on every link
+   * - Packet framing per VC, VC interleaving on a link, body flits follow their head
+     - link checker; monitor framing check; scoreboard flit types; ``random_all``,
+       ``uniform_random``
+     - ``c_vc_interleave``, ``c_multi_flit_pkt``
+   * - XY routing and lookahead route rewrite; other head bits, body flits and sideband unchanged
+     - scoreboard (route field at the sink, intact payload); per-hop checker (output port, route
+       field at every hop); ``single_hop`` (every legal input/output pair), all mesh tests
+     - every legal input/output pair of the router (``single_hop`` prints the pair count)
+   * - VC rules: a request keeps its VC; response VC 2 stays on VC 2; VC 3 may take VC 2 or 3
+     - scoreboard end to end; per-hop checker per router
+     - ``va_contention`` rounds with adaptive responses competing
+   * - Request order per (source, destination, VC)
+     - scoreboard order check in every test
+     - request streams with several packets in flight (all random tests)
+   * - Zero-load head latency: 3 cycles per router; ``4 * H + 3`` through the mesh
+     - ``single_hop`` (at most 3 per pair and VC); ``zero_load_latency`` (1 to 6 hops on the
+       server mesh, 1 to 2 on the edge pair; per-hop slope at most 4)
+     - distances 1..diameter, every VC
+   * - Body flits stream at one flit per cycle within the credits of a VC
+     - ``single_hop`` (a ``VC_DEPTH``-flit packet leaves in ``VC_DEPTH`` cycles)
+     -
+   * - Credit round trip at most 5 cycles: one VC sustains ``min(1, VC_DEPTH / 5)`` flits per
+       cycle on a router-to-router link (architecture: 0.8 at four flits)
+     - ``credit_loop`` (mesh, every VC); ``credit_race`` single-VC stream before and after the
+       races (router)
+     - flit-to-credit interval printed
+   * - A credit arriving in the cycle a tail frees its output VC and a new head claims it is kept
+     - ``credit_race``: two inputs share one output VC, credit delay 0..7 and packet length
+       1..``VC_DEPTH`` + 1 swept, credit probe after each point, stream rate unchanged
+     - count of tail-to-head handovers with a credit arriving within two cycles of the tail
+       (must be non-zero)
+   * - VC allocation: with V output VCs free, V winners (centralized priority manager)
+     - ``va_contention``: one packet per legal input to one output in the same cycle; both
+       output VCs of the virtual network carry a head within 2 cycles; output busy
+     - rounds with both output VCs allocated (printed)
+   * - Switch allocation: QoS ranking with an age bound of ``SA_AGE_BOUND + NUM_VCS * P`` cycles
+     - ``age_bound``: permanent level-3 flood into one output from the other inputs on VCs 1..3,
+       level-0 packets from the remaining input; head and every flit measured
+     - measured worst wait (printed with the bound)
+   * - Absent edge ports: outputs constant zero, inputs ignored
+     - link checker constant-zero checks (``router_edge``, every mesh router at the edge);
+       router bench drives nothing on absent inputs
+     -
+   * - Reset in the middle of traffic
+     - ``reset_traffic`` (router and mesh): reset with flits in every stage and outputs stalled,
+       then clean traffic, all credits back, credit probes
+     -
+   * - Deadlock freedom and drain under congestion
+     - deadlock watchdog in every test; ``hotspot_flits`` (all nodes to one node with a stalling
+       receiver), ``transpose``, ``uniform_random`` with heavy backpressure
+     -
+   * - Uniform random throughput of five-flit packets at least 0.45 flits per node per cycle
+       (server mesh)
+     - ``throughput`` (saturation, source queues, 1000 cycles warm-up, 4000-cycle window)
+     - measured figure printed
+
+Definitions used by the measurements
+------------------------------------
+
+* Cycle of a flit: the cycle in which it is on the link (``valid`` high). Head latency is the
+  head's output cycle minus its input cycle.
+* Per-hop latency (``zero_load_latency``): the least-squares slope of the worst zero-load head
+  latency from ``local_in`` to ``local_out`` over the distances ``H`` = 1 to the mesh diameter;
+  the test also fails any packet above ``4 * H + 3`` cycles.
+* Single-VC link rate (``credit_loop``): flits of ten back-to-back 17-flit packets on one VC from
+  node (0,0) to node (1,0), divided by the cycles from the first head to the last tail at the
+  destination. NI receivers return credits at once, so the router-to-router credit loop bounds
+  the rate.
+* Age-bound wait (``age_bound``): head latency minus the zero-load 3 cycles, and for every
+  further flit its gap to the previous flit minus one.
+* Throughput: flits delivered at all local outputs in the window divided by the window length
+  and the number of nodes.
+
+Results
+-------
+
+Run with ``make test LIST=router`` and ``make test LIST=mesh`` (Verilator 5.052, fixed seed 1,
+``+verilator+rand+reset+2``) on the router and mesh RTL with the registered-grant pipeline of
+the router specification. The random tests (``random_all``, ``credit_race``,
+``reset_traffic``, ``va_contention``, ``age_bound`` on both router builds; ``uniform_random``,
+``hotspot_flits``, ``transpose``, ``reset_traffic`` on both mesh builds) were also run by hand
+on seeds 2 to 8 (router) and 2 to 5 (mesh), with the same results as seed 1. The whole router
+list simulates in about 4 s, the mesh list in about 30 s, once built.
+
+=============  ==================  =======  ================================================
+Build          Test                Result   Measured
+=============  ==================  =======  ================================================
+router         single_hop          pass     head latency 3 cycles on all 16 input/output
+                                            pairs and 4 VCs; input flit-to-credit 2 cycles;
+                                            back-to-back handover at most 2 cycles
+router         random_all          pass
+router         credit_race         pass     single-VC stream 0.908 flits/cycle before and
+                                            after the races (target at least 0.8)
+router         va_contention       pass     both output VCs allocated within 2 cycles in
+                                            all 40 rounds
+router         age_bound           pass     worst low-QoS wait 17 cycles (bound 36)
+router         reset_traffic       pass
+router_edge    single_hop          pass     head latency 3 cycles on all 5 pairs
+router_edge    random_all          pass
+router_edge    credit_race         pass     single-VC stream 0.504 flits/cycle (target at
+                                            least 0.4)
+router_edge    va_contention       fail     see below (known failure)
+router_edge    age_bound           pass     worst low-QoS wait 17 cycles (bound 28)
+router_edge    reset_traffic       pass
+mesh_server    uniform_random      pass
+mesh_server    hotspot_flits       pass
+mesh_server    transpose           pass
+mesh_server    reset_traffic       pass
+mesh_server    zero_load_latency   pass     4.00 cycles per hop (target at most 4);
+                                            ``4 * H + 3`` for H = 1..6; 3 cycles per router;
+                                            flit-to-credit 4 cycles on router links
+mesh_server    credit_loop         fail     0.569 flits/cycle on one VC (target at least
+                                            0.8; known failure)
+mesh_server    throughput          pass     0.560 flits/node/cycle (target at least 0.45)
+mesh_edge      uniform_random      pass
+mesh_edge      hotspot_flits       pass
+mesh_edge      transpose           pass
+mesh_edge      reset_traffic       pass
+mesh_edge      zero_load_latency   pass     4.00 cycles per hop (H = 1..2)
+mesh_edge      credit_loop         fail     0.288 flits/cycle on one VC (target at least
+                                            0.4; known failure)
+=============  ==================  =======  ================================================
+
+Failures (listed in ``dv/tests/known_failures.list``):
+
+* ``mesh_server credit_loop``, ``mesh_edge credit_loop``: a VC between two routers sustains
+  ``VC_DEPTH / 7`` flits per cycle (the router specification's own figure), below the
+  ``VC_DEPTH / 5`` that the architecture derives from a credit round trip of at most 5 cycles
+  (0.8 flits per cycle at four flits, the figure the 16-beat read stream budget relies on).
+  Reproduction: ``build/mesh_server/sim +test=credit_loop +verilator+seed+1``: ten 17-flit
+  packets on one VC from node 0 to node 1 deliver 170 flits in 299 cycles.
+* ``router_edge va_contention``: an escape-only head (input N, VC 2) and an adaptive head
+  (input E, VC 3) reach the router in the same cycle for the same output with VC 2 and VC 3
+  free; the adaptive head is allocated VC 2, VC 3 stays unused and the escape head waits until
+  the other packet's tail has left, so allocation does not reach the two-winner matching.
+  Reproduction: ``build/router_edge/sim +test=va_contention +verilator+seed+1``, round 2 (heads
+  in cycle 41; out on VC 2 in cycles 45 and 51).
+
+Checker and bench sensitivity, run by hand on copies (not part of the project): with a
+behavioral stand-in router, faults that lost a credit on reallocation, removed the age lift, or
+let a response on VC 2 move to VC 3 were each caught (credit probe, ``age_bound``, per-hop and
+scoreboard VC rules). On copies of the router RTL: a credit that returns in the cycle a tail
+leaves its output VC being dropped was caught by ``credit_race`` (credit probe), ``single_hop``,
+``random_all``, ``va_contention`` and ``reset_traffic``; a switch allocator that ignores the
+credit taken by the previous cycle's grant was caught in ``random_all``, ``credit_race`` and
+``reset_traffic`` (by the common-cell credit counter checker, which fired first).
+
+Not run: coverage collection (``--coverage``) of the cover points above, four-state (Icarus)
+runs of the known-value checks, and tests beyond the fixed seeds listed.
