@@ -8,7 +8,7 @@
 // Resets: rst_req from the test asserts agent_rst on agent_clk and noc_rst on noc_clk (each
 // synchronous to its clock, asserted together), held while rst_req is high.
 // Tests (+test=): random_rw, narrow, fixed_wrap, long_bursts, errors, backpressure, throughput,
-// reset_traffic. Optional plusargs override knobs after the test's settings: +n_txn=,
+// reset_traffic, latency. Optional plusargs override knobs after the test's settings: +n_txn=,
 // +max_outstanding=, +write_pct=, +fixed_len=, +n_ids=. Prints one final line TEST PASSED or
 // TEST FAILED, then $finish; a watchdog in the environment fails a test that hangs.
 module tb_adapter;
@@ -187,6 +187,11 @@ module tb_adapter;
       end
       "reset_traffic": begin
         tb_adapter_test_reset_traffic t;
+        t    = new(env);
+        test = t;
+      end
+      "latency": begin
+        tb_adapter_test_latency t;
         t    = new(env);
         test = t;
       end

@@ -186,23 +186,23 @@ class tb_adapter_env;
     end
   endtask
 
-  // Reset of both domains: asserted together, held 12 cycles of each clock, released together.
-  task do_reset();
-    in_reset    = 1'b1;
+  // Reset of both domains: asserted together (each on its clock), held for hold_slow cycles of
+  // the slower clock once both are high (the specification's minimum is 4), released together.
+  task do_reset(int unsigned hold_slow = 12);
+    int unsigned slow_ps;
+    slow_ps = (cfg.agent_period_ps > cfg.noc_period_ps) ? cfg.agent_period_ps : cfg.noc_period_ps;
+    in_reset = 1'b1;
     achk.ignore = 1'b1;
     nchk.ignore = 1'b1;
     @(posedge acvif.clk);
     acvif.rst_req <= 1'b1;
     wait (acvif.rst === 1'b1 && ncvif.rst === 1'b1);
-    @(posedge acvif.clk);
     mgr.flush();
     sub.flush();
     achk.flush();
     nchk.flush();
     active.delete();
-    repeat (12) @(posedge acvif.clk);
-    repeat (12) @(posedge ncvif.clk);
-    @(posedge acvif.clk);
+    #(hold_slow * slow_ps);
     acvif.rst_req <= 1'b0;
     wait (acvif.rst === 1'b0 && ncvif.rst === 1'b0);
     @(posedge acvif.clk);

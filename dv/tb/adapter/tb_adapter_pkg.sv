@@ -70,5 +70,6 @@ package tb_adapter_pkg;
   `include "tb_adapter_test_backpressure.svh"
   `include "tb_adapter_test_throughput.svh"
   `include "tb_adapter_test_reset_traffic.svh"
+  `include "tb_adapter_test_latency.svh"
 
 endpackage

@@ -1,5 +1,6 @@
 // Test reset_traffic: random traffic with backpressure, interrupted four times by a reset of
-// both domains (asserted together in the middle of bursts, held 12 cycles of each clock), then
+// both domains (asserted together in the middle of bursts, held for 4 to 12 cycles of the slower
+// clock, 4 being the specification's minimum), then
 // random traffic again to completion. After each reset the adapter must be empty: no stale beat
 // or response may appear, and every burst issued afterwards must complete correctly (bytes that
 // were being written at the reset are not checked).
@@ -21,7 +22,7 @@ class tb_adapter_test_reset_traffic extends tb_adapter_test;
       join_none
       repeat ($urandom_range(300, 1500)) @(posedge env.acvif.clk);
       env.stop_gen = 1'b1;
-      env.do_reset();
+      env.do_reset($urandom_range(4, 12));
       wait (env.gen_running == 1'b0);
     end
     env.stop_gen = 1'b0;
