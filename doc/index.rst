@@ -16,4 +16,5 @@ Basalt-NoC documentation
    integration
    testplan
    testplan_router
+   testplan_units
    known_issues
