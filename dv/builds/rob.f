@@ -1,0 +1,20 @@
+-f rtl/bsn_pkg.f
+-f rtl/bsn_common.f
+rtl/ni/bsn_rob_ingress.sv
+rtl/ni/bsn_rob_slots.sv
+rtl/ni/bsn_rob_beats.sv
+rtl/ni/bsn_rob_order.sv
+rtl/ni/bsn_rob_rel_r.sv
+rtl/ni/bsn_rob_rel_b.sv
+rtl/ni/bsn_rob.sv
+-f dv/assert/bsn_common_chk.f
+-f dv/assert/bsn_rob_chk.f
++incdir+dv/tb/rob
+dv/tb/rob/bsn_rob_tb_if.sv
+dv/tb/rob/bsn_rob_tb_pkg.sv
+dv/tb/rob/bsn_rob_tb.sv
+--top-module bsn_rob_tb
+-GENTRIES=64
+-GFLIT_W=128
+-GID_W=8
+-GSTREAMS=16
