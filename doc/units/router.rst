@@ -272,6 +272,13 @@ Separable input-first, over ``P`` x ``NUM_VCS`` input VCs and the same number of
   the previous cycle (still a valid one-hot priority; the coordination applies from its second
   cycle, the cycles in which several heads compete). On the request network every input VC has
   one candidate, so the priority only matters on the response network.
+* Escape reservation (part of the priority manager, in the allocation cycle): in the cycle in
+  which a head that may take only the escape VC (a packet on VC 2) requests a port, every other
+  response head requesting that port gets its priority on the adaptive VC 3 instead of its
+  ranked vector. An escape head and an adaptive head that arrive together therefore take VC 2
+  and VC 3 in the same cycle when both are free (the adaptive head still takes VC 2 when VC 3 is
+  not free). The decode is a few gates on the current requests ahead of the first-stage
+  arbiters.
 
 Switch allocator (bsn_sw_alloc, bsn_sa_in_arb, bsn_sa_out_arb)
 --------------------------------------------------------------
@@ -454,12 +461,12 @@ port), ideal clock, before placement (the reset net, unbuffered until placement,
 ===================================  ===========================================================
 Figure                               Result
 ===================================  ===========================================================
-worst setup slack, slow corner       +111.4 ps (arrival 1480.9 ps, required 1592.3 ps), total
+worst setup slack, slow corner       +74.3 ps (arrival 1507.2 ps, required 1581.5 ps), total
                                      negative slack 0
-worst path                           an input-unit register through VA and switch allocation
-                                     and the grant combination into the credit return register
-                                     of input port W
-cell area                            10,721 um2, of which 46 percent in flops
+worst path                           the VC state register of an input VC of port S through VA,
+                                     both switch allocators and the grant combination into the
+                                     speculative first-stage pointer of port S
+cell area                            10,703 um2, of which 46 percent in flops
 ===================================  ===========================================================
 
 Not run: placement and routing, the fast corner, hold timing, the edge-pair routers (three
@@ -470,4 +477,25 @@ flags) clean on ``bsn_mesh`` at both configurations through the wrapper ``dv/lin
 bsn_mesh_lint_top.sv`` (edge-pair by parameter overrides); Yosys ``read_slang``, ``proc``,
 ``check -assert`` and no latch on the same wrapper.
 
-Simulation results are added below as the tests run.
+Bring-up test (``make test LIST=router_smoke``: builds ``router_smoke``, server-mesh, and
+``router_smoke_ep``, edge-pair; test ``smoke``, seed 1), with the router's internal checkers, the
+link checkers and the test's own checks on; both pass:
+
+=======================================  ==================  ==================
+Figure (MEASURE lines of the test)       server-mesh         edge-pair
+=======================================  ==================  ==================
+zero-load head latency, 8 node pairs,    4 * H + 3 for every 4 * H + 3 for every
+every VC                                 pair (27 cycles     pair (11 cycles
+                                         over 6 hops)        over 2 hops)
+single-VC stream of 5-flit packets       0.556 flits/cycle   0.286 flits/cycle
+across the mesh                          (VC_DEPTH / 7 =     (2 / 7 = 0.286)
+                                         0.571, less the
+                                         start of the
+                                         stream)
+random traffic, every node, 1 to 5       2,472 packets       672 packets
+flits, every VC, about 0.2 flits per     delivered, checked  delivered, checked
+node and cycle
+=======================================  ==================  ==================
+
+Not run here: saturation throughput, the age bound under a flood, reset under traffic,
+coverage; these are the router and mesh testbenches' tests.

@@ -53,18 +53,19 @@ module bsn_router
   // -------------------------------------------------------------------------------------------
   logic  [   NUM_IVCS-1:0] va_req;
   logic  [   NUM_IVCS-1:0] sa_ready;
-  port_e                   req_port   [NUM_IVCS];
-  logic  [    NUM_VCS-1:0] va_cand    [NUM_IVCS];
-  logic  [QOS_LEVEL_W-1:0] qos        [NUM_IVCS];
-  vc_t                     out_vc     [NUM_IVCS];
+  port_e                   req_port    [NUM_IVCS];
+  logic  [    NUM_VCS-1:0] va_cand     [NUM_IVCS];
+  logic  [QOS_LEVEL_W-1:0] qos         [NUM_IVCS];
+  vc_t                     out_vc      [NUM_IVCS];
   logic  [   NUM_IVCS-1:0] wait_vc;
-  port_e                   route_reg  [NUM_IVCS];
-  logic  [    NUM_VCS-1:0] va_prio    [NUM_IVCS];
+  logic  [   NUM_IVCS-1:0] escape_only;
+  port_e                   route_reg   [NUM_IVCS];
+  logic  [    NUM_VCS-1:0] va_prio     [NUM_IVCS];
   logic  [   NUM_IVCS-1:0] va_req_ok;
-  logic  [    NUM_VCS-1:0] va_pick    [NUM_IVCS];
-  vc_t                     va_pick_vc [NUM_IVCS];
+  logic  [    NUM_VCS-1:0] va_pick     [NUM_IVCS];
+  vc_t                     va_pick_vc  [NUM_IVCS];
   logic  [   NUM_IVCS-1:0] va_gnt;
-  logic  [  NUM_PORTS-1:0] req_port_oh[NUM_IVCS];
+  logic  [  NUM_PORTS-1:0] req_port_oh [NUM_IVCS];
 
   // Port decode and VC number of the VA pick, shared by both allocators and the input units.
   for (genvar k = 0; k < NUM_IVCS; k++) begin : g_ivc
@@ -102,13 +103,14 @@ module bsn_router
     if (Built[p]) begin : g_built
       logic  [    NUM_VCS-1:0] u_va_req;
       logic  [    NUM_VCS-1:0] u_sa_ready;
-      port_e                   u_req_port [NUM_VCS];
-      logic  [    NUM_VCS-1:0] u_va_cand  [NUM_VCS];
-      logic  [QOS_LEVEL_W-1:0] u_qos      [NUM_VCS];
-      vc_t                     u_out_vc   [NUM_VCS];
+      port_e                   u_req_port    [NUM_VCS];
+      logic  [    NUM_VCS-1:0] u_va_cand     [NUM_VCS];
+      logic  [QOS_LEVEL_W-1:0] u_qos         [NUM_VCS];
+      vc_t                     u_out_vc      [NUM_VCS];
       logic  [    NUM_VCS-1:0] u_wait_vc;
-      port_e                   u_route_reg[NUM_VCS];
-      vc_t                     u_va_gnt_vc[NUM_VCS];
+      logic  [    NUM_VCS-1:0] u_escape_only;
+      port_e                   u_route_reg   [NUM_VCS];
+      vc_t                     u_va_gnt_vc   [NUM_VCS];
 
       for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
         assign req_port[p*NUM_VCS+v]  = u_req_port[v];
@@ -118,9 +120,10 @@ module bsn_router
         assign route_reg[p*NUM_VCS+v] = u_route_reg[v];
         assign u_va_gnt_vc[v]         = va_pick_vc[p*NUM_VCS+v];
       end
-      assign va_req[p*NUM_VCS+:NUM_VCS]   = u_va_req;
-      assign sa_ready[p*NUM_VCS+:NUM_VCS] = u_sa_ready;
-      assign wait_vc[p*NUM_VCS+:NUM_VCS]  = u_wait_vc;
+      assign va_req[p*NUM_VCS+:NUM_VCS]      = u_va_req;
+      assign sa_ready[p*NUM_VCS+:NUM_VCS]    = u_sa_ready;
+      assign wait_vc[p*NUM_VCS+:NUM_VCS]     = u_wait_vc;
+      assign escape_only[p*NUM_VCS+:NUM_VCS] = u_escape_only;
 
       bsn_router_input #(
           .X       (X),
@@ -128,25 +131,26 @@ module bsn_router
           .FLIT_W  (FLIT_W),
           .VC_DEPTH(VC_DEPTH)
       ) u_input (
-          .clk      (clk),
-          .rst      (rst),
-          .in_link  (in_link[p]),
-          .va_req   (u_va_req),
-          .sa_ready (u_sa_ready),
-          .req_port (u_req_port),
-          .va_cand  (u_va_cand),
-          .qos      (u_qos),
-          .out_vc   (u_out_vc),
-          .wait_vc  (u_wait_vc),
-          .route_reg(u_route_reg),
-          .va_gnt   (va_gnt[p*NUM_VCS+:NUM_VCS]),
-          .va_gnt_vc(u_va_gnt_vc),
-          .sa_gnt   (in_gnt[p]),
-          .sa_gnt_vc(in_gnt_vc[p]),
-          .st_ftype (st_ftype[p]),
-          .st_vc    (st_vc[p]),
-          .st_data  (st_data[p]),
-          .st_side  (st_side[p])
+          .clk        (clk),
+          .rst        (rst),
+          .in_link    (in_link[p]),
+          .va_req     (u_va_req),
+          .sa_ready   (u_sa_ready),
+          .req_port   (u_req_port),
+          .va_cand    (u_va_cand),
+          .qos        (u_qos),
+          .out_vc     (u_out_vc),
+          .wait_vc    (u_wait_vc),
+          .escape_only(u_escape_only),
+          .route_reg  (u_route_reg),
+          .va_gnt     (va_gnt[p*NUM_VCS+:NUM_VCS]),
+          .va_gnt_vc  (u_va_gnt_vc),
+          .sa_gnt     (in_gnt[p]),
+          .sa_gnt_vc  (in_gnt_vc[p]),
+          .st_ftype   (st_ftype[p]),
+          .st_vc      (st_vc[p]),
+          .st_data    (st_data[p]),
+          .st_side    (st_side[p])
       );
     end else begin : g_absent
       for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
@@ -156,15 +160,16 @@ module bsn_router
         assign out_vc[p*NUM_VCS+v]    = '0;
         assign route_reg[p*NUM_VCS+v] = PORT_L;
       end
-      assign va_req[p*NUM_VCS+:NUM_VCS]   = '0;
-      assign sa_ready[p*NUM_VCS+:NUM_VCS] = '0;
-      assign wait_vc[p*NUM_VCS+:NUM_VCS]  = '0;
-      assign st_ftype[p]                  = FLIT_BODY;
-      assign st_vc[p]                     = '0;
-      assign st_data[p]                   = '0;
-      assign st_side[p]                   = '0;
-      assign in_link[p].crd_valid         = 1'b0;
-      assign in_link[p].crd_vc            = '0;
+      assign va_req[p*NUM_VCS+:NUM_VCS]      = '0;
+      assign sa_ready[p*NUM_VCS+:NUM_VCS]    = '0;
+      assign wait_vc[p*NUM_VCS+:NUM_VCS]     = '0;
+      assign escape_only[p*NUM_VCS+:NUM_VCS] = '0;
+      assign st_ftype[p]                     = FLIT_BODY;
+      assign st_vc[p]                        = '0;
+      assign st_data[p]                      = '0;
+      assign st_side[p]                      = '0;
+      assign in_link[p].crd_valid            = 1'b0;
+      assign in_link[p].crd_vc               = '0;
 
       // The inputs of a port that is not built are ignored; no grant reaches it.
       logic unused_in;
@@ -177,11 +182,14 @@ module bsn_router
   // VC allocation
   // -------------------------------------------------------------------------------------------
   bsn_vc_prio_mgr u_prio_mgr (
-      .clk    (clk),
-      .rst    (rst),
-      .wait_vc(wait_vc),
-      .route  (route_reg),
-      .prio   (va_prio)
+      .clk        (clk),
+      .rst        (rst),
+      .wait_vc    (wait_vc),
+      .route      (route_reg),
+      .va_req     (va_req),
+      .req_port   (req_port_oh),
+      .escape_only(escape_only),
+      .prio       (va_prio)
   );
 
   bsn_vc_alloc u_vc_alloc (

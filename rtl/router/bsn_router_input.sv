@@ -27,18 +27,19 @@ module bsn_router_input
     // Input link: flits from upstream, credits back to it
            bsn_link_if.rx                   in_link,
     // Requests to the allocators, per VC
-    output logic          [    NUM_VCS-1:0] va_req,              // head requests VA
-    output logic          [    NUM_VCS-1:0] sa_ready,            // ACTIVE, an ungranted flit
-    output port_e                           req_port [NUM_VCS],  // selected output port
-    output logic          [    NUM_VCS-1:0] va_cand  [NUM_VCS],  // candidate output VCs
-    output logic          [QOS_LEVEL_W-1:0] qos      [NUM_VCS],  // QoS level of the packet
-    output vc_t                             out_vc   [NUM_VCS],  // allocated output VC
+    output logic          [    NUM_VCS-1:0] va_req,                // head requests VA
+    output logic          [    NUM_VCS-1:0] sa_ready,              // ACTIVE, an ungranted flit
+    output port_e                           req_port   [NUM_VCS],  // selected output port
+    output logic          [    NUM_VCS-1:0] va_cand    [NUM_VCS],  // candidate output VCs
+    output logic          [QOS_LEVEL_W-1:0] qos        [NUM_VCS],  // QoS level of the packet
+    output vc_t                             out_vc     [NUM_VCS],  // allocated output VC
     // Registered state for the priority manager
-    output logic          [    NUM_VCS-1:0] wait_vc,             // VC in WAIT_VC
-    output port_e                           route_reg[NUM_VCS],  // registered route port
+    output logic          [    NUM_VCS-1:0] wait_vc,               // VC in WAIT_VC
+    output logic          [    NUM_VCS-1:0] escape_only,           // head may take escape VCs only
+    output port_e                           route_reg  [NUM_VCS],  // registered route port
     // VC allocation result of this cycle
     input  logic          [    NUM_VCS-1:0] va_gnt,
-    input  vc_t                             va_gnt_vc[NUM_VCS],
+    input  vc_t                             va_gnt_vc  [NUM_VCS],
     // Final switch grant of this input port (one VC, one-hot)
     input  logic                            sa_gnt,
     input  logic          [    NUM_VCS-1:0] sa_gnt_vc,
@@ -248,6 +249,7 @@ module bsn_router_input
     assign va_cand[v] = vc_candidates(VcNum, req_port[v], req_port[v], EscapeOnly);
     assign out_vc[v] = out_vc_q;
     assign wait_vc[v] = (vc_state[v] == VC_WAIT_VC);
+    assign escape_only[v] = EscapeOnly;
     assign route_reg[v] = route_q;
 
     // Switch traversal read: the packet's registers hold its route, lookahead and output VC

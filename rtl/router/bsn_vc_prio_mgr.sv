@@ -5,22 +5,30 @@
 // (port * NUM_VCS + vc); the input VC of rank r gets priority on output VC
 // vnet * VCS_PER_VNET + ((r + rot) mod VCS_PER_VNET), so that competing input VCs ask for
 // different output VCs. rot advances every cycle, which rotates the assignment for fairness.
-// Latency: one cycle. The inputs are registered state (WAIT_VC and route registers of the input
-// units) and the output is a register, so the priorities are ready at the start of the
-// allocation cycle and add no logic to it.
+// Escape reservation: in the cycle in which a head that may take only the escape VC requests a
+// port, every other response head requesting that port gets priority on the adaptive VC, so that
+// the escape head and an adaptive head that arrive together take different VCs.
+// Latency: the ranked vectors take one cycle: their inputs are registered state (WAIT_VC and
+// route registers of the input units) and they are registered, so they are ready at the start
+// of the allocation cycle. The escape reservation is a short decode of the current requests
+// ahead of the first-stage arbiters.
 // Handshakes: none. Every prio entry is one-hot within its own virtual network's VCs.
 module bsn_vc_prio_mgr
   import bsn_pkg::*;
   import bsn_router_pkg::*;
 (
     // Clock and synchronous reset
-    input  logic                 clk,
-    input  logic                 rst,
+    input  logic                  clk,
+    input  logic                  rst,
     // Registered state of the input VCs (index port * NUM_VCS + vc)
-    input  logic  [NUM_IVCS-1:0] wait_vc,            // input VC waits for VA
-    input  port_e                route  [NUM_IVCS],  // its requested output port
-    // First-stage priority vector of every input VC (registered, one-hot)
-    output logic  [ NUM_VCS-1:0] prio   [NUM_IVCS]
+    input  logic  [ NUM_IVCS-1:0] wait_vc,                // input VC waits for VA
+    input  port_e                 route      [NUM_IVCS],  // its requested output port
+    // Current VA requests, for the escape reservation
+    input  logic  [ NUM_IVCS-1:0] va_req,                 // head requests VA this cycle
+    input  logic  [NUM_PORTS-1:0] req_port   [NUM_IVCS],  // its selected port (one-hot)
+    input  logic  [ NUM_IVCS-1:0] escape_only,            // it may take the escape VC only
+    // First-stage priority vector of every input VC (one-hot)
+    output logic  [  NUM_VCS-1:0] prio       [NUM_IVCS]
 );
 
   localparam int unsigned RankW = (VCS_PER_VNET > 1) ? $clog2(VCS_PER_VNET) : 1;
@@ -48,6 +56,17 @@ module bsn_vc_prio_mgr
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
       assign wait_at[p][k] = wait_vc[k] && route_oh[k][p];
     end
+  end
+
+  // Ports requested in this cycle by a head that may take the escape VC only.
+  logic [NUM_PORTS-1:0] esc_at_port;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_esc
+    logic [NUM_IVCS-1:0] hits;
+    for (genvar k = 0; k < NUM_IVCS; k++) begin : g_k
+      assign hits[k] = va_req[k] && escape_only[k] && req_port[k][p];
+    end
+    assign esc_at_port[p] = |hits;
   end
 
   // Per output port, the number (modulo VCS_PER_VNET) of earlier input VCs of the same virtual
@@ -106,7 +125,14 @@ module bsn_vc_prio_mgr
       end
     end
 
-    assign prio[k] = prio_q;
+    // Escape reservation for a response head that may also take the adaptive VC.
+    if ((Vnet == int'(VNET_RSP)) && (k % NUM_VCS != int'(VC_RSP_ESCAPE))) begin : g_resv
+      logic esc_here;
+      assign esc_here = (req_port[k] & esc_at_port) != '0;
+      assign prio[k]  = esc_here ? (NUM_VCS'(1) << VC_RSP_ADAPTIVE) : prio_q;
+    end else begin : g_rank_only
+      assign prio[k] = prio_q;
+    end
   end
 
 endmodule
