@@ -203,7 +203,8 @@ Per VC:
   front.
 * registers: route port (``port_e``) of the packet at this router, lookahead routes for the
   candidate outputs, QoS level (from the head; body flits carry their packet's level from here),
-  allocated output VC, escape-only flag (set for a packet on the escape VC 2).
+  allocated output VC; and the escape-only flag (in this release a constant, set for VC 2; the
+  route selector will drive it).
 
 Lookahead: for each head, two candidate outputs are evaluated: the productive x port (E or W)
 and the productive y port (N or S), each giving the XY route at the neighbour behind it
@@ -254,8 +255,10 @@ Separable input-first, over ``P`` x ``NUM_VCS`` input VCs and the same number of
   does not request (neither VA nor speculative SA).
 * Stage 1, per input VC: a ``NUM_VCS``:1 ``bsn_arb_prio`` over the masked candidates, with the
   priority vector from the priority manager.
-* Stage 2, per output VC: a ``bsn_arb_rr`` over all input VCs whose stage-1 winner is that output
-  VC; its pointer moves past the winner on every grant. A stage-2 grant is final: the output VC
+* Stage 2, per output VC: a ``bsn_arb_rr`` over the input VCs whose stage-1 winner is that
+  output VC; its pointer moves past the winner on every grant. Each arbiter spans only the input
+  VCs that the candidate filter can ever send to that output VC (5 for VC 0, 1 and 3, 10 for
+  VC 2 at five port positions). A stage-2 grant is final: the output VC
   becomes allocated at the end of the cycle and the input VC goes to ``ACTIVE`` with that output
   VC, whether or not its speculative switch request succeeds.
 * Centralized priority manager (``bsn_vc_prio_mgr``), after "High Performance and Energy
@@ -293,8 +296,8 @@ Two separable allocators run in parallel in the allocation cycle:
 
 Non-speculative grants mask speculative ones per input port and per output port. A speculative
 grant is used only when, in addition, the VA of the same VC succeeds in the same cycle and the
-output VC that VA picked has a credit. The grant combination is one AND per speculative grant
-after the allocators. A speculative grant that is not used leaves its output port idle in that
+output VC that VA picked has a credit. The grant combination is a few gates per speculative
+grant after the allocators. A speculative grant that is not used leaves its output port idle in that
 cycle.
 
 Stage 1, per input port (``bsn_sa_in_arb``), a ``NUM_VCS``:1 arbiter with cooperation priority
@@ -368,10 +371,17 @@ specification's limit). A flit sent on that credit is in the output register in 
 flits, 0.29 at 2), and a port with traffic on several VCs up to one flit per cycle. On a local
 port the loop depends on the NI's registers.
 
-The shorter loop that the architecture's figure of 0.8 flits per cycle assumes (5 cycles from a
-flit's output register to the next one on the same credit) is not reachable with a registered
-credit return in the router and a credit register in the link: the flit and its credit each
-cross two registers between the allocators, and the downstream allocation takes one cycle.
+The architecture's figure of 0.8 flits per cycle assumes a loop of 5 cycles from a flit's output
+register to the next flit on the same credit. Counted from the upstream switch allocation (cycle
+s), the loop here is 7 cycles: switch traversal (s+1), output register (s+2), link register and
+buffer write (s+3), downstream allocation (s+4), credit return register (s+5), link register
+(s+6), credit flag, so the next allocation on that credit is in s+7. Two cycles less would need a
+credit that the switch allocator uses in its arrival cycle and a credit return that is not
+registered in the router; the first puts a link input at the head of the allocation path, the
+second a grant at the head of the link (and of the NI's credit logic on the local port). In a
+first synthesized structure with the same-cycle credit use, the worst path (slack -481 ps) ran
+from a link's credit input through the allocation; so the loop stays at 7 and the rate at
+``VC_DEPTH / 7``, and a stream reaches a higher rate only over several VCs.
 
 Link register and mesh (bsn_link_reg, bsn_mesh)
 -----------------------------------------------
@@ -392,9 +402,9 @@ at ``VC_DEPTH`` and credit flags set, switch grant registers zero, output ``vali
 register ``valid`` and ``crd_valid`` low, arbiter pointers, age counters zero, rotation of the
 cooperation priority to its initial assignment, priority manager vectors and rotation. Datapath
 registers (FIFO entries, output and link register payloads, ``crd_vc``) are loaded with enables
-only and are not reset; no output is used while its ``valid`` is low. Flits and credits may arrive from the
-first cycle after ``rst`` falls; inputs are ignored while ``rst`` is high. Nothing relies on
-initial values.
+only and are not reset; no output is used while its ``valid`` is low. Flits and credits may
+arrive from the first cycle after ``rst`` falls; inputs are ignored while ``rst`` is high.
+Nothing relies on initial values.
 
 Timing structure
 ----------------
