@@ -1,0 +1,10 @@
+-f rtl/bsn_pkg.f
+-f rtl/bsn_common.f
+-f rtl/bsn_regs.f
+-f dv/assert/bsn_common_chk.f
++incdir+dv/tb/regblock
+dv/tb/regblock/bsn_regblock_tb_if.sv
+dv/tb/regblock/bsn_regblock_tb_pkg.sv
+dv/tb/regblock/bsn_regblock_tb.sv
+--timescale 1ps/1ps
+--top-module bsn_regblock_tb

@@ -1,0 +1,158 @@
+// bsn_regblock_tb: unit testbench top of the register block bsn_regblock. The unit parameters
+// are the top's (server-mesh by default, set per build with -G). apb_clk and noc_clk run at the
+// periods the test chooses (100 MHz and 625 MHz unless it changes them), noc_clk edges offset
+// from apb_clk edges. The test is chosen with +test=<name>; it prints one final TEST PASSED or
+// TEST FAILED line and ends the simulation. A watchdog on apb_clk fails a test that has not
+// finished within WatchdogCycles cycles. The bound checkers of the common cells come with the
+// build's file lists.
+// Latency: none. Handshakes: APB4 on bsn_apb_if, decerr_valid pulses on noc_clk.
+module bsn_regblock_tb #(
+    parameter int unsigned NUM_INI   = 12,
+    parameter int unsigned NUM_TGT   = 4,
+    parameter int unsigned MESH_X    = 4,
+    parameter int unsigned MESH_Y    = 4,
+    parameter int unsigned FLIT_W    = 128,
+    parameter int unsigned CONFIG_ID = 0
+);
+  import bsn_pkg::*;
+  import bsn_regblock_tb_pkg::*;
+
+  localparam longint unsigned WatchdogCycles = 4_000_000;
+
+  bsn_regblock_tb_if tb_if ();
+  bsn_apb_if #(
+      .ADDR_W(12),
+      .DATA_W(32)
+  ) apb_if ();
+
+  if (NUM_INI > MAX_INI) begin : g_bad_num_ini
+    $error("NUM_INI %0d above the %0d initiators of the event field", NUM_INI, MAX_INI);
+  end
+
+  bsn_regblock #(
+      .NUM_INI  (NUM_INI),
+      .NUM_TGT  (NUM_TGT),
+      .MESH_X   (MESH_X),
+      .MESH_Y   (MESH_Y),
+      .FLIT_W   (FLIT_W),
+      .CONFIG_ID(CONFIG_ID)
+  ) u_dut (
+      .apb_clk     (tb_if.apb_clk),
+      .apb_rst     (tb_if.apb_rst),
+      .apb         (apb_if.sub),
+      .noc_clk     (tb_if.noc_clk),
+      .noc_rst     (tb_if.noc_rst),
+      .decerr_valid(tb_if.decerr_valid[NUM_INI-1:0]),
+      .decerr_info (tb_if.decerr_info[NUM_INI-1:0]),
+      .tgt_lo_cap  (tb_if.tgt_lo_cap),
+      .irq         (tb_if.irq)
+  );
+
+  // Clocks, started by the test once it has chosen the periods.
+  initial begin : p_apb_clk
+    tb_if.apb_clk = 1'b0;
+    wait (tb_if.clk_run);
+    forever begin
+      #(tb_if.apb_half_ps);
+      tb_if.apb_clk = ~tb_if.apb_clk;
+    end
+  end
+
+  initial begin : p_noc_clk
+    tb_if.noc_clk = 1'b0;
+    wait (tb_if.clk_run);
+    #(tb_if.noc_offset_ps);
+    forever begin
+      #(tb_if.noc_half_ps);
+      tb_if.noc_clk = ~tb_if.noc_clk;
+    end
+  end
+
+  initial begin : p_test
+    bsn_regblock_tb_cfg  cfg;
+    bsn_regblock_tb_env  env;
+    bsn_regblock_tb_test test;
+    string               name;
+    tb_if.clk_run      = 1'b0;
+    tb_if.apb_rst      = 1'b1;
+    tb_if.noc_rst      = 1'b1;
+    tb_if.decerr_valid = '0;
+    tb_if.decerr_info  = '0;
+    apb_if.psel        = 1'b0;
+    apb_if.penable     = 1'b0;
+    apb_if.pwrite      = 1'b0;
+    apb_if.paddr       = '0;
+    apb_if.pwdata      = '0;
+    apb_if.pstrb       = '0;
+    apb_if.pprot       = '0;
+    cfg                = new(NUM_INI, NUM_TGT, MESH_X, MESH_Y, FLIT_W, CONFIG_ID);
+    env                = new(cfg, tb_if, apb_if);
+    if (!$value$plusargs("test=%s", name)) name = "";
+    case (name)
+      "reset_values": begin
+        bsn_regblock_tb_test_reset_values t;
+        t    = new(env);
+        test = t;
+      end
+      "access": begin
+        bsn_regblock_tb_test_access t;
+        t    = new(env);
+        test = t;
+      end
+      "pslverr": begin
+        bsn_regblock_tb_test_pslverr t;
+        t    = new(env);
+        test = t;
+      end
+      "err_log": begin
+        bsn_regblock_tb_test_err_log t;
+        t    = new(env);
+        test = t;
+      end
+      "irq": begin
+        bsn_regblock_tb_test_irq t;
+        t    = new(env);
+        test = t;
+      end
+      "lo_cap": begin
+        bsn_regblock_tb_test_lo_cap t;
+        t    = new(env);
+        test = t;
+      end
+      "slow_noc": begin
+        bsn_regblock_tb_test_slow_noc t;
+        t    = new(env);
+        test = t;
+      end
+      "reset_mid": begin
+        bsn_regblock_tb_test_reset_mid t;
+        t    = new(env);
+        test = t;
+      end
+      default: begin
+        $display("ERROR unknown or missing +test=%s", name);
+        $display("TEST FAILED");
+        $finish;
+      end
+    endcase
+    test.run();
+    $finish;
+  end
+
+  // Watchdog: a hung test fails.
+  initial begin : p_watchdog
+    longint unsigned cycles;
+    cycles = 0;
+    wait (tb_if.clk_run);
+    forever begin
+      @(posedge tb_if.apb_clk);
+      cycles++;
+      if (cycles == WatchdogCycles) begin
+        $display("ERROR watchdog: test not finished after %0d apb_clk cycles", cycles);
+        $display("TEST FAILED");
+        $finish;
+      end
+    end
+  end
+
+endmodule

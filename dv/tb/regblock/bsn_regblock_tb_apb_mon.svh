@@ -1,0 +1,110 @@
+// bsn_regblock_tb_apb_mon: monitor of the APB port and the irq output on apb_clk, on in every
+// test. Per completed transfer (PSEL, PENABLE and PREADY high): PSLVERR set exactly for offsets
+// outside the map, reads or writes; a mapped write is passed to the model at this edge; an
+// unmapped write is not (it must have no effect). Per access-phase cycle: PREADY high (zero wait
+// states). Per cycle out of reset: irq known, irq low while IRQ_ENABLE.DECERR is 0, and on a
+// read of IRQ_STATUS irq equals the DECERR bit read with the enable set. irq is sampled at the
+// same edge as the read data, against the model state before this edge's write, so a lag of
+// irq behind IRQ_STATUS or IRQ_ENABLE fails. The time of the first edge that sees irq high
+// after arm_irq() is kept for the tests.
+class bsn_regblock_tb_apb_mon;
+  virtual bsn_apb_if         apb;
+  virtual bsn_regblock_tb_if vif;
+  bsn_regblock_tb_reg_map    map;
+  bsn_regblock_tb_model      model;
+  // statistics
+  int unsigned               n_reads         = 0;
+  int unsigned               n_writes        = 0;
+  int unsigned               n_slverr        = 0;
+  int unsigned               n_unmapped_wr   = 0;
+  longint                    irq_high_cycles = 0;
+  // irq observation for the tests
+  longint                    irq_first_high;
+  bit                        irq_prev;
+
+  function new(virtual bsn_apb_if apb, virtual bsn_regblock_tb_if vif, bsn_regblock_tb_reg_map map,
+               bsn_regblock_tb_model model);
+    this.apb       = apb;
+    this.vif       = vif;
+    this.map       = map;
+    this.model     = model;
+    irq_first_high = NEVER;
+    irq_prev       = 1'b0;
+  endfunction
+
+  function void arm_irq();
+    irq_first_high = NEVER;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.apb_clk);
+      observe();
+    end
+  endtask
+
+  function void observe();
+    logic               irq;
+    logic               mapped;
+    bit                 en_now;
+    bsn_regblock_tb_reg r;
+    irq = vif.irq;
+    if (vif.apb_rst !== 1'b0 || model.in_reset) begin
+      irq_prev = 1'b0;
+      return;
+    end
+    en_now = model.irq_enable();
+    // irq output
+    if ($isunknown(irq)) tb_error("irq unknown out of reset", "irq_x");
+    else begin
+      if (irq) begin
+        irq_high_cycles++;
+        if (irq_first_high == NEVER) irq_first_high = $time;
+        if (!en_now) tb_error("irq high while IRQ_ENABLE.DECERR is 0", "irq_en");
+      end
+      irq_prev = irq;
+    end
+    if (apb.psel !== 1'b1 || apb.penable !== 1'b1) return;
+    if (apb.pready !== 1'b1) begin
+      tb_error($sformatf(
+               "PREADY %b in the access phase of %s %h: zero wait states expected",
+               apb.pready,
+               pick(
+                   apb.pwrite, "write", "read"
+               ),
+               apb.paddr
+               ), "pready");
+      return;
+    end
+    // one completed transfer
+    mapped = map.is_mapped(apb.paddr);
+    if (apb.pslverr !== !mapped) begin
+      tb_error($sformatf(
+               "PSLVERR %b on %s of %s offset %h",
+               apb.pslverr,
+               pick(
+                   apb.pwrite, "write", "read"
+               ),
+               pick(
+                   mapped, "mapped", "unmapped"
+               ),
+               apb.paddr
+               ), "pslverr");
+    end
+    if (apb.pslverr === 1'b1) n_slverr++;
+    if (apb.pwrite) begin
+      n_writes++;
+      if (mapped) model.apb_write(apb.paddr, apb.pwdata, apb.pstrb, $time);
+      else n_unmapped_wr++;
+    end else begin
+      n_reads++;
+      r = map.at(apb.paddr);
+      if (r != null && r.name == "IRQ_STATUS" && en_now && !$isunknown(irq)) begin
+        if (irq !== (r.get(apb.prdata, "DECERR") != 0)) begin
+          tb_error($sformatf("irq %b while IRQ_STATUS reads %h with IRQ_ENABLE set", irq, apb.prdata
+                   ), "irq_status");
+        end
+      end
+    end
+  endfunction
+endclass

@@ -1,0 +1,26 @@
+// bsn_regblock_tb_if: testbench side of one bsn_regblock: both clocks and resets, the clock
+// settings that the test chooses, the decode-error event inputs and the two outputs.
+// The event vector has the widest width (16 initiators, the width of the initiator field); the
+// top connects its low NUM_INI bits to the unit.
+// Latency: none. Handshakes: decerr_valid is a one-cycle pulse per event on noc_clk.
+interface bsn_regblock_tb_if;
+  import bsn_pkg::*;
+
+  localparam int unsigned MaxIni = 16;
+
+  logic                       apb_clk;
+  logic                       noc_clk;
+  logic                       apb_rst;
+  logic                       noc_rst;
+  // clock settings, written by the test before clk_run is set
+  bit                         clk_run;
+  int unsigned                apb_half_ps;
+  int unsigned                noc_half_ps;
+  int unsigned                noc_offset_ps;
+  // decode-error events (noc_clk)
+  logic          [MaxIni-1:0] decerr_valid;
+  decerr_event_t [MaxIni-1:0] decerr_info;
+  // outputs of the unit
+  logic          [       7:0] tgt_lo_cap;
+  logic                       irq;
+endinterface

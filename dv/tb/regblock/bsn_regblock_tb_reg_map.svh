@@ -1,0 +1,166 @@
+// bsn_regblock_tb_reg_map: the register map, read at time zero from the register description
+// (sw/bsn_regs.tsv: tab-separated "reg NAME OFFSET ACCESS DESCRIPTION" and
+// "fld REG FIELD LSB WIDTH RESET DESCRIPTION" lines, '#' comments). The typed part of the model
+// is only the list of registers the tests name and, in bsn_regblock_tb_model, the behaviour the
+// register specification gives them; a description without one of those registers fails.
+class bsn_regblock_tb_reg_map;
+  bsn_regblock_tb_reg regs[$];
+  bsn_regblock_tb_reg by_name[string];
+  bsn_regblock_tb_reg by_word[int unsigned];
+
+  // Registers whose behaviour the model and the tests know from the register specification.
+  static
+  string
+  required[] = '{
+      "ID",
+      "VERSION",
+      "CFG0",
+      "IRQ_STATUS",
+      "IRQ_ENABLE",
+      "ERR_STATUS",
+      "ERR_ADDR_LO",
+      "ERR_ADDR_HI",
+      "ERR_ID",
+      "TGT_LO_CAP"
+  };
+
+  static function void split_tabs(string line, ref string cols[$]);
+    int start;
+    cols.delete();
+    start = 0;
+    for (int i = 0; i <= line.len(); i++) begin
+      if (i == line.len() || line.getc(i) == 8'h09) begin
+        cols.push_back(line.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  static function string strip_eol(string s);
+    int n;
+    n = s.len();
+    while (n > 0 && (s.getc(n - 1) == 8'h0a || s.getc(n - 1) == 8'h0d)) n--;
+    if (n == 0) return "";
+    return s.substr(0, n - 1);
+  endfunction
+
+  // "0x..." is hexadecimal, anything else decimal.
+  static function bit parse_num(string s, output logic [31:0] v);
+    v = '0;
+    if (s.len() == 0) return 1'b0;
+    if (s.len() > 2 && s.getc(0) == "0" && (s.getc(1) == "x" || s.getc(1) == "X")) begin
+      v = s.substr(2, s.len() - 1).atohex();
+      return 1'b1;
+    end
+    for (int i = 0; i < s.len(); i++) begin
+      if (s.getc(i) < "0" || s.getc(i) > "9") return 1'b0;
+    end
+    v = s.atoi();
+    return 1'b1;
+  endfunction
+
+  function bit load(string path);
+    int                        fd;
+    int                        lineno;
+    string                     line;
+    string                     cols   [$];
+    logic               [31:0] offset;
+    logic               [31:0] lsb;
+    logic               [31:0] width;
+    logic               [31:0] rst;
+    access_e                   acc;
+    bsn_regblock_tb_reg        r;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open the register description %s", path));
+      return 1'b0;
+    end
+    lineno = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      lineno++;
+      line = strip_eol(line);
+      if (line.len() == 0 || line.getc(0) == "#") continue;
+      split_tabs(line, cols);
+      if (cols[0] == "reg" && cols.size() >= 4) begin
+        if (!parse_num(cols[2], offset)) begin
+          tb_error($sformatf("%s:%0d: bad offset '%s'", path, lineno, cols[2]));
+          continue;
+        end
+        case (cols[3])
+          "RO":  acc = ACC_RO;
+          "RW":  acc = ACC_RW;
+          "W1C": acc = ACC_W1C;
+          default: begin
+            tb_error($sformatf("%s:%0d: unknown access '%s'", path, lineno, cols[3]));
+            continue;
+          end
+        endcase
+        if (offset[1:0] != 2'b00 || offset >= 4 * APB_WORDS) begin
+          tb_error($sformatf("%s:%0d: offset %h not a word in the 4 KB window", path, lineno, offset
+                   ));
+          continue;
+        end
+        if (by_word.exists(offset >> 2) || by_name.exists(cols[1])) begin
+          tb_error($sformatf("%s:%0d: register %s defined twice", path, lineno, cols[1]));
+          continue;
+        end
+        r = new(cols[1], offset, acc);
+        regs.push_back(r);
+        by_name[r.name]    = r;
+        by_word[offset>>2] = r;
+      end else if (cols[0] == "fld" && cols.size() >= 6) begin
+        if (!by_name.exists(cols[1])) begin
+          tb_error($sformatf("%s:%0d: field of unknown register %s", path, lineno, cols[1]));
+          continue;
+        end
+        if (!parse_num(
+                cols[3], lsb
+            ) || !parse_num(
+                cols[4], width
+            ) || !parse_num(
+                cols[5], rst
+            ) || width == 0 || lsb + width > 32) begin
+          tb_error($sformatf("%s:%0d: bad field line", path, lineno));
+          continue;
+        end
+        by_name[cols[1]].add_field(cols[2], lsb, width, rst);
+      end else begin
+        tb_error($sformatf("%s:%0d: line not understood", path, lineno));
+      end
+    end
+    $fclose(fd);
+    foreach (required[i]) begin
+      if (!by_name.exists(required[i])) begin
+        tb_error($sformatf("register %s missing from %s", required[i], path));
+      end
+    end
+    tb_info($sformatf("register map: %0d registers read from %s", regs.size(), path));
+    return regs.size() != 0;
+  endfunction
+
+  function bit is_mapped(logic [11:0] addr);
+    return by_word.exists(int'(addr >> 2));
+  endfunction
+
+  function bsn_regblock_tb_reg get(string name);
+    if (!by_name.exists(name)) begin
+      tb_error($sformatf("register %s not in the map", name));
+      return null;
+    end
+    return by_name[name];
+  endfunction
+
+  function bsn_regblock_tb_reg at(logic [11:0] addr);
+    if (!is_mapped(addr)) return null;
+    return by_word[int'(addr>>2)];
+  endfunction
+
+  function void print();
+    foreach (regs[i]) begin
+      $display("INFO  map %h %-12s %-3s mask %h reset %h", 12'(regs[i].offset), regs[i].name,
+               regs[i].access_str(), regs[i].mask(), regs[i].reset_value());
+    end
+  endfunction
+endclass
