@@ -16,5 +16,6 @@ Basalt-NoC documentation
    integration
    testplan
    testplan_router
+   testplan_regblock
    testplan_units
    known_issues
