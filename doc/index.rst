@@ -17,5 +17,6 @@ Basalt-NoC documentation
    testplan
    testplan_router
    testplan_regblock
+   testplan_rob
    testplan_units
    known_issues
