@@ -51,12 +51,17 @@ void bsn_err_log_clear(const struct bsn_dev *dev)
 uint32_t bsn_irq_service(const struct bsn_dev *dev, struct bsn_err_log *log)
 {
     uint32_t status = rd(dev, BSN_REG_IRQ_STATUS);
+    uint32_t seen = status;
 
-    if (status & BSN_IRQ_STATUS_DECERR_MASK) {
+    /* Read and clear the log, then clear the status. An error that reaches the log after the
+     * log clear and before the status clear would have its status bit cleared with the old one:
+     * re-read the log after the status clear and serve it again if it holds an error. */
+    while (status & BSN_IRQ_STATUS_DECERR_MASK) {
         bsn_err_log_read(dev, log);
         bsn_err_log_clear(dev);
+        wr(dev, BSN_REG_IRQ_STATUS, BSN_IRQ_STATUS_DECERR_MASK);
+        status = (rd(dev, BSN_REG_ERR_STATUS) & BSN_ERR_STATUS_VALID_MASK) ?
+                     BSN_IRQ_STATUS_DECERR_MASK : 0u;
     }
-    /* Clear the status after the log, so that an error logged after the clear raises it again. */
-    wr(dev, BSN_REG_IRQ_STATUS, status);
-    return status;
+    return seen;
 }

@@ -32,8 +32,9 @@ int bsn_init(const struct bsn_dev *dev, unsigned lo_cap, int enable_irq);
 void bsn_err_log_read(const struct bsn_dev *dev, struct bsn_err_log *log);
 /* Clears the decode-error log so that the next error is logged. */
 void bsn_err_log_clear(const struct bsn_dev *dev);
-/* Interrupt service: reads and clears the log and the interrupt status; returns the status bits
- * that were set. */
+/* Interrupt service: reads and clears the log and the interrupt status, again while a new error
+ * has reached the log meanwhile (log holds the last one read); returns the status bits that were
+ * set on entry. */
 uint32_t bsn_irq_service(const struct bsn_dev *dev, struct bsn_err_log *log);
 
 #endif /* BSN_DRIVER_H */
