@@ -1,0 +1,169 @@
+// bsn_axi_mgr_driver: AXI4 manager driver on a virtual bsn_axi_if.
+// Function: sends queued transactions: AW and AR in queue order, W beats of each write in AW
+// order (by default a write's W beats may start in the cycle its AW goes valid; with
+// w_before_aw they may also lead it), with the VALID gaps and READY levels of its timing knobs.
+// Timing: it samples the handshakes at the rising edge (values before the edge) and drives the
+// next values with nonblocking assignments at that edge, like a flop. While rst is high it drives
+// every VALID and READY low and drops its queues.
+class bsn_axi_mgr_driver;
+  string                 name;
+  bsn_axi_vif_t          vif;
+  bsn_clk_vif_t          cif;
+  bsn_axi_timing         tim;
+  int unsigned           bus_bytes;
+  bit                    w_before_aw     = 1'b0;
+
+  protected bsn_axi_txn  aw_q       [$];
+  protected bsn_axi_txn  w_q        [$];
+  protected bsn_axi_txn  ar_q       [$];
+  protected bsn_axi_txn  cur_aw;
+  protected bsn_axi_txn  cur_w;
+  protected bsn_axi_txn  cur_ar;
+  protected int unsigned w_beat;
+  protected int unsigned aw_gap;
+  protected int unsigned w_gap;
+  protected int unsigned ar_gap;
+  protected int unsigned r_stall;
+  protected int unsigned b_stall;
+  int unsigned           n_sent;
+
+  function new(string name, bsn_axi_vif_t vif, bsn_clk_vif_t cif, bsn_axi_timing tim,
+               int unsigned bus_bytes);
+    this.name      = name;
+    this.vif       = vif;
+    this.cif       = cif;
+    this.tim       = tim;
+    this.bus_bytes = bus_bytes;
+  endfunction
+
+  function void send(bsn_axi_txn t);
+    if (t.dir == AXI_WR) begin
+      aw_q.push_back(t);
+      if (w_before_aw) w_q.push_back(t);
+    end else ar_q.push_back(t);
+    n_sent++;
+  endfunction
+
+  // Transactions queued or on the bus that have not completed their address and data phases.
+  function int unsigned pending();
+    return aw_q.size() + ar_q.size() + w_q.size() + (cur_aw != null) + (cur_ar != null) +
+        (cur_w != null);
+  endfunction
+
+  function void flush();
+    aw_q.delete();
+    w_q.delete();
+    ar_q.delete();
+    cur_aw  = null;
+    cur_w   = null;
+    cur_ar  = null;
+    w_beat  = 0;
+    aw_gap  = 0;
+    w_gap   = 0;
+    ar_gap  = 0;
+    r_stall = 0;
+    b_stall = 0;
+  endfunction
+
+  task run();
+    idle();
+    forever begin
+      @(posedge cif.clk);
+      step();
+    end
+  endtask
+
+  protected task idle();
+    vif.awvalid <= 1'b0;
+    vif.wvalid  <= 1'b0;
+    vif.arvalid <= 1'b0;
+    vif.rready  <= 1'b0;
+    vif.bready  <= 1'b0;
+  endtask
+
+  protected task drive_aw(bsn_axi_txn t);
+    vif.awid    <= t.id;
+    vif.awaddr  <= t.addr;
+    vif.awlen   <= t.len;
+    vif.awsize  <= t.size;
+    vif.awburst <= t.burst;
+    vif.awlock  <= t.lock;
+    vif.awcache <= t.cache;
+    vif.awprot  <= t.prot;
+    vif.awqos   <= t.qos;
+    vif.awvalid <= 1'b1;
+  endtask
+
+  protected task drive_ar(bsn_axi_txn t);
+    vif.arid    <= t.id;
+    vif.araddr  <= t.addr;
+    vif.arlen   <= t.len;
+    vif.arsize  <= t.size;
+    vif.arburst <= t.burst;
+    vif.arlock  <= t.lock;
+    vif.arcache <= t.cache;
+    vif.arprot  <= t.prot;
+    vif.arqos   <= t.qos;
+    vif.arvalid <= 1'b1;
+  endtask
+
+  protected task step();
+    if (cif.rst) begin
+      flush();
+      idle();
+      return;
+    end
+    // Address write channel.
+    if (cur_aw != null && vif.awvalid && vif.awready) begin
+      cur_aw = null;
+      aw_gap = tim.gap();
+    end
+    if (cur_aw == null) begin
+      if (aw_gap != 0) aw_gap--;
+      else if (aw_q.size() != 0) begin
+        cur_aw       = aw_q.pop_front();
+        cur_aw.t_gen = $time;
+        if (!w_before_aw) w_q.push_back(cur_aw);
+        drive_aw(cur_aw);
+      end
+      if (cur_aw == null) vif.awvalid <= 1'b0;
+    end
+    // Write data channel: beats of the oldest write.
+    if (cur_w != null && vif.wvalid && vif.wready) begin
+      w_beat++;
+      if (w_beat > cur_w.len) begin
+        void'(w_q.pop_front());
+        cur_w  = null;
+        w_beat = 0;
+      end
+      w_gap = tim.gap();
+    end
+    if (w_gap != 0) begin
+      w_gap--;
+      vif.wvalid <= 1'b0;
+    end else if (w_q.size() != 0) begin
+      cur_w = w_q[0];
+      vif.wdata  <= cur_w.data[w_beat];
+      vif.wstrb  <= cur_w.strb[w_beat];
+      vif.wlast  <= (w_beat == cur_w.len);
+      vif.wvalid <= 1'b1;
+    end else vif.wvalid <= 1'b0;
+    // Address read channel.
+    if (cur_ar != null && vif.arvalid && vif.arready) begin
+      cur_ar = null;
+      ar_gap = tim.gap();
+    end
+    if (cur_ar == null) begin
+      if (ar_gap != 0) ar_gap--;
+      else if (ar_q.size() != 0) begin
+        cur_ar       = ar_q.pop_front();
+        cur_ar.t_gen = $time;
+        drive_ar(cur_ar);
+      end
+      if (cur_ar == null) vif.arvalid <= 1'b0;
+    end
+    // Response channels.
+    vif.rready <= tim.ready(r_stall);
+    vif.bready <= tim.ready(b_stall);
+  endtask
+endclass

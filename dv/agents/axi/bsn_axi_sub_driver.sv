@@ -1,0 +1,322 @@
+// bsn_axi_sub_driver: AXI4 subordinate with a memory, driven on a virtual bsn_axi_if.
+// Function: accepts AR, AW and W with random READY (or always, in zero-wait mode), reads its
+// memory when it accepts a read (the data the read returns is the memory at that time), writes
+// its memory when the last W beat of a write is in, and returns R and B after a random latency.
+// Per ID it keeps AXI order (only the oldest request of an ID may answer); across IDs it answers
+// in FIFO, random or reverse order, and may interleave the R beats of different IDs. Pages marked
+// as error pages answer SLVERR and are not written. Exclusive accesses: an exclusive read sets a
+// reservation of its byte range and returns EXOKAY; an exclusive write of exactly that range
+// succeeds (EXOKAY, written) while the reservation holds, else it answers OKAY and is not
+// written; every write that changes memory clears the reservations it overlaps. The target NI
+// remaps IDs, so reservations are kept by address, not by ID.
+// Timing: samples handshakes at the rising edge and drives with nonblocking assignments; a
+// request accepted at edge t can answer at edge t (VALID visible from t on) with zero latency.
+class bsn_axi_sub_driver;
+  string name;
+  bsn_axi_vif_t vif;
+  bsn_clk_vif_t cif;
+  bsn_axi_sub_knobs knobs;
+  bsn_axi_mem mem;
+  int unsigned bus_bytes;
+
+  protected bsn_axi_txn rd_list[$];  // accepted reads, oldest first
+  protected bsn_axi_txn aw_list[$];  // accepted writes waiting for W beats
+  protected bsn_axi_txn b_list[$];  // writes with all data, waiting for B
+  protected tb_data_t early_data[$];
+  protected tb_strb_t early_strb[$];
+  protected bsn_axi_txn cur_r;
+  protected bsn_axi_txn cur_b;
+  protected tb_addr_t resv_lo[$];
+  protected tb_addr_t resv_hi[$];
+  protected longint cyc;
+  protected longint oldest_wait;
+  protected int unsigned r_gap;
+  protected int unsigned b_gap;
+  protected int unsigned ar_stall;
+  protected int unsigned aw_stall;
+  protected int unsigned w_stall;
+  int unsigned n_rd;
+  int unsigned n_reordered;  // responses sent before an older one of another ID
+  int unsigned n_interleaved;  // R beats that switched away from a burst under way
+  int unsigned n_wr;
+
+  function new(string name, bsn_axi_vif_t vif, bsn_clk_vif_t cif, bsn_axi_sub_knobs knobs,
+               bsn_axi_mem mem, int unsigned bus_bytes);
+    this.name      = name;
+    this.vif       = vif;
+    this.cif       = cif;
+    this.knobs     = knobs;
+    this.mem       = mem;
+    this.bus_bytes = bus_bytes;
+  endfunction
+
+  function int unsigned pending();
+    return rd_list.size() + aw_list.size() + b_list.size() + early_data.size();
+  endfunction
+
+  function void flush();
+    rd_list.delete();
+    aw_list.delete();
+    b_list.delete();
+    early_data.delete();
+    early_strb.delete();
+    resv_lo.delete();
+    resv_hi.delete();
+    cur_r    = null;
+    cur_b    = null;
+    r_gap    = 0;
+    b_gap    = 0;
+    ar_stall = 0;
+    aw_stall = 0;
+    w_stall  = 0;
+  endfunction
+
+  task run();
+    idle();
+    forever begin
+      @(posedge cif.clk);
+      step();
+    end
+  endtask
+
+  protected task idle();
+    vif.arready <= 1'b0;
+    vif.awready <= 1'b0;
+    vif.wready  <= 1'b0;
+    vif.rvalid  <= 1'b0;
+    vif.bvalid  <= 1'b0;
+  endtask
+
+  protected function int unsigned latency();
+    return $urandom_range(knobs.lat_max, knobs.lat_min);
+  endfunction
+
+  // ---- Exclusive monitor ---------------------------------------------------------------------
+  protected function void resv_clear(tb_addr_t lo, tb_addr_t hi);
+    for (int i = resv_lo.size() - 1; i >= 0; i--)
+    if (resv_lo[i] <= hi && lo <= resv_hi[i]) begin
+      resv_lo.delete(i);
+      resv_hi.delete(i);
+    end
+  endfunction
+
+  protected function bit resv_match(tb_addr_t lo, tb_addr_t hi);
+    foreach (resv_lo[i]) if (resv_lo[i] == lo && resv_hi[i] == hi) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ---- Request acceptance --------------------------------------------------------------------
+  protected function bsn_axi_txn capture(bit is_wr);
+    bsn_axi_txn t = new();
+    t.bus_bytes = bus_bytes;
+    t.dir       = is_wr ? AXI_WR : AXI_RD;
+    t.id        = is_wr ? vif.awid : vif.arid;
+    t.addr      = is_wr ? vif.awaddr : vif.araddr;
+    t.len       = is_wr ? vif.awlen : vif.arlen;
+    t.size      = is_wr ? vif.awsize : vif.arsize;
+    t.burst     = is_wr ? vif.awburst : vif.arburst;
+    t.lock      = is_wr ? vif.awlock : vif.arlock;
+    t.qos       = is_wr ? vif.awqos : vif.arqos;
+    t.beat_idx  = 0;
+    return t;
+  endfunction
+
+  protected function void accept_ar();
+    bsn_axi_txn       t = capture(1'b0);
+    tb_addr_t         lo;
+    tb_addr_t         hi;
+    bit         [1:0] resp;
+    t.get_footprint(lo, hi);
+    resp = knobs.is_err(t.addr) ?
+        RESP_SLVERR_C : (t.lock && knobs.excl_en) ? RESP_EXOKAY_C : RESP_OKAY_C;
+    if (resp == RESP_EXOKAY_C) begin
+      resv_clear(lo, hi);
+      resv_lo.push_back(lo);
+      resv_hi.push_back(hi);
+    end
+    t.rdata = new[int'(t.len) + 1];
+    t.rresp = new[int'(t.len) + 1];
+    for (int unsigned n = 0; n <= t.len; n++) begin
+      t.rdata[n] =
+          mem.read_word(bsn_axi_txn::beat_addr(t.addr, t.len, t.size, t.burst, n), bus_bytes);
+      t.rresp[n] = resp;
+    end
+    t.due = cyc + latency();
+    rd_list.push_back(t);
+    n_rd++;
+  endfunction
+
+  protected function void accept_aw();
+    bsn_axi_txn t = capture(1'b1);
+    t.data = new[int'(t.len) + 1];
+    t.strb = new[int'(t.len) + 1];
+    aw_list.push_back(t);
+    n_wr++;
+    while (early_data.size() != 0 && aw_list.size() != 0)
+    accept_w_beat(early_data.pop_front(), early_strb.pop_front());
+  endfunction
+
+  protected function void complete_write(bsn_axi_txn t);
+    tb_addr_t lo;
+    tb_addr_t hi;
+    bit       write_mem;
+    t.get_footprint(lo, hi);
+    if (knobs.is_err(t.addr)) begin
+      t.bresp   = RESP_SLVERR_C;
+      write_mem = 1'b0;
+    end else if (t.lock && knobs.excl_en) begin
+      write_mem = resv_match(lo, hi);
+      t.bresp   = write_mem ? RESP_EXOKAY_C : RESP_OKAY_C;
+    end else begin
+      t.bresp   = RESP_OKAY_C;
+      write_mem = 1'b1;
+    end
+    if (write_mem) begin
+      for (int unsigned n = 0; n <= t.len; n++)
+      mem.write_word(bsn_axi_txn::beat_addr(t.addr, t.len, t.size, t.burst, n), bus_bytes,
+                     t.data[n], t.strb[n]);
+      resv_clear(lo, hi);
+    end
+    t.due = cyc + latency();
+    b_list.push_back(t);
+  endfunction
+
+  protected function void accept_w_beat(tb_data_t d, tb_strb_t s);
+    bsn_axi_txn t = aw_list[0];
+    t.data[t.beat_idx] = d;
+    t.strb[t.beat_idx] = s;
+    t.beat_idx++;
+    if (t.beat_idx > t.len) begin
+      void'(aw_list.pop_front());
+      t.beat_idx = 0;
+      complete_write(t);
+    end
+  endfunction
+
+  // ---- Response selection ----------------------------------------------------------------------
+  // Index of the response to send next from list, or -1: only the oldest entry of each ID is a
+  // candidate, and only once its latency has passed.
+  protected function int pick(ref bsn_axi_txn list[$], input bit allow_batch_hold);
+    bit seen      [bit [7:0]];
+    int cand      [$];
+    int ready_cnt;
+    int chosen;
+    foreach (list[i]) begin
+      if (!seen.exists(list[i].id)) begin
+        seen[list[i].id] = 1'b1;
+        if (list[i].due <= cyc) cand.push_back(i);
+      end
+    end
+    if (cand.size() == 0) return -1;
+    if (allow_batch_hold && knobs.batch_n != 0) begin
+      ready_cnt = cand.size();
+      if (ready_cnt < knobs.batch_n && cyc - list[cand[0]].due < knobs.batch_wait) return -1;
+    end
+    case (knobs.order)
+      SUB_ORDER_FIFO: chosen = cand[0];
+      SUB_ORDER_REVERSE: chosen = cand[cand.size()-1];
+      default: chosen = cand[$urandom_range(cand.size()-1)];
+    endcase
+    if (chosen != cand[0]) n_reordered++;
+    return chosen;
+  endfunction
+
+  protected task drive_r();
+    int         i;
+    bsn_axi_txn t;
+    // A burst under way continues unless the knobs ask for interleaving; a new burst (or, when
+    // interleaving, any beat) is picked among the candidates.
+    if (cur_r != null && cur_r.beat_idx != 0 && !knobs.interleave_r) t = cur_r;
+    else begin
+      i = pick(rd_list, cur_r == null || cur_r.beat_idx == 0);
+      if (i < 0) begin
+        vif.rvalid <= 1'b0;
+        cur_r = null;
+        return;
+      end
+      t = rd_list[i];
+      if (cur_r != null && cur_r.beat_idx != 0 && t != cur_r) n_interleaved++;
+    end
+    cur_r = t;
+    vif.rid    <= t.id;
+    vif.rdata  <= t.rdata[t.beat_idx];
+    vif.rresp  <= t.rresp[t.beat_idx];
+    vif.rlast  <= (t.beat_idx == t.len);
+    vif.rvalid <= 1'b1;
+  endtask
+
+  protected task drive_b();
+    int i = pick(b_list, 1'b1);
+    if (i < 0) begin
+      vif.bvalid <= 1'b0;
+      cur_b = null;
+      return;
+    end
+    cur_b = b_list[i];
+    vif.bid    <= cur_b.id;
+    vif.bresp  <= cur_b.bresp;
+    vif.bvalid <= 1'b1;
+  endtask
+
+  protected function void remove(ref bsn_axi_txn list[$], input bsn_axi_txn t);
+    foreach (list[i])
+    if (list[i] == t) begin
+      list.delete(i);
+      return;
+    end
+  endfunction
+
+  protected task step();
+    bit r_busy;
+    bit b_busy;
+    if (cif.rst) begin
+      flush();
+      idle();
+      return;
+    end
+    cyc++;
+    // Handshakes of the edge.
+    if (vif.arvalid && vif.arready) accept_ar();
+    if (vif.awvalid && vif.awready) accept_aw();
+    if (vif.wvalid && vif.wready) begin
+      if (aw_list.size() != 0) accept_w_beat(vif.wdata, vif.wstrb);
+      else begin
+        early_data.push_back(vif.wdata);
+        early_strb.push_back(vif.wstrb);
+      end
+    end
+    r_busy = (cur_r != null) && vif.rvalid && !vif.rready;
+    if (cur_r != null && vif.rvalid && vif.rready) begin
+      cur_r.beat_idx++;
+      if (cur_r.beat_idx > cur_r.len) begin
+        remove(rd_list, cur_r);
+        cur_r = null;
+      end
+      r_gap = knobs.tim.gap();
+    end
+    b_busy = (cur_b != null) && vif.bvalid && !vif.bready;
+    if (cur_b != null && vif.bvalid && vif.bready) begin
+      remove(b_list, cur_b);
+      cur_b = null;
+      b_gap = knobs.tim.gap();
+    end
+    // READY of the next cycle.
+    vif.arready <= (rd_list.size() < knobs.max_rd_out) && knobs.tim.ready(ar_stall);
+    vif.awready <= (aw_list.size() + b_list.size() < knobs.max_wr_out) && knobs.tim.ready(aw_stall);
+    vif.wready <= (aw_list.size() != 0 || knobs.w_before_aw) && knobs.tim.ready(w_stall);
+    // Responses: hold a VALID that waits for READY, else pick the next beat.
+    if (!r_busy) begin
+      if (r_gap != 0) begin
+        r_gap--;
+        vif.rvalid <= 1'b0;
+        if (cur_r != null && cur_r.beat_idx == 0) cur_r = null;
+      end else drive_r();
+    end
+    if (!b_busy) begin
+      if (b_gap != 0) begin
+        b_gap--;
+        vif.bvalid <= 1'b0;
+      end else drive_b();
+    end
+  endtask
+endclass

@@ -1,0 +1,11 @@
+// bsn_tb_ctl_if: control and sideband signals between a test and its harness.
+// Function: a test raises req for one cycle of any clock to ask the harness for a reset of every
+// domain; the harness asserts all resets together for its reset length and holds busy high from
+// the request until every domain is out of reset again. irq is a copy of the top's interrupt
+// output for the tests to observe.
+// Latency: none. Handshakes: req (test to harness), busy (harness to test).
+interface bsn_tb_ctl_if;
+  logic req;
+  logic busy;
+  logic irq;
+endinterface
