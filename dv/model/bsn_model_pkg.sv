@@ -1,0 +1,10 @@
+// bsn_model_pkg: the transaction-level reference model of the fabric and its configuration
+// view. It imports both configuration packages and reads every number from them.
+package bsn_model_pkg;
+  import bsn_tb_common_pkg::*;
+  import bsn_axi_agent_pkg::*;
+
+  `include "bsn_noc_cfg.sv"
+  `include "bsn_qos_acct.sv"
+  `include "bsn_fabric_model.sv"
+endpackage
