@@ -1,0 +1,159 @@
+// bsn_ni_flit_mon: flit monitor of one network-interface link (initiator or target NI, in or
+// out) on a bsn_tb_flit_if that a bound probe copies from the NI's bsn_link_if port.
+// Function: the link agents' monitor (bsn_link_mon) rebuilds the packets and checks their
+// framing; as its listener this class checks every packet: VCs of the right virtual network
+// for the direction; the head's packet type and vnet agree with the VC; mcast and poison zero;
+// on links leaving an NI the source is the NI's node and the route field is the XY output port
+// at the first router; on links entering an NI the destination is the NI's node; requests go to
+// target NIs and responses to initiator NIs; request length from the header (read: header flits
+// only; write: header flits plus len + 1 beats); read responses carry 1 to 16 beats; write
+// responses are one flit. Credits: per VC, flits minus returned credits stays within 0 and
+// VC_DEPTH, and is 0 when idle. It also samples the packet coverage.
+class bsn_ni_flit_mon extends bsn_link_pkg::bsn_link_listener;
+  string                     name;
+  virtual bsn_tb_flit_if     vif;
+  bsn_noc_cfg                cfg;
+  bsn_top_cov_base           cov;
+  bsn_tb_flit_port           port;
+  bsn_link_pkg::bsn_link_mon lmon;
+  protected int              credit_out[bsn_pkg::NUM_VCS];
+  protected longint          cyc;
+  int unsigned               n_pkts    [               4];
+
+  function new(virtual bsn_tb_flit_if vif, bsn_noc_cfg cfg, bsn_top_cov_base cov);
+    this.vif = vif;
+    this.cfg = cfg;
+    this.cov = cov;
+    name = $sformatf("flit_mon.%s%0d.%s", vif.is_tgt ? "tgt" : "ini", vif.node,
+                     vif.is_out ? "out" : "in");
+    port = new(vif);
+    lmon = new(name, int'(vif.node), port);
+    lmon.listeners.push_back(this);
+    clear();
+  endfunction
+
+  function void clear();
+    foreach (credit_out[v]) credit_out[v] = 0;
+    lmon.flush();
+  endfunction
+
+  protected function void err(string msg);
+    bsn_tb_log::error(name, msg);
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      sample ();
+    end
+  endtask
+
+  function void sample ();
+    cyc++;
+    if (vif.rst) begin
+      clear();
+      return;
+    end
+    if ($isunknown(vif.valid) || $isunknown(vif.crd_valid)) begin
+      err("X on valid or crd_valid");
+      return;
+    end
+    if (vif.crd_valid) begin
+      credit_out[vif.crd_vc]--;
+      if (credit_out[vif.crd_vc] < 0) err($sformatf("credit on VC %0d without a flit", vif.crd_vc));
+    end
+    if (vif.valid) begin
+      credit_out[vif.vc]++;
+      if (credit_out[vif.vc] > int'(vif.vc_depth))
+        err($sformatf(
+            "VC %0d: %0d flits without credit (depth %0d)", vif.vc, credit_out[vif.vc], vif.vc_depth
+            ));
+    end
+    lmon.tick(1'b0, cyc);
+  endfunction
+
+  protected function int unsigned hdr_flits(bit is_req);
+    return is_req ? bsn_pkg::req_hdr_flits(vif.flit_w) : 1;
+  endfunction
+
+  virtual function void on_packet(int link, bsn_link_pkg::bsn_link_pkt p);
+    bsn_pkg::route_hdr_t         rt = bsn_link_pkg::get_hdr(p.data[0]);
+    bit                          is_req = (p.vc < bsn_pkg::VCS_PER_VNET);
+    bit                          exp_req = (vif.is_tgt != vif.is_out);
+    int unsigned                 own_x = cfg.node_x(vif.node);
+    int unsigned                 own_y = cfg.node_y(vif.node);
+    int unsigned                 dst = rt.dst_y * cfg.mesh_x + rt.dst_x;
+    int unsigned                 src = rt.src_y * cfg.mesh_x + rt.src_x;
+    int unsigned                 nf = p.nflits();
+    int unsigned                 hf = hdr_flits(is_req);
+    bit                  [127:0] hdr = '0;
+    bsn_pkg::req_hdr_t           h;
+    if (is_req != exp_req)
+      err($sformatf("packet on VC %0d, which is not a %s VC", p.vc, exp_req ? "request" : "response"
+          ));
+    if (rt.vnet != (is_req ? bsn_pkg::VNET_REQ : bsn_pkg::VNET_RSP))
+      err($sformatf("head on VC %0d carries vnet %0d", p.vc, rt.vnet));
+    if (is_req && !(rt.pkt_type inside {bsn_pkg::PKT_RD_REQ, bsn_pkg::PKT_WR_REQ}))
+      err($sformatf("request VC %0d carries packet type %0d", p.vc, rt.pkt_type));
+    if (!is_req && !(rt.pkt_type inside {bsn_pkg::PKT_RD_RSP, bsn_pkg::PKT_WR_RSP}))
+      err($sformatf("response VC %0d carries packet type %0d", p.vc, rt.pkt_type));
+    if (rt.mcast || rt.poison) err("head with mcast or poison set");
+    if (rt.dst_x >= cfg.mesh_x || rt.dst_y >= cfg.mesh_y)
+      err($sformatf("destination (%0d,%0d) outside the mesh", rt.dst_x, rt.dst_y));
+    else if (cfg.node_table[dst].kind != (is_req ? bsn_pkg::NI_TGT : bsn_pkg::NI_INI))
+      err($sformatf(
+          "%s to node %0d, which has no %s NI",
+          is_req ? "request" : "response",
+          dst,
+          is_req ? "target" : "initiator"
+          ));
+    if (vif.is_out) begin
+      bsn_pkg::port_e xy = bsn_pkg::xy_route(
+          bsn_pkg::coord_t'(own_x), bsn_pkg::coord_t'(own_y), rt.dst_x, rt.dst_y
+      );
+      if (src != vif.node) err($sformatf("source node %0d, expected %0d", src, vif.node));
+      if (rt.route != xy)
+        err($sformatf(
+            "route field %0d, the XY route from (%0d,%0d) to (%0d,%0d) is %0d",
+            rt.route,
+            own_x,
+            own_y,
+            rt.dst_x,
+            rt.dst_y,
+            xy
+            ));
+    end else if (dst != vif.node)
+      err($sformatf("packet for node %0d delivered to node %0d", dst, vif.node));
+    for (int unsigned k = 0; k < hf && k < nf; k++) hdr[k*vif.flit_w+:64] = p.data[k][63:0];
+    if (vif.flit_w >= 128) hdr = p.data[0];
+    h = bsn_pkg::req_hdr_t'(hdr);
+    case (rt.pkt_type)
+      bsn_pkg::PKT_RD_REQ:
+      if (nf != hf) err($sformatf("read request of %0d flits, expected %0d", nf, hf));
+      bsn_pkg::PKT_WR_REQ:
+      if (nf != hf + h.len + 1)
+        err($sformatf(
+            "write request of %0d flits, header len %0d needs %0d", nf, h.len, hf + h.len + 1));
+      bsn_pkg::PKT_RD_RSP:
+      if (nf < 2 || nf > 1 + bsn_pkg::MAX_PKT_BEATS)
+        err($sformatf("read response of %0d flits", nf));
+      bsn_pkg::PKT_WR_RSP: if (nf != 1) err($sformatf("write response of %0d flits", nf));
+      default: ;
+    endcase
+    if (rt.pkt_type < 4) n_pkts[rt.pkt_type]++;
+    cov.sample_flit(vif.is_tgt, vif.is_out, rt.pkt_type, p.vc, nf);
+  endfunction
+
+  // At the end of a test: no packet open and every credit back.
+  function void final_check();
+    foreach (lmon.pkt_open[v])
+    if (lmon.pkt_open[v]) err($sformatf("VC %0d: packet open at the end", v));
+    foreach (credit_out[v])
+    if (credit_out[v] != 0)
+      err($sformatf("VC %0d: %0d credits not returned at the end", v, credit_out[v]));
+  endfunction
+
+  function int unsigned n_flits();
+    return int'(lmon.flits);
+  endfunction
+endclass

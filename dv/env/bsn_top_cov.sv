@@ -1,0 +1,137 @@
+// bsn_top_cov: covergroups of the top-level test plan, sized by the configuration.
+// Cover points: burst kind x size, lengths, exclusive, unaligned starts, bursts longer than the
+// 16-beat packet limit (split), outstanding depth per ID, initiator x target (and unmapped),
+// response codes per direction, backpressure per channel and side, packet types x VCs on the
+// network-interface links.
+class bsn_top_cov #(
+    int unsigned NUM_INI = 12,
+    int unsigned NUM_TGT = 4
+) extends bsn_top_cov_base;
+
+  covergroup cg_burst with function sample (
+      bit is_wr,
+      bit [1:0] burst,
+      bit [2:0] size,
+      int unsigned beats,
+      bit lock,
+      bit unaligned,
+      bit split
+  );
+    cp_dir: coverpoint is_wr {bins rd = {0}; bins wr = {1};}
+    cp_burst: coverpoint burst {bins fixed = {0}; bins incr = {1}; bins wrap = {2};}
+    cp_size: coverpoint size {
+      bins b1 = {0}; bins b2 = {1}; bins b4 = {2}; bins b8 = {3}; bins b16 = {4};
+    }
+    cp_beats: coverpoint beats {
+      bins one = {1};
+      bins upto16 = {[2 : 16]};
+      bins upto64 = {[17 : 64]};
+      bins upto255 = {[65 : 255]};
+      bins max256 = {256};
+    }
+    cp_lock: coverpoint lock {bins normal = {0}; bins exclusive = {1};}
+    cp_unaligned: coverpoint unaligned {bins aligned = {0}; bins unaligned = {1};}
+    cp_split: coverpoint split {bins whole = {0}; bins split = {1};}
+    x_burst_size: cross cp_burst, cp_size;
+    x_dir_burst: cross cp_dir, cp_burst;
+    x_dir_split: cross cp_dir, cp_split;
+    x_dir_lock: cross cp_dir, cp_lock;
+  endgroup
+
+  covergroup cg_order with function sample (bit is_wr, int unsigned depth);
+    cp_dir: coverpoint is_wr {bins rd = {0}; bins wr = {1};}
+    cp_depth: coverpoint depth {
+      bins d1 = {1};
+      bins d2 = {2};
+      bins d3_4 = {[3 : 4]};
+      bins d5_8 = {[5 : 8]};
+      bins d9_16 = {[9 : 16]};
+      bins d17_up = {[17 : $]};
+    }
+    x_dir_depth: cross cp_dir, cp_depth;
+  endgroup
+
+  covergroup cg_route with function sample (int ini, int tgt, bit is_wr);
+    cp_ini: coverpoint ini {bins ini[] = {[0 : NUM_INI - 1]};}
+    cp_tgt: coverpoint tgt {bins tgt[] = {[0 : NUM_TGT - 1]}; bins unmapped = {-1};}
+    cp_dir: coverpoint is_wr {bins rd = {0}; bins wr = {1};}
+    x_ini_tgt: cross cp_ini, cp_tgt;
+    x_tgt_dir: cross cp_tgt, cp_dir;
+  endgroup
+
+  covergroup cg_resp with function sample (bit is_wr, bit [1:0] resp);
+    cp_dir: coverpoint is_wr {bins rd = {0}; bins wr = {1};}
+    cp_resp: coverpoint resp {
+      bins okay = {0}; bins exokay = {1}; bins slverr = {2}; bins decerr = {3};
+    }
+    x_dir_resp: cross cp_dir, cp_resp;
+  endgroup
+
+  covergroup cg_stall with function sample (bit tgt_side, int unsigned ch, int unsigned cycles);
+    cp_side: coverpoint tgt_side {bins initiator = {0}; bins target = {1};}
+    cp_ch: coverpoint ch {bins aw = {0}; bins w = {1}; bins b = {2}; bins ar = {3}; bins r = {4};}
+    cp_len: coverpoint cycles {
+      bins short_s = {[1 : 3]}; bins mid_s = {[4 : 31]}; bins long_s = {[32 : $]};
+    }
+    x_side_ch_len: cross cp_side, cp_ch, cp_len;
+  endgroup
+
+  // Packet kinds per link as one value each (crosses cannot exclude impossible pairs):
+  // kind = (is_tgt * 2 + is_out) * 16 + pkt_type * 4 + vc.
+  covergroup cg_flit with function sample (int unsigned kind, int unsigned flits);
+    cp_kind: coverpoint kind {
+      bins ini_out_rd_req_normal = {16 + 0 + 0};
+      bins ini_out_rd_req_high = {16 + 0 + 1};
+      bins ini_out_wr_req_normal = {16 + 4 + 0};
+      bins ini_out_wr_req_high = {16 + 4 + 1};
+      bins ini_in_rd_rsp_escape = {0 + 8 + 2};
+      bins ini_in_rd_rsp_adaptive = {0 + 8 + 3};
+      bins ini_in_wr_rsp_escape = {0 + 12 + 2};
+      bins ini_in_wr_rsp_adaptive = {0 + 12 + 3};
+      bins tgt_in_rd_req_normal = {32 + 0 + 0};
+      bins tgt_in_rd_req_high = {32 + 0 + 1};
+      bins tgt_in_wr_req_normal = {32 + 4 + 0};
+      bins tgt_in_wr_req_high = {32 + 4 + 1};
+      bins tgt_out_rd_rsp_escape = {48 + 8 + 2};
+      bins tgt_out_rd_rsp_adaptive = {48 + 8 + 3};
+      bins tgt_out_wr_rsp_escape = {48 + 12 + 2};
+      bins tgt_out_wr_rsp_adaptive = {48 + 12 + 3};
+    }
+    cp_flits: coverpoint flits {
+      bins one = {1}; bins two_to_8 = {[2 : 8]}; bins nine_up = {[9 : $]};
+    }
+  endgroup
+
+  int unsigned flit_bytes;
+
+  function new(int unsigned flit_bytes);
+    this.flit_bytes = flit_bytes;
+    cg_burst        = new();
+    cg_order        = new();
+    cg_route        = new();
+    cg_resp         = new();
+    cg_stall        = new();
+    cg_flit         = new();
+  endfunction
+
+  virtual function void sample_issue(bsn_axi_txn t, int unsigned depth);
+    bit unaligned = (t.addr & ((tb_addr_t'(1) << t.size) - 1)) != 0;
+    bit split = (t.burst == BURST_INCR_C) && (t.len >= 16);
+    cg_burst.sample(t.dir == AXI_WR, t.burst, t.size, int'(t.len) + 1, t.lock, unaligned, split);
+    cg_order.sample(t.dir == AXI_WR, depth);
+    cg_route.sample(t.ini, t.tgt, t.dir == AXI_WR);
+  endfunction
+
+  virtual function void sample_done(bsn_axi_txn t, bit [1:0] resp);
+    cg_resp.sample(t.dir == AXI_WR, resp);
+  endfunction
+
+  virtual function void sample_stall(bit tgt_side, int unsigned ch, int unsigned cycles);
+    cg_stall.sample(tgt_side, ch, cycles);
+  endfunction
+
+  virtual function void sample_flit(bit is_tgt, bit is_out, int unsigned pkt_type, int unsigned vc,
+                                    int unsigned flits);
+    cg_flit.sample((int'(is_tgt) * 2 + int'(is_out)) * 16 + (pkt_type % 4) * 4 + vc, flits);
+  endfunction
+endclass

@@ -1,0 +1,174 @@
+// bsn_top_env: the top-level verification environment of one shipped configuration.
+// Function: one AXI manager agent per initiator port, one AXI subordinate agent per target
+// port, the APB agent, the reference model, the scoreboard (listener of every AXI monitor), the
+// coverage collector, one flit monitor per registered network-interface probe, and the
+// watchdog. It offers the tests: start(), traffic sequences per initiator, error pages, reset
+// under traffic, wait for idle, and the end-of-test checks.
+class bsn_top_env;
+  string                name                = "env";
+  bsn_noc_cfg           cfg;
+  bsn_fabric_model      model;
+  bsn_top_scoreboard    sb;
+  bsn_top_cov_base      cov;
+  bsn_top_watchdog      wd;
+  bsn_axi_mgr_agent     ini           [];
+  bsn_axi_sub_agent     tgt           [];
+  bsn_apb_agent         apb;
+  bsn_ni_flit_mon       flit_mons     [$ ];
+  bsn_clk_vif_t         noc_cif;
+  bsn_clk_vif_t         ini_cif       [];
+  virtual bsn_tb_ctl_if ctl_vif;
+  int unsigned          pages_per_pair      = 8;
+  protected bit         started;
+
+  function new(bsn_noc_cfg cfg, bsn_top_cov_base cov, bsn_axi_vif_t ini_vif[],
+               bsn_clk_vif_t ini_cif[], bsn_axi_vif_t tgt_vif[], bsn_clk_vif_t tgt_cif[],
+               bsn_apb_vif_t apb_vif, bsn_clk_vif_t apb_cif, bsn_clk_vif_t noc_cif,
+               virtual bsn_tb_ctl_if ctl_vif);
+    this.cfg     = cfg;
+    this.cov     = cov;
+    this.noc_cif = noc_cif;
+    this.ini_cif = ini_cif;
+    this.ctl_vif = ctl_vif;
+    model        = new(cfg);
+    sb           = new(model, cov);
+    ini          = new[cfg.num_ini];
+    foreach (ini[i]) begin
+      ini[i] = new($sformatf("ini%0d", i), i, cfg.ini_bus_bytes(i), ini_vif[i], ini_cif[i]);
+      ini[i].mon.add_listener(sb);
+    end
+    tgt = new[cfg.num_tgt];
+    foreach (tgt[t]) begin
+      tgt[t] = new($sformatf("tgt%0d", t), t, cfg.tgt_bus_bytes(), tgt_vif[t], tgt_cif[t]);
+      tgt[t].mon.add_listener(sb);
+      model.tgt_mem[t] = tgt[t].mem;
+    end
+    apb = new("apb", apb_vif, apb_cif);
+    wd  = new(noc_cif, sb, model);
+  endfunction
+
+  // Build the address pools (after the test chose pages_per_pair), start every agent, monitor
+  // and the watchdog, and wait until every domain is out of reset.
+  task start();
+    if (started) return;
+    started = 1;
+    model.build_pools(pages_per_pair);
+    foreach (ini[i]) ini[i].start();
+    foreach (tgt[t]) tgt[t].start();
+    apb.start();
+    #1;
+    foreach (bsn_tb_probe_reg::vifs[k]) begin
+      bsn_ni_flit_mon fm = new(bsn_tb_probe_reg::vifs[k], cfg, cov);
+      flit_mons.push_back(fm);
+      fork
+        fm.run();
+      join_none
+    end
+    fork
+      wd.run();
+    join_none
+    wait_reset_done();
+  endtask
+
+  task wait_reset_done();
+    while (ctl_vif.busy !== 1'b0) @(posedge noc_cif.clk);
+    repeat (20) @(posedge noc_cif.clk);
+  endtask
+
+  function bsn_top_traffic_seq traffic(int unsigned i, int unsigned num_txns);
+    bsn_top_traffic_seq s = new($sformatf("seq.ini%0d", i), ini[i], model, i, cfg.ini_bus_bytes(i));
+    s.num_txns = num_txns;
+    return s;
+  endfunction
+
+  // Mark n random mapped pages as SLVERR pages, in the model and in every subordinate.
+  function void add_err_pages(int unsigned n, output tb_addr_t pages[$]);
+    for (int unsigned k = 0; k < n; k++) begin
+      int unsigned t = k % cfg.num_tgt;
+      tb_addr_t    pg = model.any_page(t);
+      model.add_err_page(pg);
+      foreach (tgt[j]) tgt[j].knobs.err_page[pg[39:12]] = 1'b1;
+      pages.push_back(pg);
+    end
+  endfunction
+
+  function void set_all_timing_zero_wait();
+    foreach (ini[i]) ini[i].tim.set_zero_wait();
+    foreach (tgt[t]) tgt[t].knobs.set_zero_wait();
+  endfunction
+
+  function void set_all_backpressure();
+    foreach (ini[i]) ini[i].tim.set_heavy_backpressure();
+    foreach (tgt[t]) tgt[t].knobs.tim.set_heavy_backpressure();
+  endfunction
+
+  // Reset every domain while traffic may be in flight; the model takes the memory as the truth
+  // for writes that were on their way, everything else must survive unchanged.
+  task reset_all();
+    @(posedge noc_cif.clk);
+    ctl_vif.req <= 1'b1;
+    @(posedge noc_cif.clk);
+    ctl_vif.req <= 1'b0;
+    while (ctl_vif.busy !== 1'b1) @(posedge noc_cif.clk);
+    // Flush only once every agent is in reset: until then a monitor may still see handshakes.
+    while (!all_in_reset()) @(posedge noc_cif.clk);
+    model.reset_flush();
+    sb.flush();
+    // The flit monitors clear themselves on their NI's own reset, which may come a few cycles
+    // later (reset synchronizers); clearing them here would drop credits still in flight.
+    wait_reset_done();
+  endtask
+
+  function bit all_in_reset();
+    if (noc_cif.rst !== 1'b1) return 1'b0;
+    foreach (ini_cif[i]) if (ini_cif[i].rst !== 1'b1) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function int unsigned busy_count();
+    int unsigned n = model.outstanding() + sb.outstanding();
+    foreach (ini[i]) n += ini[i].drv.pending();
+    foreach (tgt[t]) n += tgt[t].drv.pending();
+    return n;
+  endfunction
+
+  // Wait until every transaction has completed everywhere, at most max_cycles noc_clk cycles,
+  // then tail more cycles for the last credits.
+  task wait_idle(longint max_cycles = 400000, int unsigned tail = 50);
+    longint c = 0;
+    while (busy_count() != 0 && c < max_cycles) begin
+      @(posedge noc_cif.clk);
+      c++;
+    end
+    if (busy_count() != 0) begin
+      bsn_tb_log::error(name, $sformatf(
+                        "not idle after %0d noc_clk cycles: %0d busy", max_cycles, busy_count()));
+      model.dump_outstanding();
+    end
+    // Let the last credits come back before the link checks.
+    repeat (tail) @(posedge noc_cif.clk);
+  endtask
+
+  function void final_check();
+    sb.final_check();
+    model.final_check();
+    foreach (ini[i])
+    if (ini[i].mon.open_writes() != 0)
+      bsn_tb_log::error(name, $sformatf("initiator %0d: write data incomplete at the end", i));
+    foreach (tgt[t])
+    if (tgt[t].mon.open_writes() != 0)
+      bsn_tb_log::error(name, $sformatf("target %0d: write data incomplete at the end", t));
+    foreach (flit_mons[k]) flit_mons[k].final_check();
+  endfunction
+
+  function void report();
+    int unsigned nt = 0;
+    foreach (flit_mons[k]) nt += flit_mons[k].n_flits();
+    $display("INFO  %0t %s: %0d reads and %0d writes completed, %0d R beats; targets saw %0d reads",
+             $time, name, sb.n_rd, sb.n_wr, sb.n_r_beats, model.n_tgt_rd);
+    $display("INFO  %0t %s: %0d writes, %0d written bytes checked; %0d NI flit monitors, %0d flits",
+             $time, name, model.n_tgt_wr, model.n_bytes_chk, flit_mons.size(), nt);
+    $display("INFO  %0t %s: router flit monitors: %0d heads checked hop by hop", $time, name,
+             bsn_link_pkg::bsn_link_hop_chk::get().heads);
+  endfunction
+endclass

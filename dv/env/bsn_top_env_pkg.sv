@@ -1,0 +1,18 @@
+// bsn_top_env_pkg: the top-level environment: scoreboard, coverage, flit monitors, traffic
+// sequence, watchdog and the environment class. The flit monitors reuse the link agents
+// (bsn_link_pkg).
+package bsn_top_env_pkg;
+  import bsn_tb_common_pkg::*;
+  import bsn_axi_agent_pkg::*;
+  import bsn_apb_agent_pkg::*;
+  import bsn_model_pkg::*;
+
+  `include "bsn_top_cov_base.sv"
+  `include "bsn_top_cov.sv"
+  `include "bsn_top_scoreboard.sv"
+  `include "bsn_tb_flit_port.sv"
+  `include "bsn_ni_flit_mon.sv"
+  `include "bsn_top_traffic_seq.sv"
+  `include "bsn_top_watchdog.sv"
+  `include "bsn_top_env.sv"
+endpackage

@@ -1,0 +1,205 @@
+// bsn_top_scoreboard: compares every AXI response at every initiator port with the model.
+// Function: listens to the initiator-side monitors (address handshakes, R beats, B) and to the
+// target-side monitors (forwarded to the model's target checks). Per initiator and ID it keeps
+// the accepted reads and writes in acceptance order; every R beat and B must belong to the oldest
+// outstanding transaction of its ID (AXI order per ID, R and B separately; different IDs in any
+// order, R beats of different IDs possibly interleaved). It checks RRESP / BRESP against the
+// model's expectation, read data on the active byte lanes against the model's image (for OKAY
+// and EXOKAY beats), zero upper lanes of a narrow port, and RLAST exactly on the last beat.
+class bsn_top_scoreboard extends bsn_axi_listener;
+  string                 name                                               = "scoreboard";
+  bsn_fabric_model       model;
+  bsn_top_cov_base       cov;
+  bsn_axi_txn            rdq[int]         [$];  // key initiator * 256 + ID
+  bsn_axi_txn            wrq[int]         [$];
+  int unsigned           n_rd;
+  int unsigned           n_wr;
+  int unsigned           n_r_beats;
+  longint                last_activity;
+  // Latency statistics in ps per initiator: address handshake to first R beat, and to B.
+  longint                rd_lat_sum    [];
+  longint                rd_lat_max    [];
+  int unsigned           rd_lat_n      [];
+  // Most transactions accepted at an initiator port and not yet completed, per initiator.
+  int unsigned           acc_max       [];
+  protected int unsigned acc_now       [];
+
+  function new(bsn_fabric_model model, bsn_top_cov_base cov);
+    this.model = model;
+    this.cov   = cov;
+    rd_lat_sum = new[model.cfg.num_ini];
+    rd_lat_max = new[model.cfg.num_ini];
+    rd_lat_n   = new[model.cfg.num_ini];
+    acc_max    = new[model.cfg.num_ini];
+    acc_now    = new[model.cfg.num_ini];
+    foreach (rd_lat_sum[i]) begin
+      rd_lat_sum[i] = 0;
+      rd_lat_max[i] = 0;
+      rd_lat_n[i]   = 0;
+      acc_max[i]    = 0;
+      acc_now[i]    = 0;
+    end
+  endfunction
+
+  protected function void err(string msg);
+    bsn_tb_log::error(name, msg);
+  endfunction
+
+  virtual function void on_aw(bsn_axi_mon m, bsn_axi_txn obs);
+    bsn_axi_txn t;
+    last_activity = $time;
+    if (m.is_target) begin
+      model.tgt_aw(m.port, obs);
+      return;
+    end
+    t = model.match_addr(m.port, obs);
+    if (t == null) return;
+    wrq[int'(m.port*256+t.id)].push_back(t);
+    accepted(m.port, 1);
+    cov.sample_issue(t, wrq[int'(m.port*256+t.id)].size());
+  endfunction
+
+  virtual function void on_ar(bsn_axi_mon m, bsn_axi_txn obs);
+    bsn_axi_txn t;
+    last_activity = $time;
+    if (m.is_target) begin
+      model.tgt_ar(m.port, obs);
+      return;
+    end
+    t = model.match_addr(m.port, obs);
+    if (t == null) return;
+    t.beat_idx = 0;
+    rdq[int'(m.port*256+t.id)].push_back(t);
+    accepted(m.port, 1);
+    cov.sample_issue(t, rdq[int'(m.port*256+t.id)].size());
+  endfunction
+
+  virtual function void on_w_beat(bsn_axi_mon m, bsn_axi_txn t, int unsigned beat);
+    last_activity = $time;
+    if (m.is_target) model.tgt_w_beat(m.port, t, beat);
+  endfunction
+
+  virtual function void on_r(bsn_axi_mon m, bit [7:0] id, tb_data_t data, bit [1:0] resp, bit last);
+    bsn_axi_txn  t;
+    int          key = int'(m.port * 256 + id);
+    int unsigned n;
+    last_activity = $time;
+    if (m.is_target) return;
+    n_r_beats++;
+    if (!rdq.exists(key) || rdq[key].size() == 0) begin
+      err($sformatf(
+          "initiator %0d: R beat with ID %0h and no outstanding read of that ID", m.port, id));
+      return;
+    end
+    t = rdq[key][0];
+    n = t.beat_idx;
+    if (n == 0) begin
+      t.t_first = $time;
+      rd_lat_sum[m.port] += t.t_first - t.t_addr;
+      rd_lat_n[m.port]++;
+      if (t.t_first - t.t_addr > rd_lat_max[m.port]) rd_lat_max[m.port] = t.t_first - t.t_addr;
+    end
+    if (resp != t.exp_resp)
+      err($sformatf(
+          "initiator %0d: beat %0d of %s: RRESP %0d, expected %0d",
+          m.port,
+          n,
+          t.sprint(),
+          resp,
+          t.exp_resp
+          ));
+    if (resp == t.exp_resp && (resp == RESP_OKAY_C || resp == RESP_EXOKAY_C)) begin
+      tb_strb_t mask;
+      tb_data_t exp_d = model.exp_rdata(t, n, mask);
+      for (int unsigned l = 0; l < t.bus_bytes; l++)
+      if (mask[l] && data[l*8+:8] != exp_d[l*8+:8]) begin
+        err($sformatf(
+            "initiator %0d: beat %0d of %s: lane %0d = %02h, expected %02h",
+            m.port,
+            n,
+            t.sprint(),
+            l,
+            data[l*8+:8],
+            exp_d[l*8+:8]
+            ));
+        break;
+      end
+    end
+    if (t.bus_bytes < TB_DATA_W / 8 && (data >> (t.bus_bytes * 8)) != 0)
+      err($sformatf(
+          "initiator %0d: R beat has non-zero lanes above the %0d-bit port", m.port, t.bus_bytes * 8
+          ));
+    if (last != (n == t.len))
+      err($sformatf("initiator %0d: RLAST=%0d on beat %0d of %s", m.port, last, n, t.sprint()));
+    t.beat_idx++;
+    if (n == t.len || last) begin
+      void'(rdq[key].pop_front());
+      if (rdq[key].size() == 0) rdq.delete(key);
+      model.read_done(t);
+      accepted(m.port, 0);
+      cov.sample_done(t, resp);
+      n_rd++;
+    end
+  endfunction
+
+  virtual function void on_b(bsn_axi_mon m, bit [7:0] id, bit [1:0] resp);
+    bsn_axi_txn t;
+    int         key = int'(m.port * 256 + id);
+    last_activity = $time;
+    if (m.is_target) return;
+    if (!wrq.exists(key) || wrq[key].size() == 0) begin
+      err($sformatf("initiator %0d: B with ID %0h and no outstanding write of that ID", m.port, id
+          ));
+      return;
+    end
+    t = wrq[key].pop_front();
+    if (wrq[key].size() == 0) wrq.delete(key);
+    if (resp != t.exp_resp)
+      err($sformatf(
+          "initiator %0d: B of %s: BRESP %0d, expected %0d", m.port, t.sprint(), resp, t.exp_resp));
+    t.bresp = resp;
+    model.write_done(t);
+    accepted(m.port, 0);
+    cov.sample_done(t, resp);
+    n_wr++;
+  endfunction
+
+  virtual function void on_stall(bsn_axi_mon m, axi_chan_e ch, int unsigned cycles);
+    cov.sample_stall(m.is_target, int'(ch), cycles);
+  endfunction
+
+  protected function void accepted(int unsigned ini, bit up);
+    if (up) begin
+      acc_now[ini]++;
+      if (acc_now[ini] > acc_max[ini]) acc_max[ini] = acc_now[ini];
+    end else if (acc_now[ini] != 0) acc_now[ini]--;
+  endfunction
+
+  function int unsigned outstanding();
+    int unsigned n = 0;
+    foreach (rdq[k]) n += rdq[k].size();
+    foreach (wrq[k]) n += wrq[k].size();
+    return n;
+  endfunction
+
+  function void flush();
+    rdq.delete();
+    wrq.delete();
+    foreach (acc_now[i]) acc_now[i] = 0;
+  endfunction
+
+  function void final_check();
+    foreach (rdq[k])
+    foreach (rdq[k][j])
+    err($sformatf(
+        "end of test: initiator %0d read never completed: %s (%0d beats seen)",
+        k / 256,
+        rdq[k][j].sprint(),
+        rdq[k][j].beat_idx
+        ));
+    foreach (wrq[k])
+    foreach (wrq[k][j])
+    err($sformatf("end of test: initiator %0d write never answered: %s", k / 256, wrq[k][j].sprint()
+        ));
+  endfunction
+endclass
