@@ -109,7 +109,7 @@ File                     Content
                          age counters, cooperation-priority rotation
 ``bsn_router_output``    one output port: output VC state, credit counters, crossbar mux, output
                          register
-``bsn_link_reg``         link register: flit forward one register, credit backward one register
+``bsn_link_reg``         link register: flit forward one register, credit backward as a wire  
 ``bsn_router``           one router: ports, sub-units, port presence
 ``bsn_mesh``             the mesh: routers, link registers, local ports
 =======================  =========================================================================
@@ -362,32 +362,33 @@ Credit round trip
 -----------------
 
 A flit in an output register in cycle c (on ``out_link``) is in the downstream FIFO at the end of
-c+1; at zero load it is granted there in c+2, the downstream credit register returns its credit
-in c+3, and the link register delivers it on ``out_link.crd_valid`` in c+4. The counter and the
-allocator's credit flag hold it from c+5, when the switch allocator can use it: the credit is
-usable again at the output 5 cycles after the flit was in its output register (the
-specification's limit). A flit sent on that credit is in the output register in c+7: one VC with
-``VC_DEPTH`` credits sustains ``VC_DEPTH / 7`` flits per cycle between two routers (0.57 at 4
-flits, 0.29 at 2), and a port with traffic on several VCs up to one flit per cycle. On a local
-port the loop depends on the NI's registers.
+c+1; at zero load it is granted there in c+2, and the downstream credit register returns its
+credit in c+3. The credit is not registered again on the link (``bsn_link_reg`` passes it back as
+a wire: it leaves a register in the downstream input unit and enters the upstream credit counter
+register), so it is on ``out_link.crd_valid`` in c+3, and the counter and the allocator's credit
+flag hold it from c+4, when the switch allocator can use it: the credit is usable again at the
+output 4 cycles after the flit was in its output register, within the specification's limit of 5.
+A flit sent on that credit is in the output register in c+6: one VC with ``VC_DEPTH`` credits
+sustains ``VC_DEPTH / 6`` flits per cycle between two routers (0.67 at 4 flits, 0.33 at 2), and a
+port with traffic on several VCs up to one flit per cycle. On a local port the NI's output or
+input register is the link stage and the loop is shorter (see the NI sections).
 
 The architecture's figure of 0.8 flits per cycle assumes a loop of 5 cycles from a flit's output
 register to the next flit on the same credit. Counted from the upstream switch allocation (cycle
-s), the loop here is 7 cycles: switch traversal (s+1), output register (s+2), link register and
-buffer write (s+3), downstream allocation (s+4), credit return register (s+5), link register
-(s+6), credit flag, so the next allocation on that credit is in s+7. Two cycles less would need a
-credit that the switch allocator uses in its arrival cycle and a credit return that is not
-registered in the router; the first puts a link input at the head of the allocation path, the
-second a grant at the head of the link (and of the NI's credit logic on the local port). In a
-first synthesized structure with the same-cycle credit use, the worst path (slack -481 ps) ran
-from a link's credit input through the allocation; so the loop stays at 7 and the rate at
-``VC_DEPTH / 7``, and a stream reaches a higher rate only over several VCs.
+s), the loop here is 6 cycles: switch traversal (s+1), output register (s+2), link register and
+buffer write (s+3), downstream allocation (s+4), credit return register (s+5), credit flag, so
+the next allocation on that credit is in s+6. One cycle less would need a credit that the switch
+allocator uses in its arrival cycle, which puts a link input at the head of the allocation path:
+in a first synthesized structure with that same-cycle credit use, the worst path (slack -481 ps)
+ran from a link's credit input through the allocation. So the loop stays at 6 and the rate at
+``VC_DEPTH / 6`` (listed in the known issues against the architecture's 0.8); a stream reaches
+a higher rate only over several VCs.
 
 Link register and mesh (bsn_link_reg, bsn_mesh)
 -----------------------------------------------
 
 ``bsn_link_reg`` registers every forward field (``valid`` reset, the others enable-only on
-``valid``) and the credit return (``crd_valid`` reset, ``crd_vc`` enable-only) one cycle each.
+``valid``) one cycle; the credit return passes back unregistered (see Credit round trip).
 ``bsn_mesh`` instantiates router (x, y) for node ``y * MESH_X + x``, a link register on each
 direction of each link between neighbours (E of (x, y) to W of (x+1, y), N of (x, y) to S of
 (x, y+1), and back), and connects ``local_in[n]`` and ``local_out[n]`` directly to the L port of
@@ -497,9 +498,9 @@ Figure (MEASURE lines of the test)       server-mesh         edge-pair
 zero-load head latency, 8 node pairs,    4 * H + 3 for every 4 * H + 3 for every
 every VC                                 pair (27 cycles     pair (11 cycles
                                          over 6 hops)        over 2 hops)
-single-VC stream of 5-flit packets       0.556 flits/cycle   0.286 flits/cycle
-across the mesh                          (VC_DEPTH / 7 =     (2 / 7 = 0.286)
-                                         0.571, less the
+single-VC stream of 5-flit packets       0.626 flits/cycle   0.334 flits/cycle
+across the mesh                          (VC_DEPTH / 6 =     (2 / 6 = 0.333)
+                                         0.667, less the
                                          start of the
                                          stream)
 random traffic, every node, 1 to 5       2,472 packets       672 packets

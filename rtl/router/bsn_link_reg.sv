@@ -1,8 +1,11 @@
 // bsn_link_reg: register stage of one link between two routers.
 // Function: every forward field of the flit is registered once (valid reset, the others loaded
-// only with valid), and the credit return is registered once in the opposite direction
-// (crd_valid reset, crd_vc loaded only with crd_valid).
-// Latency: one cycle forward, one cycle backward.
+// only with valid). The credit return passes back without a register: it already leaves the
+// downstream input unit from its credit return register, and it enters the upstream output unit's
+// credit counter register, so the backward path is register to register across the link.
+// Latency: one cycle forward, none backward. With the credit not registered again on the link,
+// a credit is usable 4 cycles after its flit was in the upstream output register, and one VC of
+// VC_DEPTH flits carries VC_DEPTH / 6 flits per cycle between two routers.
 // Handshakes: none beyond the link's (valid only; credit valid only).
 module bsn_link_reg (
     // Clock and synchronous reset
@@ -15,15 +18,12 @@ module bsn_link_reg (
 );
 
   logic valid_q;
-  logic crd_valid_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      valid_q     <= 1'b0;
-      crd_valid_q <= 1'b0;
+      valid_q <= 1'b0;
     end else begin
-      valid_q     <= up.valid;
-      crd_valid_q <= down.crd_valid;
+      valid_q <= up.valid;
     end
   end
 
@@ -36,13 +36,8 @@ module bsn_link_reg (
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (down.crd_valid) begin
-      up.crd_vc <= down.crd_vc;
-    end
-  end
-
   assign down.valid   = valid_q;
-  assign up.crd_valid = crd_valid_q;
+  assign up.crd_valid = down.crd_valid;
+  assign up.crd_vc    = down.crd_vc;
 
 endmodule
