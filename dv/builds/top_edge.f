@@ -1,0 +1,16 @@
+--timescale 1ps/1ps
+--coverage-user
+--no-sched-zero-delay
+-f rtl/bsn_edge_pair.f
+-f dv/assert/bsn_common_chk.f
+-f dv/assert/bsn_adapter_chk.f
+-f dv/assert/bsn_ini_ni_chk.f
+-f dv/assert/bsn_rob_chk.f
+-f dv/assert/bsn_tgt_ni_chk.f
+-f dv/assert/bsn_link_chk.f
+-f dv/agents/link/bsn_link.f
+-f dv/tb/common/bsn_tb_env.f
+dv/tb/common/bsn_tb_ni_link_probe.sv
+dv/tb/common/bsn_tb_ni_probe_bind.sv
+dv/tb/top_edge/bsn_tb_top_edge.sv
+--top-module bsn_tb_top_edge

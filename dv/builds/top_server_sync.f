@@ -1,0 +1,17 @@
+--timescale 1ps/1ps
+--coverage-user
+--no-sched-zero-delay
++define+BSN_TB_SYNC_INI=2
+-f rtl/bsn_server_mesh.f
+-f dv/assert/bsn_common_chk.f
+-f dv/assert/bsn_adapter_chk.f
+-f dv/assert/bsn_ini_ni_chk.f
+-f dv/assert/bsn_rob_chk.f
+-f dv/assert/bsn_tgt_ni_chk.f
+-f dv/assert/bsn_link_chk.f
+-f dv/agents/link/bsn_link.f
+-f dv/tb/common/bsn_tb_env.f
+dv/tb/common/bsn_tb_ni_link_probe.sv
+dv/tb/common/bsn_tb_ni_probe_bind.sv
+dv/tb/top_server/bsn_tb_top_server.sv
+--top-module bsn_tb_top_server

@@ -1,0 +1,72 @@
+// bsn_top_tests_pkg: the top-level tests and the selection of one by name (+test=<name>).
+package bsn_top_tests_pkg;
+  import bsn_tb_common_pkg::*;
+  import bsn_axi_agent_pkg::*;
+  import bsn_apb_agent_pkg::*;
+  import bsn_model_pkg::*;
+  import bsn_top_env_pkg::*;
+
+  `include "bsn_top_test.sv"
+  `include "bsn_test_rand_rw.sv"
+  `include "bsn_test_zero_load_rw.sv"
+  `include "bsn_test_same_id_reversed.sv"
+  `include "bsn_test_decerr_read.sv"
+  `include "bsn_test_decerr_write.sv"
+  `include "bsn_test_slverr.sv"
+  `include "bsn_test_reset_traffic.sv"
+  `include "bsn_test_narrow_split.sv"
+  `include "bsn_test_interleaved_r.sv"
+  `include "bsn_test_zero_load_latency.sv"
+  `include "bsn_test_read_stream.sv"
+
+  // The test named name, or null.
+  function automatic bsn_top_test create_test(string name, bsn_top_env env);
+    case (name)
+      "rand_rw": begin
+        bsn_test_rand_rw t = new(env);
+        return t;
+      end
+      "zero_load_rw": begin
+        bsn_test_zero_load_rw t = new(env);
+        return t;
+      end
+      "same_id_reversed": begin
+        bsn_test_same_id_reversed t = new(env);
+        return t;
+      end
+      "decerr_read": begin
+        bsn_test_decerr_read t = new(env);
+        return t;
+      end
+      "decerr_write": begin
+        bsn_test_decerr_write t = new(env);
+        return t;
+      end
+      "slverr": begin
+        bsn_test_slverr t = new(env);
+        return t;
+      end
+      "reset_traffic": begin
+        bsn_test_reset_traffic t = new(env);
+        return t;
+      end
+      "narrow_split": begin
+        bsn_test_narrow_split t = new(env);
+        return t;
+      end
+      "interleaved_r": begin
+        bsn_test_interleaved_r t = new(env);
+        return t;
+      end
+      "zero_load_latency": begin
+        bsn_test_zero_load_latency t = new(env);
+        return t;
+      end
+      "read_stream": begin
+        bsn_test_read_stream t = new(env);
+        return t;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage
