@@ -79,7 +79,7 @@ elab:
 formal:
 	@bash dv/scripts/run_formal.sh
 
-# make synth: one server-mesh router synthesized for ASAP7 and timed at the slow corner
+# make synth: every distinct server-mesh unit synthesized for ASAP7 and timed at the slow corner
 synth:
 	@bash syn/synth.sh
 

@@ -463,25 +463,7 @@ specification (``dv/tb/router/``, ``dv/tb/mesh/``).
 Verification and measurements
 -----------------------------
 
-Synthesis and timing (``make synth``, run once on this RTL): router (1, 1) of server-mesh (five
-ports, 128-bit flits, 4-flit VCs, ``SA_AGE_BOUND`` 16) through the OpenROAD flow's synthesis for
-ASAP7 (slang front end), then OpenSTA on the netlist at the slow corner (SS liberty, 0.63 V,
-100 C) with ``syn/bsn_router.sdc`` (``noc_clk`` 1.6 ns, 320 ps input and output delays on every
-port), ideal clock, before placement (the reset net, unbuffered until placement, is excluded).
-
-===================================  ===========================================================
-Figure                               Result
-===================================  ===========================================================
-worst setup slack, slow corner       +74.3 ps (arrival 1507.2 ps, required 1581.5 ps), total
-                                     negative slack 0
-worst path                           the VC state register of an input VC of port S through VA,
-                                     both switch allocators and the grant combination into the
-                                     speculative first-stage pointer of port S
-cell area                            10,703 um2, of which 46 percent in flops
-===================================  ===========================================================
-
-Not run: placement and routing, the fast corner, hold timing, the edge-pair routers (three
-ports, a subset of the same logic).
+Synthesis and timing: see the section "Synthesis results (make synth)" below.
 
 Lint and elaboration (run on this RTL): ``verilator --lint-only -Wall`` and slang (the project's
 flags) clean on ``bsn_mesh`` at both configurations through the wrapper ``dv/lint/
@@ -510,3 +492,35 @@ node and cycle
 
 Not run here: saturation throughput, the age bound under a flood, reset under traffic,
 coverage; these are the router and mesh testbenches' tests.
+
+Synthesis results (make synth)
+------------------------------
+
+Run: ``make synth`` (``syn/synth.sh``, unit ``router``), on the RTL of this page. Router (1, 1)
+of server-mesh, which has all five ports (128-bit flits, 4-flit VCs, ``SA_AGE_BOUND`` 16), in the
+flat-port wrapper ``syn/router/bsn_router_synth_top.sv``: the OpenROAD flow's synthesis step for
+ASAP7 (Yosys, slang front end, mapping to the RVT cells with a delay target of 1.6 ns), then
+OpenSTA on the netlist at the slow corner (SS liberty, 0.63 V, 100 C) with
+``syn/router/bsn_router.sdc``: ``noc_clk`` 1.6 ns, 320 ps (20 percent) input and output delay on
+every port, the reset input excluded (before placement it is one unbuffered net).
+
+===================================  ===========================================================
+Figure                               Result
+===================================  ===========================================================
+cells                                77,721
+cell area                            10,703.1 um2, of which 46 percent in flops
+worst setup slack, ``noc_clk``       +74.3 ps (arrival 1507.2 ps, required 1581.5 ps), total
+                                     negative slack 0: 1.6 ns is met
+worst path                           from a VC state register of input port S
+                                     (``g_in[3].u_input.g_vc[1].state_q``) through VC allocation,
+                                     both switch allocators and the grant combination into the
+                                     speculative first-stage arbiter pointer of port S
+                                     (``u_sw_alloc.g_in[3].u_sp_arb.ptr_q``); 28 cells in series,
+                                     buffers included
+===================================  ===========================================================
+
+The figures are those of the first ``make synth`` of the router (same cells, area and slack).
+What this is not: timing before placement with ideal clocks and no wire parasitics (pin loads
+only), so neither clock skew nor wires nor the buffering that placement adds are in it; the slow
+corner only (no fast corner, no hold check); no placement, clock tree or routing. The edge-pair
+routers (three ports, a subset of the same logic) are not synthesized by ``make synth``.

@@ -11,3 +11,9 @@ create_clock -name noc_clk -period $clk_period [get_ports clk]
 
 set_input_delay  $io_delay -clock noc_clk [delete_from_list [all_inputs] [get_ports clk]]
 set_output_delay $io_delay -clock noc_clk [all_outputs]
+
+# Reset: before placement the reset is one unbuffered net to every control flop (its buffer tree
+# is built at placement), so its pre-placement delay means nothing. These constraints are for the
+# pre-placement timing of make synth; a layout run must time the reset instead (without this
+# exception, once the buffer tree exists).
+set_false_path -from [get_ports rst]

@@ -1,11 +1,11 @@
 # OpenROAD flow settings for the synthesis and timing of one bsn_router at server-mesh parameters
 # (router (1, 1) of the 4 x 4 mesh: five ports, 128-bit flits, 4-flit VCs). syn/synth.sh passes
-# REPO (the repository root) and VERILOG_FILES (rtl/bsn_router.f expanded, and the wrapper).
+# REPO (the repository root) and VERILOG_FILES (files.f expanded).
 export PLATFORM            = asap7
 export DESIGN_NAME         = bsn_router_synth_top
 export DESIGN_NICKNAME     = bsn_router
 
-export SDC_FILE            = $(REPO)/syn/bsn_router.sdc
+export SDC_FILE            = $(REPO)/syn/router/bsn_router.sdc
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
