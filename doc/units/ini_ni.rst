@@ -381,5 +381,70 @@ random order.
   them, the credit counter's checker stops the run first), W accepted before its AW
   (``a_w_after_aw``), an unmapped read injected into the network (``a_head_tag``).
 
-Not run: the end-to-end tests through the mesh (another engineer's), coverage, formal, synthesis
-and layout beyond the estimate above.
+Not run: the end-to-end tests through the mesh (another engineer's), coverage, formal, layout.
+Synthesis: see the next section.
+
+Synthesis results (make synth)
+------------------------------
+
+Run: ``make synth`` (``syn/synth.sh``, unit ``ini_ni``). ``bsn_ini_ni`` at server-mesh
+parameters, the 128-bit initiator at node (0, 1) (``INI_INDEX`` 2), with the region table and
+memory set of ``bsn_cfg_server_mesh_pkg``, 64 reorder-buffer slots and 16 ID tracker entries, in
+the flat-port wrapper ``syn/ini_ni/bsn_ini_ni_synth_top.sv``. The file list is ``rtl/bsn_ni.f``
+with the ASAP7 common cells (``rtl/bsn_common_asap7.f``): the reorder buffer's data RAM (1024 x
+130) goes through ``rtl/tech/asap7/bsn_ram_1r1w.sv`` onto 24 ``fakeregfile_128x64`` macros (8
+rows of 3), whose LEF and liberty files are the flow's ``ADDITIONAL_LEFS`` and
+``ADDITIONAL_LIBS``. The OpenROAD flow's synthesis step for ASAP7 (Yosys, slang front end, mapping
+to the RVT cells with a delay target of 1.6 ns) keeps the reorder buffer as one level of hierarchy
+(``SYNTH_KEEP_MODULES``), so that its share is reported; OpenSTA then times the netlist at the
+slow corner (SS liberty, 0.63 V, 100 C) with ``syn/ini_ni/bsn_ini_ni.sdc``: ``noc_clk`` 1.6 ns,
+320 ps (20 percent) input and output delay on every port, the reset input excluded (before
+placement it is one unbuffered net). The macros have one liberty model (typical, 0.7 V, 25 C),
+used at the slow corner as well.
+
+===================================  ===========================================================
+Figure                               Result
+===================================  ===========================================================
+cells                                62,876, of which 50,795 in the reorder buffer
+cell area                            14,341.8 um2: reorder buffer 12,686.7 um2 (6,604.5 um2 of
+                                     it the 24 macros), the rest of the NI 1,655.1 um2; flops
+                                     2,529.3 um2
+worst setup slack, ``noc_clk``       -744.3 ps (arrival 2325.3 ps, required 1581.0 ps), total
+                                     negative slack -144,550 ps: **1.6 ns is missed**
+worst path                           from the reorder buffer's ingress flit-valid register (its
+                                     name is lost in synthesis; it is loaded from
+                                     ``net_in.valid``) through the bypass check and the R
+                                     release decision (``bsn_rob_rel_r``) to the RAM read
+                                     address, then through the release-beat update into a
+                                     release-beat counter (``u_beats.rel_beat``,
+                                     ``bsn_rob_beats``); 26 cells in series, buffers included
+===================================  ===========================================================
+
+In that path one stage takes 795 ps: a bit of the RAM read address (``ram_rd_addr``) drives the
+address pins of all 24 macros and three gates from one ``INVx1`` (122 fF, 1.7 ns slew). Before
+placement the flow has not buffered that net; how much of the miss the buffering of placement
+would remove was not measured. The endpoints that miss, grouped by register (the worst path of
+each group; queried by hand with OpenSTA on the netlist of the ``make synth`` run):
+
+===========================================  =========  =========  =====  ======================
+Endpoint group                               Endpoints  Slack      Depth  From
+===========================================  =========  =========  =====  ======================
+``u_rob.u_beats.rel_beat``                   256        -744.3 ps  26     ingress flit valid
+``u_rob.u_beats.slot_ready``                 64         -736.0 ps  26     ingress flit valid
+``u_rob.u_slots.free_slot``                  6          -439.1 ps  42     request-path register
+``u_rob.u_rel_r.rd_slot_q``                  1          -407.8 ps  21     ingress flit valid
+``u_rob.u_slots.free_valid``                 1          -288.9 ps  37     request-path register
+macro read address pins (``raddr_in``)       120        -171.1 ps  20     ingress flit valid
+``u_rob.u_order_b.next_q``                   30         -8.8 ps    35     request-path register
+===========================================  =========  =========  =====  ======================
+
+The paths from the ingress flit valid all pass the RAM read address net. The others do not: they
+run from a register of the request path outside the reorder buffer (name lost in synthesis)
+through the slot allocation (``rob_slot.alloc_valid``, decided by ``bsn_ini_alloc`` in the same
+cycle) into the next free map, the first-free search and its encoder (``bsn_rob_slots``), up to
+42 cells in series, with no stage above 95 ps: that miss of 439 ps is in the logic itself. This
+page records the misses; the RTL is unchanged.
+
+What this is not: timing before placement with ideal clocks and no wire parasitics (pin loads
+only), so neither clock skew nor wires nor the buffering of placement are in it; the slow corner
+only (no fast corner, no hold check); no placement, clock tree or routing.

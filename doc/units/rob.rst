@@ -319,8 +319,46 @@ designer ran:
   while 500 random transactions are in flight, then 500 more) passes at both sizes. All nine
   pass; further runs of ``smoke_random`` with seeds 2 to 5 and three settings of backpressure and
   response delay also passed.
-- Not run: formal proofs, coverage, ``make synth`` (which does not yet cover this unit), a
-  top-level test with the initiator NI. A pre-placement synthesis outside the project flow, at
+- Not run: formal proofs, coverage, a top-level test with the initiator NI (``make synth``: see
+  the next section). A pre-placement synthesis outside the project flow, at
   server-mesh parameters with the data RAM replaced by a register model, met 1.6 ns at the slow
   corner with 178 ps of slack (about 50,000 cells without the RAM); its worst paths are the R
   release decision into the R list heads and the RAM read address, and the free-slot search.
+
+Synthesis results (make synth)
+------------------------------
+
+The reorder buffer is synthesized inside the initiator NI (``make synth``, unit ``ini_ni``; the
+run, its settings and the NI's figures are in the initiator NI's section "Synthesis results
+(make synth)"): server-mesh parameters (64 slots, 128-bit flits, 16 streams), the data RAM (1024
+x 130) on 24 ``fakeregfile_128x64`` macros through the ASAP7 RAM wrapper, the reorder buffer kept
+as one level of hierarchy so that the flow's area report gives its share. Slow corner (SS
+liberty; the macros' one typical model), ideal clock, before placement:
+
+===================================  ===========================================================
+Figure                               Result
+===================================  ===========================================================
+cells                                50,795 (81 percent of the NI's 62,876)
+cell area                            12,686.7 um2 (88 percent of the NI's 14,341.8 um2), of which
+                                     6,604.5 um2 the 24 macros and 1,841.1 um2 flops
+worst setup slack, ``noc_clk``       -744.3 ps: **1.6 ns is missed**; every endpoint that misses
+                                     in the NI is in this unit
+worst path                           from the ingress flit-valid register (name lost in
+                                     synthesis, loaded from ``net_in.valid``) through the bypass
+                                     check and the R release decision to the RAM read address,
+                                     then through the release-beat update into
+                                     ``u_beats.rel_beat``; 26 cells in series, buffers included
+===================================  ===========================================================
+
+Two kinds of path miss. The first, from the ingress flit valid, passes the RAM read address,
+a bit of which drives the address pins of all 24 macros from one gate, unbuffered before
+placement (one stage of 795 ps in the worst path): release-beat counters -744.3 ps, slot ready
+bits -736.0 ps, ``u_rel_r.rd_slot_q`` -407.8 ps, the macros' read address pins -171.1 ps. The
+second comes from the request path through the slot allocation of the same cycle into the next
+free map, the first-free search and its encoder: ``free_slot`` -439.1 ps (42 cells), ``free_valid``
+-288.9 ps, ``u_order_b.next_q`` -8.8 ps. The earlier estimate above (+178 ps) replaced the RAM
+by registers and ran outside the project flow; ``make synth`` is the reference. The RTL is
+unchanged; the misses stand as measured.
+
+What this is not: timing before placement with ideal clocks and no wire parasitics (pin loads
+only); the slow corner only (no fast corner, no hold check); no placement, clock tree or routing.
