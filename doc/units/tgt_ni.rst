@@ -359,5 +359,39 @@ worst path ends at          a beat-valid flag of the    a write pointer of the
                             write data buffer           write data buffer
 ==========================  ==========================  ==========================
 
-``make synth`` does not include the target NI yet. Not run yet: the unit inside the top level,
-coverage with exclusions as a make target, formal proofs, placement and routing.
+``make synth`` now measures the server-mesh column (next section). Not run yet: the unit inside
+the top level, coverage with exclusions as a make target, formal proofs, placement and routing.
+
+Synthesis results (make synth)
+------------------------------
+
+Run: ``make synth`` (``syn/synth.sh``, unit ``tgt_ni``). ``bsn_tgt_ni`` at server-mesh
+parameters, the memory target at node (1, 0): 128-bit flits and AXI data, ``TGT_ID_W`` 8, 32
+tracker entries of which 4 reserved for the high class, 4-flit VCs, in the flat-port wrapper
+``syn/tgt_ni/bsn_tgt_ni_synth_top.sv``. The file list is ``rtl/bsn_ni.f`` with the ASAP7 common
+cells (``rtl/bsn_common_asap7.f``): the write data buffer (32 x 144) goes through the ASAP7 RAM
+wrapper onto four ``fakeregfile_32x46`` macros, whose LEF and liberty files are the flow's
+``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. The OpenROAD flow's synthesis step for ASAP7 (Yosys,
+slang front end, mapping to the RVT cells with a delay target of 1.6 ns), then OpenSTA at the
+slow corner (SS liberty, 0.63 V, 100 C; the macros' one typical model) with
+``syn/tgt_ni/bsn_tgt_ni.sdc``: ``noc_clk`` 1.6 ns, 320 ps (20 percent) input and output delay on
+every port, the reset input excluded (before placement it is one unbuffered net).
+
+===================================  ===========================================================
+Figure                               Result
+===================================  ===========================================================
+cells                                21,045
+cell area                            3,331.0 um2, of which 329.7 um2 the four macros and
+                                     1,446.0 um2 flops
+worst setup slack, ``noc_clk``       +583.9 ps, total negative slack 0: 1.6 ns is met
+worst path                           from a write pointer of the write data buffer (name lost in
+                                     synthesis; it loads from itself) through the RAM write
+                                     address (``u_wdb.g_ram.u_ram.wr_addr``) into a beat-valid
+                                     flag (``u_wdb.beat_vld_q``); 18 cells in series, buffers
+                                     included
+===================================  ===========================================================
+
+The figures equal those of the hand run above (21,045 cells, +584 ps). What this is not: timing
+before placement with ideal clocks and no wire parasitics (pin loads only); the slow corner only
+(no fast corner, no hold check); no placement, clock tree or routing; the edge-pair target NI is
+not in ``make synth``.
