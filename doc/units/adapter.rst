@@ -275,8 +275,9 @@ entry and a one-hot mux, between registers.
 A synthesis-only check was run by hand (the OpenROAD flow's synthesis step for ASAP7, then
 OpenSTA at the slow corner, ideal clock, 1.6 ns period, 20 % of the period as input and output
 delay on every port, ``ID_W`` = 4, ``SYNC`` = 1): 128 to 64 downsizer, worst setup slack
-+632 ps, 1879 um2; 64 to 128 upsizer, +723 ps, 1127 um2. There is no make target for it yet,
-and nothing was placed or routed.
++632 ps, 1879 um2; 64 to 128 upsizer, +723 ps, 1127 um2. Nothing was placed or routed. The
+two asynchronous server-mesh forms are measured by ``make synth`` (section "Synthesis results
+(make synth)").
 
 Verification
 ------------
@@ -319,3 +320,49 @@ random order and interleaves R beats of different IDs. Results, seed 1:
 Five one-line faults planted by hand in the converters and the tracker were each reported by
 ``adapter_rand`` or ``adapter_edge``. Not run: reset under traffic, clock ratios other than
 400/625 MHz, ``ID_W`` = 8, the adapter inside the full NoC, formal proofs, coverage.
+
+Synthesis results (make synth)
+------------------------------
+
+Run: ``make synth`` (``syn/synth.sh``, units ``adapter_128`` and ``adapter_64``). The two
+server-mesh forms of ``bsn_axi_adapter``, both asynchronous (``SYNC`` = 0), NI side 128 bits,
+``ID_W`` 8 (``AXI_ID_W``), ``FIFO_DEPTH`` 8: the agent side at 128 bits (no width conversion) and
+at 64 bits (upsizer on ``agent_clk``), in one flat-port wrapper
+``syn/adapter/bsn_adapter_synth_top.sv`` whose ``AGENT_W`` each unit's ``config.mk`` sets. The
+OpenROAD flow's synthesis step for ASAP7 (Yosys, slang front end, mapping to the RVT cells with a
+delay target of 1.6 ns), then OpenSTA at the slow corner (SS liberty, 0.63 V, 100 C) with
+``syn/adapter/bsn_adapter.sdc``: ``agent_clk`` 2.5 ns (400 MHz) on the agent-side ports,
+``noc_clk`` 1.6 ns (625 MHz) on the NI-side ports, input and output delays of 20 percent of the
+period of each port's clock, both reset inputs excluded (before placement each is one unbuffered
+net). The two clocks are asynchronous clock groups in the SDC: every path between them runs
+through the gray-pointer FIFOs of ``bsn_axi_cdc`` (gray pointers into two-flop synchronizers, the
+FIFO array into the read side's output register), where a setup check between unrelated edges
+means nothing. ``syn/sta.tcl`` then times those crossing paths on their own against a maximum
+delay of one ``noc_clk`` period (1.6 ns), the bound that ``bsn_async_fifo`` asks for.
+
+==================================  ==========================  ==========================
+Figure                              128 to 128 (adapter_128)    64 to 128 (adapter_64)
+==================================  ==========================  ==========================
+cells                               20,521                      27,057
+cell area (um2)                     2,911.8, 52 percent flops   4,008.7, 52 percent flops
+worst setup slack, ``noc_clk``      +997.9 ps, 6 cells: from    +928.0 ps, 10 cells: from
+                                    input ``ni_rvalid`` to the  input ``ni_awready`` to the
+                                    R FIFO's write gray         AW FIFO's empty flag
+                                    pointer
+worst setup slack, ``agent_clk``    +1707.0 ps, 7 cells: from   +1485.0 ps, 12 cells: from
+                                    input ``agent_rready`` to   input ``agent_awsize`` to
+                                    the R FIFO's output         the upsizer's AW output
+                                    register                    register
+crossing ``agent_clk`` to           +1322.9 ps, 5 cells: AR     +1288.6 ps, 6 cells: AR
+``noc_clk``, against 1.6 ns         FIFO array to its output    FIFO array to its output
+                                    register                    register
+crossing ``noc_clk`` to             +1322.8 ps, 5 cells: B      +1289.0 ps, 6 cells: R
+``agent_clk``, against 1.6 ns       FIFO array to its output    FIFO array to its output
+                                    register                    register
+==================================  ==========================  ==========================
+
+Both forms meet both clocks, and every crossing path is within one ``noc_clk`` period. What
+this is not: timing before placement with ideal clocks and no wire parasitics (pin loads only);
+the slow corner only (no fast corner, no hold check); no placement, clock tree or routing; no
+CDC structure check beyond these timing reports. The synchronous forms and the edge-pair forms
+(32 to 64 asynchronous, 128 to 64 and 64 to 64 synchronous) are not in ``make synth``.
