@@ -48,3 +48,43 @@ Software
 driver: ``bsn_init`` (identification check, low-class cap, log clear, interrupt enable),
 ``bsn_err_log_read``, ``bsn_err_log_clear`` and ``bsn_irq_service``. ``make lint`` compiles it as
 C99 with warnings as errors; it is not run against the RTL.
+
+Synthesis results (make synth)
+------------------------------
+
+Run: ``make synth`` (``syn/synth.sh``, unit ``regblock``). ``bsn_regblock`` at server-mesh
+parameters (12 initiators, 4 targets, 4 x 4 mesh, 128-bit flits, configuration identifier 0), APB4
+with 12-bit addresses and 32-bit data, in the flat-port wrapper
+``syn/regblock/bsn_regblock_synth_top.sv``. The OpenROAD flow's synthesis step for ASAP7 (Yosys,
+slang front end, mapping to the RVT cells with a delay target of 1.6 ns), then OpenSTA at the
+slow corner (SS liberty, 0.63 V, 100 C) with ``syn/regblock/bsn_regblock.sdc``: ``apb_clk`` 10 ns
+(100 MHz) on the APB ports and ``irq``, ``noc_clk`` 1.6 ns (625 MHz) on the decode-error inputs
+and ``tgt_lo_cap``, input and output delays of 20 percent of the period of each port's clock,
+both reset inputs excluded (before placement each is one unbuffered net). The two clocks are
+asynchronous clock groups in the SDC: every path between them runs through the two handshake
+bundle synchronizers (request and acknowledge into two-flop synchronizers, the word held stable
+in its source register into its destination register). ``syn/sta.tcl`` then times those crossing
+paths on their own against a maximum delay of one ``noc_clk`` period (1.6 ns).
+
+===================================  ===========================================================
+Figure                               Result
+===================================  ===========================================================
+cells                                5,330
+cell area                            790.1 um2, of which 52 percent in flops
+worst setup slack, ``noc_clk``       +899.3 ps, 13 cells: from an event-valid register of the
+                                     error log (``u_err_log.ev_valid_q``) to its saturating
+                                     error count (``u_err_log.snap_count``)
+worst setup slack, ``apb_clk``       +5588.3 ps, 11 cells: from input ``paddr`` through the read
+                                     multiplexer to output ``prdata`` (zero-wait read, within
+                                     the access phase)
+crossing ``noc_clk`` to ``apb_clk``  +1422.0 ps against 1.6 ns, 2 cells: snapshot word, source
+                                     register to destination register
+crossing ``apb_clk`` to ``noc_clk``  +1421.8 ps against 1.6 ns, 2 cells: control word, source
+                                     register to destination register
+===================================  ===========================================================
+
+Both clocks are met and every crossing path is within one ``noc_clk`` period. What this is not:
+timing before placement with ideal clocks and no wire parasitics (pin loads only); the slow
+corner only (no fast corner, no hold check); no placement, clock tree or routing; no CDC
+structure check beyond these timing reports; the edge-pair register block is not in
+``make synth``.

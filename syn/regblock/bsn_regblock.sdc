@@ -1,0 +1,36 @@
+# Timing constraints of one bsn_regblock (synthesis wrapper bsn_regblock_synth_top), ASAP7 units
+# (ps). apb_clk at 100 MHz on the APB4 port and the interrupt, noc_clk at 625 MHz on the
+# decode-error event inputs (from the initiator NIs' registers) and the low-class cap output (to
+# the target NIs). The input and output delays, 20 percent of the period of each port's clock,
+# leave the block and its neighbour each their share of the cycle.
+current_design bsn_regblock_synth_top
+
+# clk_period is the faster clock; the flow also reads it as the delay target of its mapping.
+set clk_period 1600
+set apb_period 10000
+
+create_clock -name noc_clk -period $clk_period [get_ports noc_clk]
+create_clock -name apb_clk -period $apb_period [get_ports apb_clk]
+
+set_input_delay  [expr {$apb_period * 0.2}] -clock apb_clk \
+    [get_ports {apb_rst psel penable pwrite paddr* pwdata* pstrb* pprot*}]
+set_output_delay [expr {$apb_period * 0.2}] -clock apb_clk \
+    [get_ports {prdata* pready pslverr irq}]
+set_input_delay  [expr {$clk_period * 0.2}] -clock noc_clk \
+    [get_ports {noc_rst decerr_valid* decerr_info*}]
+set_output_delay [expr {$clk_period * 0.2}] -clock noc_clk [get_ports tgt_lo_cap*]
+
+# Clock crossing: the two clocks have no phase relation, and every path between them runs
+# through the two handshake bundle synchronizers (bsn_hs_sync: error-log snapshots to apb_clk,
+# control word to noc_clk): the request and acknowledge levels into their two-flop synchronizers,
+# and the word, held stable in its source register from before the request until the
+# acknowledge, into its destination register. A setup check between unrelated edges means nothing
+# there, so the clocks are asynchronous groups. syn/sta.tcl checks those same paths against one
+# noc_clk period.
+set_clock_groups -asynchronous -name apb_noc_async -group apb_clk -group noc_clk
+
+# Reset: before placement each reset is one unbuffered net to every control flop of its domain
+# (its buffer tree is built at placement), so its pre-placement delay means nothing. These
+# constraints are for the pre-placement timing of make synth; a layout run must time the resets
+# instead (without this exception, once the buffer trees exist).
+set_false_path -from [get_ports {apb_rst noc_rst}]

@@ -1,0 +1,75 @@
+// bsn_regblock_synth_top: flat-port wrapper of one bsn_regblock for synthesis and timing.
+// Function: brings every signal of the register block's APB4 port (apb_clk) out to flat ports,
+// with its noc_clk-side ports (decode-error events of every initiator NI, the target NIs'
+// low-class cap) and its interrupt. Parameters: server-mesh (bsn_cfg_server_mesh_pkg): 12
+// initiators, 4 targets, 4 x 4 mesh, 128-bit flits, configuration identifier 0.
+// Latency: that of bsn_regblock. Handshakes: APB4 setup and access phases.
+module bsn_regblock_synth_top
+  import bsn_pkg::*;
+  import bsn_cfg_server_mesh_pkg::*;
+#(
+    parameter int unsigned APB_ADDR_W = 12,
+    parameter int unsigned APB_DATA_W = 32
+) (
+    // APB4 port (apb_clk domain): clock and synchronous reset
+    input  logic                             apb_clk,
+    input  logic                             apb_rst,
+    // APB4 port: requests
+    input  logic                             psel,
+    input  logic                             penable,
+    input  logic                             pwrite,
+    input  logic          [  APB_ADDR_W-1:0] paddr,
+    input  logic          [  APB_DATA_W-1:0] pwdata,
+    input  logic          [APB_DATA_W/8-1:0] pstrb,
+    input  logic          [             2:0] pprot,
+    // APB4 port: responses
+    output logic          [  APB_DATA_W-1:0] prdata,
+    output logic                             pready,
+    output logic                             pslverr,
+    // noc_clk domain: clock and synchronous reset
+    input  logic                             noc_clk,
+    input  logic                             noc_rst,
+    // noc_clk domain: decode-error events of the initiator NIs, low-class cap to the target NIs
+    input  logic          [     NUM_INI-1:0] decerr_valid,
+    input  decerr_event_t [     NUM_INI-1:0] decerr_info,
+    output logic          [             7:0] tgt_lo_cap,
+    // Interrupt (apb_clk domain, level)
+    output logic                             irq
+);
+
+  bsn_apb_if #(
+      .ADDR_W(APB_ADDR_W),
+      .DATA_W(APB_DATA_W)
+  ) apb ();
+
+  assign apb.psel    = psel;
+  assign apb.penable = penable;
+  assign apb.pwrite  = pwrite;
+  assign apb.paddr   = paddr;
+  assign apb.pwdata  = pwdata;
+  assign apb.pstrb   = pstrb;
+  assign apb.pprot   = pprot;
+  assign prdata      = apb.prdata;
+  assign pready      = apb.pready;
+  assign pslverr     = apb.pslverr;
+
+  bsn_regblock #(
+      .NUM_INI  (NUM_INI),
+      .NUM_TGT  (NUM_TGT),
+      .MESH_X   (MESH_X),
+      .MESH_Y   (MESH_Y),
+      .FLIT_W   (FLIT_W),
+      .CONFIG_ID(0)
+  ) u_regblock (
+      .apb_clk     (apb_clk),
+      .apb_rst     (apb_rst),
+      .apb         (apb),
+      .noc_clk     (noc_clk),
+      .noc_rst     (noc_rst),
+      .decerr_valid(decerr_valid),
+      .decerr_info (decerr_info),
+      .tgt_lo_cap  (tgt_lo_cap),
+      .irq         (irq)
+  );
+
+endmodule
