@@ -1,16 +1,66 @@
 Known issues
 ============
 
-Each line: what, and why. Tests listed here run in ``make test`` and are reported, but do not
-fail it (``dv/tests/known_failures.list``).
+One line each: what, and why. Tests listed in ``dv/tests/known_failures.list`` run in
+``make test`` and are reported, but do not fail it.
+
+Failing tests and missed targets
+--------------------------------
+
+* ``mesh_server credit_loop``: one VC carries 0.656 flits per cycle between two routers against
+  the architecture's 0.8 (``make test``, mesh test ``credit_loop``). A credit is usable 4 cycles
+  after its flit left the output register (within the limit of 5), but a flit sent on it reaches
+  the output register 2 cycles later, so the loop is 6 cycles (``VC_DEPTH / 6``); using a credit
+  in its arrival cycle missed 1.6 ns in synthesis. A stream reaches a higher rate only over
+  several VCs.
+* ``mesh_edge credit_loop``: the same loop at edge-pair, 0.335 flits per cycle against 0.4.
+
+* ``make synth`` ``ini_ni``: the initiator NI misses 1.6 ns at the slow corner before placement
+  by 744 ps, all in its reorder buffer: the R release decision into the RAM read address and the
+  release-beat counters (a read-address bit also drives all 24 register-file macros unbuffered
+  before placement), and the slot allocation into the free-slot search (-439 ps). The other
+  units meet their clocks (``make synth``: router +74 ps, target NI +584 ps, adapters +928 ps and
+  more, register block +899 ps).
 
 Features not yet built
 ----------------------
 
 * QoS regulators (token buckets, outstanding limits, AxQOS override, urgency escalation, shadow
-  registers with commit) and their registers and counters: not built in this release.
-* Adaptive response routing, the congestion monitor and the adaptive route selector: not built;
-  both response VCs route XY.
+  registers with commit) and their registers and byte and stall counters.
+* Adaptive response routing, the congestion monitor and the adaptive route selector: both
+  response VCs route XY; the route field, VC classes and candidate filter are in their final form.
 * The hotspot target (a regulated high-priority initiator receiving at least 90 percent of its
   share): not measured, as the regulators are not built.
-* coverage, formal (beyond the common cells), mutants and pnr flows: not run.
+* Sign-off flows not run: coverage closure (90 percent lines and branches), formal beyond the
+  common cells, the mutant table, ``make pnr`` of edge-pair and gate-level simulation.
+
+Weaknesses found by tests, probes or review
+-------------------------------------------
+
+* Width and clock adapter: with single-beat reads only, an asynchronous upsizer port returns
+  0.68 R beats per agent cycle (its 8-entry response tracker is shorter than the round trip
+  through both FIFOs); reads of two beats or more run at one beat per cycle.
+* Width and clock adapter: an asynchronous downsizer (no shipped configuration has one) issues at
+  most one NI beat per agent_clk cycle.
+* Router: the VC allocator's priority manager works from the previous cycle's state, so a head in
+  its first allocation cycle is not coordinated with other heads (except by the escape-VC
+  reservation).
+* Target NI: one read-response packet is open at a time; a subordinate that changes RID on every
+  beat makes every beat its own two-flit packet, and R runs at half rate.
+* Target NI: AW is issued when the request header is accepted, before its write data has
+  arrived; a slow writer delays the W data of later writes to the same subordinate.
+* Initiator NI: requests leave each direction's input FIFO in order, so a read blocked on a full
+  queue of one request VC also holds reads for the other VC; a write packet holds its VC while
+  its W beats after the first lag; the two request VCs share the link round-robin (the high
+  class is not favoured at injection).
+* Reorder buffer at edge-pair: the data RAM is 128 x 66 bits (data and RRESP), which the ASAP7
+  wrapper maps onto two 128 x 64 register-file macros where the architecture counts one.
+* Register block: an error that reaches the noc_clk log before a clear has crossed from
+  apb_clk is cleared with the old one (window measured by the register tests: 11.7 ns at
+  noc_clk 625 MHz).
+* Clock crossings: metastability is not modelled in simulation and no CDC tool is run; the
+  crossings use only the common cells.
+* Verilator is two-state: the testbenches' X checks have no effect there; the gate-level run
+  from X in Icarus is not done.
+* CI time: the simulation builds of the 16-router configurations take several minutes each; the
+  whole of ``make lint test elab`` is above the ten-minute aim on two cores.
