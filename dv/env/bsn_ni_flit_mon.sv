@@ -16,9 +16,10 @@ class bsn_ni_flit_mon extends bsn_link_pkg::bsn_link_listener;
   bsn_top_cov_base           cov;
   bsn_tb_flit_port           port;
   bsn_link_pkg::bsn_link_mon lmon;
-  protected int              credit_out[bsn_pkg::NUM_VCS];
+  protected int              credit_out [bsn_pkg::NUM_VCS];
   protected longint          cyc;
-  int unsigned               n_pkts    [               4];
+  protected bit              reset_seen;
+  int unsigned               n_pkts     [               4];
 
   function new(virtual bsn_tb_flit_if vif, bsn_noc_cfg cfg, bsn_top_cov_base cov);
     this.vif = vif;
@@ -50,10 +51,13 @@ class bsn_ni_flit_mon extends bsn_link_pkg::bsn_link_listener;
 
   function void sample ();
     cyc++;
-    if (vif.rst) begin
+    if (vif.rst === 1'b1) begin
+      reset_seen = 1'b1;
       clear();
       return;
     end
+    // Before its first reset a link carries whatever the flops started with.
+    if (!reset_seen) return;
     if ($isunknown(vif.valid) || $isunknown(vif.crd_valid)) begin
       err("X on valid or crd_valid");
       return;

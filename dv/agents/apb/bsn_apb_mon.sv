@@ -6,7 +6,8 @@ class bsn_apb_mon;
   string               name;
   bsn_apb_vif_t        vif;
   bsn_clk_vif_t        cif;
-  bsn_apb_txn          seen      [$];
+  bsn_apb_txn          seen       [$];
+  protected bit        reset_seen;
   protected bit        in_setup;
   protected bit        in_access;
   protected bit [47:0] ctl;
@@ -30,11 +31,13 @@ class bsn_apb_mon;
 
   function void sample ();
     bsn_apb_txn t;
-    if (cif.rst) begin
-      in_setup  = 0;
-      in_access = 0;
+    if (cif.rst === 1'b1) begin
+      reset_seen = 1;
+      in_setup   = 0;
+      in_access  = 0;
       return;
     end
+    if (!reset_seen) return;
     if ($isunknown({vif.psel, vif.penable})) bsn_tb_log::error(name, "X on PSEL or PENABLE");
     if (vif.penable && !(in_setup || in_access))
       bsn_tb_log::error(name, "PENABLE without a setup phase");

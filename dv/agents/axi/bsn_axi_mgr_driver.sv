@@ -20,6 +20,7 @@ class bsn_axi_mgr_driver;
   protected bsn_axi_txn  cur_w;
   protected bsn_axi_txn  cur_ar;
   protected int unsigned w_beat;
+  protected bit          reset_seen;
   protected int unsigned aw_gap;
   protected int unsigned w_gap;
   protected int unsigned ar_gap;
@@ -108,11 +109,14 @@ class bsn_axi_mgr_driver;
   endtask
 
   protected task step();
-    if (cif.rst) begin
+    if (cif.rst === 1'b1) begin
+      reset_seen = 1'b1;
       flush();
       idle();
       return;
     end
+    // Idle until the port's first reset.
+    if (!reset_seen) return;
     // Address write channel.
     if (cur_aw != null && vif.awvalid && vif.awready) begin
       cur_aw = null;

@@ -30,6 +30,7 @@ class bsn_axi_mon;
   protected bit [159:0] r_prev;
   protected bit [15:0] b_prev;
   protected int unsigned stall[AXI_CHAN_NUM];
+  protected bit reset_seen;
   int unsigned n_aw;
   int unsigned n_w;
   int unsigned n_ar;
@@ -218,10 +219,13 @@ class bsn_axi_mon;
 
   function void sample ();
     bsn_axi_txn t;
-    if (cif.rst) begin
+    if (cif.rst === 1'b1) begin
+      reset_seen = 1'b1;
       clear();
       return;
     end
+    // Nothing is checked before the port's first reset.
+    if (!reset_seen) return;
     check_x();
     check_stable();
     count_stall(CH_AW, vif.awvalid, vif.awready);

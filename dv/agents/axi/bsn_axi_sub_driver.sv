@@ -28,6 +28,7 @@ class bsn_axi_sub_driver;
   protected bsn_axi_txn cur_b;
   protected tb_addr_t resv_lo[$];
   protected tb_addr_t resv_hi[$];
+  protected bit reset_seen;
   protected longint cyc;
   protected longint oldest_wait;
   protected int unsigned r_gap;
@@ -269,11 +270,14 @@ class bsn_axi_sub_driver;
   protected task step();
     bit r_busy;
     bit b_busy;
-    if (cif.rst) begin
+    if (cif.rst === 1'b1) begin
+      reset_seen = 1'b1;
       flush();
       idle();
       return;
     end
+    // Idle until the port's first reset.
+    if (!reset_seen) return;
     cyc++;
     // Handshakes of the edge.
     if (vif.arvalid && vif.arready) accept_ar();
