@@ -7,9 +7,11 @@
 // from the offer of cycle t+1, and a free request in cycle t makes the slot offerable from t+1.
 // Attributes and completion state are registers, visible the cycle after the event.
 // Handshakes: alloc_valid is honoured only while free_valid (alloc_en is the accepted form).
-// Implementation: the lowest free slot is found by a log-depth first-one search (bsn_arb_prio
-// with priority position 0) and an OR-tree encoder, from the next free map, so the offer of the
-// cycle after an allocation already excludes the allocated slot.
+// Implementation: the next offer is searched from registered state only, for both outcomes of
+// the cycle: the free map with the frees of this cycle, without and with the offered slot. Each
+// is a log-depth first-one search (bsn_arb_prio with priority position 0) and an OR-tree
+// encoder; alloc_valid, which comes late from the request path, only selects between the two, so
+// the offer of the cycle after an allocation already excludes the allocated slot.
 module bsn_rob_slots
   import bsn_pkg::*;
 #(
@@ -62,8 +64,15 @@ module bsn_rob_slots
   logic [ENTRIES-1:0]                free_d;
   logic                              free_valid_q;
   logic [  SlotW-1:0]                free_slot_q;
-  logic [ENTRIES-1:0]                first_free;
-  logic [  SlotW-1:0]                first_free_idx;
+  logic [ENTRIES-1:0]                offer_oh;
+  logic [ENTRIES-1:0]                keep_map;
+  logic [ENTRIES-1:0]                take_map;
+  logic [ENTRIES-1:0]                keep_first;
+  logic [ENTRIES-1:0]                take_first;
+  logic [  SlotW-1:0]                keep_idx;
+  logic [  SlotW-1:0]                take_idx;
+  logic                              free_valid_d;
+  logic [  SlotW-1:0]                free_slot_d;
   logic [ENTRIES-1:0]                alloc_oh;
   logic [ENTRIES-1:0]                release_oh;
   logic [ENTRIES-1:0][     ID_W-1:0] id_q;
@@ -78,13 +87,11 @@ module bsn_rob_slots
 
   assign alloc_en = alloc_valid && free_valid_q;
 
-  // One-hot forms of the slot events.
+  // One-hot forms of the slot events. The offered slot and the frees come from registers.
   always_comb begin
-    alloc_oh   = '0;
-    release_oh = '0;
-    if (alloc_en) begin
-      alloc_oh[free_slot_q] = 1'b1;
-    end
+    offer_oh              = '0;
+    release_oh            = '0;
+    offer_oh[free_slot_q] = 1'b1;
     if (free_r_valid) begin
       release_oh[free_r_slot] = 1'b1;
     end
@@ -93,23 +100,50 @@ module bsn_rob_slots
     end
   end
 
+  assign alloc_oh = offer_oh & {ENTRIES{alloc_en}};
+
   // Next free map: a slot is never allocated and freed in the same cycle (a busy slot is not on
   // offer), so the order of the two terms does not matter.
-  assign free_d = (free_q & ~alloc_oh) | release_oh;
+  assign free_d   = (free_q & ~alloc_oh) | release_oh;
+
+  // The two candidate next maps: no allocation this cycle, or the offered slot taken. Without
+  // free_valid_q the offered slot is not free, so removing it changes nothing.
+  assign keep_map = free_q | release_oh;
+  assign take_map = (free_q & ~offer_oh) | release_oh;
 
   bsn_arb_prio #(
       .N(ENTRIES)
-  ) u_first_free (
-      .req (free_d),
+  ) u_first_keep (
+      .req (keep_map),
       .prio('0),
-      .gnt (first_free)
+      .gnt (keep_first)
+  );
+
+  bsn_arb_prio #(
+      .N(ENTRIES)
+  ) u_first_take (
+      .req (take_map),
+      .prio('0),
+      .gnt (take_first)
   );
 
   // One-hot to index: bit b of the index is the OR of the one-hot bits whose position has b set.
   always_comb begin
-    first_free_idx = '0;
+    keep_idx = '0;
+    take_idx = '0;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      first_free_idx = first_free_idx | ({SlotW{first_free[e]}} & SlotW'(e));
+      keep_idx = keep_idx | ({SlotW{keep_first[e]}} & SlotW'(e));
+      take_idx = take_idx | ({SlotW{take_first[e]}} & SlotW'(e));
+    end
+  end
+
+  // The late allocation only selects the candidate.
+  always_comb begin
+    free_valid_d = keep_map != '0;
+    free_slot_d  = keep_idx;
+    if (alloc_en) begin
+      free_valid_d = take_map != '0;
+      free_slot_d  = take_idx;
     end
   end
 
@@ -120,8 +154,8 @@ module bsn_rob_slots
       free_slot_q  <= '0;
     end else begin
       free_q       <= free_d;
-      free_valid_q <= (free_d != '0);
-      free_slot_q  <= first_free_idx;
+      free_valid_q <= free_valid_d;
+      free_slot_q  <= free_slot_d;
     end
   end
 
