@@ -71,6 +71,9 @@ module bsn_rob
   logic [BEAT_OFS_W-1:0]                    beat_idx;
   logic [    FLIT_W-1:0]                    beat_data;
   logic [           1:0]                    beat_resp;
+  logic                                     nxt_valid;
+  logic [     SlotW-1:0]                    nxt_slot;
+  logic [BEAT_OFS_W-1:0]                    nxt_idx;
   logic                                     wrsp_valid;
   logic [     SlotW-1:0]                    wrsp_slot;
   logic [           1:0]                    wrsp_resp;
@@ -88,6 +91,7 @@ module bsn_rob
   logic [   ENTRIES-1:0][MAX_PKT_BEATS-1:0] beat_map;
   logic [   ENTRIES-1:0][   BEAT_OFS_W-1:0] rel_beat;
   logic [   ENTRIES-1:0]                    slot_ready;
+  logic [   ENTRIES-1:0]                    byp_ready;
   // Order lists
   logic [   STREAMS-1:0][        SlotW-1:0] rhead;
   logic [   STREAMS-1:0]                    rnonempty;
@@ -98,6 +102,7 @@ module bsn_rob
   // Release
   logic                                     rel_valid;
   logic [     SlotW-1:0]                    rel_slot;
+  logic [   ENTRIES-1:0]                    rel_oh;
   logic                                     ram_rd_en;
   logic [  RamAddrW-1:0]                    ram_rd_addr;
   logic [  RamWidth-1:0]                    ram_rd_data;
@@ -120,6 +125,9 @@ module bsn_rob
       .beat_idx  (beat_idx),
       .beat_data (beat_data),
       .beat_resp (beat_resp),
+      .nxt_valid (nxt_valid),
+      .nxt_slot  (nxt_slot),
+      .nxt_idx   (nxt_idx),
       .wrsp_valid(wrsp_valid),
       .wrsp_slot (wrsp_slot),
       .wrsp_resp (wrsp_resp)
@@ -165,17 +173,21 @@ module bsn_rob
       .ENTRIES(ENTRIES)
   ) u_beats (
       .clk            (clk),
+      .rst            (rst),
       .alloc_en       (alloc_en),
       .alloc_slot     (slot.free_slot),
       .alloc_rd_decerr(slot.alloc_decerr && !slot.alloc_write),
       .beat_valid     (beat_valid),
       .beat_slot      (beat_slot),
       .beat_idx       (beat_idx),
-      .rel_valid      (rel_valid),
-      .rel_slot       (rel_slot),
+      .nxt_valid      (nxt_valid),
+      .nxt_slot       (nxt_slot),
+      .nxt_idx        (nxt_idx),
+      .rel_oh         (rel_oh),
       .beat_map       (beat_map),
       .rel_beat       (rel_beat),
-      .slot_ready     (slot_ready)
+      .slot_ready     (slot_ready),
+      .byp_ready      (byp_ready)
   );
 
   bsn_rob_order #(
@@ -233,6 +245,7 @@ module bsn_rob
       .rnonempty    (rnonempty),
       .rpop_oh      (rpop_oh),
       .slot_ready   (slot_ready),
+      .byp_ready    (byp_ready),
       .rel_beat     (rel_beat),
       .slot_len     (slot_len),
       .slot_last    (slot_last),
@@ -241,7 +254,7 @@ module bsn_rob
       .slot_stream  (slot_stream),
       .rel_valid    (rel_valid),
       .rel_slot     (rel_slot),
-      .beat_valid   (beat_valid),
+      .rel_oh       (rel_oh),
       .beat_slot    (beat_slot),
       .beat_idx     (beat_idx),
       .beat_data    (beat_data),
@@ -288,8 +301,8 @@ module bsn_rob
   assign slot.retire_b_valid  = free_b_valid;
   assign slot.retire_b_stream = free_b_stream;
 
-  // The free map and the beat map are observed by the bound checker only.
+  // The free map, the beat map and the encoded release are observed by the bound checker only.
   logic unused_state;
-  assign unused_state = ^{slot_free, beat_map};
+  assign unused_state = ^{slot_free, beat_map, rel_valid, rel_slot};
 
 endmodule

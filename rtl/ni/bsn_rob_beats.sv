@@ -7,16 +7,19 @@
 // for cycle t+1, when the RAM returns it. A release in cycle t advances the release beat and
 // gives the ready bit of the following beat in cycle t+1.
 // Handshakes: none. At most one allocation, one written beat and one release per cycle.
-// Implementation: the ready bit is computed per slot from the current row and release beat, for
-// both outcomes (released or not this cycle); the release of the slot, which comes late from the
-// R arbitration, only selects between them.
+// Per slot also a registered bypass bit, "the beat in the ingress register is the release beat",
+// computed one cycle ahead from the flit entering the ingress register.
+// Implementation: the ready and bypass bits are computed per slot from the current row and
+// release beat, for both outcomes (released or not this cycle); the release of the slot, which
+// comes late from the R arbitration as a one-hot vector, only selects between them.
 module bsn_rob_beats
   import bsn_pkg::*;
 #(
     parameter int unsigned ENTRIES = 64
 ) (
-    // Clock
+    // Clock and synchronous reset
     input  logic                                          clk,
+    input  logic                                          rst,
     // Allocation of a slot (clears its row; all ones for a local read DECERR)
     input  logic                                          alloc_en,
     input  logic [$clog2(ENTRIES)-1:0]                    alloc_slot,
@@ -25,13 +28,17 @@ module bsn_rob_beats
     input  logic                                          beat_valid,
     input  logic [$clog2(ENTRIES)-1:0]                    beat_slot,
     input  logic [     BEAT_OFS_W-1:0]                    beat_idx,
-    // Release of the release beat of one slot this cycle
-    input  logic                                          rel_valid,
-    input  logic [$clog2(ENTRIES)-1:0]                    rel_slot,
+    // R beat entering the ingress register this cycle (presented in the next cycle)
+    input  logic                                          nxt_valid,
+    input  logic [$clog2(ENTRIES)-1:0]                    nxt_slot,
+    input  logic [     BEAT_OFS_W-1:0]                    nxt_idx,
+    // Release of the release beat of one slot this cycle (one-hot or zero)
+    input  logic [        ENTRIES-1:0]                    rel_oh,
     // Per-slot state
     output logic [        ENTRIES-1:0][MAX_PKT_BEATS-1:0] beat_map,
     output logic [        ENTRIES-1:0][   BEAT_OFS_W-1:0] rel_beat,
-    output logic [        ENTRIES-1:0]                    slot_ready
+    output logic [        ENTRIES-1:0]                    slot_ready,
+    output logic [        ENTRIES-1:0]                    byp_ready
 );
 
   localparam int unsigned SlotW = $clog2(ENTRIES);
@@ -46,6 +53,8 @@ module bsn_rob_beats
   logic [      ENTRIES-1:0][   BEAT_OFS_W-1:0] rel_d;
   logic [      ENTRIES-1:0]                    ready_q;
   logic [      ENTRIES-1:0]                    ready_d;
+  logic [      ENTRIES-1:0]                    byp_q;
+  logic [      ENTRIES-1:0]                    byp_d;
   logic [MAX_PKT_BEATS-1:0]                    beat_oh;
 
   always_comb begin
@@ -73,18 +82,28 @@ module bsn_rob_beats
       logic [BEAT_OFS_W-1:0] rel_next;
       logic                  ready_stay;
       logic                  ready_next;
+      logic                  nhit;
+      logic                  byp_stay;
+      logic                  byp_next;
       hit        = beat_valid && (beat_slot == SlotW'(e));
+      nhit       = nxt_valid && (nxt_slot == SlotW'(e));
       rel_next   = rel_q[e] + BEAT_OFS_W'(1);
       ready_stay = map_q[e][rel_q[e]] || (hit && (beat_idx == rel_q[e]));
       ready_next = map_q[e][rel_next] || (hit && (beat_idx == rel_next));
+      byp_stay   = nhit && (nxt_idx == rel_q[e]);
+      byp_next   = nhit && (nxt_idx == rel_next);
       rel_d[e]   = rel_q[e];
       ready_d[e] = ready_stay;
+      byp_d[e]   = byp_stay;
+      // No beat of a slot arrives in the cycle of its allocation (the request is injected later).
       if (alloc_en && (alloc_slot == SlotW'(e))) begin
         rel_d[e]   = '0;
         ready_d[e] = alloc_rd_decerr;
-      end else if (rel_valid && (rel_slot == SlotW'(e))) begin
+        byp_d[e]   = 1'b0;
+      end else if (rel_oh[e]) begin
         rel_d[e]   = rel_next;
         ready_d[e] = ready_next;
+        byp_d[e]   = byp_next;
       end
     end
   end
@@ -96,8 +115,18 @@ module bsn_rob_beats
     ready_q <= ready_d;
   end
 
+  // The bypass bits qualify the ingress register, whose valid bit is reset.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      byp_q <= '0;
+    end else begin
+      byp_q <= byp_d;
+    end
+  end
+
   assign beat_map   = map_q;
   assign rel_beat   = rel_q;
   assign slot_ready = ready_q;
+  assign byp_ready  = byp_q;
 
 endmodule

@@ -4,8 +4,10 @@
 // packets of VC 2 and VC 3 interleave flit by flit. It presents, from the input register, either
 // one R beat (slot, beat index, RDATA, RRESP) or one write response (slot, BRESP) per cycle.
 // Latency: a flit on net_in in cycle t is presented in cycle t+1, and its credit is returned in
-// cycle t+1 (registered). A read response header sets the VC state in the cycle it is presented,
-// so its first beat, at the earliest one cycle later, finds the state ready.
+// cycle t+1 (registered). The slot and beat index of a data flit entering the register are also
+// given in cycle t (nxt_*), so that the bypass check of cycle t+1 is registered. A read response
+// header sets the VC state in the cycle it is presented, so its first beat, at the earliest one
+// cycle later, finds the state ready.
 // Handshakes: none toward the network (no backpressure: the space was reserved at allocation);
 // one credit per received flit, at most one per cycle.
 module bsn_rob_ingress
@@ -25,6 +27,11 @@ module bsn_rob_ingress
     output logic          [     BEAT_OFS_W-1:0] beat_idx,
     output logic          [         FLIT_W-1:0] beat_data,
     output logic          [                1:0] beat_resp,
+    // R beat entering the input register this cycle (its slot and beat index), for the bypass
+    // check of the next cycle
+    output logic                                nxt_valid,
+    output logic          [$clog2(ENTRIES)-1:0] nxt_slot,
+    output logic          [     BEAT_OFS_W-1:0] nxt_idx,
     // Write response in the input register
     output logic                                wrsp_valid,
     output logic          [$clog2(ENTRIES)-1:0] wrsp_slot,
@@ -56,6 +63,9 @@ module bsn_rob_ingress
   logic       [     SlotW-1:0] vc_slot_d   [RspVcs];
   logic       [BEAT_OFS_W-1:0] vc_beat_q   [RspVcs];
   logic       [BEAT_OFS_W-1:0] vc_beat_d   [RspVcs];
+  // Slot and beat index of the R beat in the input register, registered from the VC state
+  logic       [     SlotW-1:0] beat_slot_q;
+  logic       [BEAT_OFS_W-1:0] beat_idx_q;
   // Decoded header of the flit in the input register
   rsp_hdr_t                    hdr;
   logic                        in_head;
@@ -115,10 +125,23 @@ module bsn_rob_ingress
     end
   end
 
+  // The flit entering the input register: a data flit takes the slot and beat index that its
+  // VC state holds in the next cycle (the header in the input register may update it now).
+  assign nxt_valid = net_in.valid && !flit_is_head(net_in.ftype);
+  assign nxt_slot  = vc_slot_d[net_in.vc[0]];
+  assign nxt_idx   = vc_beat_d[net_in.vc[0]];
+
+  always_ff @(posedge clk) begin
+    if (net_in.valid) begin
+      beat_slot_q <= nxt_slot;
+      beat_idx_q  <= nxt_idx;
+    end
+  end
+
   // R beat: any non-head flit (only read responses have data flits).
   assign beat_valid = in_valid_q && !flit_is_head(in_ftype_q);
-  assign beat_slot  = vc_slot_q[in_vc_q];
-  assign beat_idx   = vc_beat_q[in_vc_q];
+  assign beat_slot  = beat_slot_q;
+  assign beat_idx   = beat_idx_q;
   assign beat_data  = in_data_q;
   assign beat_resp  = in_resp_q;
 

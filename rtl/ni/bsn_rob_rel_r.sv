@@ -28,17 +28,18 @@ module bsn_rob_rel_r
     output logic [                   STREAMS-1:0]                      rpop_oh,
     // Per-slot release state and attributes
     input  logic [                   ENTRIES-1:0]                      slot_ready,
+    input  logic [                   ENTRIES-1:0]                      byp_ready,
     input  logic [                   ENTRIES-1:0][     BEAT_OFS_W-1:0] rel_beat,
     input  logic [                   ENTRIES-1:0][      PKT_LEN_W-1:0] slot_len,
     input  logic [                   ENTRIES-1:0]                      slot_last,
     input  logic [                   ENTRIES-1:0]                      slot_decerr,
     input  logic [                   ENTRIES-1:0][           ID_W-1:0] slot_id,
     input  logic [                   ENTRIES-1:0][$clog2(STREAMS)-1:0] slot_stream,
-    // Release of one beat (to the per-slot release state)
+    // Release of one beat (to the per-slot release state; rel_oh is one-hot or zero)
     output logic                                                       rel_valid,
     output logic [           $clog2(ENTRIES)-1:0]                      rel_slot,
+    output logic [                   ENTRIES-1:0]                      rel_oh,
     // Beat in the ingress register (bypass candidate)
-    input  logic                                                       beat_valid,
     input  logic [           $clog2(ENTRIES)-1:0]                      beat_slot,
     input  logic [                BEAT_OFS_W-1:0]                      beat_idx,
     input  logic [                    FLIT_W-1:0]                      beat_data,
@@ -85,7 +86,7 @@ module bsn_rob_rel_r
   logic     [             STREAMS-1:0]                 head_last;
   logic     [             STREAMS-1:0][BEAT_OFS_W-1:0] head_beat;
   logic     [             STREAMS-1:0]                 byp_hit;
-  logic                                                byp_beat_ok;
+  logic     [             STREAMS-1:0][   ENTRIES-1:0] head_oh;
   logic                                                credit_ok;
   logic     [             STREAMS-1:0]                 req;
   logic     [             STREAMS-1:0]                 gnt;
@@ -143,13 +144,29 @@ module bsn_rob_rel_r
     end
   end
 
-  // Bypass: the ingress beat is the release beat of its slot, its slot heads a stream, and no
-  // RAM read was issued in the previous cycle (its data takes the queue's push this cycle).
-  assign byp_beat_ok = beat_valid && !rd_pending_q && (rel_beat[beat_slot] == beat_idx);
-
+  // Bypass: the ingress beat is the release beat of its slot (registered per-slot bit), its slot
+  // heads a stream, and no RAM read was issued in the previous cycle (its data takes the queue's
+  // push this cycle).
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      byp_hit[s] = byp_beat_ok && rnonempty[s] && (rhead[s] == beat_slot);
+      byp_hit[s] = !rd_pending_q && rnonempty[s] && byp_ready[rhead[s]];
+    end
+  end
+
+  // One-hot head of every stream, decoded from the registered heads in parallel with the
+  // arbitration, so that the grant reaches the per-slot release state through one AND-OR level
+  // and not through the encoded slot, which drives the RAM read address.
+  always_comb begin
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      head_oh[s]           = '0;
+      head_oh[s][rhead[s]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    rel_oh = '0;
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      rel_oh = rel_oh | (head_oh[s] & {ENTRIES{gnt[s]}});
     end
   end
 
