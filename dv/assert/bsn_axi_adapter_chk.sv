@@ -98,6 +98,27 @@ module bsn_axi_adapter_chk #(
   localparam int unsigned AgentB = AGENT_W / 8;
   localparam int unsigned NiB = NI_W / 8;
 
+  // Checks start after the first reset of their domain: before it, the state is the random
+  // initial state of the simulation.
+  bit   agent_rst_seen;
+  bit   noc_rst_seen;
+  logic agent_off;
+  logic noc_off;
+
+  initial agent_rst_seen = 1'b0;
+  initial noc_rst_seen = 1'b0;
+
+  always @(posedge agent_clk) begin
+    if (agent_rst) agent_rst_seen <= 1'b1;
+  end
+
+  always @(posedge noc_clk) begin
+    if (noc_rst) noc_rst_seen <= 1'b1;
+  end
+
+  assign agent_off = agent_rst || !agent_rst_seen;
+  assign noc_off   = noc_rst || !noc_rst_seen;
+
   // ---------------------------------------------------------------------------------------------
   // Handshake stability
   // ---------------------------------------------------------------------------------------------
@@ -108,7 +129,7 @@ module bsn_axi_adapter_chk #(
   endproperty
 
   a_agent_aw_hold :
-  assert property (@(posedge agent_clk) disable iff (agent_rst) p_hold(
+  assert property (@(posedge agent_clk) disable iff (agent_off) p_hold(
       a_awvalid,
       a_awready,
       {
@@ -116,15 +137,15 @@ module bsn_axi_adapter_chk #(
       }
   ));
   a_agent_w_hold :
-  assert property (@(posedge agent_clk) disable iff (agent_rst) p_hold(
+  assert property (@(posedge agent_clk) disable iff (agent_off) p_hold(
       a_wvalid, a_wready, {a_wdata, a_wstrb, a_wlast}
   ));
   a_agent_b_hold :
-  assert property (@(posedge agent_clk) disable iff (agent_rst) p_hold(
+  assert property (@(posedge agent_clk) disable iff (agent_off) p_hold(
       a_bvalid, a_bready, {a_bid, a_bresp}
   ));
   a_agent_ar_hold :
-  assert property (@(posedge agent_clk) disable iff (agent_rst) p_hold(
+  assert property (@(posedge agent_clk) disable iff (agent_off) p_hold(
       a_arvalid,
       a_arready,
       {
@@ -132,11 +153,11 @@ module bsn_axi_adapter_chk #(
       }
   ));
   a_agent_r_hold :
-  assert property (@(posedge agent_clk) disable iff (agent_rst) p_hold(
+  assert property (@(posedge agent_clk) disable iff (agent_off) p_hold(
       a_rvalid, a_rready, {a_rid, a_rdata, a_rresp, a_rlast}
   ));
   a_ni_aw_hold :
-  assert property (@(posedge noc_clk) disable iff (noc_rst) p_hold(
+  assert property (@(posedge noc_clk) disable iff (noc_off) p_hold(
       n_awvalid,
       n_awready,
       {
@@ -144,15 +165,15 @@ module bsn_axi_adapter_chk #(
       }
   ));
   a_ni_w_hold :
-  assert property (@(posedge noc_clk) disable iff (noc_rst) p_hold(
+  assert property (@(posedge noc_clk) disable iff (noc_off) p_hold(
       n_wvalid, n_wready, {n_wdata, n_wstrb, n_wlast}
   ));
   a_ni_b_hold :
-  assert property (@(posedge noc_clk) disable iff (noc_rst) p_hold(
+  assert property (@(posedge noc_clk) disable iff (noc_off) p_hold(
       n_bvalid, n_bready, {n_bid, n_bresp}
   ));
   a_ni_ar_hold :
-  assert property (@(posedge noc_clk) disable iff (noc_rst) p_hold(
+  assert property (@(posedge noc_clk) disable iff (noc_off) p_hold(
       n_arvalid,
       n_arready,
       {
@@ -160,7 +181,7 @@ module bsn_axi_adapter_chk #(
       }
   ));
   a_ni_r_hold :
-  assert property (@(posedge noc_clk) disable iff (noc_rst) p_hold(
+  assert property (@(posedge noc_clk) disable iff (noc_off) p_hold(
       n_rvalid, n_rready, {n_rid, n_rdata, n_rresp, n_rlast}
   ));
 
