@@ -94,9 +94,11 @@ module bsn_rob
   logic [   ENTRIES-1:0]                    byp_ready;
   // Order lists
   logic [   STREAMS-1:0][        SlotW-1:0] rhead;
+  logic [   STREAMS-1:0][      ENTRIES-1:0] rhead_oh;
   logic [   STREAMS-1:0]                    rnonempty;
   logic [   STREAMS-1:0]                    rpop_oh;
   logic [   STREAMS-1:0][        SlotW-1:0] bhead;
+  logic [   STREAMS-1:0][      ENTRIES-1:0] bhead_oh;
   logic [   STREAMS-1:0]                    bnonempty;
   logic [   STREAMS-1:0]                    bpop_oh;
   // Release
@@ -201,6 +203,7 @@ module bsn_rob
       .push_slot  (slot.free_slot),
       .pop_oh     (rpop_oh),
       .head       (rhead),
+      .head_oh    (rhead_oh),
       .nonempty   (rnonempty)
   );
 
@@ -215,6 +218,7 @@ module bsn_rob
       .push_slot  (slot.free_slot),
       .pop_oh     (bpop_oh),
       .head       (bhead),
+      .head_oh    (bhead_oh),
       .nonempty   (bnonempty)
   );
 
@@ -242,6 +246,7 @@ module bsn_rob
       .clk          (clk),
       .rst          (rst),
       .rhead        (rhead),
+      .rhead_oh     (rhead_oh),
       .rnonempty    (rnonempty),
       .rpop_oh      (rpop_oh),
       .slot_ready   (slot_ready),
@@ -301,8 +306,9 @@ module bsn_rob
   assign slot.retire_b_valid  = free_b_valid;
   assign slot.retire_b_stream = free_b_stream;
 
-  // The free map, the beat map and the encoded release are observed by the bound checker only.
+  // The free map, the beat map and the encoded release are observed by the bound checker only;
+  // the B release uses the encoded heads.
   logic unused_state;
-  assign unused_state = ^{slot_free, beat_map, rel_valid, rel_slot};
+  assign unused_state = ^{slot_free, beat_map, rel_valid, rel_slot, bhead_oh};
 
 endmodule

@@ -2,7 +2,8 @@
 // Function: one linked list of slots per stream, in allocation order, held in flops: a next-slot
 // array shared by all streams, and per stream a head, a tail and a non-empty bit. A push appends
 // a slot at the tail of its stream; a pop removes the head of one stream. The head of every
-// stream is an output, so the release logic reads it without a search.
+// stream is an output, encoded and one-hot (both registered), so the release logic reads it
+// without a search or a decoder.
 // Latency: a push or pop in cycle t is visible in head and nonempty in cycle t+1.
 // Handshakes: at most one push and one pop per cycle; a pop of an empty stream is illegal.
 // Hazards: a push into a stream whose only slot is popped in the same cycle makes the pushed
@@ -23,23 +24,26 @@ module bsn_rob_order #(
     input  logic [        STREAMS-1:0]                      pop_oh,
     // Head slot and non-empty flag of every stream
     output logic [        STREAMS-1:0][$clog2(ENTRIES)-1:0] head,
+    output logic [        STREAMS-1:0][        ENTRIES-1:0] head_oh,
     output logic [        STREAMS-1:0]                      nonempty
 );
 
   localparam int unsigned SlotW = $clog2(ENTRIES);
   localparam int unsigned StreamW = $clog2(STREAMS);
 
-  logic [ENTRIES-1:0][SlotW-1:0] next_q;
-  logic [STREAMS-1:0][SlotW-1:0] head_q;
-  logic [STREAMS-1:0][SlotW-1:0] head_d;
-  logic [STREAMS-1:0][SlotW-1:0] tail_q;
-  logic [STREAMS-1:0][SlotW-1:0] tail_d;
-  logic [STREAMS-1:0]            nonempty_q;
-  logic [STREAMS-1:0]            nonempty_d;
-  logic [  SlotW-1:0]            pop_head;
-  logic [  SlotW-1:0]            pop_next;
-  logic                          next_we;
-  logic [  SlotW-1:0]            next_waddr;
+  logic [ENTRIES-1:0][  SlotW-1:0] next_q;
+  logic [STREAMS-1:0][  SlotW-1:0] head_q;
+  logic [STREAMS-1:0][  SlotW-1:0] head_d;
+  logic [STREAMS-1:0][ENTRIES-1:0] head_oh_q;
+  logic [STREAMS-1:0][ENTRIES-1:0] head_oh_d;
+  logic [STREAMS-1:0][  SlotW-1:0] tail_q;
+  logic [STREAMS-1:0][  SlotW-1:0] tail_d;
+  logic [STREAMS-1:0]              nonempty_q;
+  logic [STREAMS-1:0]              nonempty_d;
+  logic [  SlotW-1:0]              pop_head;
+  logic [  SlotW-1:0]              pop_next;
+  logic                            next_we;
+  logic [  SlotW-1:0]              next_waddr;
 
   // The head being popped and its successor: one-hot select, then one ENTRIES:1 selection.
   always_comb begin
@@ -79,6 +83,14 @@ module bsn_rob_order #(
     end
   end
 
+  // One-hot copy of the next head.
+  always_comb begin
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      head_oh_d[s]            = '0;
+      head_oh_d[s][head_d[s]] = 1'b1;
+    end
+  end
+
   // Next pointer of the current tail, written when a slot is appended behind it.
   always_comb begin
     next_we    = 1'b0;
@@ -99,8 +111,9 @@ module bsn_rob_order #(
   // Head and tail are read only while the stream is non-empty; the next array only through a
   // valid head. Neither needs a reset.
   always_ff @(posedge clk) begin
-    head_q <= head_d;
-    tail_q <= tail_d;
+    head_q    <= head_d;
+    head_oh_q <= head_oh_d;
+    tail_q    <= tail_d;
   end
 
   always_ff @(posedge clk) begin
@@ -110,6 +123,7 @@ module bsn_rob_order #(
   end
 
   assign head     = head_q;
+  assign head_oh  = head_oh_q;
   assign nonempty = nonempty_q;
 
 endmodule

@@ -24,6 +24,7 @@ module bsn_rob_rel_r
     input  logic                                                       rst,
     // R order lists: head slot of every stream
     input  logic [                   STREAMS-1:0][$clog2(ENTRIES)-1:0] rhead,
+    input  logic [                   STREAMS-1:0][        ENTRIES-1:0] rhead_oh,
     input  logic [                   STREAMS-1:0]                      rnonempty,
     output logic [                   STREAMS-1:0]                      rpop_oh,
     // Per-slot release state and attributes
@@ -85,8 +86,8 @@ module bsn_rob_rel_r
   logic     [             STREAMS-1:0]                 head_end;
   logic     [             STREAMS-1:0]                 head_last;
   logic     [             STREAMS-1:0][BEAT_OFS_W-1:0] head_beat;
-  logic     [             STREAMS-1:0]                 byp_hit;
-  logic     [             STREAMS-1:0][   ENTRIES-1:0] head_oh;
+  logic     [             STREAMS-1:0]                 head_req;
+  logic     [             ENTRIES-1:0]                 slot_req;
   logic                                                credit_ok;
   logic     [             STREAMS-1:0]                 req;
   logic     [             STREAMS-1:0]                 gnt;
@@ -104,7 +105,10 @@ module bsn_rob_rel_r
   logic     [             StreamW-1:0]                 issue_stream;
   // RAM read in flight (data returns in the next cycle)
   logic                                                rd_pending_q;
-  logic     [               SlotW-1:0]                 rd_slot_q;
+  logic     [             ENTRIES-1:0]                 rd_oh_q;
+  logic     [               SlotW-1:0]                 rd_slot;
+  logic     [                ID_W-1:0]                 rd_id;
+  logic                                                rd_decerr;
   logic                                                rd_rlast_q;
   logic                                                rd_end_q;
   logic     [             StreamW-1:0]                 rd_stream_q;
@@ -134,44 +138,40 @@ module bsn_rob_rel_r
     end
   end
 
-  // Head state of each stream: one ENTRIES:1 selection per stream from registered state.
+  // Per slot: its release beat can go this cycle, from the RAM or by the bypass (the bypass is
+  // closed in the cycle after a RAM read, whose data takes the queue's push).
+  assign slot_req = slot_ready | (byp_ready & {ENTRIES{!rd_pending_q}});
+
+  // Head state of each stream: an AND-OR over the registered one-hot head, no decoder.
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      head_ready[s] = rnonempty[s] && slot_ready[rhead[s]];
-      head_end[s]   = slot_at_end[rhead[s]];
-      head_last[s]  = slot_last[rhead[s]];
-      head_beat[s]  = rel_beat[rhead[s]];
+      head_ready[s] = '0;
+      head_req[s]   = '0;
+      head_end[s]   = '0;
+      head_last[s]  = '0;
+      head_beat[s]  = '0;
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        head_req[s]   = head_req[s] | (rhead_oh[s][e] & slot_req[e]);
+        head_ready[s] = head_ready[s] | (rhead_oh[s][e] & slot_ready[e]);
+        head_end[s]   = head_end[s] | (rhead_oh[s][e] & slot_at_end[e]);
+        head_last[s]  = head_last[s] | (rhead_oh[s][e] & slot_last[e]);
+        head_beat[s]  = head_beat[s] | ({BEAT_OFS_W{rhead_oh[s][e]}} & rel_beat[e]);
+      end
+      head_ready[s] = head_ready[s] && rnonempty[s];
     end
   end
 
-  // Bypass: the ingress beat is the release beat of its slot (registered per-slot bit), its slot
-  // heads a stream, and no RAM read was issued in the previous cycle (its data takes the queue's
-  // push this cycle).
-  always_comb begin
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      byp_hit[s] = !rd_pending_q && rnonempty[s] && byp_ready[rhead[s]];
-    end
-  end
-
-  // One-hot head of every stream, decoded from the registered heads in parallel with the
-  // arbitration, so that the grant reaches the per-slot release state through one AND-OR level
-  // and not through the encoded slot, which drives the RAM read address.
-  always_comb begin
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      head_oh[s]           = '0;
-      head_oh[s][rhead[s]] = 1'b1;
-    end
-  end
-
+  // Release to the per-slot state: the grant through one AND-OR level over the one-hot heads,
+  // apart from the encoded slot, which drives the RAM read address.
   always_comb begin
     rel_oh = '0;
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      rel_oh = rel_oh | (head_oh[s] & {ENTRIES{gnt[s]}});
+      rel_oh = rel_oh | (rhead_oh[s] & {ENTRIES{gnt[s]}});
     end
   end
 
   assign credit_ok = credit_q != '0;
-  assign req       = (head_ready | byp_hit) & {STREAMS{credit_ok}};
+  assign req       = head_req & rnonempty & {STREAMS{credit_ok}};
 
   bsn_arb_prio #(
       .N(STREAMS)
@@ -234,7 +234,7 @@ module bsn_rob_rel_r
 
   always_ff @(posedge clk) begin
     if (issue_ram) begin
-      rd_slot_q   <= issue_slot;
+      rd_oh_q     <= rel_oh;
       rd_rlast_q  <= issue_rlast;
       rd_end_q    <= issue_end;
       rd_stream_q <= issue_stream;
@@ -256,16 +256,29 @@ module bsn_rob_rel_r
     byp_entry.stream   = slot_stream[beat_slot];
   end
 
+  // Slot of the RAM read in flight: registered one-hot (from the release vector, not from the
+  // RAM address), encoded and used as selects after the register.
+  always_comb begin
+    rd_slot   = '0;
+    rd_id     = '0;
+    rd_decerr = 1'b0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      rd_slot   = rd_slot | ({SlotW{rd_oh_q[e]}} & SlotW'(e));
+      rd_id     = rd_id | ({ID_W{rd_oh_q[e]}} & slot_id[e]);
+      rd_decerr = rd_decerr | (rd_oh_q[e] & slot_decerr[e]);
+    end
+  end
+
   // RAM entry: a local DECERR slot returns zero data with DECERR instead of the RAM word.
   always_comb begin
     ram_entry.data     = ram_rd_data[FLIT_W-1:0];
     ram_entry.resp     = ram_rd_data[FLIT_W+:2];
-    ram_entry.id       = slot_id[rd_slot_q];
+    ram_entry.id       = rd_id;
     ram_entry.last     = rd_rlast_q;
     ram_entry.slot_end = rd_end_q;
-    ram_entry.slot     = rd_slot_q;
+    ram_entry.slot     = rd_slot;
     ram_entry.stream   = rd_stream_q;
-    if (slot_decerr[rd_slot_q]) begin
+    if (rd_decerr) begin
       ram_entry.data = '0;
       ram_entry.resp = RESP_DECERR;
     end
