@@ -2,8 +2,9 @@
 // reorder buffer is nearly full. Reads of one ID alternate between a slow target (long latency,
 // reverse order across its IDs) and a fast zero-wait one, so each later read's data arrives
 // before the earlier ones'; ROB_ENTRIES - 2 reads are kept outstanding. With one target
-// (edge-pair) the subordinate batches its reads and answers them newest first. The scoreboard
-// checks that every ID still receives its data in request order.
+// (edge-pair) the subordinate batches its reads and answers them newest first. Then one round
+// of writes the same way for the B channel. The scoreboard checks that every ID still receives
+// its data and its write responses in request order.
 class bsn_test_same_id_reversed extends bsn_top_test;
   int unsigned slow_t;
   int unsigned fast_t;
@@ -54,6 +55,17 @@ class bsn_test_same_id_reversed extends bsn_top_test;
       end
       while (env.model.ini_out[i] != 0) noc_cycles(1);
     end
+    // The same for writes: B of one ID returned in request order although the slow target's
+    // responses come last and reversed.
+    for (int unsigned k = 0; k < n; k++) begin
+      bsn_axi_txn t = s.make(AXI_WR);
+      bit         ok;
+      s.tgts = '{(k % 2 == 0) ? int'(slow_t) : int'(fast_t)};
+      s.wait_room();
+      s.place(t, ok);
+      if (ok) s.send_one(t);
+    end
+    while (env.model.ini_out[i] != 0) noc_cycles(1);
   endtask
 
   protected int unsigned inis[$];
