@@ -36,6 +36,8 @@ module bsn_rob_order #(
   logic [STREAMS-1:0][  SlotW-1:0] head_d;
   logic [STREAMS-1:0][ENTRIES-1:0] head_oh_q;
   logic [STREAMS-1:0][ENTRIES-1:0] head_oh_d;
+  logic [ENTRIES-1:0]              pop_next_oh;
+  logic [ENTRIES-1:0]              push_oh;
   logic [STREAMS-1:0][  SlotW-1:0] tail_q;
   logic [STREAMS-1:0][  SlotW-1:0] tail_d;
   logic [STREAMS-1:0]              nonempty_q;
@@ -83,11 +85,32 @@ module bsn_rob_order #(
     end
   end
 
-  // One-hot copy of the next head.
+  // One-hot copy of the next head: the candidates are decoded first (the pushed slot is a
+  // register, the successor of the popped head comes from the next array), and the late push and
+  // pop only select, as for the encoded head.
+  always_comb begin
+    pop_next_oh           = '0;
+    pop_next_oh[pop_next] = 1'b1;
+    push_oh               = '0;
+    push_oh[push_slot]    = 1'b1;
+  end
+
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      head_oh_d[s]            = '0;
-      head_oh_d[s][head_d[s]] = 1'b1;
+      logic push_s;
+      logic only_s;
+      push_s       = push_valid && (push_stream == StreamW'(s));
+      only_s       = head_q[s] == tail_q[s];
+      head_oh_d[s] = head_oh_q[s];
+      if (pop_oh[s]) begin
+        if (!only_s) begin
+          head_oh_d[s] = pop_next_oh;
+        end else if (push_s) begin
+          head_oh_d[s] = push_oh;
+        end
+      end else if (push_s && !nonempty_q[s]) begin
+        head_oh_d[s] = push_oh;
+      end
     end
   end
 

@@ -88,6 +88,7 @@ module bsn_rob_rel_r
   logic     [             STREAMS-1:0][BEAT_OFS_W-1:0] head_beat;
   logic     [             STREAMS-1:0]                 head_req;
   logic     [             ENTRIES-1:0]                 slot_req;
+  logic     [             ENTRIES-1:0]                 slot_head;
   logic                                                credit_ok;
   logic     [             STREAMS-1:0]                 req;
   logic     [             STREAMS-1:0]                 gnt;
@@ -161,12 +162,16 @@ module bsn_rob_rel_r
     end
   end
 
-  // Release to the per-slot state: the grant through one AND-OR level over the one-hot heads,
-  // apart from the encoded slot, which drives the RAM read address.
+  // Release to the per-slot state: slot e releases when it heads its stream and its stream is
+  // the granted one (encoded). The per-slot compare keeps the grant's fanout small, so the grant
+  // reaches the RAM read address without a deep buffer tree.
   always_comb begin
-    rel_oh = '0;
-    for (int unsigned s = 0; s < STREAMS; s++) begin
-      rel_oh = rel_oh | (rhead_oh[s] & {ENTRIES{gnt[s]}});
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      slot_head[e] = 1'b0;
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        slot_head[e] = slot_head[e] | (rhead_oh[s][e] & rnonempty[s]);
+      end
+      rel_oh[e] = issue && slot_head[e] && (slot_stream[e] == issue_stream);
     end
   end
 
