@@ -41,9 +41,13 @@ module bsn_rob
 
   localparam int unsigned SlotW = $clog2(ENTRIES);
   localparam int unsigned StreamW = $clog2(STREAMS);
-  localparam int unsigned RamDepth = ENTRIES * MAX_PKT_BEATS;
   localparam int unsigned RamWidth = FLIT_W + 2;
-  localparam int unsigned RamAddrW = $clog2(RamDepth);
+  // The data RAM is split by the upper slot bits into banks with their own read address, so that
+  // one address net does not load every macro: 4 banks from 32 slots, else 2.
+  localparam int unsigned RamBanks = (ENTRIES >= 32) ? 4 : 2;
+  localparam int unsigned BankW = $clog2(RamBanks);
+  localparam int unsigned BankDepth = (ENTRIES / RamBanks) * MAX_PKT_BEATS;
+  localparam int unsigned BankAddrW = $clog2(BankDepth);
 
   if ((ENTRIES < 2) || (ENTRIES > (1 << TAG_W)) || ((ENTRIES & (ENTRIES - 1)) != 0))
   begin : g_bad_entries
@@ -105,9 +109,9 @@ module bsn_rob
   logic                                     rel_valid;
   logic [     SlotW-1:0]                    rel_slot;
   logic [   ENTRIES-1:0]                    rel_oh;
-  logic                                     ram_rd_en;
-  logic [  RamAddrW-1:0]                    ram_rd_addr;
-  logic [  RamWidth-1:0]                    ram_rd_data;
+  logic [  RamBanks-1:0]                    ram_rd_en;
+  logic [  RamBanks-1:0][    BankAddrW-1:0] ram_rd_addr;
+  logic [  RamBanks-1:0][     RamWidth-1:0] ram_rd_data;
   logic                                     free_r_valid;
   logic [   StreamW-1:0]                    free_r_stream;
   logic [     SlotW-1:0]                    free_r_slot;
@@ -222,26 +226,30 @@ module bsn_rob
       .nonempty   (bnonempty)
   );
 
-  // Data RAM: row {slot, beat} holds {RRESP, RDATA}. Every received beat is written in the cycle
-  // it leaves the ingress register; it is read at the earliest one cycle later.
-  bsn_ram_1r1w #(
-      .WIDTH(RamWidth),
-      .DEPTH(RamDepth)
-  ) u_ram (
-      .clk    (clk),
-      .wr_en  (beat_valid),
-      .wr_addr({beat_slot, beat_idx}),
-      .wr_data({beat_resp, beat_data}),
-      .rd_en  (ram_rd_en),
-      .rd_addr(ram_rd_addr),
-      .rd_data(ram_rd_data)
-  );
+  // Data RAM: bank = upper slot bits, row {lower slot bits, beat} holds {RRESP, RDATA}. Every
+  // received beat is written in the cycle it leaves the ingress register; it is read at the
+  // earliest one cycle later.
+  for (genvar b = 0; b < RamBanks; b++) begin : g_bank
+    bsn_ram_1r1w #(
+        .WIDTH(RamWidth),
+        .DEPTH(BankDepth)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (beat_valid && (beat_slot[SlotW-1-:BankW] == BankW'(b))),
+        .wr_addr({beat_slot[SlotW-BankW-1:0], beat_idx}),
+        .wr_data({beat_resp, beat_data}),
+        .rd_en  (ram_rd_en[b]),
+        .rd_addr(ram_rd_addr[b]),
+        .rd_data(ram_rd_data[b])
+    );
+  end
 
   bsn_rob_rel_r #(
-      .ENTRIES(ENTRIES),
-      .FLIT_W (FLIT_W),
-      .ID_W   (ID_W),
-      .STREAMS(STREAMS)
+      .ENTRIES  (ENTRIES),
+      .FLIT_W   (FLIT_W),
+      .ID_W     (ID_W),
+      .STREAMS  (STREAMS),
+      .RAM_BANKS(RamBanks)
   ) u_rel_r (
       .clk          (clk),
       .rst          (rst),

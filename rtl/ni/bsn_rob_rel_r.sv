@@ -15,57 +15,67 @@ module bsn_rob_rel_r
   import bsn_pkg::*;
 #(
     parameter int unsigned ENTRIES = 64,
-    parameter int unsigned FLIT_W  = 128,
-    parameter int unsigned ID_W    = 8,
-    parameter int unsigned STREAMS = 16
+    parameter int unsigned FLIT_W = 128,
+    parameter int unsigned ID_W = 8,
+    parameter int unsigned STREAMS = 16,
+    parameter int unsigned RAM_BANKS = 4,  // data RAM banks by the upper slot bits; power of two
+    localparam int unsigned RowW = $clog2(ENTRIES / RAM_BANKS) + BEAT_OFS_W  // bank row width
 ) (
     // Clock and synchronous reset
-    input  logic                                                       clk,
-    input  logic                                                       rst,
+    input  logic                                            clk,
+    input  logic                                            rst,
     // R order lists: head slot of every stream
-    input  logic [                   STREAMS-1:0][$clog2(ENTRIES)-1:0] rhead,
-    input  logic [                   STREAMS-1:0][        ENTRIES-1:0] rhead_oh,
-    input  logic [                   STREAMS-1:0]                      rnonempty,
-    output logic [                   STREAMS-1:0]                      rpop_oh,
+    input  logic [        STREAMS-1:0][$clog2(ENTRIES)-1:0] rhead,
+    input  logic [        STREAMS-1:0][        ENTRIES-1:0] rhead_oh,
+    input  logic [        STREAMS-1:0]                      rnonempty,
+    output logic [        STREAMS-1:0]                      rpop_oh,
     // Per-slot release state and attributes
-    input  logic [                   ENTRIES-1:0]                      slot_ready,
-    input  logic [                   ENTRIES-1:0]                      byp_ready,
-    input  logic [                   ENTRIES-1:0][     BEAT_OFS_W-1:0] rel_beat,
-    input  logic [                   ENTRIES-1:0][      PKT_LEN_W-1:0] slot_len,
-    input  logic [                   ENTRIES-1:0]                      slot_last,
-    input  logic [                   ENTRIES-1:0]                      slot_decerr,
-    input  logic [                   ENTRIES-1:0][           ID_W-1:0] slot_id,
-    input  logic [                   ENTRIES-1:0][$clog2(STREAMS)-1:0] slot_stream,
+    input  logic [        ENTRIES-1:0]                      slot_ready,
+    input  logic [        ENTRIES-1:0]                      byp_ready,
+    input  logic [        ENTRIES-1:0][     BEAT_OFS_W-1:0] rel_beat,
+    input  logic [        ENTRIES-1:0][      PKT_LEN_W-1:0] slot_len,
+    input  logic [        ENTRIES-1:0]                      slot_last,
+    input  logic [        ENTRIES-1:0]                      slot_decerr,
+    input  logic [        ENTRIES-1:0][           ID_W-1:0] slot_id,
+    input  logic [        ENTRIES-1:0][$clog2(STREAMS)-1:0] slot_stream,
     // Release of one beat (to the per-slot release state; rel_oh is one-hot or zero)
-    output logic                                                       rel_valid,
-    output logic [           $clog2(ENTRIES)-1:0]                      rel_slot,
-    output logic [                   ENTRIES-1:0]                      rel_oh,
+    output logic                                            rel_valid,
+    output logic [$clog2(ENTRIES)-1:0]                      rel_slot,
+    output logic [        ENTRIES-1:0]                      rel_oh,
     // Beat in the ingress register (bypass candidate)
-    input  logic [           $clog2(ENTRIES)-1:0]                      beat_slot,
-    input  logic [                BEAT_OFS_W-1:0]                      beat_idx,
-    input  logic [                    FLIT_W-1:0]                      beat_data,
-    input  logic [                           1:0]                      beat_resp,
+    input  logic [$clog2(ENTRIES)-1:0]                      beat_slot,
+    input  logic [     BEAT_OFS_W-1:0]                      beat_idx,
+    input  logic [         FLIT_W-1:0]                      beat_data,
+    input  logic [                1:0]                      beat_resp,
     // Data RAM read port: {RRESP, RDATA}
-    output logic                                                       ram_rd_en,
-    output logic [$clog2(ENTRIES)+BEAT_OFS_W-1:0]                      ram_rd_addr,
-    input  logic [                    FLIT_W+1:0]                      ram_rd_data,
+    // Data RAM read ports, one per bank: {RRESP, RDATA}
+    output logic [      RAM_BANKS-1:0]                      ram_rd_en,
+    output logic [      RAM_BANKS-1:0][           RowW-1:0] ram_rd_addr,
+    input  logic [      RAM_BANKS-1:0][         FLIT_W+1:0] ram_rd_data,
     // AXI R channel
-    output logic [                      ID_W-1:0]                      rid,
-    output logic [                    FLIT_W-1:0]                      rdata,
-    output logic [                           1:0]                      rresp,
-    output logic                                                       rlast,
-    output logic                                                       rvalid,
-    input  logic                                                       rready,
+    output logic [           ID_W-1:0]                      rid,
+    output logic [         FLIT_W-1:0]                      rdata,
+    output logic [                1:0]                      rresp,
+    output logic                                            rlast,
+    output logic                                            rvalid,
+    input  logic                                            rready,
     // Retirement of a read slot, and the free request of its slot
-    output logic                                                       retire_valid,
-    output logic [           $clog2(STREAMS)-1:0]                      retire_stream,
-    output logic [           $clog2(ENTRIES)-1:0]                      retire_slot
+    output logic                                            retire_valid,
+    output logic [$clog2(STREAMS)-1:0]                      retire_stream,
+    output logic [$clog2(ENTRIES)-1:0]                      retire_slot
 );
 
   localparam int unsigned SlotW = $clog2(ENTRIES);
   localparam int unsigned StreamW = $clog2(STREAMS);
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned CreditW = $clog2(QueueDepth + 1);
+  localparam int unsigned BankW = $clog2(RAM_BANKS);
+  localparam int unsigned BankSlotW = SlotW - BankW;
+
+  if ((RAM_BANKS < 2) || (RAM_BANKS >= ENTRIES) || ((RAM_BANKS & (RAM_BANKS - 1)) != 0))
+  begin : g_bad_banks
+    $error("bsn_rob_rel_r: RAM_BANKS must be a power of two from 2, below ENTRIES");
+  end
 
   // R output queue entry.
   typedef struct packed {
@@ -81,54 +91,57 @@ module bsn_rob_rel_r
   localparam int unsigned EntryW = $bits(r_entry_t);
 
   // Per-slot and per-stream request terms
-  logic     [             ENTRIES-1:0]                 slot_at_end;
-  logic     [             STREAMS-1:0]                 head_ready;
-  logic     [             STREAMS-1:0]                 head_end;
-  logic     [             STREAMS-1:0]                 head_last;
-  logic     [             STREAMS-1:0][BEAT_OFS_W-1:0] head_beat;
-  logic     [             STREAMS-1:0]                 head_req;
-  logic     [             ENTRIES-1:0]                 slot_req;
-  logic     [             ENTRIES-1:0]                 slot_head;
-  logic                                                credit_ok;
-  logic     [             STREAMS-1:0]                 req;
-  logic     [             STREAMS-1:0]                 gnt;
-  logic     [             STREAMS-1:0]                 prio_q;
-  logic     [             STREAMS-1:0]                 prio_d;
-  logic     [             STREAMS-1:0]                 gnt_rotated;
+  logic     [             ENTRIES-1:0]                           slot_at_end;
+  logic     [             STREAMS-1:0]                           head_ready;
+  logic     [             STREAMS-1:0]                           head_end;
+  logic     [             STREAMS-1:0]                           head_last;
+  logic     [             STREAMS-1:0][BEAT_OFS_W-1:0]           head_beat;
+  logic     [             STREAMS-1:0]                           head_req;
+  logic     [             STREAMS-1:0]                           head_byp;
+  logic     [             ENTRIES-1:0]                           slot_head;
+  logic                                                          credit_ok;
+  logic     [             STREAMS-1:0]                           req;
+  logic     [             STREAMS-1:0]                           gnt;
+  logic     [             STREAMS-1:0]                           prio_q;
+  logic     [             STREAMS-1:0]                           prio_d;
+  logic     [             STREAMS-1:0]                           gnt_rotated;
   // Granted beat
-  logic                                                issue;
-  logic                                                issue_ram;
-  logic                                                issue_byp;
-  logic                                                issue_end;
-  logic                                                issue_rlast;
-  logic     [               SlotW-1:0]                 issue_slot;
-  logic     [          BEAT_OFS_W-1:0]                 issue_beat;
-  logic     [             StreamW-1:0]                 issue_stream;
+  logic                                                          issue;
+  logic                                                          issue_ram;
+  logic                                                          issue_byp;
+  logic                                                          issue_end;
+  logic                                                          issue_rlast;
+  logic     [               SlotW-1:0]                           issue_slot;
+  logic     [          BEAT_OFS_W-1:0]                           issue_beat;
+  logic     [             StreamW-1:0]                           issue_stream;
   // RAM read in flight (data returns in the next cycle)
-  logic                                                rd_pending_q;
-  logic     [             ENTRIES-1:0]                 rd_oh_q;
-  logic     [               SlotW-1:0]                 rd_slot;
-  logic     [                ID_W-1:0]                 rd_id;
-  logic                                                rd_decerr;
-  logic                                                rd_rlast_q;
-  logic                                                rd_end_q;
-  logic     [             StreamW-1:0]                 rd_stream_q;
+  logic                                                          rd_pending_q;
+  logic     [             ENTRIES-1:0]                           rd_oh_q;
+  logic     [               SlotW-1:0]                           rd_slot;
+  logic     [               BankW-1:0]                           rd_bank_q;
+  logic     [           RAM_BANKS-1:0][   STREAMS-1:0]           head_in_bank;
+  logic     [           RAM_BANKS-1:0][   STREAMS-1:0][RowW-1:0] bank_cand;
+  logic     [                ID_W-1:0]                           rd_id;
+  logic                                                          rd_decerr;
+  logic                                                          rd_rlast_q;
+  logic                                                          rd_end_q;
+  logic     [             StreamW-1:0]                           rd_stream_q;
   // Output queue
-  r_entry_t                                            byp_entry;
-  r_entry_t                                            ram_entry;
-  r_entry_t                                            push_entry;
-  r_entry_t                                            head_entry;
-  logic                                                push;
-  logic                                                pop;
-  logic                                                q_empty;
-  logic                                                q_full;
-  logic     [$clog2(QueueDepth+1)-1:0]                 q_count;
-  logic     [             CreditW-1:0]                 credit_q;
-  logic     [             CreditW-1:0]                 credit_d;
+  r_entry_t                                                      byp_entry;
+  r_entry_t                                                      ram_entry;
+  r_entry_t                                                      push_entry;
+  r_entry_t                                                      head_entry;
+  logic                                                          push;
+  logic                                                          pop;
+  logic                                                          q_empty;
+  logic                                                          q_full;
+  logic     [$clog2(QueueDepth+1)-1:0]                           q_count;
+  logic     [             CreditW-1:0]                           credit_q;
+  logic     [             CreditW-1:0]                           credit_d;
   // Retirement
-  logic                                                retire_valid_q;
-  logic     [             StreamW-1:0]                 retire_stream_q;
-  logic     [               SlotW-1:0]                 retire_slot_q;
+  logic                                                          retire_valid_q;
+  logic     [             StreamW-1:0]                           retire_stream_q;
+  logic     [               SlotW-1:0]                           retire_slot_q;
 
   // ---------------------------------------------------------------------------------------------
   // Requests
@@ -139,26 +152,25 @@ module bsn_rob_rel_r
     end
   end
 
-  // Per slot: its release beat can go this cycle, from the RAM or by the bypass (the bypass is
-  // closed in the cycle after a RAM read, whose data takes the queue's push).
-  assign slot_req = slot_ready | (byp_ready & {ENTRIES{!rd_pending_q}});
-
-  // Head state of each stream: an AND-OR over the registered one-hot head, no decoder.
+  // Head state of each stream: an AND-OR over the registered one-hot head, no decoder. The
+  // request is "ready" or "bypass", and the bypass is closed in the cycle after a RAM read,
+  // whose data takes the queue's push; that gate is applied per stream, after the AND-OR.
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
       head_ready[s] = '0;
-      head_req[s]   = '0;
+      head_byp[s]   = '0;
       head_end[s]   = '0;
       head_last[s]  = '0;
       head_beat[s]  = '0;
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        head_req[s]   = head_req[s] | (rhead_oh[s][e] & slot_req[e]);
         head_ready[s] = head_ready[s] | (rhead_oh[s][e] & slot_ready[e]);
+        head_byp[s]   = head_byp[s] | (rhead_oh[s][e] & byp_ready[e]);
         head_end[s]   = head_end[s] | (rhead_oh[s][e] & slot_at_end[e]);
         head_last[s]  = head_last[s] | (rhead_oh[s][e] & slot_last[e]);
         head_beat[s]  = head_beat[s] | ({BEAT_OFS_W{rhead_oh[s][e]}} & rel_beat[e]);
       end
       head_ready[s] = head_ready[s] && rnonempty[s];
+      head_req[s]   = head_ready[s] || (head_byp[s] && rnonempty[s] && !rd_pending_q);
     end
   end
 
@@ -176,7 +188,7 @@ module bsn_rob_rel_r
   end
 
   assign credit_ok = credit_q != '0;
-  assign req       = head_req & rnonempty & {STREAMS{credit_ok}};
+  assign req       = head_req & {STREAMS{credit_ok}};
 
   bsn_arb_prio #(
       .N(STREAMS)
@@ -210,8 +222,22 @@ module bsn_rob_rel_r
   assign rel_valid   = issue;
   assign rel_slot    = issue_slot;
   assign rpop_oh     = gnt & head_end;
-  assign ram_rd_en   = issue_ram;
-  assign ram_rd_addr = {issue_slot, issue_beat};
+
+  // RAM read ports: each bank's address is its own AND-OR of the grant over the heads that lie
+  // in that bank, so each address net loads only that bank's macros (the address nets are the
+  // heaviest loads of the release decision). The candidates come from registers.
+  always_comb begin
+    for (int unsigned b = 0; b < RAM_BANKS; b++) begin
+      ram_rd_en[b]   = 1'b0;
+      ram_rd_addr[b] = '0;
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        head_in_bank[b][s] = rhead[s][SlotW-1-:BankW] == BankW'(b);
+        bank_cand[b][s]    = {RowW{head_in_bank[b][s]}} & {rhead[s][BankSlotW-1:0], head_beat[s]};
+        ram_rd_en[b]       = ram_rd_en[b] | (gnt[s] & head_ready[s] & head_in_bank[b][s]);
+        ram_rd_addr[b]     = ram_rd_addr[b] | ({RowW{gnt[s]}} & bank_cand[b][s]);
+      end
+    end
+  end
 
   // Priority stays on a burst until its RLAST beat, then moves past the granted stream.
   if (STREAMS == 1) begin : g_rotate_one
@@ -240,6 +266,7 @@ module bsn_rob_rel_r
   always_ff @(posedge clk) begin
     if (issue_ram) begin
       rd_oh_q     <= rel_oh;
+      rd_bank_q   <= issue_slot[SlotW-1-:BankW];
       rd_rlast_q  <= issue_rlast;
       rd_end_q    <= issue_end;
       rd_stream_q <= issue_stream;
@@ -276,8 +303,8 @@ module bsn_rob_rel_r
 
   // RAM entry: a local DECERR slot returns zero data with DECERR instead of the RAM word.
   always_comb begin
-    ram_entry.data     = ram_rd_data[FLIT_W-1:0];
-    ram_entry.resp     = ram_rd_data[FLIT_W+:2];
+    ram_entry.data     = ram_rd_data[rd_bank_q][FLIT_W-1:0];
+    ram_entry.resp     = ram_rd_data[rd_bank_q][FLIT_W+:2];
     ram_entry.id       = rd_id;
     ram_entry.last     = rd_rlast_q;
     ram_entry.slot_end = rd_end_q;
