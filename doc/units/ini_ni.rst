@@ -405,45 +405,25 @@ used at the slow corner as well.
 ===================================  ===========================================================
 Figure                               Result
 ===================================  ===========================================================
-cells                                62,876, of which 50,795 in the reorder buffer
-cell area                            14,341.8 um2: reorder buffer 12,686.7 um2 (6,604.5 um2 of
-                                     it the 24 macros), the rest of the NI 1,655.1 um2; flops
-                                     2,529.3 um2
-worst setup slack, ``noc_clk``       -744.3 ps (arrival 2325.3 ps, required 1581.0 ps), total
-                                     negative slack -144,550 ps: **1.6 ns is missed**
-worst path                           from the reorder buffer's ingress flit-valid register (its
-                                     name is lost in synthesis; it is loaded from
-                                     ``net_in.valid``) through the bypass check and the R
-                                     release decision (``bsn_rob_rel_r``) to the RAM read
-                                     address, then through the release-beat update into a
-                                     release-beat counter (``u_beats.rel_beat``,
-                                     ``bsn_rob_beats``); 26 cells in series, buffers included
+cells                                64,759, of which 52,678 in the reorder buffer
+cell area                            15,168.9 um2: reorder buffer 13,513.8 um2 (6,604.5 um2 of
+                                     it the 24 macros), flops 3,095.7 um2
+worst setup slack, ``noc_clk``       -1.7 ps, total negative slack -23.7 ps: **1.6 ns is
+                                     missed**
+worst path                           from a register of the request path (name lost in
+                                     synthesis) through the slot allocation of the same cycle
+                                     (``bsn_ini_alloc``) to a next pointer of the reorder
+                                     buffer's B order list (``u_rob.u_order_b.next_q``); 36
+                                     cells in series, buffers included
 ===================================  ===========================================================
 
-In that path one stage takes 795 ps: a bit of the RAM read address (``ram_rd_addr``) drives the
-address pins of all 24 macros and three gates from one ``INVx1`` (122 fF, 1.7 ns slew). Before
-placement the flow has not buffered that net; how much of the miss the buffering of placement
-would remove was not measured. The endpoints that miss, grouped by register (the worst path of
-each group; queried by hand with OpenSTA on the netlist of the ``make synth`` run):
-
-===========================================  =========  =========  =====  ======================
-Endpoint group                               Endpoints  Slack      Depth  From
-===========================================  =========  =========  =====  ======================
-``u_rob.u_beats.rel_beat``                   256        -744.3 ps  26     ingress flit valid
-``u_rob.u_beats.slot_ready``                 64         -736.0 ps  26     ingress flit valid
-``u_rob.u_slots.free_slot``                  6          -439.1 ps  42     request-path register
-``u_rob.u_rel_r.rd_slot_q``                  1          -407.8 ps  21     ingress flit valid
-``u_rob.u_slots.free_valid``                 1          -288.9 ps  37     request-path register
-macro read address pins (``raddr_in``)       120        -171.1 ps  20     ingress flit valid
-``u_rob.u_order_b.next_q``                   30         -8.8 ps    35     request-path register
-===========================================  =========  =========  =====  ======================
-
-The paths from the ingress flit valid all pass the RAM read address net. The others do not: they
-run from a register of the request path outside the reorder buffer (name lost in synthesis)
-through the slot allocation (``rob_slot.alloc_valid``, decided by ``bsn_ini_alloc`` in the same
-cycle) into the next free map, the first-free search and its encoder (``bsn_rob_slots``), up to
-42 cells in series, with no stage above 95 ps: that miss of 439 ps is in the logic itself. This
-page records the misses; the RTL is unchanged.
+The reorder buffer's R release was restructured (doc/units/rob.rst, sections "Microarchitecture"
+and "Synthesis results (make synth)"): the earlier run of this section gave 62,876 cells, 14,341.8
+um2 and -744.3 ps (release-beat counters -744.3 ps, ready bits -736.0 ps, free slot -439.1 ps,
+macro address pins -171.1 ps, all in the reorder buffer). What misses now are only paths from a
+register of the request path through the slot allocation into the reorder buffer's next-pointer
+writes: about 970 ps of such a path lies in the request path outside the reorder buffer. Every
+other path of the NI meets the clock.
 
 What this is not: timing before placement with ideal clocks and no wire parasitics (pin loads
 only), so neither clock skew nor wires nor the buffering of placement are in it; the slow corner

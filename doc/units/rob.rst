@@ -12,8 +12,9 @@ Parameters
 ============  =========  ==================================================================
 Parameter     Default    Meaning and legal range
 ============  =========  ==================================================================
-``ENTRIES``   64         Slots, also the number of network tags. Power of two, 2 to 64
-                         (``2**TAG_W``). edge-pair: 8, server-mesh: 64.
+``ENTRIES``   64         Slots, also the number of network tags. Power of two, 4 to 64
+                         (``2**TAG_W``; the data RAM needs two banks or more, below).
+                         edge-pair: 8, server-mesh: 64.
 ``FLIT_W``    128        Flit payload width, also the AXI data width. 64 or more (a response
                          header is one 64-bit flit).
 ``ID_W``      8          AXI ID width, 1 or more.
@@ -126,20 +127,26 @@ Slot state (flops)
 
 Per slot: free bit (reset to 1), and, written at allocation, write flag, AXI ID, stream, length
 (``alloc_len``), last flag, DECERR flag, order-list next pointer; for reads the 16-bit beat-valid
-row, the release beat (index of the next beat to release, 0 at allocation) and a registered
-ready bit; for writes the done bit and the 2-bit response. Only the free bits, the list valid
-bits, pipeline valid bits, counters and arbiter pointers are reset; every other per-slot field is
-written at allocation before it is read, so it needs no reset.
+row, the release beat (index of the next beat to release, 0 at allocation), a registered
+ready bit and a registered bypass bit; for writes the done bit and the 2-bit response. Only the
+free bits, the list valid bits, the bypass bits, pipeline valid bits, counters and arbiter
+pointers are reset; every other per-slot field is written at allocation before it is read, so
+it needs no reset.
 
 Data RAM
 ~~~~~~~~
 
-One ``bsn_ram_1r1w`` of ``ENTRIES * 16`` rows of ``FLIT_W + 2`` bits: row ``{slot, beat}``
-(slot * 16 + beat) holds ``{RRESP, RDATA}`` of that beat. Every received R beat is written in
-the cycle after it arrives on ``net_in`` (one write per cycle at most). A beat is read at the
-earliest in the cycle after its write, so the RAM never sees a read of the row being written.
-A row is written once per allocation of its slot and read at most once, after its write; a slot
-is freed only after its last beat has left the R output queue, so a row is never overwritten
+``RAM_BANKS`` instances of ``bsn_ram_1r1w`` (4 from 32 slots, else 2), selected by the upper
+slot bits, each of ``ENTRIES / RAM_BANKS * 16`` rows of ``FLIT_W + 2`` bits: in the bank of its
+slot, row ``{lower slot bits, beat}`` holds ``{RRESP, RDATA}`` of that beat. Each bank has its
+own read address, an AND-OR of the grant over the stream heads in that bank, so one address net
+loads only one bank's macros (at server-mesh, 6 of the 24 ``fakeregfile_128x64`` macros; the
+macro count is that of one 1024-row RAM); the bank of a read is registered and selects the read
+data in the next cycle. A received beat is written to the bank of its slot. Every received R beat
+is written in the cycle after it arrives on ``net_in`` (one write per cycle at most). A beat is
+read at the earliest in the cycle after its write, so the RAM never sees a read of the row being
+written. A row is written once per allocation of its slot and read at most once, after its write; a
+slot is freed only after its last beat has left the R output queue, so a row is never overwritten
 before it was read.
 
 Beat-valid map
@@ -152,6 +159,14 @@ the RAM": it is computed from the next values of the map row and of the release 
 selection per slot, with the incoming beat and the slot's own release as late inputs), so the
 release logic sees one bit per slot and searches no RAM.
 
+Per slot, a registered bypass bit holds "the beat in the ingress register is the release beat of
+this slot". It is computed one cycle ahead from the flit entering the ingress register (its
+slot and beat index from the next VC state, given by the ingress as ``nxt_valid``,
+``nxt_slot``, ``nxt_idx``) and from the next release beat, again for both outcomes of the
+slot's release, so the bypass check of the release decision is one registered bit per slot and
+does not start at the ingress register. The ingress also registers the slot and beat index of
+the beat it presents, instead of selecting them from the VC state.
+
 Order lists
 ~~~~~~~~~~~
 
@@ -161,6 +176,10 @@ stream gets it as head and tail); a release removes the head (the head moves to 
 or the stream becomes empty). An allocation into a stream whose only slot leaves in the same
 cycle makes the new slot head and tail. The next pointer of the head is always written before
 it is followed, because a successor is appended at least one cycle before the head can leave.
+Each head is also held as a registered one-hot vector of ``ENTRIES`` bits (the next head's
+candidates, the pushed slot and the successor of the popped head, are decoded before the late
+push and pop select among them), so the R release reads the head's per-slot state with an
+AND-OR and no decoder. The B release uses the encoded heads only.
 
 R release
 ~~~~~~~~~
@@ -173,8 +192,16 @@ R release
   as one burst. RLAST is 1 only on the last beat (``alloc_len``) of the slot allocated with
   ``alloc_last``.
 - Request of stream s in a cycle: its head exists, and its next beat is in the RAM (the slot's
-  ready bit) or is the beat in the ingress register (bypass, below), and the R output queue has
-  a free credit.
+  ready bit) or is the beat in the ingress register (the slot's bypass bit, with no RAM read
+  issued in the previous cycle; bypass, below), and the R output queue has a free credit. The
+  ready and bypass bits of the head are each one AND-OR over the stream's one-hot head; the
+  RAM-read gate of the bypass is applied per stream after it.
+- The release decision reaches the per-slot release state as a one-hot vector: slot e releases
+  when it is the head of its stream and its stream (``slot_stream``) is the granted one, a 4-bit
+  compare per slot against the encoded grant. The encoded granted slot and release beat drive
+  the bank read addresses (below), and the slot of a RAM read in flight is registered as a
+  one-hot vector from the release vector (encoded after the register for the queue entry), so no
+  register loads the RAM read address nets.
 - Arbitration between streams (``bsn_arb_prio`` over ``STREAMS`` with a priority register):
   AXI4 allows R beats of different IDs to interleave, but this unit keeps a burst together
   whenever it can. After a beat that is not RLAST the priority stays on the granted stream, so
@@ -227,7 +254,10 @@ Free slot list
 A free bit per slot. The next free map is the current one, less the slot taken by this cycle's
 allocation, plus the slots of the registered retire pulses (at most one read and one write slot
 per cycle); a find-first-set over it gives the next ``free_slot`` register and its OR the next
-``free_valid``. An allocation and two frees can happen in one cycle.
+``free_valid``. An allocation and two frees can happen in one cycle. The search runs from
+registered state only, twice in parallel: over the free map with the frees, and over the same
+map less the offered slot (``free_slot``). ``alloc_valid``, which the request path decides in the
+same cycle, only selects which result is registered, so it is not in series with the search.
 
 Latency (zero load, cycles of ``clk``)
 --------------------------------------
@@ -269,11 +299,16 @@ Throughput
 Timing
 ------
 
-The longest path is the R release decision: per-stream selection of the head slot's ready bit
-(an ``ENTRIES``:1 selection), request, priority arbitration over ``STREAMS``, selection of the
-granted head and release beat, into the RAM read address and the per-slot release state. The
-ingress registers the flit before any decode, and the R and B outputs and the retire and credit
-outputs come from registers or a queue's entry selection.
+The longest path is the R release decision: per-stream AND-OR of the head's ready and bypass
+bits over the registered one-hot head, request, priority arbitration over ``STREAMS``, and the
+AND-OR of the grant over the heads of one bank into that bank's RAM read address, whose net
+drives the bank's macros. Every input of the decision is a register: the bypass check is a
+per-slot bit registered one cycle ahead, so no path runs from the ingress register through the
+decision. The per-slot release state is reached through a 4-bit stream compare per slot, not
+through the RAM address nets. The free-slot offer is searched from registers for both outcomes
+of the cycle, and the allocation only selects. The ingress registers the flit before any decode,
+and the R and B outputs and the retire and credit outputs come from registers or a queue's
+entry selection.
 
 Assumptions on the environment
 ------------------------------
@@ -325,40 +360,52 @@ designer ran:
   corner with 178 ps of slack (about 50,000 cells without the RAM); its worst paths are the R
   release decision into the R list heads and the RAM read address, and the free-slot search.
 
+- After the restructuring for timing (sections "Microarchitecture" and "Timing"), with no
+  change of the tests: ``make test LIST="rob rob_smoke ini_ni_smoke"`` (the unit testbench at
+  both sizes, the bring-up tests above and the initiator NI's bring-up tests), 27 passed and 0
+  failed; ``verilator --lint-only -Wall`` and slang clean on the two shipped tops
+  (``bsn_server_mesh_top``, ``bsn_edge_pair_top``).
+
 Synthesis results (make synth)
 ------------------------------
 
 The reorder buffer is synthesized inside the initiator NI (``make synth``, unit ``ini_ni``; the
 run, its settings and the NI's figures are in the initiator NI's section "Synthesis results
-(make synth)"): server-mesh parameters (64 slots, 128-bit flits, 16 streams), the data RAM (1024
-x 130) on 24 ``fakeregfile_128x64`` macros through the ASAP7 RAM wrapper, the reorder buffer kept
-as one level of hierarchy so that the flow's area report gives its share. Slow corner (SS
-liberty; the macros' one typical model), ideal clock, before placement:
+(make synth)"): server-mesh parameters (64 slots, 128-bit flits, 16 streams), the data RAM in 4
+banks of 256 x 130 on 6 ``fakeregfile_128x64`` macros each (24 in all) through the ASAP7 RAM
+wrapper, the reorder buffer kept as one level of hierarchy so that the flow's area report gives
+its share. Slow corner (SS liberty; the macros' one typical model), ideal clock, before
+placement:
 
 ===================================  ===========================================================
 Figure                               Result
 ===================================  ===========================================================
-cells                                50,795 (81 percent of the NI's 62,876)
-cell area                            12,686.7 um2 (88 percent of the NI's 14,341.8 um2), of which
-                                     6,604.5 um2 the 24 macros and 1,841.1 um2 flops
-worst setup slack, ``noc_clk``       -744.3 ps: **1.6 ns is missed**; every endpoint that misses
-                                     in the NI is in this unit
-worst path                           from the ingress flit-valid register (name lost in
-                                     synthesis, loaded from ``net_in.valid``) through the bypass
-                                     check and the R release decision to the RAM read address,
-                                     then through the release-beat update into
-                                     ``u_beats.rel_beat``; 26 cells in series, buffers included
+cells                                52,678 (81 percent of the NI's 64,759)
+cell area                            13,513.8 um2 (89 percent of the NI's 15,168.9 um2), of which
+                                     6,604.5 um2 the 24 macros and 2,407.5 um2 flops
+worst setup slack, ``noc_clk``       -1.7 ps: **1.6 ns is missed**
+worst path                           from a request-path register outside the reorder buffer (name
+                                     lost in synthesis), through the slot allocation of the same
+                                     cycle to a next pointer of the B order list
+                                     (``u_order_b.next_q``); 36 cells in series, buffers included
 ===================================  ===========================================================
 
-Two kinds of path miss. The first, from the ingress flit valid, passes the RAM read address,
-a bit of which drives the address pins of all 24 macros from one gate, unbuffered before
-placement (one stage of 795 ps in the worst path): release-beat counters -744.3 ps, slot ready
-bits -736.0 ps, ``u_rel_r.rd_slot_q`` -407.8 ps, the macros' read address pins -171.1 ps. The
-second comes from the request path through the slot allocation of the same cycle into the next
-free map, the first-free search and its encoder: ``free_slot`` -439.1 ps (42 cells), ``free_valid``
--288.9 ps, ``u_order_b.next_q`` -8.8 ps. The earlier estimate above (+178 ps) replaced the RAM
-by registers and ran outside the project flow; ``make synth`` is the reference. The RTL is
-unchanged; the misses stand as measured.
+Only allocation paths miss, by 1.7 ps at worst (``u_order_b.next_q``; total negative slack -23.7
+ps): they start at a register of the request path, spend about 970 ps there, and end in the next-
+pointer write of the order lists. The release decision into the bank read addresses and every other
+path of this unit meet the clock.
+
+Before this restructuring the same run gave 50,795 cells, 12,686.7 um2 and -744.3 ps: the R
+release decision started at the ingress flit-valid register (the bypass check), and its RAM read
+address net drove all 24 macros and the per-slot release decoder from one gate (795 ps before
+placement), so the release-beat counters (-744.3 ps), the ready bits (-736.0 ps), the slot of
+the RAM read in flight (-407.8 ps) and the macro address pins (-171.1 ps) missed; the slot
+allocation of the same cycle was in series with the free-slot search (-439.1 ps). What changed
+(section "Microarchitecture"): the bypass bit per slot registered one cycle ahead, the
+registered one-hot stream heads, the release to the per-slot state by stream compare, the slot
+of the RAM read registered one-hot, the banked data RAM with one read address per bank, the two
+free-slot searches selected by the allocation. No latency, throughput or interface behaviour
+changed. The edge-pair size (8 slots, 2 banks) was simulated but not synthesized.
 
 What this is not: timing before placement with ideal clocks and no wire parasitics (pin loads
 only); the slow corner only (no fast corner, no hold check); no placement, clock tree or routing.
