@@ -44,8 +44,7 @@ module bsn_rob_order #(
   logic [STREAMS-1:0]              nonempty_d;
   logic [  SlotW-1:0]              pop_head;
   logic [  SlotW-1:0]              pop_next;
-  logic                            next_we;
-  logic [  SlotW-1:0]              next_waddr;
+  logic [ENTRIES-1:0]              next_we;
 
   // The head being popped and its successor: one-hot select, then one ENTRIES:1 selection.
   always_comb begin
@@ -114,12 +113,18 @@ module bsn_rob_order #(
     end
   end
 
-  // Next pointer of the current tail, written when a slot is appended behind it.
+  // Next pointer of the current tail, written when a slot is appended behind it. The push
+  // stream comes late from the request path, so the tails are decoded per stream from registers
+  // first and the decoded push stream only selects among them.
   always_comb begin
-    next_we    = 1'b0;
-    next_waddr = tail_q[push_stream];
-    if (push_valid && nonempty_q[push_stream]) begin
-      next_we = 1'b1;
+    next_we = '0;
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      logic [ENTRIES-1:0] tail_oh;
+      tail_oh            = '0;
+      tail_oh[tail_q[s]] = nonempty_q[s];
+      if (push_valid && (push_stream == StreamW'(s))) begin
+        next_we = next_we | tail_oh;
+      end
     end
   end
 
@@ -140,8 +145,10 @@ module bsn_rob_order #(
   end
 
   always_ff @(posedge clk) begin
-    if (next_we) begin
-      next_q[next_waddr] <= push_slot;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (next_we[e]) begin
+        next_q[e] <= push_slot;
+      end
     end
   end
 
