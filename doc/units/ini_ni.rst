@@ -405,25 +405,23 @@ used at the slow corner as well.
 ===================================  ===========================================================
 Figure                               Result
 ===================================  ===========================================================
-cells                                64,759, of which 52,678 in the reorder buffer
-cell area                            15,168.9 um2: reorder buffer 13,513.8 um2 (6,604.5 um2 of
+cells                                66,326, of which 54,245 in the reorder buffer
+cell area                            15,374.8 um2: reorder buffer 13,719.7 um2 (6,604.5 um2 of
                                      it the 24 macros), flops 3,095.7 um2
-worst setup slack, ``noc_clk``       -1.7 ps, total negative slack -23.7 ps: **1.6 ns is
-                                     missed**
+worst setup slack, ``noc_clk``       32.7 ps, total negative slack 0 ps: 1.6 ns is met
 worst path                           from a register of the request path (name lost in
                                      synthesis) through the slot allocation of the same cycle
                                      (``bsn_ini_alloc``) to a next pointer of the reorder
-                                     buffer's B order list (``u_rob.u_order_b.next_q``); 36
+                                     buffer's B order list (``u_rob.u_order_b.next_q``); 33
                                      cells in series, buffers included
 ===================================  ===========================================================
 
-The reorder buffer's R release was restructured (doc/units/rob.rst, sections "Microarchitecture"
-and "Synthesis results (make synth)"): the earlier run of this section gave 62,876 cells, 14,341.8
-um2 and -744.3 ps (release-beat counters -744.3 ps, ready bits -736.0 ps, free slot -439.1 ps,
-macro address pins -171.1 ps, all in the reorder buffer). What misses now are only paths from a
-register of the request path through the slot allocation into the reorder buffer's next-pointer
-writes: about 970 ps of such a path lies in the request path outside the reorder buffer. Every
-other path of the NI meets the clock.
+The reorder buffer was restructured for this result (doc/units/rob.rst, sections
+"Microarchitecture" and "Synthesis results (make synth)"): the earlier run of this section gave
+62,876 cells, 14,341.8 um2 and -744.3 ps (release-beat counters -744.3 ps, ready bits -736.0 ps,
+free slot -439.1 ps, macro address pins -171.1 ps, all in the reorder buffer). No path misses now;
+the worst one spends about 970 ps in the request path outside the reorder buffer before the slot
+allocation enters it.
 
 What this is not: timing before placement with ideal clocks and no wire parasitics (pin loads
 only), so neither clock skew nor wires nor the buffering of placement are in it; the slow corner

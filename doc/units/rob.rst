@@ -179,7 +179,9 @@ it is followed, because a successor is appended at least one cycle before the he
 Each head is also held as a registered one-hot vector of ``ENTRIES`` bits (the next head's
 candidates, the pushed slot and the successor of the popped head, are decoded before the late
 push and pop select among them), so the R release reads the head's per-slot state with an
-AND-OR and no decoder. The B release uses the encoded heads only.
+AND-OR and no decoder. The B release uses the encoded heads only. The next-pointer write
+enables are decoded per stream from the registered tails, and the push stream, which comes late
+from the request path, only selects among them.
 
 R release
 ~~~~~~~~~
@@ -380,20 +382,19 @@ placement:
 ===================================  ===========================================================
 Figure                               Result
 ===================================  ===========================================================
-cells                                52,678 (81 percent of the NI's 64,759)
-cell area                            13,513.8 um2 (89 percent of the NI's 15,168.9 um2), of which
+cells                                54,245 (82 percent of the NI's 66,326)
+cell area                            13,719.7 um2 (89 percent of the NI's 15,374.8 um2), of which
                                      6,604.5 um2 the 24 macros and 2,407.5 um2 flops
-worst setup slack, ``noc_clk``       -1.7 ps: **1.6 ns is missed**
+worst setup slack, ``noc_clk``       32.7 ps: 1.6 ns is met
 worst path                           from a request-path register outside the reorder buffer (name
                                      lost in synthesis), through the slot allocation of the same
                                      cycle to a next pointer of the B order list
-                                     (``u_order_b.next_q``); 36 cells in series, buffers included
+                                     (``u_order_b.next_q``); 33 cells in series, buffers included
 ===================================  ===========================================================
 
-Only allocation paths miss, by 1.7 ps at worst (``u_order_b.next_q``; total negative slack -23.7
-ps): they start at a register of the request path, spend about 970 ps there, and end in the next-
-pointer write of the order lists. The release decision into the bank read addresses and every other
-path of this unit meet the clock.
+No path misses (total negative slack 0). The worst paths start at a register of the request path
+and spend about 970 ps there before they enter the reorder buffer; the release decision into the
+bank read addresses meets the clock as well.
 
 Before this restructuring the same run gave 50,795 cells, 12,686.7 um2 and -744.3 ps: the R
 release decision started at the ingress flit-valid register (the bypass check), and its RAM read
@@ -404,7 +405,7 @@ allocation of the same cycle was in series with the free-slot search (-439.1 ps)
 (section "Microarchitecture"): the bypass bit per slot registered one cycle ahead, the
 registered one-hot stream heads, the release to the per-slot state by stream compare, the slot
 of the RAM read registered one-hot, the banked data RAM with one read address per bank, the two
-free-slot searches selected by the allocation. No latency, throughput or interface behaviour
+free-slot searches selected by the allocation, and the next-pointer write enables decoded per stream before the push stream selects them. No latency, throughput or interface behaviour
 changed. The edge-pair size (8 slots, 2 banks) was simulated but not synthesized.
 
 What this is not: timing before placement with ideal clocks and no wire parasitics (pin loads
