@@ -405,7 +405,8 @@ allocation of the same cycle was in series with the free-slot search (-439.1 ps)
 (section "Microarchitecture"): the bypass bit per slot registered one cycle ahead, the
 registered one-hot stream heads, the release to the per-slot state by stream compare, the slot
 of the RAM read registered one-hot, the banked data RAM with one read address per bank, the two
-free-slot searches selected by the allocation, and the next-pointer write enables decoded per stream before the push stream selects them. No latency, throughput or interface behaviour
+free-slot searches selected by the allocation, and the next-pointer write enables decoded per
+stream before the push stream selects them. No latency, throughput or interface behaviour
 changed. The edge-pair size (8 slots, 2 banks) was simulated but not synthesized.
 
 What this is not: timing before placement with ideal clocks and no wire parasitics (pin loads
