@@ -15,12 +15,9 @@ Failing tests and missed targets
   several VCs.
 * ``mesh_edge credit_loop``: the same loop at edge-pair, 0.335 flits per cycle against 0.4.
 
-* ``make synth`` ``ini_ni``: the initiator NI misses 1.6 ns at the slow corner before placement
-  by 744 ps, all in its reorder buffer: the R release decision into the RAM read address and the
-  release-beat counters (a read-address bit also drives all 24 register-file macros unbuffered
-  before placement), and the slot allocation into the free-slot search (-439 ps). The other
-  units meet their clocks (``make synth``: router +74 ps, target NI +584 ps, adapters +928 ps and
-  more, register block +899 ps).
+* ``make synth`` margins are thin before placement: router +74 ps, initiator NI with its reorder
+  buffer +33 ps (after a restructuring of the reorder buffer from -744 ps); no placement, clock
+  tree, routing, fast corner or hold check has been run.
 
 Features not yet built
 ----------------------

@@ -72,4 +72,21 @@ integration guide, test plans, known issues.
 
 ## Measured results
 
-See `doc/known_issues.rst` for what is not built or not met.
+Server-mesh unless stated; each figure names the make target and test that measured it.
+
+| Figure | Target | Measured | Where |
+|---|---|---|---|
+| zero-load head-flit latency per hop | <= 4 cycles | 4.00 cycles | `make test`, mesh `zero_load_latency` |
+| uniform random traffic, five-flit packets, accepted | >= 0.45 flits/node/cycle | 0.555 | `make test`, mesh `throughput` |
+| one VC between two routers | 0.8 flits/cycle (architecture) | 0.656 (missed, known issue) | `make test`, mesh `credit_loop` |
+| worst low-QoS wait in switch allocation under a high-QoS flood | bound 36 cycles | 17 cycles | `make test`, router `age_bound` |
+| zero-load AXI read, AR to first R, three hops, synchronous NI | <= 45 cycles | 41 cycles | `make test`, top_server_sync `zero_load_latency` |
+| one 128-bit initiator streaming 16-beat reads: R busy | >= 95 % of agent_clk cycles | RS_FIGURE | `make test`, top_server `read_stream` |
+| reorder buffer, response head flit to first R beat | <= 3 cycles | 3 cycles | `make test`, rob `latency` |
+| initiator NI, AR accepted to head flit | <= 2 cycles | 2 cycles | `make test`, ini_ni_smoke |
+| target NI, head flit to AR valid / first R beat to head flit | <= 2 / <= 2 cycles | 2 / 2 cycles | `make test`, tgt_ni_smoke `smoke_latency` |
+| slow-corner setup slack at 1.6 ns, before placement | >= 0 | router +74 ps, initiator NI with reorder buffer +33 ps, target NI +584 ps, adapters +928 ps, register block +899 ps | `make synth` |
+
+`doc/known_issues.rst` lists every failing test, missed target, feature not yet built and weakness
+found. Not built in this release: the QoS regulators, adaptive response routing with its
+congestion monitor, and therefore the hotspot measurement.
