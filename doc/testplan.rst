@@ -1,0 +1,219 @@
+Top-level test plan
+===================
+
+This plan covers the end-to-end verification of the two shipped tops, ``bsn_server_mesh_top``
+(server-mesh) and ``bsn_edge_pair_top`` (edge-pair), against a transaction-level reference model
+written from the specification (architecture, integration guide, configuration packages). Unit
+test benches (router, mesh, network interfaces, reorder buffer, adapter, common cells) have their
+own plans; register tests belong to the register block's plan.
+
+Environment
+-----------
+
+The environment is a layered class-based SystemVerilog bench without any external methodology
+library. Every class sits in its own file; packages include them.
+
+``dv/agents/axi/`` (``bsn_axi_agent_pkg``)
+  AXI4 transaction (``bsn_axi_txn``: one ``randomize()`` per transaction; the solver draws the
+  length and size inside ranges, the burst kind, ID, exclusive access, start offset inside its
+  4 KB page, data and strobes are drawn with ``$urandom`` around it; bursts never cross 4 KB),
+  manager driver and agent (VALID gaps, rare long stalls, random READY), subordinate driver and
+  agent (memory, latency range, zero-wait mode, FIFO / random / reverse response order across
+  IDs with AXI order per ID, R interleaving across IDs, batching, SLVERR pages, exclusive monitor
+  by address, READY backpressure on every channel), a passive monitor with the handshake rules
+  (VALID held with a stable payload until READY, WLAST position, no X on VALID/READY), and base
+  and random sequences.
+``dv/agents/apb/`` (``bsn_apb_agent_pkg``)
+  APB4 manager driver, monitor (setup/access sequence, stable control, no X), agent and write,
+  read-compare and PSLVERR sequences.
+``dv/model/`` (``bsn_model_pkg``)
+  ``bsn_noc_cfg`` reads every number of a configuration from its package; ``bsn_fabric_model``
+  is the reference model (below); ``bsn_qos_acct`` counts accepted bytes per initiator and
+  direction inside a measurement window, next to the programmed regulator rates (a hook for the
+  QoS tests; the regulators are not in the design yet).
+``dv/env/`` (``bsn_top_env_pkg``)
+  Scoreboard, coverage collector, flit monitors of the network-interface links, model-aware
+  traffic sequence, watchdog, and the environment that builds one manager agent per initiator,
+  one subordinate agent per target and the APB agent.
+``dv/tb/top_server/``, ``dv/tb/top_edge/``
+  Harnesses: the shipped top, ``noc_clk`` (1.6 ns), one ``agent_clk`` per asynchronous initiator
+  (2.5 ns plus 14 ps times the clock index, each with its own phase, so no two are related),
+  ``apb_clk`` (10 ns); all resets asserted together for 12 ``apb_clk`` cycles at time zero and
+  on a test's request; one ``bsn_axi_if`` per initiator and per target on the flat ports (a narrow
+  initiator on the low lanes; the unused upper input lanes carry inverted data, which the design
+  must ignore); the APB port; the test named by ``+test=``.
+``dv/tb/common/``
+  A probe bound into every initiator and target NI copies ``net_in`` and ``net_out`` into a
+  testbench interface; the environment puts a flit monitor on each. The link agents' router
+  flit monitor (``dv/agents/link``) is bound into every router and checks every hop.
+
+Checking
+--------
+
+Reference model and expected data
+  Decode follows the region table of the configuration package: a region hits when
+  ``addr[39:size_log2] == base[39:size_log2]``; an interleaved region selects
+  ``MEM_NODES[addr[12 +: log2(NUM_MEM)]]``; no hit is a decode error.
+  Exact-data scheme: every initiator writes only its own 4 KB pages (each target's pages are
+  dealt out round robin to the initiators); reads may go to any page. A transaction is admitted
+  only when no outstanding write touches any of its 64-byte lines and, for a write, no
+  outstanding read does either. So the bytes a read returns cannot change while it is
+  outstanding, and the model's memory image is updated when a write completes at its initiator
+  (B received). Bytes never written read as a hash of their address in both the subordinates and
+  the model.
+Responses
+  Every R beat and B is matched to the oldest outstanding transaction of its initiator and ID
+  (AXI order per ID, R and B separately; different IDs in any order; R beats of different IDs
+  may interleave). Checked: RRESP / BRESP (OKAY; EXOKAY for exclusive pairs; SLVERR on error
+  pages, all beats of a read; DECERR on unmapped addresses, len + 1 beats or one B), read data on
+  the active byte lanes of every beat, zero upper lanes on narrow ports, RLAST on the last beat
+  only (one RLAST for a burst the fabric splits).
+Target side
+  Every request at a target decodes to that target, is legal AXI4 (no 4 KB crossing, WRAP
+  lengths, sizes), belongs to an outstanding initiator transaction (to whole target bus words,
+  as a width converter may pack a burst) with the same AxQOS, AxPROT, AxLOCK and AxCACHE; every
+  written byte equals the byte its initiator strobed for that address, in beat order; when the
+  B arrives every strobed byte has reached the target. Unmapped transactions never reach a
+  target.
+End of test
+  Nothing outstanding anywhere (model, scoreboard, drivers, subordinates, open write data), every
+  NI link has all credits back and no open packet, and every subordinate memory equals the
+  model's image byte for byte (which also finds writes to the wrong target or address).
+Links
+  NI flit monitors: framing, VCs of the right virtual network per direction, packet type and
+  vnet agree, mcast and poison zero, source and XY route field of packets leaving an NI,
+  destination of packets entering one, requests only to target NIs and responses only to
+  initiator NIs, packet length from the header, credits within 0 and VC_DEPTH. Router flit
+  monitors (link agents): per-hop route and VC rules.
+Watchdogs
+  A run longer than its cycle budget, or outstanding transactions with no handshake anywhere
+  for 50,000 ``noc_clk`` cycles, fail the test with the list of outstanding transactions.
+Reset under traffic
+  After a reset, the bytes of the writes that were in flight are taken from the subordinate
+  memories (they may have landed in part); every other byte must keep its value, which the
+  end-of-test comparison checks.
+
+Tests
+-----
+
+Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<name>``; the list is
+``dv/tests/lists/top.list`` (builds ``top_server``, ``top_edge``, ``top_server_sync``). Every test
+prints one final ``TEST PASSED`` or ``TEST FAILED``. ``+txns=<n>`` scales the transactions per
+initiator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Feature
+     - Cover points
+   * - ``zero_load_rw``
+     - Write then read of the same bytes, every initiator to every target, one at a time,
+       zero-wait timing
+     - initiator x target
+   * - ``rand_rw``
+     - Random reads and writes from every initiator to every target: all burst kinds, lengths
+       1..256, narrow sizes, unaligned starts, random strobes, exclusive pairs, one to 256 IDs,
+       same-ID streams to several targets, backpressure and long stalls on every channel on both
+       sides, random latency and order at the subordinates, interleaved R
+     - burst x size, lengths, exclusive, unaligned, split, depth per ID, initiator x target,
+       backpressure (channel x side x length)
+   * - ``same_id_reversed``
+     - Same-ID reads alternating between a slow target (reverse order, batching) and a zero-wait
+       one with ROB_ENTRIES - 2 outstanding, then the same for writes; one target on edge-pair
+       (answers newest first)
+     - depth per ID up to 62; the test also requires out-of-order answers and a nearly full
+       reorder buffer on ports without a width converter
+   * - ``decerr_read``
+     - Unmapped reads (single, short, split lengths) mixed with mapped reads of the same IDs;
+       then the decode-error log and interrupt over APB, and the identification registers
+     - DECERR on reads, unmapped route
+   * - ``decerr_write``
+     - Unmapped writes while W beats still arrive (W gaps), mixed with mapped traffic; then
+       full-length writes on initiator 1 (the edge-pair port behind the downsizer), unmapped and
+       mapped in turn with one ID, and the decode-error log of one unmapped write there
+     - DECERR on writes
+   * - ``slverr``
+     - SLVERR pages at every target hit by reads and writes, including split bursts
+     - SLVERR on reads and writes
+   * - ``reset_traffic``
+     - Reset of every domain under random traffic, then clean random traffic
+     - as rand_rw
+   * - ``narrow_split``
+     - Every size up to the port width, bursts beyond the 16-beat packet limit, unaligned
+       starts, partial strobes, narrow WRAP and FIXED, on 32-, 64- and 128-bit ports
+     - size x burst, split, unaligned
+   * - ``interleaved_r``
+     - Subordinates interleave R beats of different IDs and answer in random order; the test
+       requires interleaving to have happened
+     - NI packet kinds and lengths
+   * - ``zero_load_latency``
+     - AR accepted to first R beat, initiator node 4 (server-mesh initiator 2, synchronous in
+       build ``top_server_sync``) to the target at node 2, zero-wait subordinate
+     - measured, limit 45 cycles
+   * - ``read_stream``
+     - One 128-bit initiator streaming 16-beat reads to one target: R busy fraction of
+       ``agent_clk`` cycles
+     - measured, limit 95 %
+
+Coverage is collected with covergroups (plain crosses) and read from the coverage data file of
+each run (``build/<build>/cov_<test>.dat``) with ``verilator_coverage``; the model's
+``get_coverage()`` is not used.
+
+Results
+-------
+
+Run with ``make test LIST=top`` (fixed seed ``+verilator+seed+1``, random initial state
+``+verilator+rand+reset+2``, assertions of the bound checkers on), on the RTL of the repository at
+the time of writing: 20 tests, 20 passed. Simulation wall time of the runs (one core each):
+server-mesh 209 s for its ten tests, the latency build 6 s, edge-pair 38 s; the three builds
+take 2 to 8 minutes each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Measurement
+     - Result
+     - Requirement
+   * - ``zero_load_read_latency`` (``top_server_sync``)
+     - 41 ``noc_clk`` cycles (largest of ten reads, AR accepted to first R beat)
+     - at most 45
+   * - ``read_stream_r_busy`` (``top_server``)
+     - 97.2 % of ``agent_clk`` cycles over 200 reads (3200 beats in 3291 cycles; every idle
+       stretch is one cycle)
+     - at least 95 %
+
+Functional coverage of the list (covergroup bins hit, merged over the tests of a build):
+server-mesh 230 of 232, edge-pair 150 of 160. Not hit: backpressure on the target B channel
+for 4 cycles or more (the target NI never held BREADY low that long); on edge-pair also target B
+backpressure of any length, 32-cycle target R backpressure, and 9 or more outstanding
+transactions of one ID (at most ROB_ENTRIES = 8 can be outstanding there).
+
+Also run, not in the list: ``rand_rw``, ``narrow_split`` and ``reset_traffic`` on edge-pair with
+seeds 2 to 6 (all passed); ``zero_load_latency`` with seeds 2 and 3 (41 cycles both). The checks
+themselves were tried by planting seven faults, one at a time, in a copy of the edge-pair harness
+outside the project (a flipped R data bit, a flipped target W data bit, a wrong BRESP, a wrong
+RID, a lost R beat, a flipped target AWADDR bit, an early RLAST): ``rand_rw`` failed on each,
+with the matching message.
+
+Observations: in a run of ``same_id_reversed`` with reads only, the 64-bit server-mesh initiator
+behind its upsizer had at most 9 reads accepted at once (its adapter bounds the outstanding
+bursts), so the reorder buffer fills only from ports without a width converter; the test
+requires the nearly full reorder buffer on those ports only.
+
+Known weaknesses
+----------------
+
+- Writes never overlap an outstanding write or read, so two writes of one ID to the same bytes
+  are never in flight together; their ordering is not exercised.
+- The subordinates keep exclusive reservations by address range because the target NI remaps
+  IDs; a subordinate that tracks exclusives by ID would not see a matching exclusive pair.
+- QoS regulation is not exercised (the regulators are not in the design); the model's
+  accounting counts bytes but no test compares shares yet. Of the register block only the
+  identification registers, the decode-error log and its interrupt are used here (the decode
+  error tests); register tests belong to the register block's plan.
+- The server-mesh simulates 0.2 to 0.6 microseconds of ``noc_clk`` time per second with all checkers
+  bound, so its tests in the list run 1 to 10 transactions per initiator (``+txns=``); larger
+  counts are for runs outside the five-minute list.
