@@ -81,7 +81,7 @@ Server-mesh unless stated; each figure names the make target and test that measu
 | one VC between two routers | 0.8 flits/cycle (architecture) | 0.656 (missed, known issue) | `make test`, mesh `credit_loop` |
 | worst low-QoS wait in switch allocation under a high-QoS flood | bound 36 cycles | 17 cycles | `make test`, router `age_bound` |
 | zero-load AXI read, AR to first R, three hops, synchronous NI | <= 45 cycles | 41 cycles | `make test`, top_server_sync `zero_load_latency` |
-| one 128-bit initiator streaming 16-beat reads: R busy | >= 95 % of agent_clk cycles | RS_FIGURE | `make test`, top_server `read_stream` |
+| one 128-bit initiator streaming 16-beat reads: R busy | >= 95 % of agent_clk cycles | 97.2 % | `make test`, top_server `read_stream` |
 | reorder buffer, response head flit to first R beat | <= 3 cycles | 3 cycles | `make test`, rob `latency` |
 | initiator NI, AR accepted to head flit | <= 2 cycles | 2 cycles | `make test`, ini_ni_smoke |
 | target NI, head flit to AR valid / first R beat to head flit | <= 2 / <= 2 cycles | 2 / 2 cycles | `make test`, tgt_ni_smoke `smoke_latency` |
