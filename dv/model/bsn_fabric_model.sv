@@ -1,25 +1,20 @@
-// bsn_fabric_model: transaction-level reference model of the fabric, written from the
-// specification (architecture: address map, decode errors, ordering, target NI).
-// Function:
-// - Address decode from the configuration package's region table: region r hits when
-//   addr[39:size_log2] == base[39:size_log2]; an interleaved region's target is
-//   MEM_NODES[addr[12 +: log2(NUM_MEM)]]; no hit is a decode error (DECERR, nothing at a target).
+// bsn_fabric_model: transaction-level reference model of the fabric, from the specification.
+// - Decode from the configuration's region table: region r hits when addr[39:size_log2] ==
+//   base[39:size_log2]; an interleaved region selects MEM_NODES[addr[12 +: log2(NUM_MEM)]]; no
+//   hit is a decode error (DECERR, nothing reaches a target).
 // - Expected responses: DECERR (unmapped), SLVERR (error page), EXOKAY / OKAY for exclusive
 //   accesses (mirror of the subordinates' address-keyed exclusive monitor), else OKAY.
 // - Expected read data from its own memory image. Exact scheme: every initiator writes only its
-//   own 4 KB pages; a transaction is admitted (try_reserve) only if no outstanding write overlaps
-//   the 64-byte lines it touches and, for a write, no outstanding read does either (a write kept
-//   waiting marks its lines, and new reads of them wait behind it). So the bytes
-//   a read returns cannot change while it is outstanding, and the image is updated when a write
-//   completes at its initiator (B received). Reads may go to any initiator's pages.
-// - Target-side checks as requests arrive at the targets: decode to this target, AXI legality
-//   (no 4 KB crossing, WRAP lengths), attributes (QoS, protection, lock, cache) of an outstanding
-//   initiator transaction that covers the access (to whole target bus words, as a width converter
-//   may pack a burst), and every written byte equal to the byte the
-//   initiator strobed for that address, in beat order; at B, every strobed byte has arrived.
+//   own 4 KB pages; a transaction is admitted (try_reserve) only if no outstanding write touches
+//   its 64-byte lines and, for a write, no outstanding read does either (a waiting write marks
+//   its lines and new reads of them wait behind it). The bytes a read returns cannot change while
+//   it is outstanding; the image is updated when a write completes at its initiator (B).
+// - Target-side checks: decode to this target, AXI legality (no 4 KB crossing, WRAP lengths),
+//   attributes (QoS, protection, lock, cache) of an outstanding initiator transaction that covers
+//   the access (to whole target bus words, as a width converter may pack a burst), every written
+//   byte equal to the byte its initiator strobed there, in beat order; at B, all have arrived.
 // - End of test: nothing outstanding, and every subordinate memory equal to the image.
-// Per-ID ordering is checked by the scoreboard against the order in which the model admitted
-// and the port accepted the requests.
+// Per-ID order is checked by the scoreboard against the order of admission and acceptance.
 class bsn_fabric_model;
   string name = "model";
   bsn_noc_cfg cfg;

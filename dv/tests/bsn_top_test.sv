@@ -74,7 +74,8 @@ virtual class bsn_top_test;
     bit [31:0] d;
     bit        e;
     env.apb.read(bsn_regs_pkg::REG_ID, d, e);
-    if (e || d[bsn_regs_pkg::ID_MAGIC_LSB+:bsn_regs_pkg::ID_MAGIC_W] != bsn_regs_pkg::ID_MAGIC_RESET)
+    if (e ||
+        d[bsn_regs_pkg::ID_MAGIC_LSB+:bsn_regs_pkg::ID_MAGIC_W] != bsn_regs_pkg::ID_MAGIC_RESET)
       bsn_tb_log::error(name, $sformatf("ID register %08h (PSLVERR %0d)", d, e));
     env.apb.read(bsn_regs_pkg::REG_CFG0, d, e);
     if (e || d[bsn_regs_pkg::CFG0_MESH_X_LSB+:bsn_regs_pkg::CFG0_MESH_X_W] != cfg.mesh_x ||
