@@ -381,7 +381,7 @@ random order.
   them, the credit counter's checker stops the run first), W accepted before its AW
   (``a_w_after_aw``), an unmapped read injected into the network (``a_head_tag``).
 
-Not run: the end-to-end tests through the mesh (another engineer's), coverage, formal, layout.
+Not run here: the end-to-end tests through the mesh (see doc/testplan.rst), coverage, formal, layout.
 Synthesis: see the next section.
 
 Synthesis results (make synth)

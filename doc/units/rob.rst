@@ -334,7 +334,7 @@ of a free slot; each slot retired exactly once per allocation.
 Verification status
 -------------------
 
-The unit testbench (``dv/tb/rob/``) is written from this document by another engineer. What the
+The unit testbench (``dv/tb/rob/``) is written from this document, apart from the RTL. What the
 designer ran:
 
 - Lint: ``verilator --lint-only -Wall`` and ``slang -Wextra`` clean, and the Yosys elaboration

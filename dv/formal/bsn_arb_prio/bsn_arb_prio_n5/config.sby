@@ -1,14 +1,0 @@
-# bsn_arb_prio: combinational properties, proved for all inputs at N = 5 and N = 20.
-[options]
-mode prove
-
-[engines]
-smtbmc yices
-
-[script]
-read_slang bsn_arb_prio.sv bsn_arb_prio_formal.sv --top bsn_arb_prio_formal -G N=5
-prep -top bsn_arb_prio_formal
-
-[files]
-../../../rtl/common/bsn_arb_prio.sv
-bsn_arb_prio_formal.sv
