@@ -334,8 +334,8 @@ of a free slot; each slot retired exactly once per allocation.
 Verification status
 -------------------
 
-The unit testbench (``dv/tb/rob/``) is written from this document, apart from the RTL. What the
-designer ran:
+The unit testbench (``dv/tb/rob/``) is written from this document, apart from the RTL.
+Bring-up runs of the unit itself:
 
 - Lint: ``verilator --lint-only -Wall`` and ``slang -Wextra`` clean, and the Yosys elaboration
   check (no latch, no undriven or multiply driven net) clean, on ``bsn_rob`` with matching

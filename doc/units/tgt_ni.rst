@@ -281,7 +281,7 @@ Verification status
 -------------------
 
 The unit is tested end to end by the top-level environment from this specification. The
-designer's bring-up test ``tgt_ni_smoke`` (``make test LIST=tgt_ni_smoke``, list
+bring-up test ``tgt_ni_smoke`` (``make test LIST=tgt_ni_smoke``, list
 ``dv/tests/lists/tgt_ni_smoke.list``, build ``dv/builds/tgt_ni_smoke.f``) runs two target NIs at
 once, one per shipped configuration (128-bit flits, 4-flit VCs, 32 tracker entries, 4 reserved;
 64-bit flits, 2-flit VCs, 8 entries, 2 reserved), with the checker bound. It drives request
