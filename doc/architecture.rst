@@ -152,9 +152,13 @@ total (required: at most 45)                      42
 
 Router: four cycles per hop at zero load (buffer write with lookahead route computation; VC
 allocation with speculative switch allocation; switch traversal into the output register;
-registered link). The credit round trip is at most 5 cycles, so one 4-flit VC sustains 0.8 flits
-per cycle, above the 17 flits per 16 beats that a 16-beat read stream at 400 MHz needs
-(425 M flits/s against 500 M flits/s).
+registered link). A credit is usable 4 cycles after its flit left the output register, and a
+flit sent on it reaches the output register 2 cycles later, so one VC's credit loop is 6 cycles
+and one 4-flit VC carries at most 4/6 flits per cycle (417 M flits/s at 625 MHz), just below the
+17 flits per 16 beats that a 16-beat read stream at 400 MHz needs (425 M flits/s). The
+read-stream target therefore relies on successive response packets using both response VCs: the
+target NI alternates the response VC of new packets, and the routers' VC allocation keeps a
+packet on a VC of its own class (router document, Credit round trip).
 
 Targets
 -------

@@ -12,6 +12,7 @@ Basalt-NoC documentation
    units/rob
    units/tgt_ni
    units/adapter
+   units/qos_regulator
    registers
    integration
    testplan

@@ -8,12 +8,14 @@ Failing tests and missed targets
 --------------------------------
 
 * ``mesh_server credit_loop``: one VC carries 0.656 flits per cycle between two routers against
-  the architecture's 0.8 (``make test``, mesh test ``credit_loop``). A credit is usable 4 cycles
-  after its flit left the output register (within the limit of 5), but a flit sent on it reaches
-  the output register 2 cycles later, so the loop is 6 cycles (``VC_DEPTH / 6``); using a credit
-  in its arrival cycle missed 1.6 ns in synthesis. A stream reaches a higher rate only over
-  several VCs.
-* ``mesh_edge credit_loop``: the same loop at edge-pair, 0.335 flits per cycle against 0.4.
+  the test's threshold of 0.8 (``make test``, mesh test ``credit_loop``). The architecture states
+  the cause: a credit is usable 4 cycles after its flit left the output register, and a flit
+  sent on it reaches the output register 2 cycles later, so one VC's loop is 6 cycles and one VC
+  carries at most ``VC_DEPTH / 6`` (4/6); using a credit in its arrival cycle missed 1.6 ns in
+  synthesis. Full link rate needs two VCs of a virtual network in use, which the response stream
+  has because successive packets take different response VCs. The threshold is kept unchanged.
+* ``mesh_edge credit_loop``: the same loop at edge-pair, 0.335 flits per cycle against the
+  threshold of 0.4 (``VC_DEPTH / 6`` = 2/6).
 
 * ``make synth`` margins are thin before placement: router +74 ps, initiator NI with its reorder
   buffer +33 ps (after a restructuring of the reorder buffer from -744 ps); no placement, clock

@@ -28,18 +28,68 @@ Notes
 * ``TGT_LO_CAP`` reaches every target NI in the noc_clk domain through the handshake bundle
   synchronizer (the latest written value wins).
 
-Reserved for units not built in this release
---------------------------------------------
+Congestion base and read-out
+----------------------------
 
-=========  ===================================================================================
-Offsets    Use
-=========  ===================================================================================
-0x044      congestion base of the adaptive response routing
-0x100 up   QoS regulator settings with commit, and the per-regulator byte and stall counters,
-           0x40 bytes per initiator
-=========  ===================================================================================
+* ``CONG_BASE`` (0x044, RW, ``BASE`` bits 7:0, reset ``CONG_BASE_RESET`` = 4): the programmable
+  base that every congestion monitor subtracts from its average (router document, Adaptive
+  response routing). It reaches every router in the noc_clk domain through the control
+  handshake bundle (the latest written value wins).
+* ``CONG_SEL`` (0x048, RW): ``NODE`` (bits 5:0, router id = y * MESH_X + x) and ``PORT`` (bits
+  10:8, ``port_e``: 0 L, 1 N, 2 E, 3 S, 4 W) select one output port; it crosses with the
+  control bundle.
+* ``CONG_VALUE`` (0x04c, RO): ``VALUE`` (bits 7:0), a snapshot of the selected port's
+  congestion value, taken in the noc_clk domain and carried to apb_clk by the status snapshots;
+  zero for a node or port that does not exist. ``SEL_NODE`` (bits 21:16) and ``SEL_PORT``
+  (bits 26:24) show the selection the snapshot was taken with.
 
-These offsets return PSLVERR until their units are built.
+QoS regulators
+--------------
+
+One block of registers per initiator ``i``, at ``0x100 + 0x40 * i`` (``i`` below ``NUM_INI``; the
+blocks of absent initiators return PSLVERR). The setting registers are shadow registers: a write
+changes only the shadow copy; ``QOS_COMMIT.COMMIT`` hands the whole set to the regulator, which
+applies it at its next quiet point (regulator document, Commit and quiet point).
+
+======  ================  ======  ==========================================================
+Offset  Register          Access  Fields
+======  ================  ======  ==========================================================
++0x00   ``QOS_CTRL``      RW      ``RD_EN`` 0, ``WR_EN`` 1 (bucket_en), ``RD_OVR_EN`` 2,
+                                  ``WR_OVR_EN`` 3, ``RD_OVR_QOS`` 11:8, ``WR_OVR_QOS`` 15:12,
+                                  ``URG_QOS`` 19:16
++0x04   ``QOS_RD_RATE``   RW      ``RATE`` 15:0: bytes per agent_clk cycle, 8.8 fixed point
++0x08   ``QOS_RD_DEPTH``  RW      ``DEPTH`` 15:0: bytes
++0x0c   ``QOS_WR_RATE``   RW      ``RATE`` 15:0
++0x10   ``QOS_WR_DEPTH``  RW      ``DEPTH`` 15:0
++0x14   ``QOS_OUTST``     RW      ``RD_MAX`` 7:0, ``WR_MAX`` 15:8 (0: no limit)
++0x18   ``QOS_URG``       RW      ``BOUND`` 15:0: agent cycles (0: no escalation)
++0x1c   ``QOS_COMMIT``    RW      write: ``COMMIT`` 0 (1: commit the shadow set), ``CLEAR`` 1
+                                  (1: clear the counters and SAT); read: ``PENDING`` 0 (a
+                                  commit was written and is not yet applied), ``CLEAR_PENDING``
+                                  1, ``EPOCH`` 11:8 (applied commits, wrapping)
++0x20   ``QOS_STATUS``    W1C     ``SAT`` 0 (a counter of this regulator saturated), ``URG`` 1
+                                  (a request of this regulator was escalated)
++0x24   ``QOS_RD_BYTES``  RO      bytes of read requests admitted, saturating
++0x28   ``QOS_WR_BYTES``  RO      bytes of write requests admitted, saturating
++0x2c   ``QOS_RD_STALL``  RO      agent cycles a read request was held, saturating
++0x30   ``QOS_WR_STALL``  RO      agent cycles a write request was held, saturating
+======  ================  ======  ==========================================================
+
+* All settings reset to zero (a disabled regulator).
+* The counters are snapshots that cross from the agent domain to apb_clk; a read returns the
+  latest snapshot (a few cycles of each clock old). A snapshot taken before the latest clear was
+  applied is discarded, so after ``CLEAR`` the counters read zero or newer values.
+* ``QOS_STATUS.SAT`` is set when a snapshot shows a saturation flag that the previous accepted
+  snapshot did not; ``QOS_STATUS.URG`` when a snapshot shows more escalation events than the
+  previous one. Writing 1 clears a bit; a set in the same cycle wins.
+
+Interrupt
+---------
+
+``IRQ_STATUS`` and ``IRQ_ENABLE`` have three bits: ``DECERR`` 0, ``QOS_SAT`` 1 (some regulator's
+``QOS_STATUS.SAT`` was set), ``QOS_URG`` 2 (some regulator's ``QOS_STATUS.URG`` was set). Each
+status bit is set by its event, cleared by writing 1, and ``irq`` is high while
+``IRQ_STATUS & IRQ_ENABLE`` is non-zero. ``VERSION.MINOR`` is 1 from this map on.
 
 Software
 --------

@@ -373,16 +373,17 @@ sustains ``VC_DEPTH / 6`` flits per cycle between two routers (0.67 at 4 flits, 
 port with traffic on several VCs up to one flit per cycle. On a local port the NI's output or
 input register is the link stage and the loop is shorter (see the NI sections).
 
-The architecture's figure of 0.8 flits per cycle assumes a loop of 5 cycles from a flit's output
-register to the next flit on the same credit. Counted from the upstream switch allocation (cycle
-s), the loop here is 6 cycles: switch traversal (s+1), output register (s+2), link register and
-buffer write (s+3), downstream allocation (s+4), credit return register (s+5), credit flag, so
-the next allocation on that credit is in s+6. One cycle less would need a credit that the switch
-allocator uses in its arrival cycle, which puts a link input at the head of the allocation path:
-in a first synthesized structure with that same-cycle credit use, the worst path (slack -481 ps)
-ran from a link's credit input through the allocation. So the loop stays at 6 and the rate at
-``VC_DEPTH / 6`` (listed in the known issues against the architecture's 0.8); a stream reaches
-a higher rate only over several VCs.
+Counted from the upstream switch allocation (cycle s), the loop is 6 cycles: switch traversal
+(s+1), output register (s+2), link register and buffer write (s+3), downstream allocation (s+4),
+credit return register (s+5), credit flag, so the next allocation on that credit is in s+6. One
+VC therefore carries at most ``VC_DEPTH / 6`` flits per cycle (4/6 at server-mesh, 2/6 at
+edge-pair), and full link rate needs two VCs of a virtual network in use: a response stream
+reaches it because successive packets take different response VCs. One cycle less would need a
+credit that the switch allocator uses in its arrival cycle, which puts a link input at the head
+of the allocation path: in a first synthesized structure with that same-cycle credit use, the
+worst path (slack -481 ps) ran from a link's credit input through the allocation. The mesh test
+``credit_loop`` keeps its threshold of 0.8 (4-flit VC) and 0.4 (2-flit VC) and is a listed known
+failure for this reason.
 
 Link register and mesh (bsn_link_reg, bsn_mesh)
 -----------------------------------------------
@@ -423,20 +424,91 @@ in the ST cycle from the registered grant, next to the FIFO read and crossbar mu
 buffer-write cycle holds only the FIFO write and the route and lookahead decode. The synthesis
 result is recorded below.
 
-Provisions for adaptive routing
--------------------------------
+Adaptive response routing
+-------------------------
 
-The congestion monitor and the adaptive route selector plug in without changes to the
-allocators:
+The response network routes minimal-adaptive on its adaptive VC (VC 3) with the XY escape VC
+(VC 2); the request network stays XY. Three parts take part: a congestion monitor per built output
+port, an adaptive route selector per input VC in the input unit, and the candidate filter above.
+This subsection is the specification that the router tests check cycle by cycle.
 
-* the allocators take, per input VC, a selected output port and a candidate mask; the mask is a
-  function of (input VC, selected port, escape-only) in the input unit. The route selector will
-  provide the selected port (one of the two productive ports held as lookahead candidates) and
-  the escape-only flag, registered and refreshed while a head waits;
-* the lookahead routes for both productive directions are already computed and registered, so a
-  head leaving on either minimal port carries the right ``route`` field;
-* the output unit exposes, per output VC, the credit taken and credit returned strobes and the
-  credit count, which are the congestion monitor's inputs and the selector's free-credit inputs.
+Congestion monitor (``bsn_cong_mon``, one per built output port, in the output unit)
+  The passing-time congestion measure of "High Performance and Energy Efficiency in Network on
+  Chip Design" (Chapter 5, Predictive Passing Time Routing, and its hardware figure 5.6).
+
+  * A free-running timestamp counter of ``CONG_TS_W`` = 10 bits per router (``bsn_pkg``), reset to
+    zero, incremented every cycle, wrapping.
+  * Per output VC a stamp FIFO as deep as the downstream VC (``VC_DEPTH`` entries): in every cycle
+    in which a flit takes a credit of that VC (``crd_take``, its switch-traversal cycle) the
+    current timestamp is pushed.
+  * In every cycle in which a credit of that VC returns (``crd_ret``, ``out_link.crd_valid`` with
+    that VC) the oldest stamp of the VC is popped and the interval is formed:
+    ``(timestamp - stamp) mod 2**CONG_TS_W``, saturated at ``2**CONG_W - 1`` = 255
+    (``CONG_W`` = 8). The interval of a credit returned in cycle ``c`` for a flit that took its
+    credit in cycle ``t`` is ``c - t``. An interval of ``2**CONG_TS_W`` = 1024 cycles or more is
+    not told apart from its remainder (a documented limit: a flit held downstream that long
+    yields a wrong sample; the elaboration check requires ``CONG_TS_W > CONG_W``). A credit that
+    returns for a VC with an empty stamp FIFO (never the case after a common reset) yields no
+    interval.
+  * The port keeps its last ``CONG_WINDOW`` = 8 intervals, in credit-return order over all its
+    VCs (at most one credit returns per port and cycle), in a shift register, and their sum
+    (``CONG_SUM_W`` = 11 bits) held incrementally: the new interval is added and the one that
+    drops out of the window subtracted, in one add; no eight-input adder. After reset the window
+    holds eight zero intervals and the sum is zero.
+  * Average = sum >> 3. Congestion value = average - ``cong_base`` when the average is larger,
+    else zero; registered.
+  * Pipeline, credit return in cycle ``c``: the interval is registered at the end of ``c``; the
+    window and the sum at the end of ``c+1``; the congestion value at the end of ``c+2``, so
+    ``cong_value`` shows it from cycle ``c+3``. A change of ``cong_base`` in cycle ``t`` shows in
+    ``cong_value`` from ``t+1``. Reset clears every stage; intervals in flight are dropped.
+  * At zero load a router-to-router link has an interval of 4 cycles: switch traversal in ``T``,
+    output register ``T+1``, buffer write downstream ``T+2``, downstream grant ``T+3``, downstream
+    credit return register ``T+4``, which reaches ``out_link.crd_valid`` through the link's
+    credit wire in the same cycle. ``CONG_BASE`` resets to ``CONG_BASE_RESET`` = 4, so an idle
+    port reads zero.
+
+Adaptive route selector (in ``bsn_router_input``, per input VC)
+  Only a head on input VC 3 (response, adaptive) selects; request heads and heads on the escape
+  VC 2 request their XY port (the ``route`` field) as before, and a head to the local port
+  requests ``L``.
+
+  * Productive ports: from the head's destination and this router's coordinates
+    (``bsn_pkg::productive_ports``): one x port (E or W) and one y port (N or S) when both
+    offsets are non-zero, otherwise one port. The XY port is the ``route`` field (the x port
+    when there are two).
+  * Adaptive availability of a port ``p``: output VC 3 of ``p`` is free (not allocated) and its
+    credit count is non-zero.
+  * Selection, among the productive ports whose adaptive VC is available:
+
+    - two available: the one with the lower congestion value; on equal values the one with more
+      credits on its adaptive VC; on equal credits the XY port;
+    - one available: that one;
+    - none available: the XY port, with escape fallback (below).
+
+  * The selected port and an escape-fallback flag are registered: loaded in the head's
+    buffer-write cycle (from the link header and the state of that cycle) when the head becomes
+    the front packet, and refreshed in every cycle in which the head waits in ``WAIT_VC``. The
+    request of cycle ``t`` uses the selection registered at the end of ``t-1`` from the state of
+    ``t-1``; the selector is never in series with allocation. A head queued behind a tail
+    requests its XY port in its ``ROUTING`` cycle (candidates {2, 3}) and uses the selector from
+    its first ``WAIT_VC`` cycle on.
+  * Requests: a selected non-XY port requests its adaptive VC {3}; the XY port requests {2, 3}
+    (the candidate filter). With the escape-fallback flag set the head requests the XY port with
+    candidates {2, 3}, so it takes the escape VC 2 (or VC 3 should it free up in that cycle):
+    Duato's condition, as an adaptive packet can always wait for the escape VC of its XY port.
+  * A packet on an escape VC takes only escape VCs from then on (the input VC 2 is escape-only at
+    every router).
+  * The ``route`` field of a head leaving on port ``o`` is the lookahead route of ``o`` (XY at the
+    next router), so that the escape path stays XY from any router.
+  * Every router computes the selection from its own output ports' congestion values and credit
+    counts; no value crosses between routers.
+
+Congestion base and debug read-out
+  ``bsn_router`` takes ``cong_base`` (``cong_t``, noc_clk, from the register block's
+  ``CONG_BASE``) and drives ``cong_value[NUM_PORTS]`` (each port's registered congestion value,
+  zero for a port that is not built). ``bsn_mesh`` distributes one ``cong_base`` to every router
+  and gathers ``cong_value[node][port]`` for the register block's ``CONG_SEL`` / ``CONG_VALUE``
+  read-out.
 
 Checkers
 --------

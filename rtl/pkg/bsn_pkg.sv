@@ -231,6 +231,22 @@ package bsn_pkg;
   } decerr_event_t;
 
   // ---------------------------------------------------------------------------------------------
+  // Congestion monitor (adaptive response routing). Each output port times the interval from a
+  // flit's switch traversal to the return of its credit (TS_W-bit free-running timestamps,
+  // intervals saturating at 2**CONG_W - 1), averages the last CONG_WINDOW intervals (sum >> 3),
+  // and subtracts the programmable base (CONG_BASE register) saturating at zero.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned CONG_W = 8;  // interval, average, base and congestion value
+  localparam int unsigned CONG_TS_W = 10;  // timestamp counter
+  localparam int unsigned CONG_WINDOW = 8;  // intervals averaged
+  localparam int unsigned CONG_WINDOW_LOG2 = 3;
+  localparam int unsigned CONG_SUM_W = CONG_W + CONG_WINDOW_LOG2;
+  // Zero-load flit-to-credit interval of a router-to-router link (reset value of CONG_BASE).
+  localparam int unsigned CONG_BASE_RESET = 4;
+
+  typedef logic [CONG_W-1:0] cong_t;
+
+  // ---------------------------------------------------------------------------------------------
   // Route functions. Dimension-order XY: first along x, then along y.
   // ---------------------------------------------------------------------------------------------
   function automatic port_e xy_route(coord_t cur_x, coord_t cur_y, coord_t dst_x, coord_t dst_y);
