@@ -1,0 +1,51 @@
+// bsn_qos_outst: outstanding-transaction counter of one direction of the QoS regulator.
+// Function: counts transactions from the address handshake on dn (inc) to their end, the last R
+// beat or the B handshake on up (dec), and compares the count with the applied limit; a limit
+// of zero admits always. The count is kept across commits.
+// Timing: outst_ok is a register-to-register compare of the count with the limit; an increment
+// and a decrement in one cycle cancel.
+// Latency: the count includes a handshake from the next cycle on. Handshakes: none.
+module bsn_qos_outst
+  import bsn_qos_pkg::*;
+#(
+    parameter int unsigned CNT_W = QOS_OUTST_W + 2
+) (
+    // Clock and synchronous reset (agent domain)
+    input  logic                   clk,
+    input  logic                   rst,
+    // Transaction start (address handshake on dn) and end (RLAST or B handshake on up)
+    input  logic                   inc,
+    input  logic                   dec,
+    // Applied limit (0: none) and the admission term
+    input  logic [QOS_OUTST_W-1:0] max_outst,
+    output logic                   outst_ok,
+    // Count, for the checker
+    output logic [      CNT_W-1:0] cnt_q
+);
+
+  if (CNT_W <= QOS_OUTST_W) begin : g_bad_cnt_w
+    $error("bsn_qos_outst: CNT_W must exceed the limit's width (the count runs past it unlimited)");
+  end
+
+  logic [CNT_W-1:0] cnt_d;
+
+  always_comb begin
+    cnt_d = cnt_q;
+    if (inc && !dec) begin
+      cnt_d = cnt_q + CNT_W'(1);
+    end else if (dec && !inc) begin
+      cnt_d = cnt_q - CNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cnt_q <= '0;
+    end else begin
+      cnt_q <= cnt_d;
+    end
+  end
+
+  assign outst_ok = (max_outst == '0) || (cnt_q < CNT_W'(max_outst));
+
+endmodule
