@@ -32,7 +32,7 @@ module bsn_qos_bucket
     // Admission terms
     output logic                              tok_full,
     output logic                              tok_ge_cand,
-    // Token register (true count: tok_q less hs_bytes_q when hs_q), for the checker
+    // Token register (true count: tok_q less hs_bytes_q when hs_q and bucket_en), for the checker
     output logic signed [          TOK_W-1:0] tok_q
 );
 
@@ -56,7 +56,8 @@ module bsn_qos_bucket
   // Operands in the token format (bytes << QOS_RATE_FRAC_W), all non-negative.
   assign rate_s  = TOK_W'({1'b0, rate});
   assign depth_s = TOK_W'({1'b0, depth, {QOS_RATE_FRAC_W{1'b0}}});
-  assign sub_s   = hs_q ? TOK_W'({1'b0, hs_bytes_q, {QOS_RATE_FRAC_W{1'b0}}}) : '0;
+  // Without a bucket nothing is charged, so the tokens stay within range.
+  assign sub_s   = (hs_q && bucket_en) ? TOK_W'({1'b0, hs_bytes_q, {QOS_RATE_FRAC_W{1'b0}}}) : '0;
   assign cand_s  = TOK_W'({1'b0, cand_bytes, {QOS_RATE_FRAC_W{1'b0}}});
 
   // Rate added, previous cycle's admission subtracted; over_s >= 0 when the sum reaches depth.
