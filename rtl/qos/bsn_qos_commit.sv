@@ -5,7 +5,9 @@
 // admission. It is applied at the first quiet point: no write burst in progress (every AW passed
 // to dn has had its WLAST handshake on up) and no address request on dn (none raised and
 // waiting for its handshake, hence none handshaked either, as pending admits none). Applying
-// copies the pending set to the applied set, pulses apply, increments commit_epoch.
+// copies the pending set to the applied set, pulses apply, and advances commit_epoch by the
+// commits received since the last apply (one, or more when a later commit replaced a pending
+// one), so that the epoch always comes to equal the number of commits handed over.
 // Ordering: pending and the quiet point are registered terms, so the apply cycle admits nothing
 // and the new set governs from the next cycle. A commit arriving in the apply cycle stays pending.
 // Latency: apply at the earliest in the cycle after the commit arrives. Handshakes: none.
@@ -48,6 +50,8 @@ module bsn_qos_commit
   qos_cfg_t                      act_q;
   qos_cfg_t                      pend_q;
   logic        [QOS_EPOCH_W-1:0] epoch_q;
+  logic        [QOS_EPOCH_W-1:0] merged_q;
+  logic        [QOS_EPOCH_W-1:0] merged_d;
 
   // W may lead its AW on AXI: the count then goes negative, and no burst is in progress.
   always_comb begin
@@ -71,18 +75,30 @@ module bsn_qos_commit
     end
   end
 
+  // Commits received since the last apply; one arriving in the apply cycle stays pending.
+  always_comb begin
+    merged_d = merged_q;
+    if (apply) begin
+      merged_d = QOS_EPOCH_W'(commit_valid);
+    end else if (commit_valid) begin
+      merged_d = merged_q + QOS_EPOCH_W'(1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       pending_q <= 1'b0;
+      merged_q  <= '0;
       wr_open_q <= '0;
       act_q     <= '0;
       epoch_q   <= '0;
     end else begin
       pending_q <= pending_d;
+      merged_q  <= merged_d;
       wr_open_q <= wr_open_d;
       if (apply) begin
         act_q   <= pend_q;
-        epoch_q <= epoch_q + QOS_EPOCH_W'(1);
+        epoch_q <= epoch_q + merged_q;
       end
     end
   end
