@@ -1,6 +1,7 @@
 // qos_smoke_sub: AXI4 subordinate on the regulator's dn port (in place of the width and clock
 // adapter). AxREADY and WREADY toggle with their probabilities; reads return len + 1 R beats in
-// order, writes one B after their last W beat, each at least latency cycles after the address.
+// order, writes one B after their last W beat, each at least latency cycles (a random number
+// from latency to latency_max) after the address.
 class qos_smoke_sub;
   axi_vif_t    vif;
   clk_vif_t    ck;
@@ -8,6 +9,7 @@ class qos_smoke_sub;
   int unsigned p_awready = 100;
   int unsigned p_wready  = 100;
   int unsigned latency   = 4;
+  int unsigned latency_max = 0;  // below latency: fixed latency
   longint unsigned cycle = 0;
   // Accepted reads: id, len, cycle due; writes: id, cycle due; W bursts completed
   int unsigned rd_id [$];
@@ -20,6 +22,10 @@ class qos_smoke_sub;
   function new(axi_vif_t vif, clk_vif_t ck);
     this.vif = vif;
     this.ck  = ck;
+  endfunction
+
+  function int unsigned delay();
+    return (latency_max > latency) ? $urandom_range(latency_max, latency) : latency;
   endfunction
 
   task automatic run();
@@ -42,11 +48,11 @@ class qos_smoke_sub;
       if (vif.arvalid && vif.arready) begin
         rd_id.push_back(int'(vif.arid));
         rd_len.push_back(int'(vif.arlen));
-        rd_due.push_back(cycle + latency);
+        rd_due.push_back(cycle + delay());
       end
       if (vif.awvalid && vif.awready) begin
         wr_id.push_back(int'(vif.awid));
-        wr_due.push_back(cycle + latency);
+        wr_due.push_back(cycle + delay());
       end
       if (vif.wvalid && vif.wready && vif.wlast) wlast_seen++;
       vif.arready <= !ck.agent_rst && ($urandom_range(99) < p_arready);

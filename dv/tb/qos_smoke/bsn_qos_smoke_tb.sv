@@ -185,17 +185,49 @@ module bsn_qos_smoke_tb;
            env.mon.escalated[0] + env.mon.escalated[1]
            ));
     end
+    // Second phase: a small bound and hold times spread around it (outstanding limit one,
+    // random response latency), so that requests pass just before, at and after the bound.
+    s              = '0;
+    s.rd.max_outst = 8'd1;
+    s.wr.max_outst = 8'd1;
+    s.wr.ovr_en    = 1'b1;
+    s.wr.ovr_qos   = 4'd2;
+    s.urg_bound    = 16'd3;
+    s.urg_qos      = 4'd12;
+    env.apply(s);
+    env.clear_idle();
+    events              = int'(env.cfg.snap.urg_events);
+    env.sub.latency     = 0;
+    env.sub.latency_max = 8;
+    env.mgr.len_max     = 2;
+    traffic(300, 300);
+    env.wait_idle(200_000);
+    env.check_counters("qos_urg bound 3");
+    events = (int'(env.cfg.snap.urg_events) - events) & 8'hff;
+    $display("qos_urg bound 3: %0d escalated reads, %0d escalated writes, %0d events",
+             env.mon.escalated[0], env.mon.escalated[1], events);
+    if ((env.mon.escalated[0] == 0) || (env.mon.escalated[1] == 0)) begin
+      fail("qos_urg: bound 3: no escalation in a direction");
+    end
+    if (events != ((env.mon.escalated[0] + env.mon.escalated[1]) & 8'hff)) begin
+      fail($sformatf(
+           "qos_urg: bound 3: %0d escalation events, expected %0d",
+           events,
+           env.mon.escalated[0] + env.mon.escalated[1]
+           ));
+    end
   endtask
 
   task automatic test_commit();
     env.mgr.p_w       = 30;
     env.mgr.p_ar      = 60;
     env.mgr.p_aw      = 60;
-    env.sub.p_arready = 70;
-    env.sub.p_awready = 70;
-    traffic(600, 600);
-    for (int i = 0; i < 16; i++) begin
-      repeat ($urandom_range(40, 4)) @(posedge apb_clk);
+    // Slow address readiness: commits often arrive while a request waits on dn.
+    env.sub.p_arready = 25;
+    env.sub.p_awready = 25;
+    traffic(1500, 1500);
+    for (int i = 0; i < 60; i++) begin
+      repeat ($urandom_range(30, 2)) @(posedge apb_clk);
       env.cfg.commit(random_set());
       if ($urandom_range(3) == 0) env.cfg.clear();
     end
