@@ -126,3 +126,186 @@ Status snapshots
 Reset
   Both domains reset together (the top resets every domain from its own input). After reset the
   applied set is all zero, the bucket is full at depth zero, the counts and counters are zero.
+
+Microarchitecture
+-----------------
+
+This part describes how ``rtl/qos/`` builds the specification above; where the build differs
+from or sharpens the text, the section "Deviations and clarifications" says so.
+
+Structure
+~~~~~~~~~
+
+=======================  ========  ==============================================================
+Module                   Count     Function
+=======================  ========  ==============================================================
+``bsn_qos_regulator``    1         top: wiring, W/B/R pass-through, AR/AW payload pass-through
+``bsn_qos_gate``         2         admission gate of AR and of AW, AxQOS rewrite, candidate
+                                   register, raised-request flag, registered handshake bytes
+``bsn_qos_bucket``       2         token bucket of a direction
+``bsn_qos_outst``        2         outstanding-transaction count of a direction and its limit
+``bsn_qos_urg``          2         urgency timer of a direction (wait count, escalated flag)
+``bsn_qos_counters``     1         byte and stall counters, flags, clear epoch, escalation count
+``bsn_qos_sat_cnt``      4         one saturating 32-bit counter with its flag
+``bsn_qos_commit``       1         pending commit, write-burst count, quiet point, applied set,
+                                   commit epoch
+``bsn_qos_cdc``          1         two ``bsn_hs_sync``: command word to the agent domain,
+                                   snapshot to apb_clk
+=======================  ========  ==============================================================
+
+Every admission term is a register or a compare of registers; nothing from ``up`` or ``dn``
+enters the decision except ``AxVALID`` and ``AxREADY`` themselves, so the address channels carry
+exactly two combinational gates each::
+
+    dn.AxVALID = up.AxVALID && open        up.AxREADY = dn.AxREADY && open
+    open       = raised_q || (!pending && outst_ok && (tok_full || (cand_valid_q && tok_ge_cand)))
+
+The AR/AW payload passes as wires; AxQOS passes through one 3:1 multiplexer whose selects are
+registers (escalated flag, ``ovr_en`` of the applied set). W, B and R are wires.
+
+Admission, pipeline and added cycles
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``raised_q`` is set when ``dn.AxVALID`` was high without ``dn.AxREADY``: a raised request stays
+raised whatever happens to the admission terms meanwhile (a commit arriving is the only term
+that can withdraw an admission; tokens only grow and the count only falls while a request
+waits), so ``dn`` never sees a VALID dropped or a payload changed before its handshake.
+
+Candidate register: every cycle in which a request is at ``up`` and not handshaked, the gate
+stores its byte count ``(AxLEN + 1) << AxSIZE`` in ``cand_bytes_q`` and sets ``cand_valid_q``.
+AXI keeps the request stable until its handshake, so from the second cycle on the register
+describes the request at ``up`` and the token compare ``tokens >= bytes`` is register to register.
+
+* Bucket disabled, or bucket full (``tokens = depth``, which covers ``min(bytes, depth)`` for any
+  request): the decision needs no size; the request passes in the cycle it arrives. The all-zero
+  set is this case, as is a stream whose rate keeps the bucket full: no added cycle.
+* Bucket enabled and not full: the request is evaluated from the cycle after it arrives (its
+  candidate cycle) and passes in that cycle when the tokens cover it: one added cycle, the
+  specification's bound.
+* Outstanding limit and pending commit: register terms, no added cycle.
+
+Throughput: a direction whose bucket is enabled and below full admits at most one request every
+two cycles (each request needs its candidate cycle, and the cycle after a handshake settles the
+token subtraction, below). Otherwise the address channels run one request per cycle. A 128-bit
+port's 16-beat bursts need one request in 16 cycles.
+
+Token bucket arithmetic
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Tokens are a signed 26-bit register ``tok_q``: 8 fractional bits (the rate's), 18 integer bits
+(depth up to 65535 plus one rate step, down to ``-32768`` for the largest request that the byte
+count can express, a 256-beat burst of 128 bytes). The address handshake's bytes are registered
+in the gate (``hs_q``, ``hs_bytes_q``); the bucket subtracts them one cycle later, so no input
+port feeds the adder. With ``T`` the true token count of the specification and ``s`` the bytes of
+the previous cycle's handshake, ``tok_q = T + s`` and the update
+``T' = min(T + rate, depth) - admitted`` becomes
+
+::
+
+    tok_q' = min(tok_q + rate - s, depth)       (depth on apply: the bucket is full)
+
+one three-operand add with, side by side, the sign of the same sum less the depth as the clamp
+select. ``full_q`` records that the clamp was taken (``tok_q = depth``). The admission terms are
+only trusted while ``s`` is zero: ``tok_full = !bucket_en || (full_q && !hs_q)``, and
+``tok_ge_cand`` is used only with ``cand_valid_q``, which is never set in the cycle after a
+handshake (the request at ``up`` is then a new one). The admitted bytes therefore obey the
+specification's bound exactly: over ``T`` cycles at most ``depth + rate * T`` bytes, plus one
+request when a request exceeds the depth. Without ``bucket_en`` nothing is charged.
+
+Outstanding count and urgency timer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The count (10 bits per direction) increments at the address handshake on ``dn`` and decrements
+at ``RLAST`` (R handshake with ``RLAST`` on ``up``) or at the B handshake on ``up``; an
+increment and a decrement in one cycle cancel. ``outst_ok`` compares the registered count with
+``max_outst`` (8-bit compare). The count runs past 255 without a limit and is kept across commits.
+
+The urgency timer (16 bits per direction) counts the cycles in which the request at ``up`` is
+held (``up.AxVALID`` high, ``dn.AxVALID`` low: by tokens, limit, pending commit or, for a bucket
+below full, its candidate cycle) and clears at the handshake. The cycle whose count reaches
+``urg_bound`` sets the escalated flag and gives one event; from the next cycle the request
+carries ``urg_qos``. The flag only changes while the request is held, so the AxQOS of a raised
+request is stable. A set with ``urg_bound = 0`` drops the escalation of a request at once.
+
+Counters
+~~~~~~~~
+
+Four ``bsn_qos_sat_cnt``: the byte counters add ``hs_bytes_q`` when ``hs_q`` (one cycle after
+the handshake), the stall counters add one for a registered copy of the held flag (one cycle
+after the held cycle), so every 32-bit adder starts at flops. Saturation: a second adder
+``cnt + inc + 1`` beside the sum gives the carry that says the sum reached ``2**32 - 1``; the
+counter then stays at all ones and its flag is set. A clear zeroes counters and flags in the
+cycle it arrives (a handshake of the cycle before is not counted) and increments
+``clear_epoch``. ``urg_events`` adds both directions' events (0 to 2 per cycle), wrapping.
+
+Commit, quiet point and the crossing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bsn_qos_cdc`` offers one ``bsn_hs_sync`` (``WIDTH`` 114: the 112-bit set, a commit flag, a
+clear flag) whenever ``commit_valid`` or ``clear_valid`` is high; ``commit_ready`` and
+``clear_ready`` are its source ready, so a commit and a clear offered together are taken in one
+transfer. In the agent domain the word arrives as a one-cycle strobe: a commit loads the pending
+register (112 bits; a later commit replaces it) and sets ``pending``; a clear acts at once. The
+second ``bsn_hs_sync`` (``WIDTH`` 148, ``qos_snap_t``) is offered a snapshot in every agent cycle
+and captures it whenever its source is ready (once per four-phase handshake, a few apb_clk
+cycles); each delivered word is one cycle's coherent state.
+
+``bsn_qos_commit`` keeps a signed write-burst count (AW handshakes on ``dn`` less ``WLAST``
+handshakes on ``up``, negative while W leads AW) and applies in the first cycle with
+``pending``, a count of zero or less, and no raised request on AR or AW. All three are
+registers, so the apply cycle admits nothing (``pending`` is still high) and the new set governs
+admission from the next cycle; applying loads the applied set (112 bits), fills both buckets to
+the new depths and advances ``commit_epoch``. Latency of a commit: the crossing (3 to 4 agent
+cycles after the apb_clk handshake), then at least one cycle pending.
+
+Sizes
+~~~~~
+
+Agent domain: applied set 112, pending set 112, command destination word 114, snapshot source
+word 148, counters 4 x 32 + 4 flags, tokens 2 x 26 + 2 full flags, candidate and handshake
+bytes 4 x 16, outstanding counts 2 x 10, wait counts 2 x 16, write-burst count 10, epochs and
+event count 16, plus single control flops and the synchronizer flops. apb_clk domain: command
+source word 114, snapshot destination word 148.
+
+Elaboration checks
+~~~~~~~~~~~~~~~~~~
+
+``DATA_W`` is 32, 64 or 128; ``ID_W`` at least 1; ``ADDR_W`` 12 to 64; the widths of both
+``bsn_axi_if`` ports equal the parameters; ``QOS_REQ_BYTES_W`` holds 256 x 128 bytes. In the
+sub-modules: the token width holds the depth plus one rate step, signed, and a request's bytes;
+the outstanding count is wider than the limit; the write-burst count is signed (at least 2 bits);
+a saturating counter's increment is no wider than the counter.
+
+Deviations and clarifications
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These points go beyond the specification text above or settle what it leaves open.
+
+* Quiet point: besides the two conditions above, the regulator also waits until no address
+  request is raised on ``dn`` waiting for its handshake. Such a request was admitted under the
+  old set; applying under it would charge it to the new bucket and change its AxQOS while VALID
+  is high. Since a pending commit admits nothing new, the wait ends with the adapter's next
+  address handshake.
+* Commit epoch after a replaced commit: when a second commit replaces a pending one, applying
+  advances ``commit_epoch`` by the number of commits received since the last apply (two, or
+  more), not by one. The register block shows a commit pending while the commits it handed over
+  differ from ``commit_epoch``; counting only applied sets would leave that difference for ever
+  after a replacement.
+* Token range: the lower bound is ``min(0, depth - 4096)`` bytes for requests of at most 4 KB
+  (an AXI burst does not cross a 4 KB boundary): with a depth above 4096 the tokens can reach 0,
+  which is below ``depth - 4096``. The checker checks ``[min(0, depth - 4096), depth]``.
+* Held cycles: the candidate cycle of a request that needs the token compare (bucket enabled and
+  below full) is a cycle in which the request is at ``up`` and not passed; it counts in
+  ``rd_stall``/``wr_stall`` and in the urgency wait, like every cycle with ``up.AxVALID`` high
+  and ``dn.AxVALID`` low.
+* ``cfg.snap`` is unknown until the first ``snap_valid`` after reset (the register block keeps
+  its own copy from ``snap_valid`` on).
+
+Lint of the unit alone
+~~~~~~~~~~~~~~~~~~~~~~
+
+With interface ports at its top, the unit needs slang's ``--allow-toplevel-iface-ports`` (also
+for Yosys ``read_slang``); Verilator sees one side of ``bsn_qos_cfg_if`` only and reports the
+other side's signals as undriven or unused, waived in ``lint/verilator.vlt`` for that interface
+file (at the top level both sides are connected and ``make elab`` fails on an undriven net).
+The flat-port synthesis wrapper ``bsn_qos_synth_top`` lints clean without either option.

@@ -38,6 +38,20 @@ module bsn_qos_regulator
     $error("bsn_qos_regulator: ADDR_W must be 12 to 64");
   end
 
+  if ((up.DATA_W != DATA_W) || (dn.DATA_W != DATA_W)) begin : g_bad_if_data_w
+    $error("bsn_qos_regulator: interface data widths differ from DATA_W");
+  end
+  if ((up.ID_W != ID_W) || (dn.ID_W != ID_W)) begin : g_bad_if_id_w
+    $error("bsn_qos_regulator: interface ID widths differ from ID_W");
+  end
+  if ((up.ADDR_W != ADDR_W) || (dn.ADDR_W != ADDR_W)) begin : g_bad_if_addr_w
+    $error("bsn_qos_regulator: interface address widths differ from ADDR_W");
+  end
+  // The largest request, 256 beats of 128 bytes, must fit the byte count and the token range.
+  if (QOS_REQ_BYTES_W < 16) begin : g_bad_req_bytes_w
+    $error("bsn_qos_regulator: QOS_REQ_BYTES_W must hold 256 x 128 bytes");
+  end
+
   localparam int unsigned TOK_W = QOS_DEPTH_W + 2 + QOS_RATE_FRAC_W;
   localparam int unsigned OUTST_CNT_W = QOS_OUTST_W + 2;
   localparam int unsigned WR_OPEN_W = QOS_OUTST_W + 2;

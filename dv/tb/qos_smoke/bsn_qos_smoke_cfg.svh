@@ -28,6 +28,14 @@ class qos_smoke_cfg;
     forever begin
       @(posedge ck.apb_clk);
       if (!ck.apb_rst && vif.snap_valid) begin
+        // Without a clear in between, no counter of a later snapshot is smaller.
+        if (snap_seen && (vif.snap.clear_epoch == snap.clear_epoch)
+            && ((vif.snap.cnt.rd_bytes < snap.cnt.rd_bytes)
+            || (vif.snap.cnt.wr_bytes < snap.cnt.wr_bytes)
+            || (vif.snap.cnt.rd_stall < snap.cnt.rd_stall)
+            || (vif.snap.cnt.wr_stall < snap.cnt.wr_stall))) begin
+          fail("snapshot counters decreased without a clear");
+        end
         snap      = vif.snap;
         snap_seen = 1'b1;
         snaps++;

@@ -8,17 +8,18 @@ class qos_smoke_mgr;
   // Knobs (percent probabilities per cycle)
   int unsigned n_rd;
   int unsigned n_wr;
-  int unsigned p_ar            = 100;
-  int unsigned p_aw            = 100;
-  int unsigned p_w             = 100;
-  int unsigned p_rready        = 100;
-  int unsigned p_bready        = 100;
-  int unsigned len_max         = 16;
+  int unsigned p_ar                                                                      = 100;
+  int unsigned p_aw                                                                      = 100;
+  int unsigned p_w                                                                       = 100;
+  int unsigned p_rready                                                                  = 100;
+  int unsigned p_bready                                                                  = 100;
+  int unsigned len_max                                                                   = 16;
+  int unsigned rd_lens    [$];  // AxLEN of the next reads, in order (random when empty)
   // Progress
-  int unsigned rd_accepted     = 0;
-  int unsigned wr_accepted     = 0;
-  int unsigned rd_done         = 0;
-  int unsigned wr_done         = 0;
+  int unsigned rd_accepted                                                               = 0;
+  int unsigned wr_accepted                                                               = 0;
+  int unsigned rd_done                                                                   = 0;
+  int unsigned wr_done                                                                   = 0;
   int unsigned w_lens     [$];
 
   function new(axi_vif_t vif, clk_vif_t ck);
@@ -53,15 +54,15 @@ class qos_smoke_mgr;
         if (!ck.agent_rst && (n_rd > 0) && ($urandom_range(99) < p_ar)) begin
           n_rd--;
           vif.arvalid <= 1'b1;
-          vif.arid    <= ID_W'($urandom);
-          vif.araddr  <= {ADDR_W'($urandom_range(255)), 12'h000};
-          vif.arlen   <= 8'($urandom_range(len_max - 1));
-          vif.arsize  <= 3'(BEAT_SIZE);
+          vif.arid <= ID_W'($urandom);
+          vif.araddr <= {ADDR_W'($urandom_range(255)), 12'h000};
+          vif.arlen <= 8'((rd_lens.size() > 0) ? rd_lens.pop_front() : $urandom_range(len_max - 1));
+          vif.arsize <= 3'(BEAT_SIZE);
           vif.arburst <= 2'b01;
-          vif.arlock  <= 1'b0;
+          vif.arlock <= 1'b0;
           vif.arcache <= 4'($urandom);
-          vif.arprot  <= 3'($urandom);
-          vif.arqos   <= 4'($urandom);
+          vif.arprot <= 3'($urandom);
+          vif.arqos <= 4'($urandom);
         end else begin
           vif.arvalid <= 1'b0;
         end

@@ -22,6 +22,7 @@ class qos_smoke_mon;
   int unsigned req_held[2];
   int unsigned escalated[2];
   int unsigned requests[2];
+  int unsigned added[2][$];  // per request: cycles at up before it showed on dn
   // Bandwidth bound: minimum over past cycles t0 of 256 * bytes before t0 - rate * t0
   longint rate_min[2];
   longint unsigned win_start;
@@ -43,6 +44,8 @@ class qos_smoke_mon;
     held      = '{0, 0};
     escalated = '{0, 0};
     requests  = '{0, 0};
+    added[0].delete();
+    added[1].delete();
     outst_max = outst;
   endfunction
 
@@ -87,6 +90,7 @@ class qos_smoke_mon;
            want
            ));
     end
+    added[d].push_back(req_held[d]);
     req_held[d] = 0;
   endfunction
 

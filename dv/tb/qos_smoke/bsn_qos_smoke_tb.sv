@@ -6,8 +6,10 @@
 // qos_rate (token buckets: the depth + rate * T bound on every interval, admitted rate at least
 // 0.9 of the set rate, printed as MEASURE lines), qos_outst (outstanding limits reached and never
 // exceeded), qos_urg (AxQOS override and urgency escalation, event count), qos_commit (commits
-// and clears while write bursts are in progress, then exact counters). Each test ends with the
-// snapshot counters compared with the monitor's tallies. Prints one TEST PASSED or TEST FAILED.
+// and clears while write bursts are in progress, then exact counters), qos_latency (added cycles
+// of a read: none disabled or with a full bucket, at most one below full, as MEASURE lines).
+// Each test ends with the snapshot counters compared with the monitor's tallies. Prints one
+// TEST PASSED or TEST FAILED.
 module bsn_qos_smoke_tb;
   import bsn_qos_pkg::*;
   import bsn_qos_smoke_pkg::*;
@@ -130,8 +132,10 @@ module bsn_qos_smoke_tb;
     env.wait_idle(200_000);
     rd_rate = env.mon.window_rate(0);
     wr_rate = env.mon.window_rate(1);
-    $display("MEASURE qos_smoke qos_rate read_bytes_per_cycle %0.3f set 8.000", rd_rate);
-    $display("MEASURE qos_smoke qos_rate write_bytes_per_cycle %0.3f set 4.000", wr_rate);
+    $display("MEASURE make test qos_smoke qos_rate: read %0.3f bytes per cycle, rate 8.000",
+             rd_rate);
+    $display("MEASURE make test qos_smoke qos_rate: write %0.3f bytes per cycle, rate 4.000",
+             wr_rate);
     if (rd_rate < MinRateShare * 8.0) fail($sformatf("qos_rate: read rate %0.3f", rd_rate));
     if (wr_rate < MinRateShare * 4.0) fail($sformatf("qos_rate: write rate %0.3f", wr_rate));
     if (rd_rate > 8.0 + 512.0 / 1000.0) fail($sformatf("qos_rate: read rate %0.3f", rd_rate));
@@ -218,6 +222,36 @@ module bsn_qos_smoke_tb;
     end
   endtask
 
+  // Added cycles of a read: none with the set disabled or a full bucket; at most one when the
+  // bucket is below full and its tokens cover the request.
+  task automatic test_latency();
+    int unsigned worst                                        [3] = '{0, 0, 0};
+    qos_cfg_t    s = bucket_set(16'h0400, 512, 16'h0400, 512);
+    for (int phase = 0; phase < 2; phase++) begin
+      if (phase == 1) env.apply(s);
+      env.clear_idle();
+      for (int i = 0; i < 20; i++) begin
+        // A 256-byte read with the bucket full, then at once a 16-byte one: 256 bytes left.
+        env.mgr.rd_lens = '{15, 0};
+        traffic(2, 0);
+        env.wait_idle(10_000);
+        // Refill: 4 bytes per cycle.
+        repeat (200) @(posedge agent_clk);
+      end
+      for (int i = 0; i < env.mon.added[0].size(); i++) begin
+        int unsigned k = (phase == 0) ? 0 : 1 + (i % 2);
+        if (env.mon.added[0][i] > worst[k]) worst[k] = env.mon.added[0][i];
+      end
+    end
+    $display("MEASURE make test qos_smoke qos_latency: added cycles %0d disabled, %0d full bucket,",
+             worst[0], worst[1]);
+    $display("MEASURE make test qos_smoke qos_latency: %0d bucket below full", worst[2]);
+    if (worst[0] != 0) fail("qos_latency: the disabled regulator added a cycle");
+    if (worst[1] != 0) fail("qos_latency: a full bucket added a cycle");
+    if (worst[2] > 1) fail($sformatf("qos_latency: %0d added cycles with tokens", worst[2]));
+    env.check_counters("qos_latency");
+  endtask
+
   task automatic test_commit();
     env.mgr.p_w       = 30;
     env.mgr.p_ar      = 60;
@@ -256,6 +290,7 @@ module bsn_qos_smoke_tb;
       "qos_outst": test_outst();
       "qos_urg": test_urg();
       "qos_commit": test_commit();
+      "qos_latency": test_latency();
       default: fail($sformatf("unknown test %s", test));
     endcase
     if (errors == 0) $display("TEST PASSED");
