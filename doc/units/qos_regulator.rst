@@ -309,3 +309,107 @@ for Yosys ``read_slang``); Verilator sees one side of ``bsn_qos_cfg_if`` only an
 other side's signals as undriven or unused, waived in ``lint/verilator.vlt`` for that interface
 file (at the top level both sides are connected and ``make elab`` fails on an undriven net).
 The flat-port synthesis wrapper ``bsn_qos_synth_top`` lints clean without either option.
+
+Verification
+~~~~~~~~~~~~
+
+Bound checker ``bsn_qos_chk`` (``dv/assert``, bound by ``bsn_qos_bind``, list
+``dv/assert/bsn_qos_chk.f``): AR and AW VALID held and payload stable until READY on ``up`` and
+on ``dn``; requests on ``up`` at most 4 KB; the request on ``dn`` is the one on ``up`` (same
+address, ID, length, size, same READY); no ``dn`` request raised while a commit is pending other
+than one raised before; with a limit, no address handshake at or above ``max_outst``, and a
+count above a lowered limit never grows; with the all-zero set and no commit pending, AR/AW
+VALID and AxQOS pass unchanged in the same cycle; counters never decrease without a clear and
+are zero after one; an apply only while pending, with no write burst in progress (the checker
+counts AW handshakes on ``dn`` and ``WLAST`` handshakes on ``up`` itself) and no address
+handshake; true tokens within ``[min(0, depth - 4096), depth]`` with the bucket enabled. The two
+``bsn_hs_sync`` carry their own checker (``bsn_common_chk.f``).
+
+The unit testbench is written separately from this page (``dv/tb/qos``). A bring-up test of the
+designer's, ``dv/tb/qos_smoke`` (build ``qos_smoke``, list ``qos_smoke``), puts the regulator
+between a random AXI4 manager and a subordinate model, drives the configuration port in the
+register block's place and compares the counters of the last snapshot with its own tallies
+(bytes of the ``dn`` address handshakes, cycles with ``up.AxVALID`` high and ``dn.AxVALID`` low):
+
+=================  ==============================================================================
+Test               What it checks
+=================  ==============================================================================
+``qos_pass``       all-zero set, random traffic with backpressure: nothing held, counters exact
+``qos_rate``       buckets on both directions (8 and 4 bytes per cycle): the bound
+                   ``depth + rate * T`` on every interval, at least 0.9 of the rate admitted
+``qos_outst``      limits 2 (read) and 1 (write) with 40-cycle responses: reached, never exceeded
+``qos_urg``        override and escalation: each ``dn`` AxQOS against the rule (urgency level
+                   after ``urg_bound`` held cycles); ``urg_events`` equals the escalations; with
+                   bound 3 and random response latency, hold times around the bound
+``qos_commit``     60 random sets (one in four all zero) and clears committed while slow write
+                   bursts are in progress and requests wait on ``dn``; every commit applied; then
+                   exact counters
+``qos_latency``    added cycles of a read: disabled, bucket full, bucket below full with tokens
+=================  ==============================================================================
+
+Run: ``make test LIST=qos_smoke``: 6 passed, 0 failed (seed 1); the six tests also passed by
+hand on seeds 2 and 3. Measured (``make test``, ``qos_smoke``): ``qos_rate`` read 8.098 bytes per
+cycle at rate 8.000 and write 4.023 at rate 4.000 (over a window that starts with a full
+bucket, so the depth adds to the bytes); ``qos_latency`` 0 added cycles disabled, 0 with a full
+bucket, 1 with the bucket below full.
+
+Fourteen faults planted one at a time on a copy of the RTL (never in the product) and run
+against the six tests; each was caught (first test and report):
+
+==================================================  =========================================
+Fault                                               Caught by
+==================================================  =========================================
+raised request not kept (``raised_q`` dropped)      ``qos_commit``: ``a_dn_aw_stable``
+bucket not limited to the depth                     ``qos_rate``: ``a_rd_tokens``
+apply ignores write bursts in progress              ``qos_commit``: ``a_apply_quiet``
+admission ignores a pending commit                  ``qos_commit``: ``a_no_ar_while_pending``
+outstanding limit compared with ``<=``              ``qos_outst``: over the limit
+escalation one cycle late                           ``qos_urg``: AxQOS at bound 3
+stall counter counts the other direction's holds    ``qos_rate``: ``rd_stall``
+full bucket trusted in the cycle after a handshake  ``qos_rate``: rate bound
+half the bytes charged to the bucket                ``qos_rate``: rate bound
+commit epoch advanced by one for a replaced commit  ``qos_commit``: no snapshot epoch
+candidate kept valid across its handshake           ``qos_rate``: rate bound
+escalated AxQOS never selected                      ``qos_urg``: AxQOS after 64 cycles
+counter clear ignored                               ``qos_urg``: ``a_cnt_clear``
+read count decremented on every R beat              ``qos_outst``: over the limit
+==================================================  =========================================
+
+Not run: the saturation of a 32-bit counter (2**32 bytes or cycles is out of reach of a
+simulation; the flag logic is covered by the checker's monotonic property only), the regulator
+inside ``bsn_noc`` (not yet instantiated there), any gate-level simulation.
+
+Synthesis results (make synth)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run: ``make synth`` unit ``qos`` (``syn/synth.sh qos``): ``bsn_qos_regulator`` with ``DATA_W``
+128, ``ID_W`` 8, ``ADDR_W`` 40, in the flat-port wrapper ``syn/qos/bsn_qos_synth_top.sv``. The
+OpenROAD flow's synthesis step for ASAP7 (Yosys, slang front end, RVT cells, delay target
+1.6 ns), then OpenSTA at the slow corner with ``syn/qos/bsn_qos.sdc``: the agent clock at 1.6 ns
+(the worst case, a synchronous port at ``noc_clk``) on every AXI port, ``apb_clk`` 10 ns on the
+configuration port, input and output delays of 20 percent of each port's clock period, both
+resets excluded before placement, the two clocks asynchronous groups whose crossing paths
+``syn/sta.tcl`` times against one agent-clock period.
+
+==================================  ===============================================================
+Figure                              Result
+==================================  ===============================================================
+cells                               6305 (1105 flip-flops)
+area                                894.3 um2 (flip-flops 402.8 um2)
+agent_clk worst setup slack         +588.3 ps, 20 cells: applied ``bucket_en`` to the write
+                                    bucket's token register (three-operand add and clamp)
+apb_clk worst setup slack           +7796.5 ps (``clear_valid`` into the command source word)
+agent_clk to apb_clk crossing       +1422.0 ps (snapshot word into its destination register)
+apb_clk to agent_clk crossing       +1422.0 ps (command word into its destination register)
+==================================  ===============================================================
+
+Other paths read from the same netlist with OpenSTA (by hand, same constraints): ``up.arvalid``
+to ``dn.arvalid`` 397.2 ps of the 1280 ps left by the output delay (+882.8 ps);
+``dn.arready`` to ``up.arready`` +936.6 ps; ``up.arlen`` into the handshake byte register
++862.9 ps. Nothing was placed or routed.
+
+Resource cost: per regulator about 6300 cells and 0.9 thousand um2 before placement, about
+45 percent of it in flip-flops. The setting and snapshot words take 748 of the 1105
+flip-flops: applied and pending set (2 x 112), the command word at both ends of its crossing
+(2 x 114) and the snapshot word at both ends of its own (2 x 148); the four 32-bit counters
+take 128.
