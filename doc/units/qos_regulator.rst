@@ -308,7 +308,10 @@ With interface ports at its top, the unit needs slang's ``--allow-toplevel-iface
 for Yosys ``read_slang``); Verilator sees one side of ``bsn_qos_cfg_if`` only and reports the
 other side's signals as undriven or unused, waived in ``lint/verilator.vlt`` for that interface
 file (at the top level both sides are connected and ``make elab`` fails on an undriven net).
-The flat-port synthesis wrapper ``bsn_qos_synth_top`` lints clean without either option.
+The flat-port synthesis wrapper ``bsn_qos_synth_top`` lints clean without either option. The
+module imports ``bsn_qos_pkg`` only: importing ``bsn_pkg`` as well would make the parameter
+``ADDR_W`` hide ``bsn_pkg::ADDR_W`` (a Verilator warning); the parameters and ports are as
+listed above.
 
 Verification
 ~~~~~~~~~~~~
