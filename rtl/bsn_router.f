@@ -7,6 +7,8 @@ rtl/router/bsn_vc_alloc.sv
 rtl/router/bsn_sa_in_arb.sv
 rtl/router/bsn_sa_out_arb.sv
 rtl/router/bsn_sw_alloc.sv
+rtl/router/bsn_cong_mon.sv
+rtl/router/bsn_route_sel.sv
 rtl/router/bsn_router_output.sv
 rtl/router/bsn_link_reg.sv
 rtl/router/bsn_router.sv

@@ -13,24 +13,26 @@ module bsn_mesh_lint_top
     parameter int unsigned SA_AGE_BOUND = 16
 ) (
     // Clock and synchronous reset
-    input  logic                                   clk,
-    input  logic                                   rst,
+    input  logic                                     clk,
+    input  logic                                     rst,
     // Flits from the NIs, credits back to them
-    input  logic [MESH_X*MESH_Y-1:0]               in_valid,
-    input  logic [MESH_X*MESH_Y-1:0][         1:0] in_ftype,
-    input  logic [MESH_X*MESH_Y-1:0][    VC_W-1:0] in_vc,
-    input  logic [MESH_X*MESH_Y-1:0][  FLIT_W-1:0] in_data,
-    input  logic [MESH_X*MESH_Y-1:0][FLIT_W/8-1:0] in_side,
-    output logic [MESH_X*MESH_Y-1:0]               in_crd_valid,
-    output logic [MESH_X*MESH_Y-1:0][    VC_W-1:0] in_crd_vc,
+    input  logic  [MESH_X*MESH_Y-1:0]                in_valid,
+    input  logic  [MESH_X*MESH_Y-1:0][          1:0] in_ftype,
+    input  logic  [MESH_X*MESH_Y-1:0][     VC_W-1:0] in_vc,
+    input  logic  [MESH_X*MESH_Y-1:0][   FLIT_W-1:0] in_data,
+    input  logic  [MESH_X*MESH_Y-1:0][ FLIT_W/8-1:0] in_side,
+    output logic  [MESH_X*MESH_Y-1:0]                in_crd_valid,
+    output logic  [MESH_X*MESH_Y-1:0][     VC_W-1:0] in_crd_vc,
     // Flits to the NIs, credits from them
-    output logic [MESH_X*MESH_Y-1:0]               out_valid,
-    output logic [MESH_X*MESH_Y-1:0][         1:0] out_ftype,
-    output logic [MESH_X*MESH_Y-1:0][    VC_W-1:0] out_vc,
-    output logic [MESH_X*MESH_Y-1:0][  FLIT_W-1:0] out_data,
-    output logic [MESH_X*MESH_Y-1:0][FLIT_W/8-1:0] out_side,
-    input  logic [MESH_X*MESH_Y-1:0]               out_crd_valid,
-    input  logic [MESH_X*MESH_Y-1:0][    VC_W-1:0] out_crd_vc
+    output logic  [MESH_X*MESH_Y-1:0]                out_valid,
+    output logic  [MESH_X*MESH_Y-1:0][          1:0] out_ftype,
+    output logic  [MESH_X*MESH_Y-1:0][     VC_W-1:0] out_vc,
+    output logic  [MESH_X*MESH_Y-1:0][   FLIT_W-1:0] out_data,
+    output logic  [MESH_X*MESH_Y-1:0][ FLIT_W/8-1:0] out_side,
+    input  logic  [MESH_X*MESH_Y-1:0]                out_crd_valid,
+    input  logic  [MESH_X*MESH_Y-1:0][     VC_W-1:0] out_crd_vc,
+    // Congestion values of every router port, index [node][port]
+    output cong_t [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0] cong_value
 );
 
   localparam int unsigned NumNodes = MESH_X * MESH_Y;
@@ -62,10 +64,12 @@ module bsn_mesh_lint_top
       .VC_DEPTH    (VC_DEPTH),
       .SA_AGE_BOUND(SA_AGE_BOUND)
   ) u_mesh (
-      .clk      (clk),
-      .rst      (rst),
-      .local_in (local_in),
-      .local_out(local_out)
+      .clk       (clk),
+      .rst       (rst),
+      .cong_base (cong_t'(CONG_BASE_RESET)),
+      .cong_value(cong_value),
+      .local_in  (local_in),
+      .local_out (local_out)
   );
 
 endmodule

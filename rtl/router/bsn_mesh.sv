@@ -7,6 +7,8 @@
 // Latency: zero-load head flit from local_in[s] to local_out[d] over H router-to-router links:
 // 4 * H + 3 cycles.
 // Handshakes: credit-based on every link, as bsn_link_if states.
+// Congestion: one cong_base for every router; cong_value[node][port] gathers each router's
+// registered per-port congestion values (zero for a port that is not built).
 module bsn_mesh
   import bsn_pkg::*;
 #(
@@ -17,12 +19,15 @@ module bsn_mesh
     parameter int unsigned SA_AGE_BOUND = 16
 ) (
     // Clock and synchronous reset
-    input logic          clk,
-    input logic          rst,
+    input  logic                                             clk,
+    input  logic                                             rst,
+    // Congestion base (noc_clk, register block) and congestion values, index [node][port]
+    input  cong_t                                            cong_base,
+    output cong_t         [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0] cong_value,
     // Local ports, index = node id: flits from each NI, credits back to it
-          bsn_link_if.rx local_in [MESH_X*MESH_Y],
+           bsn_link_if.rx                                    local_in  [MESH_X*MESH_Y],
     // Local ports, index = node id: flits to each NI, credits from it
-          bsn_link_if.tx local_out[MESH_X*MESH_Y]
+           bsn_link_if.tx                                    local_out [MESH_X*MESH_Y]
 );
 
   localparam int unsigned NumNodes = MESH_X * MESH_Y;
@@ -62,10 +67,12 @@ module bsn_mesh
         .VC_DEPTH    (VC_DEPTH),
         .SA_AGE_BOUND(SA_AGE_BOUND)
     ) u_router (
-        .clk     (clk),
-        .rst     (rst),
-        .in_link (rin),
-        .out_link(rout)
+        .clk       (clk),
+        .rst       (rst),
+        .cong_base (cong_base),
+        .cong_value(cong_value[n]),
+        .in_link   (rin),
+        .out_link  (rout)
     );
 
     // Local port: direct connection to the NI.

@@ -9,6 +9,9 @@
 // route; VC allocation with speculative switch allocation; switch traversal into the output
 // register). Body flits skip VC allocation. A flit granted in cycle g leaves its buffer and
 // returns its credit on in_link in g+1; a credit on out_link in cycle c counts from c+1.
+// Adaptive response routing: a congestion monitor per built output port (in bsn_router_output)
+// and a route selector per adaptive input VC (in bsn_router_input), both registered; cong_value
+// is each output port's registered congestion value (zero for a port that is not built).
 // Handshakes: credit-based, no ready: a flit is sent on an output VC only with a credit, and the
 // sender upstream must hold one for every flit it sends. At most one flit per input port and per
 // output port per cycle.
@@ -25,12 +28,15 @@ module bsn_router
     parameter int unsigned SA_AGE_BOUND = 16
 ) (
     // Clock and synchronous reset
-    input logic          clk,
-    input logic          rst,
+    input  logic                          clk,
+    input  logic                          rst,
+    // Congestion base (noc_clk, from the register block) and congestion values, index = port_e
+    input  cong_t                         cong_base,
+    output cong_t         [NUM_PORTS-1:0] cong_value,
     // Input links, index = port_e: flits in, credits out
-          bsn_link_if.rx in_link [NUM_PORTS],
+           bsn_link_if.rx                 in_link   [NUM_PORTS],
     // Output links, index = port_e: flits out, credits in
-          bsn_link_if.tx out_link[NUM_PORTS]
+           bsn_link_if.tx                 out_link  [NUM_PORTS]
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
@@ -83,6 +89,9 @@ module bsn_router
 
   // Per output port
   logic       [  NUM_VCS-1:0] ovc_free   [NUM_PORTS];
+  logic       [   CountW-1:0] adp_crd    [NUM_PORTS];
+  logic       [NUM_PORTS-1:0] adp_avail;
+  cong_t                      cong_port  [NUM_PORTS];
   logic       [  NUM_VCS-1:0] ovc_alloc  [NUM_PORTS];
   logic       [  NUM_VCS-1:0] crd_avail  [NUM_PORTS];
   logic       [NUM_PORTS-1:0] out_gnt    [NUM_PORTS];
@@ -95,6 +104,26 @@ module bsn_router
   vc_t                        st_vc      [NUM_PORTS];
   logic       [   FLIT_W-1:0] st_data    [NUM_PORTS];
   logic       [    SideW-1:0] st_side    [NUM_PORTS];
+
+  // -------------------------------------------------------------------------------------------
+  // Timestamp of the congestion monitors: free running, wrapping, one per router
+  // -------------------------------------------------------------------------------------------
+  logic       [CONG_TS_W-1:0] ts_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ts_q <= '0;
+    end else begin
+      ts_q <= ts_q + CONG_TS_W'(1);
+    end
+  end
+
+  // Adaptive VC of every output port for the route selectors: free and with a credit, from the
+  // output units' registers (an absent port is never free).
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_adp
+    assign adp_avail[o]  = ovc_free[o][VC_RSP_ADAPTIVE] && (adp_crd[o] != '0);
+    assign cong_value[o] = cong_port[o];
+  end
 
   // -------------------------------------------------------------------------------------------
   // Input units
@@ -134,6 +163,9 @@ module bsn_router
           .clk        (clk),
           .rst        (rst),
           .in_link    (in_link[p]),
+          .adp_avail  (adp_avail),
+          .adp_crd    (adp_crd),
+          .cong_value (cong_port),
           .va_req     (u_va_req),
           .sa_ready   (u_sa_ready),
           .req_port   (u_req_port),
@@ -244,6 +276,9 @@ module bsn_router
           .clk       (clk),
           .rst       (rst),
           .out_link  (out_link[o]),
+          .ts        (ts_q),
+          .cong_base (cong_base),
+          .cong_value(cong_port[o]),
           .va_alloc  (ovc_alloc[o]),
           .ovc_free  (ovc_free[o]),
           .sa_gnt    (out_gnt[o]),
@@ -258,12 +293,17 @@ module bsn_router
           .st_side   (st_side)
       );
 
-      // Congestion monitor inputs, used once adaptive routing is built.
-      logic unused_monitor;
-      assign unused_monitor = ^{crd_take, crd_ret, crd_count[0], crd_count[NUM_VCS-1]};
+      assign adp_crd[o] = crd_count[VC_RSP_ADAPTIVE];
+
+      // The other VCs' counts and the credit strobes are used inside the output unit.
+      logic unused_crd;
+      assign unused_crd = ^{crd_take, crd_ret, crd_count[VC_REQ_NORMAL], crd_count[VC_REQ_HIGH],
+                            crd_count[VC_RSP_ESCAPE]};
     end else begin : g_absent
       assign ovc_free[o]       = '0;
       assign crd_avail[o]      = '0;
+      assign adp_crd[o]        = '0;
+      assign cong_port[o]      = '0;
       assign out_link[o].valid = 1'b0;
       assign out_link[o].ftype = FLIT_BODY;
       assign out_link[o].vc    = '0;

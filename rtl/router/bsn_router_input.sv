@@ -7,7 +7,9 @@
 // cycle g is registered; in g+1 (switch traversal) the granted flit is read from the FIFO front
 // onto st_* and leaves the FIFO at the end of g+1; its credit is on in_link.crd_valid in g+1.
 // The route of a head is registered from the link in its buffer-write cycle, or from the FIFO
-// front in its ROUTING cycle when it was queued behind a tail.
+// front in its ROUTING cycle when it was queued behind a tail. On the adaptive response VC the
+// selected output port (bsn_route_sel) is registered in the same cycles and refreshed in every
+// WAIT_VC cycle, so a request in cycle t uses the selection from the state of cycle t-1.
 // Handshakes: in_link has no ready: the sender holds a credit for every flit. At most one flit
 // per cycle is granted (sa_gnt with a one-hot sa_gnt_vc). While a VC's granted flit waits for
 // its read (the cycle after the grant), the VC requests the switch for the flit behind it only,
@@ -22,32 +24,36 @@ module bsn_router_input
     parameter int unsigned VC_DEPTH = 4
 ) (
     // Clock and synchronous reset
-    input  logic                            clk,
-    input  logic                            rst,
+    input logic clk,
+    input logic rst,
     // Input link: flits from upstream, credits back to it
-           bsn_link_if.rx                   in_link,
+    bsn_link_if.rx in_link,
+    // Adaptive VC of every output port (registered in the output units), for route selection
+    input logic [NUM_PORTS-1:0] adp_avail,  // free and with a credit
+    input logic [$clog2(VC_DEPTH+1)-1:0] adp_crd[NUM_PORTS],  // its credit count
+    input cong_t cong_value[NUM_PORTS],  // congestion value
     // Requests to the allocators, per VC
-    output logic          [    NUM_VCS-1:0] va_req,                // head requests VA
-    output logic          [    NUM_VCS-1:0] sa_ready,              // ACTIVE, an ungranted flit
-    output port_e                           req_port   [NUM_VCS],  // selected output port
-    output logic          [    NUM_VCS-1:0] va_cand    [NUM_VCS],  // candidate output VCs
-    output logic          [QOS_LEVEL_W-1:0] qos        [NUM_VCS],  // QoS level of the packet
-    output vc_t                             out_vc     [NUM_VCS],  // allocated output VC
+    output logic [NUM_VCS-1:0] va_req,  // head requests VA
+    output logic [NUM_VCS-1:0] sa_ready,  // ACTIVE, an ungranted flit
+    output port_e req_port[NUM_VCS],  // selected output port
+    output logic [NUM_VCS-1:0] va_cand[NUM_VCS],  // candidate output VCs
+    output logic [QOS_LEVEL_W-1:0] qos[NUM_VCS],  // QoS level of the packet
+    output vc_t out_vc[NUM_VCS],  // allocated output VC
     // Registered state for the priority manager
-    output logic          [    NUM_VCS-1:0] wait_vc,               // VC in WAIT_VC
-    output logic          [    NUM_VCS-1:0] escape_only,           // head may take escape VCs only
-    output port_e                           route_reg  [NUM_VCS],  // registered route port
+    output logic [NUM_VCS-1:0] wait_vc,  // VC in WAIT_VC
+    output logic [NUM_VCS-1:0] escape_only,  // head may take escape VCs only
+    output port_e route_reg[NUM_VCS],  // registered selected port
     // VC allocation result of this cycle
-    input  logic          [    NUM_VCS-1:0] va_gnt,
-    input  vc_t                             va_gnt_vc  [NUM_VCS],
+    input logic [NUM_VCS-1:0] va_gnt,
+    input vc_t va_gnt_vc[NUM_VCS],
     // Final switch grant of this input port (one VC, one-hot)
-    input  logic                            sa_gnt,
-    input  logic          [    NUM_VCS-1:0] sa_gnt_vc,
+    input logic sa_gnt,
+    input logic [NUM_VCS-1:0] sa_gnt_vc,
     // Switch traversal: the flit granted in the previous cycle
-    output flit_type_e                      st_ftype,
-    output vc_t                             st_vc,
-    output logic          [     FLIT_W-1:0] st_data,
-    output logic          [   FLIT_W/8-1:0] st_side
+    output flit_type_e st_ftype,
+    output vc_t st_vc,
+    output logic [FLIT_W-1:0] st_data,
+    output logic [FLIT_W/8-1:0] st_side
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
@@ -88,12 +94,15 @@ module bsn_router_input
   vc_t                     front_vc [NUM_VCS];
   vc_state_e               vc_state [NUM_VCS];
   logic      [ CountW-1:0] vc_count [NUM_VCS];
+  // Escape-fallback flag of the registered selection (adaptive VC only; read by the checker).
+  logic      [NUM_VCS-1:0] esc_fb;
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
     localparam vc_t VcNum = vc_t'(v);
-    // This release: a packet on the escape VC stays on escape VCs; the selected port is the XY
-    // port from the header. The adaptive route selector will drive both.
+    // A packet on the escape VC stays on escape VCs at every router. Only a head on the adaptive
+    // response VC selects among its productive ports; every other head requests its XY port.
     localparam logic EscapeOnly = (VcNum == VC_RSP_ESCAPE);
+    localparam bit Adaptive = (VcNum == VC_RSP_ADAPTIVE);
 
     logic                         push;
     logic                         push_head;
@@ -125,6 +134,8 @@ module bsn_router_input
     logic                         next_flit;
     route_hdr_t                   out_hdr;
     logic       [     FLIT_W-1:0] out_payload;
+    port_e                        sel_port;
+    logic                         sel_nonxy;
 
     assign push      = in_link.valid && (in_link.vc == VcNum);
     assign push_head = push && flit_is_head(in_link.ftype);
@@ -242,22 +253,26 @@ module bsn_router_input
     assign next_flit = pop ? ((vc_count[v] > CountW'(1)) && !flit_is_tail(
         front_type
     )) : !fifo_empty;
-    assign req_port[v] = in_routing ? front_hdr.route : route_q;
+    assign req_port[v] = in_routing ? front_hdr.route : sel_port;
     assign qos[v] = in_routing ? front_hdr.qos : qos_q;
     assign va_req[v] = in_routing || (vc_state[v] == VC_WAIT_VC);
     assign sa_ready[v] = (vc_state[v] == VC_ACTIVE) && next_flit;
-    assign va_cand[v] = vc_candidates(VcNum, req_port[v], req_port[v], EscapeOnly);
+    // A selected non-XY port offers the adaptive VC only; the XY port (also under escape
+    // fallback, and in the ROUTING cycle) offers escape and adaptive VC.
+    assign va_cand[v] = vc_candidates(
+        VcNum, (!in_routing && sel_nonxy) ? PORT_N : PORT_E, PORT_E, EscapeOnly
+    );
     assign out_vc[v] = out_vc_q;
     assign wait_vc[v] = (vc_state[v] == VC_WAIT_VC);
     assign escape_only[v] = EscapeOnly;
-    assign route_reg[v] = route_q;
+    assign route_reg[v] = sel_port;
 
     // Switch traversal read: the packet's registers hold its route, lookahead and output VC
     // (a speculatively granted head is ACTIVE by now). A head gets the lookahead route of the
     // port it leaves on; nothing else changes.
     always_comb begin
       out_hdr       = front_hdr;
-      out_hdr.route = outgoing_route(route_q, la_x_q, la_y_q);
+      out_hdr.route = outgoing_route(sel_port, la_x_q, la_y_q);
       out_payload   = pop_data[FLIT_W-1:0];
       if (flit_is_head(front_type)) begin
         out_payload[ROUTE_HDR_W-1:0] = out_hdr;
@@ -265,13 +280,97 @@ module bsn_router_input
     end
 
     assign front_out[v] = {pop_data[FifoW-1-:TypeW+SideW], out_payload};
-    assign front_vc[v]  = out_vc_q;
+
+    // Route selection. The selection is registered when the head becomes the front packet at
+    // buffer write (from the link), in its ROUTING cycle (from the FIFO front; a VA grant in that
+    // cycle fixes the XY port it requested), and in every WAIT_VC cycle without a VA grant (from
+    // the registered productive ports). A VA grant freezes it: the packet leaves on that port.
+    if (Adaptive) begin : g_sel
+      logic  [NUM_PORTS-1:0] prod_q;
+      logic  [NUM_PORTS-1:0] src_prod;
+      port_e                 src_xy;
+      port_e                 new_sel;
+      logic                  new_fb;
+      port_e                 sel_q;
+      port_e                 sel_d;
+      logic                  fb_q;
+      logic                  fb_d;
+      logic                  nonxy_q;
+      logic                  nonxy_d;
+
+      always_comb begin
+        src_prod = prod_q;
+        src_xy   = route_q;
+        if (load_link) begin
+          src_prod = productive_ports(CurX, CurY, link_hdr.dst_x, link_hdr.dst_y);
+          src_xy   = link_hdr.route;
+        end else if (load_front) begin
+          src_prod = productive_ports(CurX, CurY, front_hdr.dst_x, front_hdr.dst_y);
+          src_xy   = front_hdr.route;
+        end
+      end
+
+      bsn_route_sel #(
+          .CRD_W(CountW)
+      ) u_sel (
+          .prod     (src_prod),
+          .xy_port  (src_xy),
+          .adp_avail(adp_avail),
+          .adp_crd  (adp_crd),
+          .cong     (cong_value),
+          .sel_port (new_sel),
+          .escape_fb(new_fb)
+      );
+
+      always_comb begin
+        sel_d   = sel_q;
+        fb_d    = fb_q;
+        nonxy_d = nonxy_q;
+        if (load_link || (in_routing && !va_gnt[v]) ||
+            ((state_q == VC_WAIT_VC) && !va_gnt[v])) begin
+          sel_d   = new_sel;
+          fb_d    = new_fb;
+          nonxy_d = (new_sel != src_xy);
+        end else if (in_routing) begin
+          sel_d   = front_hdr.route;
+          fb_d    = 1'b0;
+          nonxy_d = 1'b0;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          prod_q  <= NUM_PORTS'(1) << PORT_L;
+          sel_q   <= PORT_L;
+          fb_q    <= 1'b0;
+          nonxy_q <= 1'b0;
+        end else begin
+          prod_q  <= src_prod;
+          sel_q   <= sel_d;
+          fb_q    <= fb_d;
+          nonxy_q <= nonxy_d;
+        end
+      end
+
+      assign sel_port  = sel_q;
+      assign sel_nonxy = nonxy_q;
+      assign esc_fb[v] = fb_q;
+    end else begin : g_xy
+      assign sel_port  = route_q;
+      assign sel_nonxy = 1'b0;
+      assign esc_fb[v] = 1'b0;
+    end
+    assign front_vc[v] = out_vc_q;
 
     // Occupancy is tracked through fifo_count; the credits upstream keep the FIFO from filling
     // past VC_DEPTH.
     logic unused_fifo;
     assign unused_fifo = fifo_full;
   end
+
+  // The escape-fallback flags have no further use in the design; the bound checker reads them.
+  logic unused_esc_fb;
+  assign unused_esc_fb = ^esc_fb;
 
   // Switch grant register (one-hot VC, or zero).
   always_ff @(posedge clk) begin

@@ -9,7 +9,8 @@
 // in g+2. A credit on out_link.crd_valid in cycle c counts for the allocator from c+1. VA
 // allocation takes effect from the next cycle, the release by a tail two cycles after its grant.
 // Handshakes: sa_gnt is one-hot or zero; the switch allocator grants a VC only with crd_avail.
-// crd_take, crd_ret and crd_count are the congestion monitor's inputs (adaptive routing).
+// The port's congestion monitor (bsn_cong_mon) times every flit-to-credit interval from
+// crd_take and crd_ret; its registered value and the credit counts feed route selection.
 module bsn_router_output
   import bsn_pkg::*;
   import bsn_router_pkg::*;
@@ -22,6 +23,10 @@ module bsn_router_output
     input  logic                                   rst,
     // Output link: flits downstream, credits back from it
            bsn_link_if.tx                          out_link,
+    // Congestion monitor: router timestamp, base, registered congestion value
+    input  logic          [         CONG_TS_W-1:0] ts,
+    input  cong_t                                  cong_base,
+    output cong_t                                  cong_value,
     // VC allocation of this port's output VCs
     input  logic          [           NUM_VCS-1:0] va_alloc,               // allocated this cycle
     output logic          [           NUM_VCS-1:0] ovc_free,               // FREE
@@ -202,5 +207,20 @@ module bsn_router_output
     logic unused_avail;
     assign unused_avail = cnt_avail;
   end
+
+  // -------------------------------------------------------------------------------------------
+  // Congestion monitor
+  // -------------------------------------------------------------------------------------------
+  bsn_cong_mon #(
+      .VC_DEPTH(VC_DEPTH)
+  ) u_cong_mon (
+      .clk       (clk),
+      .rst       (rst),
+      .ts        (ts),
+      .crd_take  (crd_take),
+      .crd_ret   (crd_ret),
+      .cong_base (cong_base),
+      .cong_value(cong_value)
+  );
 
 endmodule

@@ -195,6 +195,13 @@ module bsn_noc
   // ---------------------------------------------------------------------------------------------
   bsn_link_if #(.FLIT_W(FLIT_W)) ni_to_mesh[NUM_NODES] ();
   bsn_link_if #(.FLIT_W(FLIT_W)) mesh_to_ni[NUM_NODES] ();
+  cong_t                                cong_base;
+  cong_t [NUM_NODES-1:0][NUM_PORTS-1:0] cong_value;
+
+  // Congestion base at its reset value; the register block's CONG_BASE and CONG_VALUE connect here.
+  assign cong_base = cong_t'(CONG_BASE_RESET);
+  logic unused_cong_value;
+  assign unused_cong_value = ^cong_value;
 
   bsn_mesh #(
       .MESH_X      (MESH_X),
@@ -203,10 +210,12 @@ module bsn_noc
       .VC_DEPTH    (VC_DEPTH),
       .SA_AGE_BOUND(SA_AGE_BOUND)
   ) u_mesh (
-      .clk      (noc_clk),
-      .rst      (noc_rst),
-      .local_in (ni_to_mesh),
-      .local_out(mesh_to_ni)
+      .clk       (noc_clk),
+      .rst       (noc_rst),
+      .cong_base (cong_base),
+      .cong_value(cong_value),
+      .local_in  (ni_to_mesh),
+      .local_out (mesh_to_ni)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -15,24 +15,26 @@ module bsn_router_synth_top
     parameter int unsigned SA_AGE_BOUND = 16
 ) (
     // Clock and synchronous reset
-    input  logic                               clk,
-    input  logic                               rst,
+    input  logic                                clk,
+    input  logic                                rst,
     // Input links: flits in, credits out
-    input  logic [NUM_PORTS-1:0]               in_valid,
-    input  logic [NUM_PORTS-1:0][         1:0] in_ftype,
-    input  logic [NUM_PORTS-1:0][    VC_W-1:0] in_vc,
-    input  logic [NUM_PORTS-1:0][  FLIT_W-1:0] in_data,
-    input  logic [NUM_PORTS-1:0][FLIT_W/8-1:0] in_side,
-    output logic [NUM_PORTS-1:0]               in_crd_valid,
-    output logic [NUM_PORTS-1:0][    VC_W-1:0] in_crd_vc,
+    input  logic  [NUM_PORTS-1:0]               in_valid,
+    input  logic  [NUM_PORTS-1:0][         1:0] in_ftype,
+    input  logic  [NUM_PORTS-1:0][    VC_W-1:0] in_vc,
+    input  logic  [NUM_PORTS-1:0][  FLIT_W-1:0] in_data,
+    input  logic  [NUM_PORTS-1:0][FLIT_W/8-1:0] in_side,
+    output logic  [NUM_PORTS-1:0]               in_crd_valid,
+    output logic  [NUM_PORTS-1:0][    VC_W-1:0] in_crd_vc,
     // Output links: flits out, credits in
-    output logic [NUM_PORTS-1:0]               out_valid,
-    output logic [NUM_PORTS-1:0][         1:0] out_ftype,
-    output logic [NUM_PORTS-1:0][    VC_W-1:0] out_vc,
-    output logic [NUM_PORTS-1:0][  FLIT_W-1:0] out_data,
-    output logic [NUM_PORTS-1:0][FLIT_W/8-1:0] out_side,
-    input  logic [NUM_PORTS-1:0]               out_crd_valid,
-    input  logic [NUM_PORTS-1:0][    VC_W-1:0] out_crd_vc
+    output logic  [NUM_PORTS-1:0]               out_valid,
+    output logic  [NUM_PORTS-1:0][         1:0] out_ftype,
+    output logic  [NUM_PORTS-1:0][    VC_W-1:0] out_vc,
+    output logic  [NUM_PORTS-1:0][  FLIT_W-1:0] out_data,
+    output logic  [NUM_PORTS-1:0][FLIT_W/8-1:0] out_side,
+    input  logic  [NUM_PORTS-1:0]               out_crd_valid,
+    input  logic  [NUM_PORTS-1:0][    VC_W-1:0] out_crd_vc,
+    // Congestion values of the output ports (the base is the reset value of CONG_BASE)
+    output cong_t [NUM_PORTS-1:0]               cong_value
 );
 
   bsn_link_if #(.FLIT_W(FLIT_W)) in_link[NUM_PORTS] ();
@@ -64,10 +66,12 @@ module bsn_router_synth_top
       .VC_DEPTH    (VC_DEPTH),
       .SA_AGE_BOUND(SA_AGE_BOUND)
   ) u_router (
-      .clk     (clk),
-      .rst     (rst),
-      .in_link (in_link),
-      .out_link(out_link)
+      .clk       (clk),
+      .rst       (rst),
+      .cong_base (cong_t'(CONG_BASE_RESET)),
+      .cong_value(cong_value),
+      .in_link   (in_link),
+      .out_link  (out_link)
   );
 
 endmodule

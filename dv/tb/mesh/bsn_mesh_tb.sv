@@ -27,8 +27,9 @@ module bsn_mesh_tb
 `endif
   localparam int unsigned NumNodes = MESH_X * MESH_Y;
 
-  logic clk;
-  logic rst;
+  logic                                     clk;
+  logic                                     rst;
+  cong_t [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0] cong_value;
 
   bsn_link_if #(.FLIT_W(FLIT_W)) in_if[NumNodes] ();
   bsn_link_if #(.FLIT_W(FLIT_W)) out_if[NumNodes] ();
@@ -40,10 +41,12 @@ module bsn_mesh_tb
       .VC_DEPTH    (VC_DEPTH),
       .SA_AGE_BOUND(SA_AGE_BOUND)
   ) u_dut (
-      .clk      (clk),
-      .rst      (rst),
-      .local_in (in_if),
-      .local_out(out_if)
+      .clk       (clk),
+      .rst       (rst),
+      .cong_base (cong_t'(CONG_BASE_RESET)),
+      .cong_value(cong_value),
+      .local_in  (in_if),
+      .local_out (out_if)
   );
 
   bsn_link_port_base in_port [NumNodes];

@@ -32,8 +32,9 @@ module bsn_router_tb
     X > 0, Y > 0, X + 1 < MESH_X, Y + 1 < MESH_Y, 1'b1
   };
 
-  logic clk;
-  logic rst;
+  logic                  clk;
+  logic                  rst;
+  cong_t [NUM_PORTS-1:0] cong_value;
 
   bsn_link_if #(.FLIT_W(FLIT_W)) in_if[NUM_PORTS] ();
   bsn_link_if #(.FLIT_W(FLIT_W)) out_if[NUM_PORTS] ();
@@ -47,10 +48,12 @@ module bsn_router_tb
       .VC_DEPTH    (VC_DEPTH),
       .SA_AGE_BOUND(SA_AGE_BOUND)
   ) u_dut (
-      .clk     (clk),
-      .rst     (rst),
-      .in_link (in_if),
-      .out_link(out_if)
+      .clk       (clk),
+      .rst       (rst),
+      .cong_base (cong_t'(CONG_BASE_RESET)),
+      .cong_value(cong_value),
+      .in_link   (in_if),
+      .out_link  (out_if)
   );
 
   bsn_link_port_base in_port [NUM_PORTS];

@@ -43,6 +43,7 @@ module bsn_router_smoke_tb
     forever #1 clk = ~clk;
   end
 
+  cong_t [NumNodes-1:0][NUM_PORTS-1:0] cong_value;
   bsn_link_if #(.FLIT_W(FLIT_W)) local_in[NumNodes] ();
   bsn_link_if #(.FLIT_W(FLIT_W)) local_out[NumNodes] ();
 
@@ -52,10 +53,12 @@ module bsn_router_smoke_tb
       .FLIT_W  (FLIT_W),
       .VC_DEPTH(VC_DEPTH)
   ) u_dut (
-      .clk      (clk),
-      .rst      (rst),
-      .local_in (local_in),
-      .local_out(local_out)
+      .clk       (clk),
+      .rst       (rst),
+      .cong_base (cong_t'(CONG_BASE_RESET)),
+      .cong_value(cong_value),
+      .local_in  (local_in),
+      .local_out (local_out)
   );
 
   // -------------------------------------------------------------------------------------------
