@@ -1,6 +1,8 @@
 // Binds the router's internal checkers into every instance of its sub-units.
 // Included in a build through dv/assert/bsn_router_chk.f.
 bind bsn_router_input bsn_router_input_chk #(
+    .X       (X),
+    .Y       (Y),
     .FLIT_W  (FLIT_W),
     .VC_DEPTH(VC_DEPTH)
 ) u_chk (
@@ -16,7 +18,10 @@ bind bsn_router_input bsn_router_input_chk #(
     .vc_state (vc_state),
     .vc_count (vc_count),
     .va_req   (va_req),
+    .req_port (req_port),
     .va_gnt   (va_gnt),
+    .va_gnt_vc(va_gnt_vc),
+    .esc_fb   (esc_fb),
     .sa_gnt   (sa_gnt),
     .sa_gnt_vc(sa_gnt_vc),
     .st_ftype (st_ftype),
@@ -41,4 +46,20 @@ bind bsn_router_output bsn_router_output_chk #(
     .out_valid (out_link.valid),
     .out_ftype (out_link.ftype),
     .out_vc    (out_link.vc)
+);
+
+bind bsn_cong_mon bsn_cong_mon_chk #(
+    .VC_DEPTH(VC_DEPTH)
+) u_chk (
+    .clk             (clk),
+    .rst             (rst),
+    .ts              (ts),
+    .crd_take        (crd_take),
+    .crd_ret         (crd_ret),
+    .cong_base       (cong_base),
+    .cong_value      (cong_value),
+    .interval_valid_q(interval_valid_q),
+    .interval_q      (interval_q),
+    .window_q        (window_q),
+    .sum_q           (sum_q)
 );

@@ -12,6 +12,10 @@
 // route field of a head excepted, which the router rewrites), so no flit is lost, duplicated or
 // reordered. No grant of a VC in the cycle its tail is read.
 // Credits: one credit in the cycle after every grant, for the VC granted, and none otherwise.
+// Routing: a head on the adaptive VC requests only a productive port of its destination, and
+// its XY port (the route field) under escape fallback or in its ROUTING cycle; every other head
+// requests its XY port; a head on the escape VC is granted only the escape VC; a head leaves
+// with the route field of the port it leaves on (the XY route at the next router).
 // Checks start after the first reset and are off while rst is high. Next-cycle properties are
 // written |-> ##1: Verilator 5.052 mis-evaluates |=> whose antecedent is a net declared in a
 // generate loop.
@@ -19,6 +23,8 @@ module bsn_router_input_chk
   import bsn_pkg::*;
   import bsn_router_pkg::*;
 #(
+    parameter int unsigned X        = 0,
+    parameter int unsigned Y        = 0,
     parameter int unsigned FLIT_W   = 128,
     parameter int unsigned VC_DEPTH = 4
 ) (
@@ -37,7 +43,10 @@ module bsn_router_input_chk
     input logic       [$clog2(VC_DEPTH+1)-1:0] vc_count [NUM_VCS],
     // Allocation
     input logic       [           NUM_VCS-1:0] va_req,
+    input port_e                               req_port [NUM_VCS],
     input logic       [           NUM_VCS-1:0] va_gnt,
+    input vc_t                                 va_gnt_vc[NUM_VCS],
+    input logic       [           NUM_VCS-1:0] esc_fb,
     input logic                                sa_gnt,
     input logic       [           NUM_VCS-1:0] sa_gnt_vc,
     // Switch traversal output
@@ -227,6 +236,55 @@ module bsn_router_input_chk
     a_tail_ends :
     assert property (pop_tail |-> ##1 vc_state[v] != VC_ACTIVE)
     else $error("bsn_router_input_chk: VC %0d still ACTIVE after its tail", v);
+
+    // Routing of the head at the front (its header as written, from the reference buffer).
+    route_hdr_t                 front_hdr;
+    logic       [NUM_PORTS-1:0] prod;
+    logic                       req_prod;
+    logic                       req_xy;
+    port_e                      exp_route;
+    route_hdr_t                 st_hdr;
+    assign front_hdr = route_hdr_t'(ref_front[v][ROUTE_HDR_W-1:0]);
+    assign prod = productive_ports(coord_t'(X), coord_t'(Y), front_hdr.dst_x, front_hdr.dst_y);
+    assign req_prod = (prod & port_onehot(req_port[v])) != '0;
+    assign req_xy = (req_port[v] == front_hdr.route);
+    assign exp_route = (req_port[v] == PORT_L) ? PORT_L : xy_route_next(
+        coord_t'(X), coord_t'(Y), req_port[v], front_hdr.dst_x, front_hdr.dst_y
+    );
+    assign st_hdr = route_hdr_t'(st_data[ROUTE_HDR_W-1:0]);
+
+    a_routing_xy :
+    assert property (vc_state[v] == VC_ROUTING |-> req_xy)
+    else $error("bsn_router_input_chk: VC %0d requests another port than XY in ROUTING", v);
+    // A packet leaves on the port it was allocated; its route field is the XY route there.
+    a_route_out :
+    assert property (pop && front_head |-> st_hdr.route == exp_route)
+    else $error("bsn_router_input_chk: VC %0d head leaves with a wrong route field", v);
+
+    if (vc_t'(v) == VC_RSP_ADAPTIVE) begin : g_adaptive
+      a_adaptive_productive :
+      assert property (va_req[v] |-> req_prod)
+      else $error("bsn_router_input_chk: adaptive head requests a port that is not productive");
+      a_fallback_xy :
+      assert property (va_req[v] && (vc_state[v] == VC_WAIT_VC) && esc_fb[v] |-> req_xy)
+      else $error("bsn_router_input_chk: adaptive head in escape fallback off its XY port");
+      c_nonxy :
+      cover property (va_req[v] && !req_xy);
+      c_nonxy_gnt :
+      cover property (va_gnt[v] && !req_xy);
+      c_fallback :
+      cover property (va_req[v] && (vc_state[v] == VC_WAIT_VC) && esc_fb[v]);
+    end else begin : g_xy
+      a_xy_only :
+      assert property (va_req[v] |-> req_xy)
+      else $error("bsn_router_input_chk: VC %0d head requests another port than XY", v);
+    end
+
+    if (vc_t'(v) == VC_RSP_ESCAPE) begin : g_escape
+      a_escape_stays :
+      assert property (va_gnt[v] |-> va_gnt_vc[v] == VC_RSP_ESCAPE)
+      else $error("bsn_router_input_chk: packet on the escape VC granted another output VC");
+    end
 
     c_routing :
     cover property (vc_state[v] == VC_ROUTING);
