@@ -32,6 +32,10 @@ Parameter           Default  Meaning
 Port                Dir   Meaning
 ==================  ====  =====================================================================
 ``clk``, ``rst``    in    ``noc_clk`` and its synchronous active-high reset
+``cong_base``       in    ``cong_t``: congestion base, from the register block's ``CONG_BASE``
+                          (``noc_clk``); subtracted from every port's average interval
+``cong_value[5]``   out   ``cong_t [NUM_PORTS-1:0]``, index ``port_e``: each output port's
+                          registered congestion value, zero for a port that is not built
 ``in_link[5]``      rx    ``bsn_link_if`` per input port, index ``bsn_pkg::port_e`` (L, N, E,
                           S, W): flits in, credits out
 ``out_link[5]``     tx    ``bsn_link_if`` per output port: flits out, credits in
@@ -60,6 +64,9 @@ Parameter           Default  Meaning
 Port                           Dir   Meaning
 =============================  ====  ========================================================
 ``clk``, ``rst``               in    ``noc_clk`` and its synchronous active-high reset
+``cong_base``                  in    ``cong_t``, to every router
+``cong_value``                 out   ``cong_t [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0]``, index
+                                     [node][port]: every router's ``cong_value``
 ``local_in[MESH_X*MESH_Y]``    rx    from each node's NI, index = node id; the NI's output
                                      register is the link stage
 ``local_out[MESH_X*MESH_Y]``   tx    to each node's NI, index = node id
@@ -84,23 +91,34 @@ Structure
    in_link[p] --> bsn_router_input[p] ---------------- FIFO read of the granted VC -----+
                   per-VC bsn_fifo, VC state,                                            |
                   route/lookahead registers,      bsn_vc_prio_mgr (registered)          |
-                  credit return register               | priorities                     |
+                  route selection (bsn_route_sel,      | priorities                     |
+                  VC 3, registered),                   |                                |
+                  credit return register               |                                |
                         |  VA requests                 v                                v
                         +-----------------------> bsn_vc_alloc --- VA grants --+    crossbar
                         |  SA requests                                          |    (one-hot
                         +-----------------------> bsn_sw_alloc <----------------+    mux per
-                                                  (bsn_sa_in_arb, bsn_sa_out_arb)     output)
-                                                       | switch grants (registered)     |
-                                                       v                                v
-   out_link[o] <-- output register <--------- bsn_router_output[o]: output VC state, credit
-                                              counters (bsn_credit_cnt), crossbar mux
+                        ^                         (bsn_sa_in_arb, bsn_sa_out_arb)     output)
+                        |                              | switch grants (registered)     |
+                        |                              v                                v
+                        |                         bsn_router_output[o]: output VC state,
+   out_link[o] <-- output register <------------- credit counters (bsn_credit_cnt), crossbar
+                        |                         mux, congestion monitor (bsn_cong_mon)
+                        |                              |
+                        +------------------------------+ VC 3 free and credit count,
+                          (every output port to every  congestion value (all registered)
+                          input unit)
+
+   timestamp counter (CONG_TS_W bits, one per router) --> every bsn_cong_mon
 
 =======================  =========================================================================
 File                     Content
 =======================  =========================================================================
 ``bsn_router_input``     one input port: VC FIFOs, VC state machines, route and lookahead, QoS,
-                         allocated output VC, switch grant register and FIFO read, credit
-                         return
+                         route selection of the adaptive VC, allocated output VC, switch grant
+                         register and FIFO read, credit return
+``bsn_route_sel``        adaptive route selection of one head (combinational; registered in
+                         ``bsn_router_input``)
 ``bsn_vc_prio_mgr``      centralized priority manager of the VC allocator's first stage
 ``bsn_vc_alloc``         separable input-first VC allocator
 ``bsn_sa_in_arb``        switch allocator first stage of one input port (cooperation priority)
@@ -108,9 +126,11 @@ File                     Content
 ``bsn_sw_alloc``         non-speculative and speculative switch allocators, grant combination,
                          age counters, cooperation-priority rotation
 ``bsn_router_output``    one output port: output VC state, credit counters, crossbar mux, output
-                         register
+                         register, congestion monitor
+``bsn_cong_mon``         congestion monitor of one output port: stamp FIFOs, interval, window
+                         and sum, congestion value
 ``bsn_link_reg``         link register: flit forward one register, credit backward as a wire  
-``bsn_router``           one router: ports, sub-units, port presence
+``bsn_router``           one router: ports, sub-units, port presence, timestamp counter
 ``bsn_mesh``             the mesh: routers, link registers, local ports
 =======================  =========================================================================
 
@@ -203,8 +223,9 @@ Per VC:
   front.
 * registers: route port (``port_e``) of the packet at this router, lookahead routes for the
   candidate outputs, QoS level (from the head; body flits carry their packet's level from here),
-  allocated output VC; and the escape-only flag (in this release a constant, set for VC 2; the
-  route selector will drive it).
+  allocated output VC; the escape-only flag (a constant, set for VC 2: a packet on the escape VC
+  stays on escape VCs); and for VC 3 the route selection (selected port, escape-fallback flag,
+  non-XY flag, productive ports; see Adaptive response routing).
 
 Lookahead: for each head, two candidate outputs are evaluated: the productive x port (E or W)
 and the productive y port (N or S), each giving the XY route at the neighbour behind it
@@ -235,14 +256,17 @@ Input VC                        Candidate output VCs at the selected port
 0 (request, normal class)       {0}: a request keeps its VC number at every hop
 1 (request, high-QoS class)     {1}
 2 (response, escape)            {2}: a packet on the escape VC stays on escape VCs
-3 (response, adaptive)          {2, 3} when the selected port is the XY port; {3} on a
-                                non-XY minimal port (used once adaptive routing is built)
+3 (response, adaptive)          {2, 3} when the selected port is the XY port (also under
+                                escape fallback and in the ``ROUTING`` cycle); {3} on a
+                                non-XY minimal port
 ==============================  =============================================================
 
-In this release the selected port is always the XY port from the header and escape-only is set
-exactly for input VC 2, so a response on VC 3 may take VC 2 or VC 3 of its output, and a
-response on VC 2 only VC 2. A request stream keeps its VC and its XY path end to end, and the
-FIFOs keep its order.
+Requests and responses on VC 0, 1 and 2 request their XY port from the header; escape-only is
+set exactly for input VC 2, so a response on VC 2 takes only VC 2. A response on VC 3 requests
+the port its route selector registered (see Adaptive response routing): VC 3 alone on a non-XY
+productive port, VC 2 or VC 3 on its XY port. A request stream keeps its VC and its XY path end
+to end, and the FIFOs keep its order; responses are not kept in order by the network (the
+initiator NI's reorder buffer orders them).
 
 VC allocator (bsn_vc_alloc, bsn_vc_prio_mgr)
 --------------------------------------------
@@ -510,6 +534,61 @@ Congestion base and debug read-out
   and gathers ``cong_value[node][port]`` for the register block's ``CONG_SEL`` / ``CONG_VALUE``
   read-out.
 
+As built
+  The RTL implements the text above without deviation. Where it sits and how:
+
+  * Timestamp: ``ts_q`` in ``bsn_router``, ``CONG_TS_W`` bits, reset to zero, incremented every
+    cycle; one counter feeds every monitor of the router.
+  * Monitor: ``bsn_cong_mon`` inside ``bsn_router_output``, one per built output port, fed by
+    the output unit's ``crd_take`` (the switch-traversal cycle of a granted flit, from the
+    registered grant) and ``crd_ret`` (``out_link.crd_valid`` decoded by ``crd_vc``). The stamp
+    FIFOs are ``bsn_fifo`` instances (``CONG_TS_W`` bits, ``VC_DEPTH`` entries). Stage 1: every
+    VC's interval (``ts`` less its front stamp, saturated) is formed in parallel and the popped
+    VC selects one into the interval register (valid bit reset, data with enable). Stage 2: the
+    window (``CONG_WINDOW`` x ``CONG_W`` bits, newest first) shifts and the sum register takes
+    ``sum + new - oldest`` when the interval register is valid; both reset to zero. Stage 3: the
+    value register takes ``(sum >> 3) - cong_base`` or zero every cycle (reset zero). A credit
+    that returns with an empty stamp FIFO pops nothing and forms no interval. The parameter
+    checks require ``CONG_TS_W > CONG_W``, ``CONG_WINDOW = 2**CONG_WINDOW_LOG2``, a sum width
+    that holds eight saturated intervals, and ``VC_DEPTH >= 2``.
+  * Selector inputs: ``bsn_router`` forms, per output port, ``adp_avail`` (output VC 3
+    ``FREE`` and its credit count non-zero) from the output units' state and credit counter
+    registers, and passes it with the VC 3 credit counts and the monitors' registered congestion
+    values of all ports to every input unit. A port that is not built is never available.
+  * Selector: one ``bsn_route_sel`` per input port, on VC 3 only. Its inputs are the productive
+    ports and the XY port of the head: from the link header in the buffer-write cycle in which
+    the head becomes the front packet, from the FIFO front in the ``ROUTING`` cycle, else from
+    the registered productive ports and route. Registers per adaptive VC: selected port, escape
+    fallback flag, a non-XY flag (selected port differs from the XY port) and the productive
+    ports. They load in the buffer-write cycle, in a ``ROUTING`` cycle without VA grant and in
+    every ``WAIT_VC`` cycle without VA grant; a VA grant in ``ROUTING`` loads the XY port it
+    requested (non-XY flag clear), and a VA grant in ``WAIT_VC`` freezes the registers, so the
+    packet keeps the port it was allocated until its tail leaves.
+  * Requests: ``req_port`` is the FIFO front's route field in ``ROUTING`` and the selected-port
+    register otherwise (for VC 0 to 2 the registered route). The candidate mask of VC 3 comes
+    from the non-XY flag register ({3} when set, {2, 3} otherwise), so no port comparison is in
+    the allocation path. The escape-fallback flag selects nothing further: under fallback the
+    selected port is the XY port and the candidates are {2, 3}, as specified. ``escape_only``
+    stays the constant of VC 2 (a fallback head may still take VC 3 at its XY port).
+  * Priority manager and switch allocation: the registered route that ``bsn_vc_prio_mgr`` ranks
+    by is the selected-port register, so its per-port ranking sees the port each adaptive head
+    requests; the speculative switch request uses the same ``req_port`` as the VA request, and
+    the non-speculative one the allocated port, so both allocators follow the selection without
+    change.
+  * Route field: a head leaves with ``outgoing_route(selected port, lookahead x, lookahead y)``;
+    the lookahead routes already cover both productive ports, so a head that leaves on its y
+    port while an x offset remains carries the XY route at that neighbour (the x port there).
+  * Zero load: all monitors read zero and all adaptive VCs are free with equal credits, so every
+    selection is the XY port and the per-hop timing above is unchanged.
+
+  Resource cost (per router, server-mesh): per built output port a monitor of about 290 flops
+  (four stamp FIFOs of 4 x 10 bits with their pointers and counts, the 9-bit interval register,
+  the 64-bit window, the 11-bit sum, the 8-bit value; at edge-pair the stamp FIFOs are 2 deep);
+  per built input port one selector (two 8-bit and two 3-bit comparators and a few muxes) and
+  10 flops of selection registers; one 10-bit timestamp counter. Router (1, 1) grows from
+  77,721 to 87,280 cells and from 10,703.1 to 12,008.2 um2 (both about 12 percent, see
+  Synthesis results).
+
 Checkers
 --------
 
@@ -527,7 +606,18 @@ Bound checker modules in ``dv/assert/`` (bind file ``bsn_router_bind.sv``, list
   reference count; every flit read from a VC FIFO is the oldest flit written into it and not yet
   read (a reference buffer per VC; the route field of a head excepted), so no flit is lost,
   duplicated or reordered; no grant of a VC in the cycle its tail is read; one credit in the
-  cycle after every grant, for the granted VC.
+  cycle after every grant, for the granted VC. Routing, from the header of the front flit as
+  written: a head on VC 3 requests only a productive port of its destination; a VC 3 head in
+  ``WAIT_VC`` with escape fallback requests its XY port; every head in ``ROUTING``, and every
+  head on VC 0, 1 and 2, requests its XY port; a packet on VC 2 is granted only VC 2; a head
+  leaves with the XY route at the neighbour behind the port it was allocated (``PORT_L`` for
+  the local port). Covers: a non-XY request and grant, an escape-fallback request.
+* ``bsn_cong_mon_chk`` (bound into every ``bsn_cong_mon``): at most one credit return per
+  cycle; per VC a reference count of stamps, so that no take pushes a full stamp FIFO (unless a
+  return pops it in the same cycle) and no return finds it empty; a reference stamp queue per VC,
+  against which every registered interval equals the saturated ``ts - stamp`` of its credit
+  return; the held sum equals the sum of the window contents in every cycle; the congestion
+  value equals the saturated difference of the previous cycle's average and base.
 
 The port-level checks and the router and mesh testbenches are written separately from this
 specification (``dv/tb/router/``, ``dv/tb/mesh/``).
@@ -579,19 +669,25 @@ every port, the reset input excluded (before placement it is one unbuffered net)
 ===================================  ===========================================================
 Figure                               Result
 ===================================  ===========================================================
-cells                                77,721
-cell area                            10,703.1 um2, of which 46 percent in flops
-worst setup slack, ``noc_clk``       +74.3 ps (arrival 1507.2 ps, required 1581.5 ps), total
+cells                                87,280 (15,051 flops)
+cell area                            12,008.2 um2, of which 46 percent in flops
+worst setup slack, ``noc_clk``       +119.4 ps (arrival 1471.2 ps, required 1590.6 ps), total
                                      negative slack 0: 1.6 ns is met
-worst path                           from a VC state register of input port S
-                                     (``g_in[3].u_input.g_vc[1].state_q``) through VC allocation,
-                                     both switch allocators and the grant combination into the
-                                     speculative first-stage arbiter pointer of port S
-                                     (``u_sw_alloc.g_in[3].u_sp_arb.ptr_q``); 28 cells in series,
-                                     buffers included
+worst path                           from the VC state register of the adaptive VC of input
+                                     port E (``g_in[2].u_input.g_vc[3].state_q``) through VC
+                                     allocation, the switch allocators and the grant
+                                     combination into the credit flag of output VC 1 of port N
+                                     (``g_out[1].u_output.g_ovc[1].avail_q``); 25 cells in
+                                     series, buffers included
 ===================================  ===========================================================
 
-The figures are those of the first ``make synth`` of the router (same cells, area and slack).
+The figures are those of ``syn/synth.sh router`` on the RTL with adaptive response routing (the
+congestion monitors and route selectors included; ``cong_base`` tied to ``CONG_BASE_RESET`` and
+``cong_value`` brought out as ports of the wrapper). Before adaptive routing the same run gave
+77,721 cells, 10,703.1 um2 and +74.3 ps: the selector and the monitors are off the allocation
+path (their inputs and outputs are registers), and the worst path stays in the allocation
+cycle; the slack difference is the synthesis tool's different structuring of that path, not a
+shorter one by design.
 What this is not: timing before placement with ideal clocks and no wire parasitics (pin loads
 only), so neither clock skew nor wires nor the buffering that placement adds are in it; the slow
 corner only (no fast corner, no hold check); no placement, clock tree or routing. The edge-pair
