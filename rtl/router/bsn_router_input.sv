@@ -24,36 +24,36 @@ module bsn_router_input
     parameter int unsigned VC_DEPTH = 4
 ) (
     // Clock and synchronous reset
-    input logic clk,
-    input logic rst,
+    input  logic                                   clk,
+    input  logic                                   rst,
     // Input link: flits from upstream, credits back to it
-    bsn_link_if.rx in_link,
+           bsn_link_if.rx                          in_link,
     // Adaptive VC of every output port (registered in the output units), for route selection
-    input logic [NUM_PORTS-1:0] adp_avail,  // free and with a credit
-    input logic [$clog2(VC_DEPTH+1)-1:0] adp_crd[NUM_PORTS],  // its credit count
-    input cong_t cong_value[NUM_PORTS],  // congestion value
+    input  logic          [         NUM_PORTS-1:0] adp_avail,               // free, with a credit
+    input  logic          [$clog2(VC_DEPTH+1)-1:0] adp_crd    [NUM_PORTS],  // its credit count
+    input  cong_t                                  cong_value [NUM_PORTS],  // congestion value
     // Requests to the allocators, per VC
-    output logic [NUM_VCS-1:0] va_req,  // head requests VA
-    output logic [NUM_VCS-1:0] sa_ready,  // ACTIVE, an ungranted flit
-    output port_e req_port[NUM_VCS],  // selected output port
-    output logic [NUM_VCS-1:0] va_cand[NUM_VCS],  // candidate output VCs
-    output logic [QOS_LEVEL_W-1:0] qos[NUM_VCS],  // QoS level of the packet
-    output vc_t out_vc[NUM_VCS],  // allocated output VC
+    output logic          [           NUM_VCS-1:0] va_req,                  // head requests VA
+    output logic          [           NUM_VCS-1:0] sa_ready,                // ACTIVE, a flit
+    output port_e                                  req_port   [  NUM_VCS],  // selected port
+    output logic          [           NUM_VCS-1:0] va_cand    [  NUM_VCS],  // candidate VCs
+    output logic          [       QOS_LEVEL_W-1:0] qos        [  NUM_VCS],  // QoS level
+    output vc_t                                    out_vc     [  NUM_VCS],  // output VC
     // Registered state for the priority manager
-    output logic [NUM_VCS-1:0] wait_vc,  // VC in WAIT_VC
-    output logic [NUM_VCS-1:0] escape_only,  // head may take escape VCs only
-    output port_e route_reg[NUM_VCS],  // registered selected port
+    output logic          [           NUM_VCS-1:0] wait_vc,                 // VC in WAIT_VC
+    output logic          [           NUM_VCS-1:0] escape_only,             // escape VCs only
+    output port_e                                  route_reg  [  NUM_VCS],  // selected port
     // VC allocation result of this cycle
-    input logic [NUM_VCS-1:0] va_gnt,
-    input vc_t va_gnt_vc[NUM_VCS],
+    input  logic          [           NUM_VCS-1:0] va_gnt,
+    input  vc_t                                    va_gnt_vc  [  NUM_VCS],
     // Final switch grant of this input port (one VC, one-hot)
-    input logic sa_gnt,
-    input logic [NUM_VCS-1:0] sa_gnt_vc,
+    input  logic                                   sa_gnt,
+    input  logic          [           NUM_VCS-1:0] sa_gnt_vc,
     // Switch traversal: the flit granted in the previous cycle
-    output flit_type_e st_ftype,
-    output vc_t st_vc,
-    output logic [FLIT_W-1:0] st_data,
-    output logic [FLIT_W/8-1:0] st_side
+    output flit_type_e                             st_ftype,
+    output vc_t                                    st_vc,
+    output logic          [            FLIT_W-1:0] st_data,
+    output logic          [          FLIT_W/8-1:0] st_side
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
