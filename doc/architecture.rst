@@ -104,8 +104,9 @@ Ordering and deadlock freedom
   class. XY routing has no cyclic channel dependency, so the request network cannot deadlock.
 * Responses route minimal-adaptive on the adaptive VC with an XY escape VC (Duato's condition:
   an adaptive packet can always request the escape VC of its XY port, and escape VCs depend only
-  on escape VCs in XY order). In this release both response VCs route XY. Responses may arrive
-  out of order; the reorder buffer restores AXI order.
+  on escape VCs in XY order). Each router selects the port of a head on the adaptive VC from its
+  own output ports' congestion values and credits. Responses may arrive out of order; the
+  reorder buffer restores AXI order.
 * Protocol deadlock: requests and responses travel on separate virtual networks. Every response
   has reserved space at its destination before its request is injected (the initiator NI
   allocates a reorder-buffer slot per request packet), so the response network always drains.

@@ -17,7 +17,7 @@ Failing tests and missed targets
 * ``mesh_edge credit_loop``: the same loop at edge-pair, 0.335 flits per cycle against the
   threshold of 0.4 (``VC_DEPTH / 6`` = 2/6).
 
-* ``make synth`` margins are thin before placement: router +74 ps, initiator NI with its reorder
+* ``make synth`` margins are thin before placement: router +119 ps, initiator NI with its reorder
   buffer +33 ps (after a restructuring of the reorder buffer from -744 ps); no placement, clock
   tree, routing, fast corner or hold check has been run.
 
@@ -26,8 +26,6 @@ Features not yet built
 
 * QoS regulators (token buckets, outstanding limits, AxQOS override, urgency escalation, shadow
   registers with commit) and their registers and byte and stall counters.
-* Adaptive response routing, the congestion monitor and the adaptive route selector: both
-  response VCs route XY; the route field, VC classes and candidate filter are in their final form.
 * The hotspot target (a regulated high-priority initiator receiving at least 90 percent of its
   share): not measured, as the regulators are not built.
 * Sign-off flows not run: coverage closure (90 percent lines and branches), formal beyond the
