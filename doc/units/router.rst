@@ -652,6 +652,17 @@ flits, every VC, about 0.2 flits per     delivered, checked  delivered, checked
 node and cycle
 =======================================  ==================  ==================
 
+With adaptive response routing (this RTL), run: ``router_smoke_ep`` test ``smoke`` (seed 1,
+internal checkers including ``bsn_cong_mon_chk`` and the new routing checks on) passes with the
+figures above (11 cycles over 2 hops, 0.334 flits/cycle, 672 packets); the mesh testbench at
+edge-pair (``mesh_edge``, seed 1): ``zero_load_latency`` passes (4.00 cycles per hop, router head
+latency 3 cycles), ``hotspot_flits`` passes; ``uniform_random``, ``transpose`` and
+``reset_traffic`` deliver and check every packet but fail the per-hop checker of the link
+agent, which requires every head, responses included, to leave on its XY port (a check written
+for XY responses, to be updated to the productive ports for VC 3). Not run with this RTL: the
+server-mesh builds (``router_smoke``, ``mesh_server``) and the router testbench (``router``,
+``router_edge``), whose builds did not complete in the time available.
+
 Not run here: saturation throughput, the age bound under a flood, reset under traffic,
 coverage; these are the router and mesh testbenches' tests.
 
