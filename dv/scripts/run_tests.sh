@@ -1,12 +1,32 @@
 #!/usr/bin/env bash
-# Build every simulation build named in the selected test lists, run every listed test, and print
-# one line per test and a closing count. A test listed in dv/tests/known_failures.list runs and is
-# reported, but does not fail the run. A build that fails fails every test of that build.
+# Build every simulation build named in the selected test lists once, run every listed test, and
+# print one line per test in list order and a closing count. A test listed in
+# dv/tests/known_failures.list runs and is reported, but does not fail the run. A build that fails
+# fails every test of that build; a missing list or an unparsed line fails the run.
+# Builds run in parallel, as many as memory and cores allow, each with a parallel C++ compile;
+# the tests of a build start, in parallel, as soon as that build is done.
+# A list line may give its own seed as +verilator+seed+<n>; otherwise the seed is 1.
 # Usage: run_tests.sh [LIST...]   (list names under dv/tests/lists/, default: all)
+# Environment: JOBS (cores), TEST_JOBS, BUILD_PAR, BUILD_JOBS, LARGE_PAR, TEST_TIMEOUT (s).
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 2
-jobs=${JOBS:-$(nproc)}
+export TMPDIR=${TMPDIR:-/tmp}
+cores=${JOBS:-$(nproc)}
+# Peak resident memory of one build: a 16-router build (top_server) with a two-job C++ compile
+# peaks near LARGE_MB; any other build stays below SMALL_MB.
+large_mb=3000
+small_mb=1500
+large_re='^(top_server|top_server_sync|mesh_server)$'
+avail_mb=$(awk '/^MemAvailable:/ {print int($2 / 1024)}' /proc/meminfo)
+by_mem=$(((avail_mb - large_mb) / small_mb + 1))
+build_par=${BUILD_PAR:-$((cores / 2 < by_mem ? cores / 2 : by_mem))}
+[ "$build_par" -ge 1 ] || build_par=1
+build_jobs=${BUILD_JOBS:-$((cores / build_par))}
+[ "$build_jobs" -ge 1 ] || build_jobs=1
+large_par=${LARGE_PAR:-$((avail_mb / large_mb < build_par ? avail_mb / large_mb : build_par))}
+[ "$large_par" -ge 1 ] || large_par=1
+test_par=${TEST_JOBS:-$cores}
 timeout_s=${TEST_TIMEOUT:-900}
 lists=()
 if [ $# -eq 0 ]; then
@@ -17,50 +37,87 @@ fi
 for f in "${lists[@]}"; do
   [ -f "$f" ] || { echo "missing test list: $f"; exit 2; }
 done
-tests=$(cat "${lists[@]}" | sed -e 's/#.*//' -e '/^[[:space:]]*$/d')
-[ -n "$tests" ] || { echo "no tests selected"; exit 2; }
-builds=$(echo "$tests" | awk '{print $1}' | sort -u)
-mkdir -p build/logs
-declare -A build_ok
-for b in $builds; do
-  if make -s build B="$b" > "build/logs/build_$b.log" 2>&1; then
-    build_ok[$b]=1
-  else
-    build_ok[$b]=0
-    echo "BUILD FAILED: $b (see build/logs/build_$b.log)"
-    tail -n 20 "build/logs/build_$b.log"
+logs=build/logs
+rm -rf "$logs/status" && mkdir -p "$logs/status"
+# One numbered line per test: <n> <build> <test> [plusargs]
+sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "${lists[@]}" | awk '{print NR, $0}' > "$logs/tests.txt"
+[ -s "$logs/tests.txt" ] || { echo "no tests selected"; exit 2; }
+export logs timeout_s build_jobs
+echo "run_tests: $(wc -l < "$logs/tests.txt") tests; $build_par builds at a time" \
+  "($large_par of 16 routers), $build_jobs compile jobs each; $test_par tests at a time;" \
+  "${avail_mb} MB available"
+
+# Build each named build in turn, then print the numbers of its tests for the test stage.
+build_group() {
+  local b t0
+  for b in "$@"; do
+    t0=$SECONDS
+    if make -s build B="$b" JOBS="$build_jobs" > "$logs/build_$b.log" 2>&1; then
+      echo ok > "$logs/status/build_$b"
+      echo "built $b in $((SECONDS - t0)) s" >&2
+    else
+      echo failed > "$logs/status/build_$b"
+      echo "BUILD FAILED: $b (see $logs/build_$b.log)" >&2
+    fi
+    awk -v b="$b" '$2 == b {print $1}' "$logs/tests.txt"
+  done
+}
+
+# Run test number $1 and record ok or fail.
+run_one() {
+  local n=$1 b t args seed log tag
+  read -r _ b t args < <(awk -v n="$n" '$1 == n' "$logs/tests.txt")
+  seed=$(echo "$args" | sed -n 's/.*+verilator+seed+\([0-9]*\).*/\1/p')
+  tag=${seed:+__seed$seed}
+  [ -n "$seed" ] || args="+verilator+seed+1 $args"
+  log="$logs/${b}__${t}${tag}.log"
+  echo "$log" > "$logs/status/log_$n"
+  echo fail > "$logs/status/test_$n"
+  [ -n "$t" ] && [ "$(cat "$logs/status/build_$b" 2>/dev/null)" = ok ] || return 0
+  # shellcheck disable=SC2086
+  timeout "$timeout_s" "build/$b/sim" +test="$t" +verilator+rand+reset+2 $args > "$log" 2>&1
+  if [ $? -eq 0 ] && [ "$(grep -c '^TEST PASSED' "$log")" -eq 1 ] \
+    && ! grep -q -e '^TEST FAILED' -e '%Error' -e '%Fatal' -e 'Assertion failed' "$log"; then
+    echo ok > "$logs/status/test_$n"
   fi
-done
+}
+export -f build_group run_one
+
+# Build groups: the 16-router builds split over large_par sequential groups, started first as
+# they take longest; every other build is a group of its own.
+builds=$(awk '{print $2}' "$logs/tests.txt" | awk '!seen[$0]++')
+large=$(echo "$builds" | grep -E "$large_re")
+{
+  echo "$large" | awk -v p="$large_par" 'NF {g[NR % p] = g[NR % p] " " $0}
+    END {for (i in g) print g[i]}'
+  echo "$builds" | grep -vE "$large_re"
+} | xargs -P "$build_par" -L 1 bash -c 'build_group "$@"' _ \
+  | xargs -P "$test_par" -L 1 bash -c 'run_one "$1"' _
+
 known=$(sed -e 's/#.*//' dv/tests/known_failures.list 2>/dev/null | awk 'NF>=2 {print $1" "$2}')
 pass=0; fail=0; kfail=0; kpass=0
-while read -r b t args; do
-  log="build/logs/${b}__${t}.log"
+while read -r n b t args; do
   key="$b $t"
-  ok=0
-  if [ "${build_ok[$b]}" = 1 ]; then
-    # shellcheck disable=SC2086
-    timeout "$timeout_s" "build/$b/sim" +test="$t" +verilator+seed+1 +verilator+rand+reset+2 \
-      $args > "$log" 2>&1
-    rc=$?
-    if [ $rc -eq 0 ] && [ "$(grep -c '^TEST PASSED' "$log")" -eq 1 ] \
-       && ! grep -q -e '^TEST FAILED' -e '%Error' -e '%Fatal' -e 'Assertion failed' "$log"; then
-      ok=1
-    fi
-  fi
+  seed=$(echo "$args" | sed -n 's/.*+verilator+seed+\([0-9]*\).*/\1/p')
+  shown="$key${seed:+ (seed $seed)}"
+  log=$(cat "$logs/status/log_$n" 2>/dev/null)
+  [ "$(cat "$logs/status/build_$b" 2>/dev/null)" = ok ] || log="$logs/build_$b.log"
+  [ -n "$t" ] || log="unparsed line in the test lists"
   isknown=0
   if echo "$known" | grep -qxF "$key"; then isknown=1; fi
-  if [ $ok -eq 1 ]; then
+  if [ "$(cat "$logs/status/test_$n" 2>/dev/null)" = ok ]; then
     pass=$((pass + 1))
-    if [ $isknown -eq 1 ]; then kpass=$((kpass + 1)); echo "PASS  $key (listed as known failure)";
-    else echo "PASS  $key"; fi
+    if [ $isknown -eq 1 ]; then kpass=$((kpass + 1)); echo "PASS  $shown (listed as known failure)";
+    else echo "PASS  $shown"; fi
   elif [ $isknown -eq 1 ]; then
-    kfail=$((kfail + 1)); echo "KNOWN $key (known failure, see dv/tests/known_failures.list)"
+    kfail=$((kfail + 1)); echo "KNOWN $shown (known failure, see dv/tests/known_failures.list)"
   else
-    fail=$((fail + 1)); echo "FAIL  $key (log: $log)"
-    grep -m 5 -e 'TEST FAILED' -e '%Error' -e '%Fatal' -e 'ERROR' -e 'Assertion' "$log" | head -n 5
+    fail=$((fail + 1)); echo "FAIL  $shown (log: $log)"
+    grep -m 5 -e 'TEST FAILED' -e '%Error' -e '%Fatal' -e 'ERROR' -e 'Assertion' "$log" 2>/dev/null \
+      | head -n 5
   fi
   grep -h '^MEASURE' "$log" 2>/dev/null | sed 's/^/      /'
-done <<< "$tests"
+done < "$logs/tests.txt"
 echo "known failures run: $kfail failed, $kpass passed"
 echo "$pass passed, $fail failed"
 [ $fail -eq 0 ]
