@@ -9,6 +9,8 @@ export TMPDIR := /tmp
 
 # Shipped tops for lint and elab: "<file list> <top module>" per line.
 TOPS_FILE  := lint/tops.list
+TOPS       := $(shell sed 's/#.*//' $(TOPS_FILE) | awk 'NF {print $$2}')
+top_list    = $$(awk -v t=$(1) '$$2 == t {print $$1}' $(TOPS_FILE))
 SV_FILES    = $(shell git ls-files -co --exclude-standard -- '*.sv' '*.svh')
 
 # Simulation build flags. Lint runs separately with -Wall on the RTL only.
@@ -21,7 +23,9 @@ SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 all: lint test elab
 
-lint: lint-verilator lint-slang format-check regs-check sw-check
+# The parts of lint, and each top within a part, run in parallel; each part's output stays together.
+lint:
+	@$(MAKE) -s -O -j $(JOBS) lint-verilator lint-slang format-check regs-check sw-check
 
 # The register package, C header and register table must match their generator's output.
 regs-check:
@@ -35,19 +39,15 @@ sw-check:
 	@mkdir -p build/sw && gcc -std=c99 -Wall -Wextra -Werror -pedantic -c sw/bsn_driver.c \
 	  -o build/sw/bsn_driver.o && echo "sw-check: driver compiles"
 
-lint-verilator:
-	@set -e; grep -v '^#' $(TOPS_FILE) | while read -r f t; do \
-	  [ -n "$$f" ] || continue; \
-	  echo "verilator -Wall: $$t"; \
-	  $(VERILATOR) --lint-only -Wall lint/verilator.vlt -f $$f --top-module $$t; \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(TOPS))
+lint-verilator-%:
+	@echo "verilator -Wall: $*"
+	@$(VERILATOR) --lint-only -Wall lint/verilator.vlt -f $(call top_list,$*) --top-module $*
 
-lint-slang:
-	@set -e; grep -v '^#' $(TOPS_FILE) | while read -r f t; do \
-	  [ -n "$$f" ] || continue; \
-	  echo "slang: $$t"; \
-	  $(SLANG) -q $$(cat lint/slang.flags | sed 's/#.*//') -f $$f --top $$t; \
-	done
+lint-slang: $(addprefix lint-slang-,$(TOPS))
+lint-slang-%:
+	@echo "slang: $*"
+	@$(SLANG) -q $$(sed 's/#.*//' lint/slang.flags) -f $(call top_list,$*) --top $*
 
 format-check:
 	@echo "verible format check: $(words $(SV_FILES)) files"
@@ -66,15 +66,16 @@ build:
 test:
 	@bash dv/scripts/run_tests.sh $(LIST)
 
+# Each top elaborates in parallel.
 elab:
-	@set -e; mkdir -p build/elab; grep -v '^#' $(TOPS_FILE) | while read -r f t; do \
-	  [ -n "$$f" ] || continue; \
-	  echo "yosys elab: $$t"; \
-	  $(YOSYS) -q -l build/elab/$$t.log -p "read_slang -f $$f --top $$t; \
-	    hierarchy -check -top $$t; proc; flatten; opt_clean; check -assert; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
-	    || { echo "elab failed: $$t (build/elab/$$t.log)"; exit 1; }; \
-	done
+	@$(MAKE) -s -O -j $(JOBS) $(addprefix elab-,$(TOPS))
+
+elab-%:
+	@mkdir -p build/elab && echo "yosys elab: $*"
+	@$(YOSYS) -q -l build/elab/$*.log -p "read_slang -f $(call top_list,$*) --top $*; \
+	  hierarchy -check -top $*; proc; flatten; opt_clean; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
+	  || { echo "elab failed: $* (build/elab/$*.log)"; exit 1; }
 
 formal:
 	@bash dv/scripts/run_formal.sh
