@@ -1,6 +1,7 @@
 -f rtl/bsn_router.f
 -f dv/assert/bsn_common_chk.f
 -f dv/assert/bsn_link_chk.f
+-f dv/assert/bsn_router_chk.f
 -f dv/agents/link/bsn_link.f
 +incdir+dv/tb/router
 dv/tb/router/bsn_router_tb_pkg.sv

@@ -8,6 +8,7 @@
 -f dv/assert/bsn_rob_chk.f
 -f dv/assert/bsn_tgt_ni_chk.f
 -f dv/assert/bsn_link_chk.f
+-f dv/assert/bsn_router_chk.f
 -f dv/agents/link/bsn_link.f
 -f dv/tb/common/bsn_tb_env.f
 dv/tb/common/bsn_tb_ni_link_probe.sv
