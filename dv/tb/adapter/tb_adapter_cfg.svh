@@ -20,6 +20,7 @@ class tb_adapter_cfg;
   int unsigned max256_pct = 0;  // INCR bursts of exactly 256 beats
   int unsigned max_short_len = 15;  // other INCR lengths: 1..max_short_len+1 beats
   int fixed_len = -1;  // >= 0: every INCR burst has this len (beats - 1)
+  int max_size = -1;  // >= 0: no burst size above this (log2 of bytes per beat)
   int unsigned unaligned_pct = 30;
   int unsigned modifiable_pct = 70;  // AxCACHE[1] set
   int unsigned lock_pct = 3;  // exclusive accesses

@@ -41,6 +41,7 @@ class tb_adapter_seq;
     if (cfg.full_size_only != 0 || la == 0) b.req.size = la;
     else if ($urandom_range(99) < cfg.narrow_pct) b.req.size = $urandom_range(la - 1);
     else b.req.size = la;
+    if (cfg.max_size >= 0 && b.req.size > cfg.max_size) b.req.size = cfg.max_size;
     nbytes         = 1 << b.req.size;
     b.req.lock     = ($urandom_range(99) < cfg.lock_pct);
     b.req.cache    = 4'($urandom);
