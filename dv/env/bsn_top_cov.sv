@@ -2,7 +2,8 @@
 // Cover points: burst kind x size, lengths, exclusive, unaligned starts, bursts longer than the
 // 16-beat packet limit (split), outstanding depth per ID, initiator x target (and unmapped),
 // response codes per direction, backpressure per channel and side, packet types x VCs on the
-// network-interface links.
+// network-interface links; per initiator-target pair the direction x burst kind and a length
+// class, per initiator the QoS class x direction.
 class bsn_top_cov #(
     int unsigned NUM_INI = 12,
     int unsigned NUM_TGT = 4
@@ -59,6 +60,27 @@ class bsn_top_cov #(
     x_tgt_dir: cross cp_tgt, cp_dir;
   endgroup
 
+  // Mapped transactions per initiator-target pair (pair = ini * NUM_TGT + tgt); QoS class is
+  // AxQOS[3] (levels 2 and 3 form the high class).
+  covergroup cg_pair with function sample (
+      int unsigned pair,
+      int unsigned ini,
+      bit is_wr,
+      bit [1:0] burst,
+      int unsigned beats,
+      bit qos_high
+  );
+    cp_pair: coverpoint pair {bins pair[] = {[0 : NUM_INI * NUM_TGT - 1]};}
+    cp_ini: coverpoint ini {bins ini[] = {[0 : NUM_INI - 1]};}
+    cp_dir: coverpoint is_wr {bins rd = {0}; bins wr = {1};}
+    cp_burst: coverpoint burst {bins fixed = {0}; bins incr = {1}; bins wrap = {2};}
+    cp_len: coverpoint beats {bins one = {1}; bins upto16 = {[2 : 16]}; bins long_b = {[17 : 256]};}
+    cp_qos: coverpoint qos_high {bins normal = {0}; bins high = {1};}
+    x_pair_dir_burst: cross cp_pair, cp_dir, cp_burst;
+    x_pair_len: cross cp_pair, cp_len;
+    x_ini_qos_dir: cross cp_ini, cp_qos, cp_dir;
+  endgroup
+
   covergroup cg_resp with function sample (bit is_wr, bit [1:0] resp);
     cp_dir: coverpoint is_wr {bins rd = {0}; bins wr = {1};}
     cp_resp: coverpoint resp {
@@ -109,6 +131,7 @@ class bsn_top_cov #(
     cg_burst        = new();
     cg_order        = new();
     cg_route        = new();
+    cg_pair         = new();
     cg_resp         = new();
     cg_stall        = new();
     cg_flit         = new();
@@ -120,6 +143,9 @@ class bsn_top_cov #(
     cg_burst.sample(t.dir == AXI_WR, t.burst, t.size, int'(t.len) + 1, t.lock, unaligned, split);
     cg_order.sample(t.dir == AXI_WR, depth);
     cg_route.sample(t.ini, t.tgt, t.dir == AXI_WR);
+    if (t.tgt >= 0)
+      cg_pair.sample(t.ini * NUM_TGT + t.tgt, t.ini, t.dir == AXI_WR, t.burst, int'(t.len) + 1,
+                     t.qos[3]);
   endfunction
 
   virtual function void sample_done(bsn_axi_txn t, bit [1:0] resp);
