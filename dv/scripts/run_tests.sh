@@ -7,25 +7,33 @@
 # the tests of a build start, in parallel, as soon as that build is done.
 # A list line may give its own seed as +verilator+seed+<n>; otherwise the seed is 1.
 # Usage: run_tests.sh [LIST...]   (list names under dv/tests/lists/, default: all)
-# Environment: JOBS (cores), TEST_JOBS, BUILD_PAR, BUILD_JOBS, LARGE_PAR, TEST_TIMEOUT (s).
+# Environment overrides: JOBS (cores), BUILD_PAR, BUILD_JOBS, LARGE_PAR, LARGE_JOBS, TEST_JOBS,
+# TEST_TIMEOUT (seconds per test).
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 2
 export TMPDIR=${TMPDIR:-/tmp}
 cores=${JOBS:-$(nproc)}
-# Peak resident memory of one build: a 16-router build (top_server) with a two-job C++ compile
-# peaks near LARGE_MB; any other build stays below SMALL_MB.
-large_mb=3000
-small_mb=1500
+# Peak resident memory of one build (Verilator stays resident while the C++ compiles): a
+# 16-router build with a two-job compile near LARGE_MB (top_server measured), others below
+# SMALL_MB. Builds at a time: half the cores and what memory allows; of them, 16-router builds only
+# as many as leave SMALL_MB for each of the others.
+large_mb=7000
+small_mb=2500
 large_re='^(top_server|top_server_sync|mesh_server)$'
 avail_mb=$(awk '/^MemAvailable:/ {print int($2 / 1024)}' /proc/meminfo)
-by_mem=$(((avail_mb - large_mb) / small_mb + 1))
+by_mem=$((avail_mb / small_mb))
 build_par=${BUILD_PAR:-$((cores / 2 < by_mem ? cores / 2 : by_mem))}
 [ "$build_par" -ge 1 ] || build_par=1
 build_jobs=${BUILD_JOBS:-$((cores / build_par))}
 [ "$build_jobs" -ge 1 ] || build_jobs=1
-large_par=${LARGE_PAR:-$((avail_mb / large_mb < build_par ? avail_mb / large_mb : build_par))}
+by_mem=$(((avail_mb - build_par * small_mb) / (large_mb - small_mb)))
+large_par=${LARGE_PAR:-$((build_par < by_mem ? build_par : by_mem))}
 [ "$large_par" -ge 1 ] || large_par=1
+# The 16-router builds are the longest path of the run: twice the compile jobs (and so twice the
+# C++ units, as Verilator groups its output into one unit per job).
+large_jobs=${LARGE_JOBS:-$((2 * build_jobs < cores ? 2 * build_jobs : cores))}
+[ "$large_jobs" -ge 1 ] || large_jobs=1
 test_par=${TEST_JOBS:-$cores}
 timeout_s=${TEST_TIMEOUT:-900}
 lists=()
@@ -42,17 +50,20 @@ rm -rf "$logs/status" && mkdir -p "$logs/status"
 # One numbered line per test: <n> <build> <test> [plusargs]
 sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "${lists[@]}" | awk '{print NR, $0}' > "$logs/tests.txt"
 [ -s "$logs/tests.txt" ] || { echo "no tests selected"; exit 2; }
-export logs timeout_s build_jobs
+export logs timeout_s build_jobs large_jobs large_re
 echo "run_tests: $(wc -l < "$logs/tests.txt") tests; $build_par builds at a time" \
-  "($large_par of 16 routers), $build_jobs compile jobs each; $test_par tests at a time;" \
+  "($large_par of 16 routers), $build_jobs compile jobs each ($large_jobs for 16 routers);" \
+  "$test_par tests at a time;" \
   "${avail_mb} MB available"
 
 # Build each named build in turn, then print the numbers of its tests for the test stage.
 build_group() {
-  local b t0
+  local b t0 j
   for b in "$@"; do
     t0=$SECONDS
-    if make -s build B="$b" JOBS="$build_jobs" > "$logs/build_$b.log" 2>&1; then
+    j=$build_jobs
+    if [[ $b =~ $large_re ]]; then j=$large_jobs; fi
+    if make -s build B="$b" JOBS="$j" > "$logs/build_$b.log" 2>&1; then
       echo ok > "$logs/status/build_$b"
       echo "built $b in $((SECONDS - t0)) s" >&2
     else
