@@ -15,7 +15,7 @@ cd "$root" || exit 2
 export TMPDIR=${TMPDIR:-/tmp}
 cores=${JOBS:-$(nproc)}
 # Peak resident memory of one build (Verilator stays resident while the C++ compiles): a
-# 16-router build with a two-job compile near LARGE_MB (top_server measured), others below
+# 16-router build near LARGE_MB (top_server measured with a two-job compile), others below
 # SMALL_MB. Builds at a time: half the cores and what memory allows; of them, 16-router builds only
 # as many as leave SMALL_MB for each of the others.
 large_mb=7000
@@ -25,15 +25,15 @@ avail_mb=$(awk '/^MemAvailable:/ {print int($2 / 1024)}' /proc/meminfo)
 by_mem=$((avail_mb / small_mb))
 build_par=${BUILD_PAR:-$((cores / 2 < by_mem ? cores / 2 : by_mem))}
 [ "$build_par" -ge 1 ] || build_par=1
-build_jobs=${BUILD_JOBS:-$((cores / build_par))}
-[ "$build_jobs" -ge 1 ] || build_jobs=1
 by_mem=$(((avail_mb - build_par * small_mb) / (large_mb - small_mb)))
 large_par=${LARGE_PAR:-$((build_par < by_mem ? build_par : by_mem))}
 [ "$large_par" -ge 1 ] || large_par=1
-# The 16-router builds are the longest path of the run: twice the compile jobs (and so twice the
-# C++ units, as Verilator groups its output into one unit per job).
+# Compile jobs: the cores shared by the builds at a time, twice that for a 16-router build, the
+# longest path of the run (Verilator groups its C++ output into one unit per job). A different
+# count regroups the units and so recompiles a build that is up to date.
+build_jobs=${BUILD_JOBS:-$((cores / build_par))}
+[ "$build_jobs" -ge 1 ] || build_jobs=1
 large_jobs=${LARGE_JOBS:-$((2 * build_jobs < cores ? 2 * build_jobs : cores))}
-[ "$large_jobs" -ge 1 ] || large_jobs=1
 test_par=${TEST_JOBS:-$cores}
 timeout_s=${TEST_TIMEOUT:-900}
 lists=()
@@ -46,12 +46,15 @@ for f in "${lists[@]}"; do
   [ -f "$f" ] || { echo "missing test list: $f"; exit 2; }
 done
 logs=build/logs
-rm -rf "$logs/status" && mkdir -p "$logs/status"
+mkdir -p "$logs"
+# This run's test table and results, apart from any other run in the same tree.
+run=$(mktemp -d "$logs/run.XXXXXX") || exit 2
+trap 'rm -rf "$run"' EXIT
 # One numbered line per test: <n> <build> <test> [plusargs]
-sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "${lists[@]}" | awk '{print NR, $0}' > "$logs/tests.txt"
-[ -s "$logs/tests.txt" ] || { echo "no tests selected"; exit 2; }
-export logs timeout_s build_jobs large_jobs large_re
-echo "run_tests: $(wc -l < "$logs/tests.txt") tests; $build_par builds at a time" \
+sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "${lists[@]}" | awk '{print NR, $0}' > "$run/tests.txt"
+[ -s "$run/tests.txt" ] || { echo "no tests selected"; exit 2; }
+export logs run timeout_s build_jobs large_jobs large_re
+echo "run_tests: $(wc -l < "$run/tests.txt") tests; $build_par builds at a time" \
   "($large_par of 16 routers), $build_jobs compile jobs each ($large_jobs for 16 routers);" \
   "$test_par tests at a time;" \
   "${avail_mb} MB available"
@@ -64,39 +67,39 @@ build_group() {
     j=$build_jobs
     if [[ $b =~ $large_re ]]; then j=$large_jobs; fi
     if make -s build B="$b" JOBS="$j" > "$logs/build_$b.log" 2>&1; then
-      echo ok > "$logs/status/build_$b"
+      echo ok > "$run/build_$b"
       echo "built $b in $((SECONDS - t0)) s" >&2
     else
-      echo failed > "$logs/status/build_$b"
+      echo failed > "$run/build_$b"
       echo "BUILD FAILED: $b (see $logs/build_$b.log)" >&2
     fi
-    awk -v b="$b" '$2 == b {print $1}' "$logs/tests.txt"
+    awk -v b="$b" '$2 == b {print $1}' "$run/tests.txt"
   done
 }
 
 # Run test number $1 and record ok or fail.
 run_one() {
   local n=$1 b t args seed log tag
-  read -r _ b t args < <(awk -v n="$n" '$1 == n' "$logs/tests.txt")
+  read -r _ b t args < <(awk -v n="$n" '$1 == n' "$run/tests.txt")
   seed=$(echo "$args" | sed -n 's/.*+verilator+seed+\([0-9]*\).*/\1/p')
   tag=${seed:+__seed$seed}
   [ -n "$seed" ] || args="+verilator+seed+1 $args"
   log="$logs/${b}__${t}${tag}.log"
-  echo "$log" > "$logs/status/log_$n"
-  echo fail > "$logs/status/test_$n"
-  [ -n "$t" ] && [ "$(cat "$logs/status/build_$b" 2>/dev/null)" = ok ] || return 0
+  echo "$log" > "$run/log_$n"
+  echo fail > "$run/test_$n"
+  [ -n "$t" ] && [ "$(cat "$run/build_$b" 2>/dev/null)" = ok ] || return 0
   # shellcheck disable=SC2086
   timeout "$timeout_s" "build/$b/sim" +test="$t" +verilator+rand+reset+2 $args > "$log" 2>&1
   if [ $? -eq 0 ] && [ "$(grep -c '^TEST PASSED' "$log")" -eq 1 ] \
     && ! grep -q -e '^TEST FAILED' -e '%Error' -e '%Fatal' -e 'Assertion failed' "$log"; then
-    echo ok > "$logs/status/test_$n"
+    echo ok > "$run/test_$n"
   fi
 }
 export -f build_group run_one
 
 # Build groups: the 16-router builds split over large_par sequential groups, started first as
 # they take longest; every other build is a group of its own.
-builds=$(awk '{print $2}' "$logs/tests.txt" | awk '!seen[$0]++')
+builds=$(awk '{print $2}' "$run/tests.txt" | awk '!seen[$0]++')
 large=$(echo "$builds" | grep -E "$large_re")
 {
   echo "$large" | awk -v p="$large_par" 'NF {g[NR % p] = g[NR % p] " " $0}
@@ -111,12 +114,12 @@ while read -r n b t args; do
   key="$b $t"
   seed=$(echo "$args" | sed -n 's/.*+verilator+seed+\([0-9]*\).*/\1/p')
   shown="$key${seed:+ (seed $seed)}"
-  log=$(cat "$logs/status/log_$n" 2>/dev/null)
-  [ "$(cat "$logs/status/build_$b" 2>/dev/null)" = ok ] || log="$logs/build_$b.log"
+  log=$(cat "$run/log_$n" 2>/dev/null)
+  [ "$(cat "$run/build_$b" 2>/dev/null)" = ok ] || log="$logs/build_$b.log"
   [ -n "$t" ] || log="unparsed line in the test lists"
   isknown=0
   if echo "$known" | grep -qxF "$key"; then isknown=1; fi
-  if [ "$(cat "$logs/status/test_$n" 2>/dev/null)" = ok ]; then
+  if [ "$(cat "$run/test_$n" 2>/dev/null)" = ok ]; then
     pass=$((pass + 1))
     if [ $isknown -eq 1 ]; then kpass=$((kpass + 1)); echo "PASS  $shown (listed as known failure)";
     else echo "PASS  $shown"; fi
@@ -128,7 +131,7 @@ while read -r n b t args; do
       | head -n 5
   fi
   grep -h '^MEASURE' "$log" 2>/dev/null | sed 's/^/      /'
-done < "$logs/tests.txt"
+done < "$run/tests.txt"
 echo "known failures run: $kfail failed, $kpass passed"
 echo "$pass passed, $fail failed"
 [ $fail -eq 0 ]
