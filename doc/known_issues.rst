@@ -16,6 +16,10 @@ Failing tests and missed targets
   has because successive packets take different response VCs. The threshold is kept unchanged.
 * ``mesh_edge credit_loop``: the same loop at edge-pair, 0.335 flits per cycle against the
   threshold of 0.4 (``VC_DEPTH / 6`` = 2/6).
+* ``adapter_64_128_async throughput`` and ``adapter_32_64_async throughput``: single-beat reads
+  on the asynchronous upsizer ports reach 0.68 R beats per agent_clk cycle against the
+  specification's one transfer per cycle (the test requires at least 0.98 over its window): the
+  upsizer's 8-entry R response tracker is shorter than the round trip through both FIFOs.
 
 * ``make synth`` margins are thin before placement: router +74 ps, initiator NI with its reorder
   buffer +33 ps (after a restructuring of the reorder buffer from -744 ps); no placement, clock

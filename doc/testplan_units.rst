@@ -197,11 +197,19 @@ Test               Stimulus and purpose
                    on the downsizer, error B sent while W beats of its ID were still arriving.
 ``backpressure``   700 bursts, three IDs, agent VALID 30 %, BREADY and RREADY 20 %, subordinate
                    READY 20 to 30 %, response delays up to 80 cycles, 70 % of R beats switching ID.
-``throughput``     Everything ready, full-size aligned modifiable INCR bursts of 64 beats, reads
-                   and writes together, 16 outstanding per direction. After 300 cycles, agent-side
-                   W and R beats per agent_clk cycle over 2,000 cycles: ``MEASURE adapter_w_rate``
-                   and ``adapter_r_rate``; fails below 0.95 times the rate the NI side allows
-                   (1.0 for every build except the synchronous downsizer, where it is 0.5).
+``throughput``     Everything ready, reads and writes together, two phases. First full-size
+                   aligned modifiable INCR bursts of 64 beats, 16 outstanding per direction.
+                   After 300 cycles, agent-side W and R beats per agent_clk cycle over 2,000
+                   cycles: ``MEASURE adapter_w_rate`` and ``adapter_r_rate``; fails below 0.95
+                   times the rate the NI side allows (1.0 for every build except the synchronous
+                   downsizer, where it is 0.5). Then single-beat reads and single-beat writes of
+                   the narrower port's width (one NI beat each; 64-bit transfers on the 128-bit
+                   downsizer port), 32 outstanding per direction: the specification's one
+                   transfer per agent_clk cycle on every channel in steady state. Window: 2,000
+                   agent_clk cycles after 300 cycles that cover the crossing's start-up and the
+                   pipelines filling; ``MEASURE adapter_w1_rate`` and ``adapter_r1_rate``; fails
+                   either below 0.98 (40 cycles of the window for phase slips of the
+                   synchronized pointers).
 ``reset_traffic``  Random traffic interrupted four times by a reset of both domains (asserted
                    together, held 4 to 12 cycles of the slower clock once both are high), then 400
                    bursts to completion: no stale beat or response, everything after the reset
@@ -218,32 +226,33 @@ Test               Stimulus and purpose
 Results
 ~~~~~~~
 
-``make test LIST=adapter``: 45 passed, 0 failed (seed 1); each test under 8 s of wall time. All
-45 were also run with seeds 2 to 6: all passed. Figures from ``make test
-LIST=adapter`` (agent-side beats per agent_clk cycle; latency in cycles of the receiving clock):
+``make test LIST=adapter``: 45 passed, 0 failed (seed 1), before the single-beat phase of
+``throughput`` was added; each test under 8 s of wall time. All 45 were also run with seeds 2 to
+6: all passed. Figures from ``make test LIST=adapter`` (agent-side beats per agent_clk cycle;
+latency in cycles of the receiving clock; W1 and R1: the single-beat phase of ``throughput``):
 
-=========================  ======  ======  =====  =====  =====  =====  =====
-Build                      W rate  R rate  AW     W      AR     B      R
-=========================  ======  ======  =====  =====  =====  =====  =====
-``adapter_128_128_async``  1.000   1.000   5.26   5.26   5.51   3.71   4.19
-``adapter_64_128_async``   1.000   1.000   6.26   6.70   6.38   4.43   6.63
-``adapter_64_64_sync``     1.000   1.000   0      0      0      0      0
-``adapter_128_64_sync``    0.500   0.500   1      2      1      2      2
-``adapter_32_64_async``    1.000   1.000   6.26   6.70   6.38   4.43   6.63
-=========================  ======  ======  =====  =====  =====  =====  =====
+=========================  ======  ======  ======  ======  =====  =====  =====  =====  =====
+Build                      W rate  R rate  W1      R1      AW     W      AR     B      R
+=========================  ======  ======  ======  ======  =====  =====  =====  =====  =====
+``adapter_128_128_async``  1.000   1.000   0.999   1.000   5.26   5.26   5.51   3.71   4.19
+``adapter_64_128_async``   1.000   1.000   1.000   0.679   6.26   6.70   6.38   4.43   6.63
+``adapter_64_64_sync``     1.000   1.000   1.000   0.992   0      0      0      0      0
+``adapter_128_64_sync``    0.500   0.500   0.999   0.996   1      2      1      2      2
+``adapter_32_64_async``    1.000   1.000   1.000   0.678   6.26   6.70   6.38   4.43   6.63
+=========================  ======  ======  ======  ======  =====  =====  =====  =====  =====
 
 The asynchronous bounds are 5.56 noc cycles (AW, W, AR) and 4.64 agent cycles (B, R) without a
 converter; with the upsizer 7.12 (AW, W, AR), 4.64 (B) and 6.64 (R). The R latency of the upsizer
-ports is within 0.01 cycle of its bound at this clock phase. No test failed because of the
-design; nothing is listed in ``dv/tests/known_failures.list``.
+ports is within 0.01 cycle of its bound at this clock phase.
 
-Observation (not a listed test): with single-beat reads (``+fixed_len=0`` on ``throughput``,
-reads only) the asynchronous upsizer ports deliver 0.68 R beats per agent cycle, while the
-equal-width asynchronous port delivers 1.0 with the same traffic. The upsizer R response tracker
-has ``TRK_ENTRIES`` = 8 entries and an AR stalls when it is full; the round trip through both
-FIFOs is about 12 agent cycles, so eight outstanding single-beat reads cannot cover it. Reads of
-two beats or more run at 1.0. The specification's sentence that each converter accepts a beat
-per cycle on every channel in steady state does not hold for single-beat reads on these ports.
+``throughput`` fails on the two asynchronous upsizer builds (``adapter_64_128_async``,
+``adapter_32_64_async``; listed in ``dv/tests/known_failures.list``): single-beat reads reach
+0.68 R beats per agent cycle, while the equal-width asynchronous port delivers 1.0 with the same
+traffic. The upsizer R response tracker has ``TRK_ENTRIES`` = 8 entries and an AR stalls when it
+is full; the round trip through both FIFOs is about 12 agent cycles, so eight outstanding
+single-beat reads cannot cover it. Reads of two beats or more run at 1.0. The specification's
+one transfer per cycle on every channel in steady state does not hold for single-beat reads on
+these ports until the RTL is changed. Single-beat writes run at 1.0 on every build.
 
 Checks of the checks: four faults were planted, one at a time, in copies of the testbench's own
 model and checker (not in the RTL): packing exclusive bursts on the upsizer, splitting downsizer
