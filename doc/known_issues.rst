@@ -65,5 +65,9 @@ Weaknesses found by tests, probes or review
   crossings use only the common cells.
 * Verilator is two-state: the testbenches' X checks have no effect there; the gate-level run
   from X in Icarus is not done.
-* CI time: the simulation builds of the 16-router configurations take several minutes each; the
-  whole of ``make lint test elab`` is above the ten-minute aim on two cores.
+* CI time: the ten-minute aim of ``make lint test elab`` is not shown. Builds, tests and the lint
+  and elaboration of the two tops now run in parallel, but a ``top_server`` build alone (about
+  3 minutes of Verilator, then two C++ units that had used 18 CPU-minutes each, unfinished, at
+  ``-j 2``) is longer than the aim, and the whole run was not timed: on a clean clone on the
+  shared 8-core machine ``make lint`` took 11.5 minutes and the test run ended on a termination
+  signal 26 minutes later, unfinished (README, build and test). Not measured on two cores.

@@ -60,7 +60,38 @@ make lint test elab
   initial state; prints `N passed, N failed`. `make test LIST=<name>` runs one list.
 - `make elab`: Yosys (`read_slang`) elaborates each shipped top and fails on any latch,
   combinational loop, undriven or multiply driven net.
-- `make formal`: SymbiYosys proofs of the arbiters, FIFO and credit counter.
+
+How the run is spread over the machine:
+
+- `make lint` runs its five parts, and each top within Verilator and slang, in parallel;
+  `make elab` elaborates the two tops in parallel. Each part's output is kept together.
+- `make test` (`dv/scripts/run_tests.sh`) builds each distinct build named in the lists once,
+  several at a time, and starts the tests of a build, as many at a time as there are cores, as
+  soon as that build is done; the results are printed afterwards in list order. Builds at a time:
+  half the cores, and no more than `MemAvailable` (read from `/proc/meminfo` at the start)
+  allows at 2.5 GB per build; of them, 16-router builds (`top_server`, `top_server_sync`,
+  `mesh_server`) only as many as leave 2.5 GB for each other build at 7 GB each. The 7 GB is the
+  peak of a `top_server` build with a two-job compile, sampled as the sum of its processes'
+  resident sizes: Verilator stays resident at 1.9 GB while its two C++ units compile at 2.5 GB
+  each. Each build compiles with
+  `-j <cores / builds at a time>`, twice that for a 16-router build; `-j` sets Verilator's
+  `--build-jobs` (and `--verilate-jobs`), and Verilator concatenates its C++ output into one unit
+  per build job, so the 16-router builds, whose two units at `-j 2` take most of the build time,
+  get more and smaller units. `--threads` is not used (not measured): the tests already occupy
+  every core, and the class-based testbench runs on one thread. Overrides: `JOBS`, `BUILD_PAR`, `BUILD_JOBS`,
+  `LARGE_PAR`, `LARGE_JOBS`, `TEST_JOBS`, `TEST_TIMEOUT`.
+- A list line may carry its own `+verilator+seed+<n>`; otherwise the seed is 1.
+  `dv/tests/lists/top_random.list` runs the top-level random test on four seeds.
+
+CI time. The requirements aim at ten minutes. Measured on a clean clone (`bash .ci/run`) on an
+8-core, 24 GB machine that seven other people were loading at the same time (load average 30 to
+40, 5 to 7 GB available): `make lint` took 11.5 minutes, of which Verilator `-Wall` on
+`bsn_server_mesh_top` was 11.5 minutes of wall time for 1.9 minutes of CPU. The test run then
+chose 2 builds at a time (memory) and ended on a termination signal 26 minutes later, with 3 of
+23 builds done and `mesh_server` still compiling. So the whole run was not timed, nor the run on
+two cores (`taskset -c 0,1`). The longest path is one 16-router build and then its longest test:
+a `top_server` build at `-j 2` verilated in about 3 minutes, and its two C++ units had used 18
+CPU-minutes each, unfinished, when that build was stopped; the ten-minute aim is not shown.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, SymbiYosys, GNU make, g++,
 Python 3.
