@@ -84,7 +84,9 @@ Links
   vnet agree, mcast and poison zero, source and XY route field of packets leaving an NI,
   destination of packets entering one, requests only to target NIs and responses only to
   initiator NIs, packet length from the header, credits within 0 and VC_DEPTH. Router flit
-  monitors (link agents): per-hop route and VC rules.
+  monitors (link agents): per-hop route and VC rules. The router's input and output unit
+  checkers (``dv/assert/bsn_router_chk.f``: VC FIFO, VC state and credit assertions) are bound in
+  every top-level build, as in the router and mesh builds.
 Watchdogs
   A run longer than its cycle budget, or outstanding transactions with no handshake anywhere
   for 50,000 ``noc_clk`` cycles, fail the test with the list of outstanding transactions.
@@ -97,9 +99,10 @@ Tests
 -----
 
 Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<name>``; the list is
-``dv/tests/lists/top.list`` (builds ``top_server``, ``top_edge``, ``top_server_sync``). Every test
-prints one final ``TEST PASSED`` or ``TEST FAILED``. ``+txns=<n>`` scales the transactions per
-initiator.
+``dv/tests/lists/top.list`` (builds ``top_server``, ``top_edge``, ``top_server_sync``), except
+``rand_rw``, which runs from ``dv/tests/lists/top_random.list`` on seeds 1 to 4 of each top
+(random volume, below). Every test prints one final ``TEST PASSED`` or ``TEST FAILED``.
+``+txns=<n>`` scales the transactions per initiator.
 
 .. list-table::
    :header-rows: 1
@@ -116,9 +119,10 @@ initiator.
      - Random reads and writes from every initiator to every target: all burst kinds, lengths
        1..256, narrow sizes, unaligned starts, random strobes, exclusive pairs, one to 256 IDs,
        same-ID streams to several targets, backpressure and long stalls on every channel on both
-       sides, random latency and order at the subordinates, interleaved R
+       sides, random latency and order at the subordinates, interleaved R, AxQOS 0 to 15
      - burst x size, lengths, exclusive, unaligned, split, depth per ID, initiator x target,
-       backpressure (channel x side x length)
+       backpressure (channel x side x length); per initiator-target pair direction x burst kind
+       and length class (1, 2 to 16, 17 to 256 beats); per initiator QoS class x direction
    * - ``same_id_reversed``
      - Same-ID reads alternating between a slow target (reverse order, batching) and a zero-wait
        one with ROB_ENTRIES - 2 outstanding, then the same for writes; one target on edge-pair
@@ -166,7 +170,9 @@ Results
 
 Run with ``make test LIST=top`` (fixed seed ``+verilator+seed+1``, random initial state
 ``+verilator+rand+reset+2``, assertions of the bound checkers on), on the RTL of the repository at
-the time of writing: 20 tests, 20 passed. Simulation wall time of the runs (one core each):
+the time of writing, when the list still held ``rand_rw`` (10 transactions per server-mesh
+initiator, 80 per edge-pair initiator) and before the router unit checkers were bound in the top
+builds: 20 tests, 20 passed. Simulation wall time of the runs (one core each):
 server-mesh 209 s for its ten tests, the latency build 6 s, edge-pair 38 s; the three builds
 take 2 to 8 minutes each.
 
@@ -190,6 +196,26 @@ server-mesh 230 of 232, edge-pair 150 of 160. Not hit: backpressure on the targe
 for 4 cycles or more (the target NI never held BREADY low that long); on edge-pair also target B
 backpressure of any length, 32-cycle target R backpressure, and 9 or more outstanding
 transactions of one ID (at most ROB_ENTRIES = 8 can be outstanding there).
+
+Random volume
+~~~~~~~~~~~~~
+
+``make test LIST=top_random`` runs ``rand_rw`` on seeds 1 to 4 of each top, each seed with its
+own coverage file (``build/<build>/cov_rnd<n>.dat``); merged per build with
+``verilator_coverage``, the seeds together must hit every bin of the list's cover points,
+including the per-pair and per-initiator bins (every initiator-target pair with reads and writes
+of every burst kind and every length class, both QoS classes at every initiator), and every
+backpressure bin (channel x side x length). Server-mesh: 50 transactions per initiator per seed,
+2,400 in all (600 per seed, against 120 on one seed before); edge-pair: 200 per initiator per
+seed, 2,400 in all (against 240). At the server-mesh speed measured before (0.2 to 0.6
+microseconds of ``noc_clk`` time per second, 125 to 375 cycles per second) the four seeds run in
+parallel beside the other tests.
+
+Not yet shown: the list has not been run to the end. The builds with the new cover points
+(``top_server``, ``top_edge``) did not finish compiling on the shared machine before the time of
+writing, so the transactions and simulated cycles per wall second, and the bins hit, are not
+measured; the volume above is therefore not yet checked against the bins, and a bin left unhit
+is to be closed by more volume or seeds, not by removing it.
 
 Also run, not in the list: ``rand_rw``, ``narrow_split`` and ``reset_traffic`` on edge-pair with
 seeds 2 to 6 (all passed); ``zero_load_latency`` with seeds 2 and 3 (41 cycles both). The checks
@@ -215,5 +241,5 @@ Known weaknesses
   identification registers, the decode-error log and its interrupt are used here (the decode
   error tests); register tests belong to the register block's plan.
 - The server-mesh simulates 0.2 to 0.6 microseconds of ``noc_clk`` time per second with all checkers
-  bound, so its tests in the list run 1 to 10 transactions per initiator (``+txns=``); larger
-  counts are for runs outside the five-minute list.
+  bound, so its tests in ``top.list`` run 1 to 10 transactions per initiator (``+txns=``); the
+  random volume is in ``top_random.list``.

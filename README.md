@@ -73,13 +73,12 @@ How the run is spread over the machine:
   `mesh_server`) only as many as leave 2.5 GB for each other build at 7 GB each. The 7 GB is the
   peak of a `top_server` build with a two-job compile, sampled as the sum of its processes'
   resident sizes: Verilator stays resident at 1.9 GB while its two C++ units compile at 2.5 GB
-  each. Each build compiles with
-  `-j <cores / builds at a time>`, twice that for a 16-router build; `-j` sets Verilator's
-  `--build-jobs` (and `--verilate-jobs`), and Verilator concatenates its C++ output into one unit
-  per build job, so the 16-router builds, whose two units at `-j 2` take most of the build time,
-  get more and smaller units. `--threads` is not used (not measured): the tests already occupy
-  every core, and the class-based testbench runs on one thread. Overrides: `JOBS`, `BUILD_PAR`, `BUILD_JOBS`,
-  `LARGE_PAR`, `LARGE_JOBS`, `TEST_JOBS`, `TEST_TIMEOUT`.
+  each. Each build compiles with `-j <cores / builds at a time>`, twice that for a 16-router
+  build; `-j` sets Verilator's `--build-jobs` (and `--verilate-jobs`), and Verilator concatenates
+  its C++ output into one unit per build job, so the 16-router builds, whose two units at `-j 2`
+  take most of the build time, get more and smaller units. `--threads` is not used (not measured): the tests already occupy
+  every core, and the class-based testbench runs on one thread. Overrides: `JOBS`, `BUILD_PAR`,
+  `BUILD_JOBS`, `LARGE_PAR`, `LARGE_JOBS`, `TEST_JOBS`, `TEST_TIMEOUT`.
 - A list line may carry its own `+verilator+seed+<n>`; otherwise the seed is 1.
   `dv/tests/lists/top_random.list` runs the top-level random test on four seeds.
 
@@ -87,8 +86,8 @@ CI time. The requirements aim at ten minutes. Measured on a clean clone (`bash .
 8-core, 24 GB machine that seven other people were loading at the same time (load average 30 to
 40, 5 to 7 GB available): `make lint` took 11.5 minutes, of which Verilator `-Wall` on
 `bsn_server_mesh_top` was 11.5 minutes of wall time for 1.9 minutes of CPU. The test run then
-chose 2 builds at a time (memory) and ended on a termination signal 26 minutes later, with 3 of
-23 builds done and `mesh_server` still compiling. So the whole run was not timed, nor the run on
+chose 2 builds at a time (memory) and ended on a termination signal 26 minutes later, with 2 of
+26 builds done and `mesh_server` still compiling. So the whole run was not timed, nor the run on
 two cores (`taskset -c 0,1`). The longest path is one 16-router build and then its longest test:
 a `top_server` build at `-j 2` verilated in about 3 minutes, and its two C++ units had used 18
 CPU-minutes each, unfinished, when that build was stopped; the ten-minute aim is not shown.
