@@ -76,8 +76,9 @@ How the run is spread over the machine:
   each. Each build compiles with `-j <cores / builds at a time>`, twice that for a 16-router
   build; `-j` sets Verilator's `--build-jobs` (and `--verilate-jobs`), and Verilator concatenates
   its C++ output into one unit per build job, so the 16-router builds, whose two units at `-j 2`
-  take most of the build time, get more and smaller units. `--threads` is not used (not measured): the tests already occupy
-  every core, and the class-based testbench runs on one thread. Overrides: `JOBS`, `BUILD_PAR`,
+  take most of the build time, get more and smaller units. `--threads` is not used (not
+  measured): the tests already occupy every core, and the class-based testbench runs on one
+  thread. Overrides: `JOBS`, `BUILD_PAR`,
   `BUILD_JOBS`, `LARGE_PAR`, `LARGE_JOBS`, `TEST_JOBS`, `TEST_TIMEOUT`.
 - A list line may carry its own `+verilator+seed+<n>`; otherwise the seed is 1.
   `dv/tests/lists/top_random.list` runs the top-level random test on four seeds.
