@@ -16,6 +16,10 @@ Failing tests and missed targets
   has because successive packets take different response VCs. The threshold is kept unchanged.
 * ``mesh_edge credit_loop``: the same loop at edge-pair, 0.335 flits per cycle against the
   threshold of 0.4 (``VC_DEPTH / 6`` = 2/6).
+* ``adapter_64_128_async throughput`` and ``adapter_32_64_async throughput``: single-beat reads
+  on the asynchronous upsizer ports reach 0.68 R beats per agent_clk cycle against the
+  specification's one transfer per cycle (the test requires at least 0.98 over its window): the
+  upsizer's 8-entry R response tracker is shorter than the round trip through both FIFOs.
 
 * ``make synth`` margins are thin before placement: router +119 ps, initiator NI with its reorder
   buffer +33 ps (after a restructuring of the reorder buffer from -744 ps); no placement, clock
@@ -59,5 +63,9 @@ Weaknesses found by tests, probes or review
   crossings use only the common cells.
 * Verilator is two-state: the testbenches' X checks have no effect there; the gate-level run
   from X in Icarus is not done.
-* CI time: the simulation builds of the 16-router configurations take several minutes each; the
-  whole of ``make lint test elab`` is above the ten-minute aim on two cores.
+* CI time: the ten-minute aim of ``make lint test elab`` is not shown. Builds, tests and the lint
+  and elaboration of the two tops now run in parallel, but a ``top_server`` build alone (about
+  3 minutes of Verilator, then two C++ units that had used 18 CPU-minutes each, unfinished, at
+  ``-j 2``) is longer than the aim, and the whole run was not timed: on a clean clone on the
+  shared 8-core machine ``make lint`` took 11.5 minutes and the test run ended on a termination
+  signal 26 minutes later, unfinished (README, build and test). Not measured on two cores.
