@@ -33,11 +33,19 @@
 #define BSN_REG_IRQ_STATUS 0x010u
 #define BSN_IRQ_STATUS_DECERR_SHIFT 0u
 #define BSN_IRQ_STATUS_DECERR_MASK 0x00000001u
+#define BSN_IRQ_STATUS_QOS_SAT_SHIFT 1u
+#define BSN_IRQ_STATUS_QOS_SAT_MASK 0x00000002u
+#define BSN_IRQ_STATUS_QOS_URG_SHIFT 2u
+#define BSN_IRQ_STATUS_QOS_URG_MASK 0x00000004u
 
 /* IRQ_ENABLE (RW): Interrupt enable, one bit per IRQ_STATUS bit */
 #define BSN_REG_IRQ_ENABLE 0x014u
 #define BSN_IRQ_ENABLE_DECERR_SHIFT 0u
 #define BSN_IRQ_ENABLE_DECERR_MASK 0x00000001u
+#define BSN_IRQ_ENABLE_QOS_SAT_SHIFT 1u
+#define BSN_IRQ_ENABLE_QOS_SAT_MASK 0x00000002u
+#define BSN_IRQ_ENABLE_QOS_URG_SHIFT 2u
+#define BSN_IRQ_ENABLE_QOS_URG_MASK 0x00000004u
 
 /* ERR_STATUS (W1C): Error log of the first decode error since the last clear */
 #define BSN_REG_ERR_STATUS 0x020u
@@ -69,5 +77,120 @@
 #define BSN_REG_TGT_LO_CAP 0x040u
 #define BSN_TGT_LO_CAP_CAP_SHIFT 0u
 #define BSN_TGT_LO_CAP_CAP_MASK 0x000000ffu
+
+/* CONG_BASE (RW): Base that every congestion monitor subtracts from its average */
+#define BSN_REG_CONG_BASE 0x044u
+#define BSN_CONG_BASE_BASE_SHIFT 0u
+#define BSN_CONG_BASE_BASE_MASK 0x000000ffu
+
+/* CONG_SEL (RW): Output port whose congestion value CONG_VALUE shows */
+#define BSN_REG_CONG_SEL 0x048u
+#define BSN_CONG_SEL_NODE_SHIFT 0u
+#define BSN_CONG_SEL_NODE_MASK 0x0000003fu
+#define BSN_CONG_SEL_PORT_SHIFT 8u
+#define BSN_CONG_SEL_PORT_MASK 0x00000700u
+
+/* CONG_VALUE (RO): Snapshot of the selected port's congestion value */
+#define BSN_REG_CONG_VALUE 0x04cu
+#define BSN_CONG_VALUE_VALUE_SHIFT 0u
+#define BSN_CONG_VALUE_VALUE_MASK 0x000000ffu
+#define BSN_CONG_VALUE_SEL_NODE_SHIFT 16u
+#define BSN_CONG_VALUE_SEL_NODE_MASK 0x003f0000u
+#define BSN_CONG_VALUE_SEL_PORT_SHIFT 24u
+#define BSN_CONG_VALUE_SEL_PORT_MASK 0x07000000u
+
+/* Array QOS: QoS regulator of initiator i (i below NUM_INI, others return PSLVERR) */
+#define BSN_REG_QOS_BASE 0x100u
+#define BSN_REG_QOS_STRIDE 0x040u
+#define BSN_REG_QOS_MAX 16u
+
+/* QOS_CTRL (RW): Regulator enables, AxQOS override and urgency level (shadow) */
+#define BSN_REG_QOS_CTRL(i) (BSN_REG_QOS_BASE + BSN_REG_QOS_STRIDE * (unsigned)(i) + 0x000u)
+#define BSN_QOS_CTRL_RD_EN_SHIFT 0u
+#define BSN_QOS_CTRL_RD_EN_MASK 0x00000001u
+#define BSN_QOS_CTRL_WR_EN_SHIFT 1u
+#define BSN_QOS_CTRL_WR_EN_MASK 0x00000002u
+#define BSN_QOS_CTRL_RD_OVR_EN_SHIFT 2u
+#define BSN_QOS_CTRL_RD_OVR_EN_MASK 0x00000004u
+#define BSN_QOS_CTRL_WR_OVR_EN_SHIFT 3u
+#define BSN_QOS_CTRL_WR_OVR_EN_MASK 0x00000008u
+#define BSN_QOS_CTRL_RD_OVR_QOS_SHIFT 8u
+#define BSN_QOS_CTRL_RD_OVR_QOS_MASK 0x00000f00u
+#define BSN_QOS_CTRL_WR_OVR_QOS_SHIFT 12u
+#define BSN_QOS_CTRL_WR_OVR_QOS_MASK 0x0000f000u
+#define BSN_QOS_CTRL_URG_QOS_SHIFT 16u
+#define BSN_QOS_CTRL_URG_QOS_MASK 0x000f0000u
+
+/* QOS_RD_RATE (RW): Read token bucket rate (shadow) */
+#define BSN_REG_QOS_RD_RATE(i) (BSN_REG_QOS_BASE + BSN_REG_QOS_STRIDE * (unsigned)(i) + 0x004u)
+#define BSN_QOS_RD_RATE_RATE_SHIFT 0u
+#define BSN_QOS_RD_RATE_RATE_MASK 0x0000ffffu
+
+/* QOS_RD_DEPTH (RW): Read token bucket depth (shadow) */
+#define BSN_REG_QOS_RD_DEPTH(i) (BSN_REG_QOS_BASE + BSN_REG_QOS_STRIDE * (unsigned)(i) + 0x008u)
+#define BSN_QOS_RD_DEPTH_DEPTH_SHIFT 0u
+#define BSN_QOS_RD_DEPTH_DEPTH_MASK 0x0000ffffu
+
+/* QOS_WR_RATE (RW): Write token bucket rate (shadow) */
+#define BSN_REG_QOS_WR_RATE(i) (BSN_REG_QOS_BASE + BSN_REG_QOS_STRIDE * (unsigned)(i) + 0x00cu)
+#define BSN_QOS_WR_RATE_RATE_SHIFT 0u
+#define BSN_QOS_WR_RATE_RATE_MASK 0x0000ffffu
+
+/* QOS_WR_DEPTH (RW): Write token bucket depth (shadow) */
+#define BSN_REG_QOS_WR_DEPTH(i) (BSN_REG_QOS_BASE + BSN_REG_QOS_STRIDE * (unsigned)(i) + 0x010u)
+#define BSN_QOS_WR_DEPTH_DEPTH_SHIFT 0u
+#define BSN_QOS_WR_DEPTH_DEPTH_MASK 0x0000ffffu
+
+/* QOS_OUTST (RW): Outstanding-transaction limits (shadow) */
+#define BSN_REG_QOS_OUTST(i) (BSN_REG_QOS_BASE + BSN_REG_QOS_STRIDE * (unsigned)(i) + 0x014u)
+#define BSN_QOS_OUTST_RD_MAX_SHIFT 0u
+#define BSN_QOS_OUTST_RD_MAX_MASK 0x000000ffu
+#define BSN_QOS_OUTST_WR_MAX_SHIFT 8u
+#define BSN_QOS_OUTST_WR_MAX_MASK 0x0000ff00u
+
+/* QOS_URG (RW): Urgency escalation bound (shadow) */
+#define BSN_REG_QOS_URG(i) (BSN_REG_QOS_BASE + BSN_REG_QOS_STRIDE * (unsigned)(i) + 0x018u)
+#define BSN_QOS_URG_BOUND_SHIFT 0u
+#define BSN_QOS_URG_BOUND_MASK 0x0000ffffu
+
+/* QOS_COMMIT (RW): Commit of the shadow set and counter clear, and their state */
+#define BSN_REG_QOS_COMMIT(i) (BSN_REG_QOS_BASE + BSN_REG_QOS_STRIDE * (unsigned)(i) + 0x01cu)
+#define BSN_QOS_COMMIT_COMMIT_SHIFT 0u
+#define BSN_QOS_COMMIT_COMMIT_MASK 0x00000001u
+#define BSN_QOS_COMMIT_CLEAR_SHIFT 1u
+#define BSN_QOS_COMMIT_CLEAR_MASK 0x00000002u
+#define BSN_QOS_COMMIT_PENDING_SHIFT 0u
+#define BSN_QOS_COMMIT_PENDING_MASK 0x00000001u
+#define BSN_QOS_COMMIT_CLEAR_PENDING_SHIFT 1u
+#define BSN_QOS_COMMIT_CLEAR_PENDING_MASK 0x00000002u
+#define BSN_QOS_COMMIT_EPOCH_SHIFT 8u
+#define BSN_QOS_COMMIT_EPOCH_MASK 0x00000f00u
+
+/* QOS_STATUS (W1C): Regulator events */
+#define BSN_REG_QOS_STATUS(i) (BSN_REG_QOS_BASE + BSN_REG_QOS_STRIDE * (unsigned)(i) + 0x020u)
+#define BSN_QOS_STATUS_SAT_SHIFT 0u
+#define BSN_QOS_STATUS_SAT_MASK 0x00000001u
+#define BSN_QOS_STATUS_URG_SHIFT 1u
+#define BSN_QOS_STATUS_URG_MASK 0x00000002u
+
+/* QOS_RD_BYTES (RO): Bytes of read requests admitted */
+#define BSN_REG_QOS_RD_BYTES(i) (BSN_REG_QOS_BASE + BSN_REG_QOS_STRIDE * (unsigned)(i) + 0x024u)
+#define BSN_QOS_RD_BYTES_COUNT_SHIFT 0u
+#define BSN_QOS_RD_BYTES_COUNT_MASK 0xffffffffu
+
+/* QOS_WR_BYTES (RO): Bytes of write requests admitted */
+#define BSN_REG_QOS_WR_BYTES(i) (BSN_REG_QOS_BASE + BSN_REG_QOS_STRIDE * (unsigned)(i) + 0x028u)
+#define BSN_QOS_WR_BYTES_COUNT_SHIFT 0u
+#define BSN_QOS_WR_BYTES_COUNT_MASK 0xffffffffu
+
+/* QOS_RD_STALL (RO): Agent cycles a read request was held */
+#define BSN_REG_QOS_RD_STALL(i) (BSN_REG_QOS_BASE + BSN_REG_QOS_STRIDE * (unsigned)(i) + 0x02cu)
+#define BSN_QOS_RD_STALL_COUNT_SHIFT 0u
+#define BSN_QOS_RD_STALL_COUNT_MASK 0xffffffffu
+
+/* QOS_WR_STALL (RO): Agent cycles a write request was held */
+#define BSN_REG_QOS_WR_STALL(i) (BSN_REG_QOS_BASE + BSN_REG_QOS_STRIDE * (unsigned)(i) + 0x030u)
+#define BSN_QOS_WR_STALL_COUNT_SHIFT 0u
+#define BSN_QOS_WR_STALL_COUNT_MASK 0xffffffffu
 
 #endif /* BSN_REGS_H */
