@@ -8,6 +8,8 @@
 -f dv/assert/bsn_ini_ni_chk.f
 -f dv/assert/bsn_rob_chk.f
 -f dv/assert/bsn_tgt_ni_chk.f
+-f dv/assert/bsn_qos_chk.f
+-f dv/assert/bsn_regs_chk.f
 -f dv/assert/bsn_link_chk.f
 -f dv/agents/link/bsn_link.f
 -f dv/tb/common/bsn_tb_env.f

@@ -1,14 +1,17 @@
 // bsn_regblock: APB4 register block of Basalt-NoC (map: sw/bsn_regs.tsv, doc/registers.rst).
-// Function: identification and configuration registers, the decode-error log (first error since
-// the last clear, held until cleared, with a saturating error count), interrupt status (W1C) and
-// enable with one level interrupt, and the target NIs' low-class issue cap. The error log lives
-// in the noc_clk domain (bsn_err_log) and reaches apb_clk as handshake snapshots; the cap and
-// the log clear cross to noc_clk as one handshake bundle (latest value wins).
+// Function: identification and configuration registers, the decode-error log (bsn_err_log, in
+// noc_clk, first error since the last clear with a saturating count), interrupt status (W1C) and
+// enable with one level interrupt, the target NIs' low-class cap, the congestion base and the
+// congestion read-out (bsn_cong_readout), and one block of QoS regulator registers per initiator
+// (bsn_qos_regs). The cap, the log clear, the congestion base and the congestion selection cross
+// to noc_clk as one handshake bundle (latest value wins); the error log and the congestion value
+// return as handshake snapshots. The regulators do their own crossings (bsn_qos_cfg_if).
 // Latency: zero-wait APB (PREADY high in every access phase); a register write reaches noc_clk
 // after one handshake (a few cycles of each clock); an error reaches ERR_STATUS and IRQ_STATUS
 // about six cycles of each clock after the NI reports it.
-// Handshakes: APB4 setup and access phases; PSLVERR for unmapped offsets; PSTRB selects the bytes
-// written. irq is a registered level in the apb_clk domain.
+// Handshakes: APB4 setup and access phases; PSLVERR for unmapped offsets and for the regulator
+// blocks of absent initiators; PSTRB selects the bytes written. irq is a registered level in the
+// apb_clk domain.
 module bsn_regblock
   import bsn_pkg::*;
   import bsn_regs_pkg::*;
@@ -21,52 +24,93 @@ module bsn_regblock
     parameter int unsigned CONFIG_ID = 0
 ) (
     // APB4 port (apb_clk domain)
-    input  logic                        apb_clk,
-    input  logic                        apb_rst,
-           bsn_apb_if.sub               apb,
+    input  logic                                                  apb_clk,
+    input  logic                                                  apb_rst,
+           bsn_apb_if.sub                                         apb,
     // noc_clk domain
-    input  logic                        noc_clk,
-    input  logic                        noc_rst,
-    input  logic          [NUM_INI-1:0] decerr_valid,
-    input  decerr_event_t [NUM_INI-1:0] decerr_info,
-    output logic          [        7:0] tgt_lo_cap,
+    input  logic                                                  noc_clk,
+    input  logic                                                  noc_rst,
+    input  logic               [      NUM_INI-1:0]                decerr_valid,
+    input  decerr_event_t      [      NUM_INI-1:0]                decerr_info,
+    output logic               [              7:0]                tgt_lo_cap,
+    // noc_clk domain: congestion base to every router, congestion values for CONG_VALUE
+    output cong_t                                                 cong_base,
+    input  cong_t              [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0] cong_value,
+    // QoS regulators (apb_clk domain), index = initiator
+           bsn_qos_cfg_if.regs                                    qos         [NUM_INI],
     // Interrupt (apb_clk domain)
-    output logic                        irq
+    output logic                                                  irq
 );
   localparam int unsigned COUNT_W = ERR_STATUS_COUNT_W;
   localparam int unsigned SNAP_W = 2 + 1 + $bits(decerr_event_t) + COUNT_W;
-  localparam int unsigned CTRL_W = 1 + TGT_LO_CAP_CAP_W;
+  localparam int unsigned CTRL_W = 1 + CONG_SEL_PORT_W + CONG_SEL_NODE_W + CONG_BASE_BASE_W +
+      TGT_LO_CAP_CAP_W;
+  localparam int unsigned IRQ_W = 3;
 
-  if (CONFIG_ID > 255 || MESH_X > 15 || MESH_Y > 15 || NUM_INI > 16 || NUM_TGT > 255) begin
-    : g_bad_params
+  if (CONFIG_ID > 255 || MESH_X > 15 || MESH_Y > 15 || NUM_INI > REG_QOS_MAX || NUM_TGT > 255)
+  begin : g_bad_params
     $error("bsn_regblock: a configuration value does not fit its register field");
+  end
+  if ($bits(cong_t) != CONG_BASE_BASE_W) begin : g_bad_cong_w
+    $error("bsn_regblock: CONG_BASE.BASE does not match the congestion value width");
+  end
+  if (IRQ_STATUS_DECERR_LSB >= IRQ_W || IRQ_STATUS_QOS_SAT_LSB >= IRQ_W ||
+      IRQ_STATUS_QOS_URG_LSB >= IRQ_W) begin : g_bad_irq
+    $error("bsn_regblock: an interrupt bit lies outside IRQ_W");
   end
 
   // ---------------------------------------------------------------------------------------------
   // noc_clk domain: error log, and the control bundle from APB
   // ---------------------------------------------------------------------------------------------
-  logic                        noc_clear;
-  logic                        ctrl_dst_valid;
-  logic          [ CTRL_W-1:0] ctrl_dst_data;
-  logic          [        7:0] lo_cap_q;
-  logic                        snap_valid;
-  logic                        snap_ready;
-  logic                        snap_log_valid;
-  decerr_event_t               snap_info;
-  logic          [COUNT_W-1:0] snap_count;
-  logic          [        1:0] snap_epoch;
+  logic                                noc_clear;
+  logic                                ctrl_dst_valid;
+  logic          [         CTRL_W-1:0] ctrl_dst_data;
+  logic          [                7:0] lo_cap_q;
+  cong_t                               cong_base_q;
+  logic          [CONG_SEL_NODE_W-1:0] noc_sel_node_q;
+  logic          [CONG_SEL_PORT_W-1:0] noc_sel_port_q;
+  logic                                snap_valid;
+  logic                                snap_ready;
+  logic                                snap_log_valid;
+  decerr_event_t                       snap_info;
+  logic          [        COUNT_W-1:0] snap_count;
+  logic          [                1:0] snap_epoch;
 
   assign noc_clear = ctrl_dst_valid && ctrl_dst_data[CTRL_W-1];
 
   always_ff @(posedge noc_clk) begin
     if (noc_rst) begin
-      lo_cap_q <= TGT_LO_CAP_CAP_RESET;
+      lo_cap_q       <= TGT_LO_CAP_CAP_RESET;
+      cong_base_q    <= CONG_BASE_BASE_RESET;
+      noc_sel_node_q <= CONG_SEL_NODE_RESET;
+      noc_sel_port_q <= CONG_SEL_PORT_RESET;
     end else if (ctrl_dst_valid) begin
-      lo_cap_q <= ctrl_dst_data[TGT_LO_CAP_CAP_W-1:0];
+      {noc_sel_port_q, noc_sel_node_q, cong_base_q, lo_cap_q} <= ctrl_dst_data[CTRL_W-2:0];
     end
   end
 
   assign tgt_lo_cap = lo_cap_q;
+  assign cong_base  = cong_base_q;
+
+  logic [   CONG_VALUE_VALUE_W-1:0] cong_rd_value;
+  logic [CONG_VALUE_SEL_NODE_W-1:0] cong_rd_node;
+  logic [CONG_VALUE_SEL_PORT_W-1:0] cong_rd_port;
+
+  bsn_cong_readout #(
+      .MESH_X(MESH_X),
+      .MESH_Y(MESH_Y)
+  ) u_cong_readout (
+      .noc_clk   (noc_clk),
+      .noc_rst   (noc_rst),
+      .sel_node  (noc_sel_node_q),
+      .sel_port  (noc_sel_port_q),
+      .cong_value(cong_value),
+      .apb_clk   (apb_clk),
+      .apb_rst   (apb_rst),
+      .value     (cong_rd_value),
+      .value_node(cong_rd_node),
+      .value_port(cong_rd_port)
+  );
 
   bsn_err_log #(
       .NUM_INI(NUM_INI),
@@ -128,8 +172,11 @@ module bsn_regblock
   logic        access;
   logic        wr_access;
   logic [11:0] ofs;
+  logic        flat_hit;
   logic        hit;
+  logic [31:0] flat_rdata;
   logic [31:0] rdata;
+  logic [31:0] wmask;  // PSTRB expanded to bits
 
   assign access    = apb.psel && apb.penable;
   assign wr_access = access && apb.pwrite;
@@ -138,39 +185,88 @@ module bsn_regblock
   always_comb begin
     case (ofs)
       REG_ID, REG_VERSION, REG_CFG0, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_STATUS,
-      REG_ERR_ADDR_LO, REG_ERR_ADDR_HI, REG_ERR_ID, REG_TGT_LO_CAP:
-      hit = 1'b1;
-      default: hit = 1'b0;
+      REG_ERR_ADDR_LO, REG_ERR_ADDR_HI, REG_ERR_ID, REG_TGT_LO_CAP, REG_CONG_BASE, REG_CONG_SEL,
+      REG_CONG_VALUE:
+      flat_hit = 1'b1;
+      default: flat_hit = 1'b0;
     endcase
   end
 
-  // Byte-strobed write value of a 32-bit register.
-  function automatic logic [31:0] strobe_merge(logic [31:0] old, logic [31:0] wdata,
-                                               logic [3:0] strb);
-    logic [31:0] merged;
-    for (int b = 0; b < 4; b++) begin
-      merged[8*b+:8] = strb[b] ? wdata[8*b+:8] : old[8*b+:8];
-    end
-    return merged;
+  for (genvar b = 0; b < 4; b++) begin : g_wmask
+    assign wmask[8*b+:8] = {8{apb.pstrb[b]}};
+  end
+
+  // Byte-strobed write of one field (at most FLD_MAX_W bits) that starts at bit lsb of the word.
+  localparam int unsigned FLD_MAX_W = 8;
+
+  function automatic logic [FLD_MAX_W-1:0] fld_wr(logic [FLD_MAX_W-1:0] old, int unsigned lsb);
+    logic [FLD_MAX_W-1:0] m;
+    logic [FLD_MAX_W-1:0] d;
+    m = FLD_MAX_W'(wmask >> lsb);
+    d = FLD_MAX_W'(apb.pwdata >> lsb);
+    return (old & ~m) | (d & m);
   endfunction
 
   logic [31:0] wr_value_w1c;  // strobed write data, zero in unwritten bytes (for W1C)
 
-  assign wr_value_w1c = strobe_merge(32'h0, apb.pwdata, apb.pstrb);
+  assign wr_value_w1c = apb.pwdata & wmask;
+
+  // ---------------------------------------------------------------------------------------------
+  // apb_clk domain: QoS regulator blocks
+  // ---------------------------------------------------------------------------------------------
+  // Only the blocks of present initiators exist: the offsets of the others hit nothing and
+  // return PSLVERR.
+  logic [NUM_INI-1:0]       qos_hit;
+  logic [NUM_INI-1:0][31:0] qos_rdata;
+  logic [NUM_INI-1:0]       qos_sat_event;
+  logic [NUM_INI-1:0]       qos_urg_event;
+  logic [       31:0]       qos_rdata_or;
+
+  for (genvar i = 0; i < NUM_INI; i++) begin : g_qos
+    bsn_qos_regs #(
+        .BASE(REG_QOS_BASE + REG_QOS_STRIDE * 12'(i))
+    ) u_qos_regs (
+        .clk      (apb_clk),
+        .rst      (apb_rst),
+        .access   (access),
+        .write    (apb.pwrite),
+        .ofs      (ofs),
+        .wdata    (apb.pwdata),
+        .wmask    (wmask),
+        .hit      (qos_hit[i]),
+        .rdata    (qos_rdata[i]),
+        .qos      (qos[i]),
+        .sat_event(qos_sat_event[i]),
+        .urg_event(qos_urg_event[i])
+    );
+  end
+
+  // Each block's read data is zero unless it is hit, so the blocks combine by OR.
+  always_comb begin
+    qos_rdata_or = '0;
+    for (int i = 0; i < NUM_INI; i++) qos_rdata_or = qos_rdata_or | qos_rdata[i];
+  end
+
+  assign hit   = flat_hit || (|qos_hit);
+  assign rdata = flat_rdata | qos_rdata_or;
 
   // ---------------------------------------------------------------------------------------------
   // apb_clk domain: registers
   // ---------------------------------------------------------------------------------------------
-  logic irq_en_q;
-  logic irq_stat_q;
-  logic irq_stat_d;
+  logic [IRQ_W-1:0] irq_en_q;
+  logic [IRQ_W-1:0] irq_en_d;
+  logic [IRQ_W-1:0] irq_stat_q;
+  logic [IRQ_W-1:0] irq_stat_d;
+  logic [IRQ_W-1:0] irq_set;
   logic [TGT_LO_CAP_CAP_W-1:0] cap_q;
+  cong_t cong_base_apb_q;
+  logic [CONG_SEL_NODE_W-1:0] sel_node_q;
+  logic [CONG_SEL_PORT_W-1:0] sel_port_q;
   logic ctrl_pending_q;
   logic ctrl_pending_d;
   logic clear_pending_q;
   logic clear_pending_d;
   logic [1:0] epoch_q;  // clears sent to noc_clk: snapshot epoch to accept
-  logic irq_en_d;
   logic log_valid_q;
   decerr_event_t log_info_q;
   logic [COUNT_W-1:0] log_count_q;
@@ -179,6 +275,8 @@ module bsn_regblock
   logic wr_irq_stat;
   logic wr_err_clear;
   logic wr_cap;
+  logic wr_cong_base;
+  logic wr_cong_sel;
   logic snap_accept;
   logic [1:0] snap_epoch_in;
   logic snap_log_valid_in;
@@ -189,6 +287,8 @@ module bsn_regblock
   assign wr_irq_stat = wr_access && (ofs == REG_IRQ_STATUS);
   assign wr_err_clear = wr_access && (ofs == REG_ERR_STATUS) && wr_value_w1c[ERR_STATUS_VALID_LSB];
   assign wr_cap = wr_access && (ofs == REG_TGT_LO_CAP);
+  assign wr_cong_base = wr_access && (ofs == REG_CONG_BASE);
+  assign wr_cong_sel = wr_access && (ofs == REG_CONG_SEL);
 
   assign {snap_epoch_in, snap_log_valid_in, snap_info_in, snap_count_in} = snap_dst_data;
   // A snapshot taken before the last clear reached noc_clk carries an older epoch: drop it. While
@@ -196,23 +296,29 @@ module bsn_regblock
   // while one is pending merge into one, and epoch_q counts the clears actually sent.
   assign snap_accept = snap_dst_valid && !clear_pending_q && (snap_epoch_in == epoch_q);
 
-  // Interrupt status: set when a newly accepted snapshot shows a logged error that was not shown
-  // before; a W1C write clears it (a set in the same cycle wins).
+  // Interrupt status events: a newly accepted error-log snapshot that shows a logged error not
+  // shown before, and the status events of the regulators (the OR over all of them).
+  always_comb begin
+    irq_set                         = '0;
+    irq_set[IRQ_STATUS_DECERR_LSB]  = snap_accept && snap_log_valid_in && !log_valid_q;
+    irq_set[IRQ_STATUS_QOS_SAT_LSB] = |qos_sat_event;
+    irq_set[IRQ_STATUS_QOS_URG_LSB] = |qos_urg_event;
+  end
+
+  // Interrupt status: set by its event; a W1C write clears it (a set in the same cycle wins).
   always_comb begin
     irq_stat_d = irq_stat_q;
-    if (wr_irq_stat && wr_value_w1c[IRQ_STATUS_DECERR_LSB]) irq_stat_d = 1'b0;
-    if (snap_accept && snap_log_valid_in && !log_valid_q) irq_stat_d = 1'b1;
+    if (wr_irq_stat) irq_stat_d = irq_stat_q & ~wr_value_w1c[IRQ_W-1:0];
+    irq_stat_d = irq_stat_d | irq_set;
   end
 
   always_comb begin
     irq_en_d = irq_en_q;
-    if (wr_irq_en) begin
-      irq_en_d = strobe_merge({31'b0, irq_en_q}, apb.pwdata, apb.pstrb) [IRQ_ENABLE_DECERR_LSB];
-    end
+    if (wr_irq_en) irq_en_d = IRQ_W'(fld_wr(8'(irq_en_q), 0));
   end
 
-  // Control bundle toward noc_clk: a cap write or a log clear marks it pending; it is sent as
-  // soon as the synchronizer is free, with the latest cap value.
+  // Control bundle toward noc_clk: a cap, base or selection write or a log clear marks it
+  // pending; it is sent as soon as the synchronizer is free, with the latest values.
   always_comb begin
     ctrl_pending_d  = ctrl_pending_q;
     clear_pending_d = clear_pending_q;
@@ -220,18 +326,21 @@ module bsn_regblock
       ctrl_pending_d  = 1'b0;
       clear_pending_d = 1'b0;
     end
-    if (wr_cap || wr_err_clear) ctrl_pending_d = 1'b1;
+    if (wr_cap || wr_cong_base || wr_cong_sel || wr_err_clear) ctrl_pending_d = 1'b1;
     if (wr_err_clear) clear_pending_d = 1'b1;
   end
 
   assign ctrl_src_valid = ctrl_pending_q;
-  assign ctrl_src_data  = {clear_pending_q, cap_q};
+  assign ctrl_src_data  = {clear_pending_q, sel_port_q, sel_node_q, cong_base_apb_q, cap_q};
 
   always_ff @(posedge apb_clk) begin
     if (apb_rst) begin
-      irq_en_q        <= 1'b0;
-      irq_stat_q      <= 1'b0;
+      irq_en_q        <= '0;
+      irq_stat_q      <= '0;
       cap_q           <= TGT_LO_CAP_CAP_RESET;
+      cong_base_apb_q <= CONG_BASE_BASE_RESET;
+      sel_node_q      <= CONG_SEL_NODE_RESET;
+      sel_port_q      <= CONG_SEL_PORT_RESET;
       ctrl_pending_q  <= 1'b0;
       clear_pending_q <= 1'b0;
       epoch_q         <= '0;
@@ -245,12 +354,15 @@ module bsn_regblock
       irq_en_q        <= irq_en_d;
       // irq is registered from the next status and enable, so it equals IRQ_STATUS & IRQ_ENABLE
       // in every cycle.
-      irq             <= irq_stat_d && irq_en_d;
+      irq             <= |(irq_stat_d & irq_en_d);
       if (ctrl_src_valid && ctrl_src_ready && clear_pending_q) begin
         epoch_q <= epoch_q + 2'd1;
       end
-      if (wr_cap) begin
-        cap_q <= strobe_merge({24'b0, cap_q}, apb.pwdata, apb.pstrb) [TGT_LO_CAP_CAP_W-1:0];
+      if (wr_cap) cap_q <= fld_wr(cap_q, TGT_LO_CAP_CAP_LSB);
+      if (wr_cong_base) cong_base_apb_q <= fld_wr(cong_base_apb_q, CONG_BASE_BASE_LSB);
+      if (wr_cong_sel) begin
+        sel_node_q <= CONG_SEL_NODE_W'(fld_wr(8'(sel_node_q), CONG_SEL_NODE_LSB));
+        sel_port_q <= CONG_SEL_PORT_W'(fld_wr(8'(sel_port_q), CONG_SEL_PORT_LSB));
       end
       // A clear empties the visible log at once; the noc_clk log follows when the control bundle
       // arrives.
@@ -274,36 +386,48 @@ module bsn_regblock
   // Read data
   // ---------------------------------------------------------------------------------------------
   always_comb begin
-    rdata = '0;
+    flat_rdata = '0;
     case (ofs)
       REG_ID: begin
-        rdata[ID_CONFIG_LSB+:ID_CONFIG_W] = ID_CONFIG_W'(CONFIG_ID);
-        rdata[ID_MAGIC_LSB+:ID_MAGIC_W]   = ID_MAGIC_RESET;
+        flat_rdata[ID_CONFIG_LSB+:ID_CONFIG_W] = ID_CONFIG_W'(CONFIG_ID);
+        flat_rdata[ID_MAGIC_LSB+:ID_MAGIC_W]   = ID_MAGIC_RESET;
       end
       REG_VERSION: begin
-        rdata[VERSION_MINOR_LSB+:VERSION_MINOR_W] = VERSION_MINOR_RESET;
-        rdata[VERSION_MAJOR_LSB+:VERSION_MAJOR_W] = VERSION_MAJOR_RESET;
+        flat_rdata[VERSION_MINOR_LSB+:VERSION_MINOR_W] = VERSION_MINOR_RESET;
+        flat_rdata[VERSION_MAJOR_LSB+:VERSION_MAJOR_W] = VERSION_MAJOR_RESET;
       end
       REG_CFG0: begin
-        rdata[CFG0_MESH_X_LSB+:CFG0_MESH_X_W]         = CFG0_MESH_X_W'(MESH_X);
-        rdata[CFG0_MESH_Y_LSB+:CFG0_MESH_Y_W]         = CFG0_MESH_Y_W'(MESH_Y);
-        rdata[CFG0_FLIT_BYTES_LSB+:CFG0_FLIT_BYTES_W] = CFG0_FLIT_BYTES_W'(FLIT_W / 8);
-        rdata[CFG0_NUM_INI_LSB+:CFG0_NUM_INI_W]       = CFG0_NUM_INI_W'(NUM_INI);
-        rdata[CFG0_NUM_TGT_LSB+:CFG0_NUM_TGT_W]       = CFG0_NUM_TGT_W'(NUM_TGT);
+        flat_rdata[CFG0_MESH_X_LSB+:CFG0_MESH_X_W]         = CFG0_MESH_X_W'(MESH_X);
+        flat_rdata[CFG0_MESH_Y_LSB+:CFG0_MESH_Y_W]         = CFG0_MESH_Y_W'(MESH_Y);
+        flat_rdata[CFG0_FLIT_BYTES_LSB+:CFG0_FLIT_BYTES_W] = CFG0_FLIT_BYTES_W'(FLIT_W / 8);
+        flat_rdata[CFG0_NUM_INI_LSB+:CFG0_NUM_INI_W]       = CFG0_NUM_INI_W'(NUM_INI);
+        flat_rdata[CFG0_NUM_TGT_LSB+:CFG0_NUM_TGT_W]       = CFG0_NUM_TGT_W'(NUM_TGT);
       end
-      REG_IRQ_STATUS:  rdata[IRQ_STATUS_DECERR_LSB] = irq_stat_q;
-      REG_IRQ_ENABLE:  rdata[IRQ_ENABLE_DECERR_LSB] = irq_en_q;
+      REG_IRQ_STATUS:  flat_rdata[IRQ_W-1:0] = irq_stat_q;
+      REG_IRQ_ENABLE:  flat_rdata[IRQ_W-1:0] = irq_en_q;
       REG_ERR_STATUS: begin
-        rdata[ERR_STATUS_VALID_LSB]                 = log_valid_q;
-        rdata[ERR_STATUS_IS_WRITE_LSB]              = log_valid_q && log_info_q.is_write;
-        rdata[ERR_STATUS_INI_LSB+:ERR_STATUS_INI_W] = log_valid_q ? log_info_q.ini : '0;
-        rdata[ERR_STATUS_COUNT_LSB+:COUNT_W]        = log_count_q;
+        flat_rdata[ERR_STATUS_VALID_LSB]                 = log_valid_q;
+        flat_rdata[ERR_STATUS_IS_WRITE_LSB]              = log_valid_q && log_info_q.is_write;
+        flat_rdata[ERR_STATUS_INI_LSB+:ERR_STATUS_INI_W] = log_valid_q ? log_info_q.ini : '0;
+        flat_rdata[ERR_STATUS_COUNT_LSB+:COUNT_W]        = log_count_q;
       end
-      REG_ERR_ADDR_LO: rdata = log_valid_q ? log_info_q.addr[31:0] : '0;
-      REG_ERR_ADDR_HI: rdata[ERR_ADDR_HI_ADDR_W-1:0] = log_valid_q ? log_info_q.addr[39:32] : '0;
-      REG_ERR_ID:      rdata[ERR_ID_ID_W-1:0] = log_valid_q ? log_info_q.id : '0;
-      REG_TGT_LO_CAP:  rdata[TGT_LO_CAP_CAP_W-1:0] = cap_q;
-      default:         rdata = '0;
+      REG_ERR_ADDR_LO: flat_rdata = log_valid_q ? log_info_q.addr[31:0] : '0;
+      REG_ERR_ADDR_HI: begin
+        flat_rdata[ERR_ADDR_HI_ADDR_W-1:0] = log_valid_q ? log_info_q.addr[39:32] : '0;
+      end
+      REG_ERR_ID:      flat_rdata[ERR_ID_ID_W-1:0] = log_valid_q ? log_info_q.id : '0;
+      REG_TGT_LO_CAP:  flat_rdata[TGT_LO_CAP_CAP_LSB+:TGT_LO_CAP_CAP_W] = cap_q;
+      REG_CONG_BASE:   flat_rdata[CONG_BASE_BASE_LSB+:CONG_BASE_BASE_W] = cong_base_apb_q;
+      REG_CONG_SEL: begin
+        flat_rdata[CONG_SEL_NODE_LSB+:CONG_SEL_NODE_W] = sel_node_q;
+        flat_rdata[CONG_SEL_PORT_LSB+:CONG_SEL_PORT_W] = sel_port_q;
+      end
+      REG_CONG_VALUE: begin
+        flat_rdata[CONG_VALUE_VALUE_LSB+:CONG_VALUE_VALUE_W]       = cong_rd_value;
+        flat_rdata[CONG_VALUE_SEL_NODE_LSB+:CONG_VALUE_SEL_NODE_W] = cong_rd_node;
+        flat_rdata[CONG_VALUE_SEL_PORT_LSB+:CONG_VALUE_SEL_PORT_W] = cong_rd_port;
+      end
+      default:         flat_rdata = '0;
     endcase
   end
 

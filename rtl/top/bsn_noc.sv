@@ -1,7 +1,7 @@
 // bsn_noc: the whole network on chip for one configuration: the mesh, one network interface per
-// node as the node table says (initiator: width and clock adapter, then initiator NI with its
-// reorder buffer; target: target NI), the register block, and the reset synchronizers of every
-// domain. All ports are flat packed arrays indexed by initiator or target index; a narrow
+// node as the node table says (initiator: QoS regulator, width and clock adapter, then initiator
+// NI with its reorder buffer; target: target NI), the register block, and the reset
+// synchronizers of every domain. All ports are flat packed arrays indexed by initiator or target index; a narrow
 // initiator port uses the low lanes of the MAX_AXI_W-bit arrays and drives zero on the others.
 // Latency: see doc/architecture.rst (zero-load budget per unit). Handshakes: AXI4 on every
 // initiator and target port, APB4 on the register port; irq is a level on apb_clk.
@@ -196,6 +196,11 @@ module bsn_noc
   bsn_link_if #(.FLIT_W(FLIT_W)) ni_to_mesh[NUM_NODES] ();
   bsn_link_if #(.FLIT_W(FLIT_W)) mesh_to_ni[NUM_NODES] ();
 
+  // Congestion base from the register block to every router, and every router output port's
+  // congestion value back to the register block's read-out (noc_clk domain).
+  cong_t                                cong_base;
+  cong_t [NUM_NODES-1:0][NUM_PORTS-1:0] cong_value;
+
   bsn_mesh #(
       .MESH_X      (MESH_X),
       .MESH_Y      (MESH_Y),
@@ -209,12 +214,20 @@ module bsn_noc
       .local_out(mesh_to_ni)
   );
 
+  // The mesh has no congestion ports yet: the read-out sees zero and the base is not used.
+  assign cong_value = '0;
+  logic unused_cong_base;
+  assign unused_cong_base = ^cong_base;
+
   // ---------------------------------------------------------------------------------------------
   // Network interfaces, one per node
   // ---------------------------------------------------------------------------------------------
   logic          [NUM_INI-1:0] decerr_valid;
   decerr_event_t [NUM_INI-1:0] decerr_info;
   logic          [        7:0] tgt_lo_cap;
+
+  // Regulator settings, commit, clear and status, one per initiator (apb_clk domain).
+  bsn_qos_cfg_if qos_cfg[NUM_INI] ();
 
   for (genvar n = 0; n < NUM_NODES; n++) begin : g_node
     localparam node_cfg_t NC = NODE_TABLE[n];
@@ -234,6 +247,11 @@ module bsn_noc
           .DATA_W(AW),
           .ID_W  (AXI_ID_W)
       ) agent_axi ();
+      bsn_axi_if #(
+          .ADDR_W(ADDR_W),
+          .DATA_W(AW),
+          .ID_W  (AXI_ID_W)
+      ) reg_axi ();
       bsn_axi_if #(
           .ADDR_W(ADDR_W),
           .DATA_W(FLIT_W),
@@ -294,6 +312,22 @@ module bsn_noc
           .axi    (agent_axi)
       );
 
+      // The regulator sits on the agent side of the adapter, in the initiator's own clock domain,
+      // so that its admission and its counters see the agent's cycles and native widths.
+      bsn_qos_regulator #(
+          .DATA_W(AW),
+          .ID_W  (AXI_ID_W),
+          .ADDR_W(ADDR_W)
+      ) u_qos_regulator (
+          .agent_clk(side_clk),
+          .agent_rst(side_rst),
+          .up       (agent_axi),
+          .dn       (reg_axi),
+          .apb_clk  (apb_clk),
+          .apb_rst  (apb_rst),
+          .cfg      (qos_cfg[I])
+      );
+
       bsn_axi_adapter #(
           .AGENT_W(AW),
           .NI_W   (FLIT_W),
@@ -302,7 +336,7 @@ module bsn_noc
       ) u_adapter (
           .agent_clk(side_clk),
           .agent_rst(side_rst),
-          .agent    (agent_axi),
+          .agent    (reg_axi),
           .noc_clk  (noc_clk),
           .noc_rst  (noc_rst),
           .ni       (ni_axi)
@@ -443,6 +477,9 @@ module bsn_noc
       .decerr_valid(decerr_valid),
       .decerr_info (decerr_info),
       .tgt_lo_cap  (tgt_lo_cap),
+      .cong_base   (cong_base),
+      .cong_value  (cong_value),
+      .qos         (qos_cfg),
       .irq         (irq)
   );
 
