@@ -1,8 +1,16 @@
 /* Basalt-NoC register driver (see bsn_driver.h). */
 #include "bsn_driver.h"
 
+#include <stddef.h>
+
 #define BSN_FIELD(value, reg_field) \
     (((value) & reg_field##_MASK) >> reg_field##_SHIFT)
+#define BSN_PUT(value, reg_field) \
+    (((uint32_t)(value) << reg_field##_SHIFT) & reg_field##_MASK)
+
+#define BSN_IRQ_QOS_MASK (BSN_IRQ_STATUS_QOS_SAT_MASK | BSN_IRQ_STATUS_QOS_URG_MASK)
+#define BSN_QOS_STATUS_MASK (BSN_QOS_STATUS_SAT_MASK | BSN_QOS_STATUS_URG_MASK)
+#define BSN_NUM_PORTS 5u
 
 static uint32_t rd(const struct bsn_dev *dev, uint32_t ofs)
 {
@@ -21,11 +29,140 @@ int bsn_init(const struct bsn_dev *dev, unsigned lo_cap, int enable_irq)
     if (BSN_FIELD(id, BSN_ID_MAGIC) != 0x42534eu) {
         return -1;
     }
-    wr(dev, BSN_REG_TGT_LO_CAP, (lo_cap << BSN_TGT_LO_CAP_CAP_SHIFT) & BSN_TGT_LO_CAP_CAP_MASK);
+    wr(dev, BSN_REG_TGT_LO_CAP, BSN_PUT(lo_cap, BSN_TGT_LO_CAP_CAP));
     bsn_err_log_clear(dev);
-    wr(dev, BSN_REG_IRQ_STATUS, BSN_IRQ_STATUS_DECERR_MASK);
-    wr(dev, BSN_REG_IRQ_ENABLE, enable_irq ? BSN_IRQ_ENABLE_DECERR_MASK : 0u);
+    wr(dev, BSN_REG_IRQ_STATUS, BSN_IRQ_STATUS_DECERR_MASK | BSN_IRQ_QOS_MASK);
+    wr(dev, BSN_REG_IRQ_ENABLE,
+       enable_irq ? (BSN_IRQ_ENABLE_DECERR_MASK | BSN_IRQ_ENABLE_QOS_SAT_MASK |
+                     BSN_IRQ_ENABLE_QOS_URG_MASK) : 0u);
     return 0;
+}
+
+unsigned bsn_num_ini(const struct bsn_dev *dev)
+{
+    return BSN_FIELD(rd(dev, BSN_REG_CFG0), BSN_CFG0_NUM_INI);
+}
+
+/* Polls register ofs until the bits of mask read zero. */
+static int poll_clear(const struct bsn_dev *dev, uint32_t ofs, uint32_t mask, unsigned max_polls)
+{
+    unsigned n;
+
+    for (n = 0; n < max_polls; n++) {
+        if ((rd(dev, ofs) & mask) == 0u) {
+            return BSN_OK;
+        }
+    }
+    return BSN_ERR_TIMEOUT;
+}
+
+int bsn_qos_program(const struct bsn_dev *dev, unsigned ini, const struct bsn_qos_cfg *cfg,
+                    unsigned max_polls)
+{
+    uint32_t ctrl;
+
+    if (ini >= bsn_num_ini(dev)) {
+        return BSN_ERR_ARG;
+    }
+    ctrl = BSN_PUT(cfg->rd_en != 0, BSN_QOS_CTRL_RD_EN) |
+           BSN_PUT(cfg->wr_en != 0, BSN_QOS_CTRL_WR_EN) |
+           BSN_PUT(cfg->rd_ovr_en != 0, BSN_QOS_CTRL_RD_OVR_EN) |
+           BSN_PUT(cfg->wr_ovr_en != 0, BSN_QOS_CTRL_WR_OVR_EN) |
+           BSN_PUT(cfg->rd_ovr_qos, BSN_QOS_CTRL_RD_OVR_QOS) |
+           BSN_PUT(cfg->wr_ovr_qos, BSN_QOS_CTRL_WR_OVR_QOS) |
+           BSN_PUT(cfg->urg_qos, BSN_QOS_CTRL_URG_QOS);
+    /* The whole set goes to the shadow registers first; the commit hands it over as one, and
+     * the regulator applies it at its next quiet point, so no request sees a partial set. */
+    wr(dev, BSN_REG_QOS_CTRL(ini), ctrl);
+    wr(dev, BSN_REG_QOS_RD_RATE(ini), BSN_PUT(cfg->rd_rate, BSN_QOS_RD_RATE_RATE));
+    wr(dev, BSN_REG_QOS_RD_DEPTH(ini), BSN_PUT(cfg->rd_depth, BSN_QOS_RD_DEPTH_DEPTH));
+    wr(dev, BSN_REG_QOS_WR_RATE(ini), BSN_PUT(cfg->wr_rate, BSN_QOS_WR_RATE_RATE));
+    wr(dev, BSN_REG_QOS_WR_DEPTH(ini), BSN_PUT(cfg->wr_depth, BSN_QOS_WR_DEPTH_DEPTH));
+    wr(dev, BSN_REG_QOS_OUTST(ini), BSN_PUT(cfg->rd_max_outst, BSN_QOS_OUTST_RD_MAX) |
+                                         BSN_PUT(cfg->wr_max_outst, BSN_QOS_OUTST_WR_MAX));
+    wr(dev, BSN_REG_QOS_URG(ini), BSN_PUT(cfg->urg_bound, BSN_QOS_URG_BOUND));
+    wr(dev, BSN_REG_QOS_COMMIT(ini), BSN_QOS_COMMIT_COMMIT_MASK);
+    return poll_clear(dev, BSN_REG_QOS_COMMIT(ini), BSN_QOS_COMMIT_PENDING_MASK, max_polls);
+}
+
+int bsn_qos_shadow_read(const struct bsn_dev *dev, unsigned ini, struct bsn_qos_cfg *cfg)
+{
+    uint32_t ctrl;
+    uint32_t outst;
+
+    if (ini >= bsn_num_ini(dev)) {
+        return BSN_ERR_ARG;
+    }
+    ctrl = rd(dev, BSN_REG_QOS_CTRL(ini));
+    outst = rd(dev, BSN_REG_QOS_OUTST(ini));
+    cfg->rd_en = (int)BSN_FIELD(ctrl, BSN_QOS_CTRL_RD_EN);
+    cfg->wr_en = (int)BSN_FIELD(ctrl, BSN_QOS_CTRL_WR_EN);
+    cfg->rd_ovr_en = (int)BSN_FIELD(ctrl, BSN_QOS_CTRL_RD_OVR_EN);
+    cfg->wr_ovr_en = (int)BSN_FIELD(ctrl, BSN_QOS_CTRL_WR_OVR_EN);
+    cfg->rd_ovr_qos = BSN_FIELD(ctrl, BSN_QOS_CTRL_RD_OVR_QOS);
+    cfg->wr_ovr_qos = BSN_FIELD(ctrl, BSN_QOS_CTRL_WR_OVR_QOS);
+    cfg->urg_qos = BSN_FIELD(ctrl, BSN_QOS_CTRL_URG_QOS);
+    cfg->rd_rate = BSN_FIELD(rd(dev, BSN_REG_QOS_RD_RATE(ini)), BSN_QOS_RD_RATE_RATE);
+    cfg->rd_depth = BSN_FIELD(rd(dev, BSN_REG_QOS_RD_DEPTH(ini)), BSN_QOS_RD_DEPTH_DEPTH);
+    cfg->wr_rate = BSN_FIELD(rd(dev, BSN_REG_QOS_WR_RATE(ini)), BSN_QOS_WR_RATE_RATE);
+    cfg->wr_depth = BSN_FIELD(rd(dev, BSN_REG_QOS_WR_DEPTH(ini)), BSN_QOS_WR_DEPTH_DEPTH);
+    cfg->rd_max_outst = BSN_FIELD(outst, BSN_QOS_OUTST_RD_MAX);
+    cfg->wr_max_outst = BSN_FIELD(outst, BSN_QOS_OUTST_WR_MAX);
+    cfg->urg_bound = BSN_FIELD(rd(dev, BSN_REG_QOS_URG(ini)), BSN_QOS_URG_BOUND);
+    return BSN_OK;
+}
+
+int bsn_qos_counters_read(const struct bsn_dev *dev, unsigned ini, struct bsn_qos_counters *cnt)
+{
+    if (ini >= bsn_num_ini(dev)) {
+        return BSN_ERR_ARG;
+    }
+    /* Each register shows the latest snapshot; the four may come from different snapshots. */
+    cnt->rd_bytes = rd(dev, BSN_REG_QOS_RD_BYTES(ini));
+    cnt->wr_bytes = rd(dev, BSN_REG_QOS_WR_BYTES(ini));
+    cnt->rd_stall = rd(dev, BSN_REG_QOS_RD_STALL(ini));
+    cnt->wr_stall = rd(dev, BSN_REG_QOS_WR_STALL(ini));
+    return BSN_OK;
+}
+
+int bsn_qos_counters_clear(const struct bsn_dev *dev, unsigned ini, unsigned max_polls)
+{
+    if (ini >= bsn_num_ini(dev)) {
+        return BSN_ERR_ARG;
+    }
+    wr(dev, BSN_REG_QOS_COMMIT(ini), BSN_QOS_COMMIT_CLEAR_MASK);
+    return poll_clear(dev, BSN_REG_QOS_COMMIT(ini), BSN_QOS_COMMIT_CLEAR_PENDING_MASK,
+                      max_polls);
+}
+
+void bsn_cong_base_set(const struct bsn_dev *dev, unsigned base)
+{
+    wr(dev, BSN_REG_CONG_BASE, BSN_PUT(base, BSN_CONG_BASE_BASE));
+}
+
+int bsn_cong_read(const struct bsn_dev *dev, unsigned node, unsigned port, unsigned *value,
+                  unsigned max_polls)
+{
+    uint32_t cfg0 = rd(dev, BSN_REG_CFG0);
+    unsigned nodes = BSN_FIELD(cfg0, BSN_CFG0_MESH_X) * BSN_FIELD(cfg0, BSN_CFG0_MESH_Y);
+    unsigned n;
+
+    if (node >= nodes || port >= BSN_NUM_PORTS) {
+        return BSN_ERR_ARG;
+    }
+    wr(dev, BSN_REG_CONG_SEL, BSN_PUT(node, BSN_CONG_SEL_NODE) | BSN_PUT(port, BSN_CONG_SEL_PORT));
+    /* The selection crosses to noc_clk and the value returns as a snapshot: wait for one that
+     * was taken with this selection. */
+    for (n = 0; n < max_polls; n++) {
+        uint32_t v = rd(dev, BSN_REG_CONG_VALUE);
+
+        if (BSN_FIELD(v, BSN_CONG_VALUE_SEL_NODE) == node &&
+            BSN_FIELD(v, BSN_CONG_VALUE_SEL_PORT) == port) {
+            *value = BSN_FIELD(v, BSN_CONG_VALUE_VALUE);
+            return BSN_OK;
+        }
+    }
+    return BSN_ERR_TIMEOUT;
 }
 
 void bsn_err_log_read(const struct bsn_dev *dev, struct bsn_err_log *log)
@@ -48,10 +185,36 @@ void bsn_err_log_clear(const struct bsn_dev *dev)
     wr(dev, BSN_REG_ERR_STATUS, BSN_ERR_STATUS_VALID_MASK);
 }
 
-uint32_t bsn_irq_service(const struct bsn_dev *dev, struct bsn_err_log *log)
+uint32_t bsn_irq_service(const struct bsn_dev *dev, struct bsn_err_log *log,
+                         struct bsn_qos_events *qos)
 {
     uint32_t status = rd(dev, BSN_REG_IRQ_STATUS);
     uint32_t seen = status;
+
+    if (qos != NULL) {
+        qos->sat = 0u;
+        qos->urg = 0u;
+    }
+    /* Regulator events: clear the summary bits before the per-regulator bits. An event that
+     * arrives in between sets both again, so it is either served by the scan below or raises the
+     * interrupt once more; clearing in the other order could lose it. */
+    if (status & BSN_IRQ_QOS_MASK) {
+        unsigned n = bsn_num_ini(dev);
+        unsigned i;
+
+        wr(dev, BSN_REG_IRQ_STATUS, status & BSN_IRQ_QOS_MASK);
+        for (i = 0; i < n; i++) {
+            uint32_t qs = rd(dev, BSN_REG_QOS_STATUS(i)) & BSN_QOS_STATUS_MASK;
+
+            if (qs != 0u) {
+                wr(dev, BSN_REG_QOS_STATUS(i), qs);
+            }
+            if (qos != NULL) {
+                qos->sat |= (uint32_t)BSN_FIELD(qs, BSN_QOS_STATUS_SAT) << i;
+                qos->urg |= (uint32_t)BSN_FIELD(qs, BSN_QOS_STATUS_URG) << i;
+            }
+        }
+    }
 
     /* Read and clear the log, then clear the status. An error that reaches the log after the
      * log clear and before the status clear would have its status bit cleared with the old one:

@@ -1,7 +1,9 @@
 /*
- * Basalt-NoC register driver: initialization, decode-error log access and interrupt service.
+ * Basalt-NoC register driver: initialization, decode-error log access, QoS regulator
+ * programming and counters, congestion base and read-out, and interrupt service.
  * The caller supplies the base address of the register block (APB window, 4 KB) and, through
- * bsn_dev, the 32-bit read and write accessors of its platform.
+ * bsn_dev, the 32-bit read and write accessors of its platform. Functions that wait for the
+ * hardware poll a register at most max_polls times and never block beyond that.
  */
 #ifndef BSN_DRIVER_H
 #define BSN_DRIVER_H
@@ -25,16 +27,77 @@ struct bsn_err_log {
     unsigned id;       /* its AXI ID */
 };
 
-/* Checks the identification register, sets the low-class cap, clears the error log and sets the
- * interrupt enable; returns 0, or -1 if the block does not answer as Basalt-NoC. */
+/* One regulator's setting set (QOS_CTRL, QOS_RD_RATE ... QOS_URG). All zero: disabled. */
+struct bsn_qos_cfg {
+    int rd_en;             /* read token bucket on */
+    int wr_en;             /* write token bucket on */
+    unsigned rd_rate;      /* bytes per agent_clk cycle, 8.8 fixed point (256 = 1 byte) */
+    unsigned wr_rate;
+    unsigned rd_depth;     /* bucket depth, bytes */
+    unsigned wr_depth;
+    unsigned rd_max_outst; /* outstanding reads, 0: no limit */
+    unsigned wr_max_outst;
+    int rd_ovr_en;         /* replace ARQOS by rd_ovr_qos */
+    int wr_ovr_en;         /* replace AWQOS by wr_ovr_qos */
+    unsigned rd_ovr_qos;
+    unsigned wr_ovr_qos;
+    unsigned urg_bound;    /* agent cycles held before escalation, 0: off */
+    unsigned urg_qos;      /* AxQOS of an escalated request */
+};
+
+/* One regulator's counters (latest snapshot, saturating at 0xffffffff). */
+struct bsn_qos_counters {
+    uint32_t rd_bytes;
+    uint32_t wr_bytes;
+    uint32_t rd_stall;
+    uint32_t wr_stall;
+};
+
+/* Events found by bsn_irq_service: one bit per initiator index. */
+struct bsn_qos_events {
+    uint32_t sat;  /* QOS_STATUS.SAT was set */
+    uint32_t urg;  /* QOS_STATUS.URG was set */
+};
+
+/* Return values of the functions that wait for the hardware. */
+#define BSN_OK 0
+#define BSN_ERR_ARG (-1)      /* no such initiator, node or port */
+#define BSN_ERR_TIMEOUT (-2)  /* still pending after max_polls reads */
+
+/* Checks the identification register, sets the low-class cap, clears the error log and every
+ * interrupt status bit and, when enable_irq is non-zero, enables the decode-error and both
+ * regulator interrupts; returns 0, or -1 if the block does not answer as Basalt-NoC. */
 int bsn_init(const struct bsn_dev *dev, unsigned lo_cap, int enable_irq);
+/* Number of initiators (CFG0.NUM_INI), the regulator indices 0 .. n-1. */
+unsigned bsn_num_ini(const struct bsn_dev *dev);
+
+/* Writes the whole setting set of regulator ini to its shadow registers, commits it and polls
+ * QOS_COMMIT.PENDING until the regulator has applied it at a quiet point. */
+int bsn_qos_program(const struct bsn_dev *dev, unsigned ini, const struct bsn_qos_cfg *cfg,
+                    unsigned max_polls);
+/* Reads back the shadow setting set of regulator ini. */
+int bsn_qos_shadow_read(const struct bsn_dev *dev, unsigned ini, struct bsn_qos_cfg *cfg);
+/* Reads the counters of regulator ini. */
+int bsn_qos_counters_read(const struct bsn_dev *dev, unsigned ini, struct bsn_qos_counters *cnt);
+/* Clears the counters and the saturation flag of regulator ini and polls
+ * QOS_COMMIT.CLEAR_PENDING until the clear is applied. */
+int bsn_qos_counters_clear(const struct bsn_dev *dev, unsigned ini, unsigned max_polls);
+
+/* Sets the congestion base of every router's congestion monitor. */
+void bsn_cong_base_set(const struct bsn_dev *dev, unsigned base);
+/* Selects output port port (0 L, 1 N, 2 E, 3 S, 4 W) of router node (y * MESH_X + x) and polls
+ * CONG_VALUE until it shows a value taken with that selection; *value receives it. */
+int bsn_cong_read(const struct bsn_dev *dev, unsigned node, unsigned port, unsigned *value,
+                  unsigned max_polls);
 /* Reads the decode-error log. */
 void bsn_err_log_read(const struct bsn_dev *dev, struct bsn_err_log *log);
 /* Clears the decode-error log so that the next error is logged. */
 void bsn_err_log_clear(const struct bsn_dev *dev);
 /* Interrupt service: reads and clears the log and the interrupt status, again while a new error
- * has reached the log meanwhile (log holds the last one read); returns the status bits that were
- * set on entry. */
-uint32_t bsn_irq_service(const struct bsn_dev *dev, struct bsn_err_log *log);
+ * has reached the log meanwhile (log holds the last one read); for the regulator sources, clears
+ * their status bits and every regulator's QOS_STATUS, reporting which regulators had SAT or URG
+ * set in *qos (may be NULL). Returns the IRQ_STATUS bits that were set on entry. */
+uint32_t bsn_irq_service(const struct bsn_dev *dev, struct bsn_err_log *log,
+                         struct bsn_qos_events *qos);
 
 #endif /* BSN_DRIVER_H */
