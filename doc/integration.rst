@@ -84,3 +84,46 @@ TGT_HI_RESERVED, SA_AGE_BOUND, NUM_REGIONS, NUM_AGENT_CLKS``, the node table ``N
 (per node: NI kind, agent AXI width, synchronous or not, initiator or target index), the index maps
 ``INI_NODES, TGT_NODES, MEM_NODES, AGENT_CLK_IDX`` and the address map ``REGION_TABLE``. ``bsn_noc``
 takes all of them as parameters and checks them at elaboration (``bsn_cfg_check``).
+
+QoS regulators
+--------------
+
+Placement. ``bsn_noc`` puts one ``bsn_qos_regulator`` on every initiator port, between the flat
+port (``bsn_ini_port_map``, the agent's own AXI width) and the width and clock adapter
+(``bsn_axi_adapter``). The regulator runs on the initiator's side clock and reset: its
+``agent_clk`` entry for an asynchronous port, ``noc_clk`` for a synchronous one; its register
+side runs on ``apb_clk``. Each regulator connects to its block of the register block through one
+``bsn_qos_cfg_if`` (``qos_cfg[i]``, index = initiator index), which carries the setting set, the
+commit and clear handshakes and the status snapshots; the regulator does the crossings. The
+regulators reset to the all-zero set, which admits every request with no added cycle, so a
+system that never programs them sees the fabric unchanged. No port of the tops is added.
+
+Register use. Regulator ``i`` has its block at ``0x100 + 0x40 * i`` (registers document, QoS
+regulators); the blocks of absent initiators return PSLVERR. The setting registers are shadow
+registers: writing them has no effect on traffic until a commit. Counters and status are
+snapshots a few cycles of each clock old.
+
+Programming sequence (what ``bsn_qos_program`` does):
+
+1. Read ``QOS_COMMIT`` of the regulator; if ``PENDING`` is 1, wait until it reads 0 (an earlier
+   commit is not yet applied).
+2. Write the whole set: ``QOS_CTRL``, ``QOS_RD_RATE``, ``QOS_RD_DEPTH``, ``QOS_WR_RATE``,
+   ``QOS_WR_DEPTH``, ``QOS_OUTST``, ``QOS_URG``. A rate is in bytes per cycle of the regulator's
+   own clock (8.8 fixed point): for a share ``b`` bytes per second at clock ``f``, ``RATE =
+   round(256 * b / f)``. The depth is the most bytes the direction admits at once after an idle
+   period; a request larger than the depth waits for a full bucket and then drives the tokens
+   negative (regulator document, Token bucket).
+3. Write ``QOS_COMMIT.COMMIT`` = 1. The regulator stops admitting new requests, applies the set
+   at its next quiet point (no write burst in progress, no address handshake), fills the buckets
+   and resumes; no request is evaluated partly under each set.
+4. Poll ``QOS_COMMIT`` until ``PENDING`` reads 0; ``EPOCH`` then shows the applied count.
+
+To measure, write ``QOS_COMMIT.CLEAR`` = 1, wait until ``CLEAR_PENDING`` reads 0, run the
+traffic, then read ``QOS_RD_BYTES`` .. ``QOS_WR_STALL``. ``QOS_STATUS`` and ``IRQ_STATUS``
+bits 1 (``QOS_SAT``) and 2 (``QOS_URG``) report counter saturation and urgency escalations;
+enable them in ``IRQ_ENABLE`` to raise ``irq``.
+
+Congestion base. ``CONG_BASE`` (reset 4, the zero-load flit-to-credit interval of a link) is the
+value every router's congestion monitor subtracts from its average; ``CONG_SEL`` and
+``CONG_VALUE`` read one router output port's current congestion value. Both act on noc_clk after
+the control bundle crossing; the routers' use of the value is described in the router document.

@@ -7,8 +7,13 @@ high in the access phase). An access to an offset that is not in the table retur
 has no effect. PSTRB selects the bytes that a write changes; PPROT is accepted and not checked.
 
 The map has one source, ``sw/bsn_regs.tsv``; ``sw/gen_regs.py`` generates from it the RTL package
-``rtl/regs/bsn_regs_pkg.sv``, the C header ``sw/bsn_regs.h`` and the table below, and
-``make lint`` (``regs-check``) fails if any of them is stale.
+``rtl/regs/bsn_regs_pkg.sv``, the C header ``sw/bsn_regs.h`` and the tables below, and
+``make lint`` (``regs-check``) fails if any of them is stale. The per-initiator regulator block
+is a register array in the description (an ``arr`` line with name prefix, base, stride and a
+maximum of 16 blocks): the package gives ``REG_QOS_BASE``, ``REG_QOS_STRIDE``, ``REG_QOS_MAX``
+and offsets relative to the block, the header macros that take the index
+(``BSN_REG_QOS_CTRL(i)``), and the table lists the array once. A field may carry its own access
+(``WO`` or ``RO``), so that the write actions and the read state of ``QOS_COMMIT`` share bits.
 
 .. include:: registers_table.rst
 
@@ -83,6 +88,41 @@ Offset  Register          Access  Fields
   snapshot did not; ``QOS_STATUS.URG`` when a snapshot shows more escalation events than the
   previous one. Writing 1 clears a bit; a set in the same cycle wins.
 
+Register block implementation of the regulator registers
+---------------------------------------------------------
+
+``bsn_regblock`` has one ``bsn_qos_regs`` per present initiator (``rtl/regs``); the regulator
+itself does its own crossings (``bsn_qos_cfg_if``, regulator document).
+
+* Shadow and send registers. Each block keeps the shadow set (what the setting registers read
+  back) and a send register that drives ``cfg`` of the interface. A commit copies the shadow set
+  into the send register and raises ``commit_valid`` until ``commit_ready``; ``cfg`` changes only
+  at the next commit, so it is stable while ``commit_valid`` is high and a shadow write is never
+  held, lost or seen by a commit in flight.
+* One commit at a time. The send register is loaded and ``commit_valid`` raised only when every
+  commit handed over before has been applied (``snap.commit_epoch`` equals the commits handed
+  over, a ``QOS_EPOCH_W``-bit wrapping count). The regulator therefore never holds two commits at
+  once, and each handed-over commit counts exactly one application. A ``COMMIT`` written while an
+  earlier one is pending waits and is then sent with the shadow set as it is at that time;
+  several such writes merge into one. ``PENDING`` reads 1 from the ``COMMIT`` write until the
+  regulator's snapshot shows that set applied. Software that writes a new set therefore waits
+  for ``PENDING`` to clear first (the driver does).
+* ``CLEAR`` raises ``clear_valid`` until ``clear_ready``; one more ``CLEAR`` written meanwhile is
+  queued and handed over after it. ``CLEAR_PENDING`` reads 1 until a snapshot's
+  ``clear_epoch`` equals the clears handed over. The ``CLEAR`` write sets the visible counters
+  and ``QOS_STATUS.SAT`` to zero at once; snapshots taken before the clear was applied (their
+  ``clear_epoch`` differs, or the clear is not yet handed over) are dropped.
+* ``QOS_STATUS.SAT`` and ``URG`` are set from accepted snapshots (a saturation flag not in the
+  previous accepted snapshot; an escalation count different from the previous one), and each
+  such event also sets ``IRQ_STATUS.QOS_SAT`` or ``QOS_URG`` (the OR over all regulators).
+* Congestion. ``CONG_BASE`` and ``CONG_SEL`` travel with the target cap and the log clear in the
+  control bundle to noc_clk. There ``bsn_cong_readout`` registers the selected port's value
+  (a multiplexer indexed by the selection, zero outside the mesh) together with the selection,
+  and sends both back to back to apb_clk through its own handshake bundle synchronizer.
+* The commit and clear handshakes carry assertions in the bound checker ``bsn_qos_regs_chk``
+  (valid held until ready, ``cfg`` stable while ``commit_valid`` waits, no write lost, one
+  commit at a time), bound by ``dv/assert/bsn_regs_chk.f``.
+
 Interrupt
 ---------
 
@@ -94,10 +134,27 @@ status bit is set by its event, cleared by writing 1, and ``irq`` is high while
 Software
 --------
 
-``sw/bsn_regs.h`` (generated) gives offsets, shifts and masks; ``sw/bsn_driver.c`` is a small
-driver: ``bsn_init`` (identification check, low-class cap, log clear, interrupt enable),
-``bsn_err_log_read``, ``bsn_err_log_clear`` and ``bsn_irq_service``. ``make lint`` compiles it as
-C99 with warnings as errors; it is not run against the RTL.
+``sw/bsn_regs.h`` (generated) gives offsets, shifts and masks, and index macros for the regulator
+blocks; ``sw/bsn_driver.c`` is a small driver:
+
+* ``bsn_init``: identification check, low-class cap, log clear, every interrupt status bit
+  cleared, and (on request) the decode-error and both regulator interrupts enabled;
+  ``bsn_num_ini`` reads ``CFG0.NUM_INI``.
+* ``bsn_qos_program``: writes a whole setting set (``QOS_CTRL`` to ``QOS_URG``), writes
+  ``COMMIT`` and polls ``PENDING`` until the regulator has applied it; ``bsn_qos_shadow_read``
+  reads the shadow set back.
+* ``bsn_qos_counters_read`` and ``bsn_qos_counters_clear`` (writes ``CLEAR``, polls
+  ``CLEAR_PENDING``).
+* ``bsn_cong_base_set`` and ``bsn_cong_read`` (writes ``CONG_SEL``, polls ``CONG_VALUE`` until
+  its ``SEL_NODE`` and ``SEL_PORT`` show the selection).
+* ``bsn_err_log_read``, ``bsn_err_log_clear`` and ``bsn_irq_service``, which serves the decode
+  error as before and, for ``QOS_SAT`` and ``QOS_URG``, clears those ``IRQ_STATUS`` bits first and
+  then every regulator's ``QOS_STATUS`` bits that it finds set, reporting them per initiator (an
+  event between the two writes sets both again and is not lost).
+
+Every poll stops after a caller-given number of reads and returns ``BSN_ERR_TIMEOUT``; an index
+beyond ``NUM_INI`` (or a node or port outside the mesh) returns ``BSN_ERR_ARG``. ``make lint``
+compiles the driver as C99 with warnings as errors; it is not run against the RTL.
 
 Synthesis results (make synth)
 ------------------------------
