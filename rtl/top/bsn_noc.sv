@@ -195,13 +195,6 @@ module bsn_noc
   // ---------------------------------------------------------------------------------------------
   bsn_link_if #(.FLIT_W(FLIT_W)) ni_to_mesh[NUM_NODES] ();
   bsn_link_if #(.FLIT_W(FLIT_W)) mesh_to_ni[NUM_NODES] ();
-  cong_t                                cong_base;
-  cong_t [NUM_NODES-1:0][NUM_PORTS-1:0] cong_value;
-
-  // Congestion base at its reset value; the register block's CONG_BASE and CONG_VALUE connect here.
-  assign cong_base = cong_t'(CONG_BASE_RESET);
-  logic unused_cong_value;
-  assign unused_cong_value = ^cong_value;
 
   // Congestion base from the register block to every router, and every router output port's
   // congestion value back to the register block's read-out (noc_clk domain).
@@ -222,11 +215,6 @@ module bsn_noc
       .local_in  (ni_to_mesh),
       .local_out (mesh_to_ni)
   );
-
-  // The mesh has no congestion ports yet: the read-out sees zero and the base is not used.
-  assign cong_value = '0;
-  logic unused_cong_base;
-  assign unused_cong_base = ^cong_base;
 
   // ---------------------------------------------------------------------------------------------
   // Network interfaces, one per node
