@@ -159,33 +159,38 @@ compiles the driver as C99 with warnings as errors; it is not run against the RT
 Synthesis results (make synth)
 ------------------------------
 
-Run: ``make synth`` (``syn/synth.sh``, unit ``regblock``). ``bsn_regblock`` at server-mesh
+Run: ``make synth`` (``syn/synth.sh``, unit ``regblock``), with the regulator registers and the
+congestion read-out of this map. ``bsn_regblock`` at server-mesh
 parameters (12 initiators, 4 targets, 4 x 4 mesh, 128-bit flits, configuration identifier 0), APB4
 with 12-bit addresses and 32-bit data, in the flat-port wrapper
 ``syn/regblock/bsn_regblock_synth_top.sv``. The OpenROAD flow's synthesis step for ASAP7 (Yosys,
 slang front end, mapping to the RVT cells with a delay target of 1.6 ns), then OpenSTA at the
 slow corner (SS liberty, 0.63 V, 100 C) with ``syn/regblock/bsn_regblock.sdc``: ``apb_clk`` 10 ns
-(100 MHz) on the APB ports and ``irq``, ``noc_clk`` 1.6 ns (625 MHz) on the decode-error inputs
-and ``tgt_lo_cap``, input and output delays of 20 percent of the period of each port's clock,
+(100 MHz) on the APB ports, the flattened ports of the twelve regulator interfaces and ``irq``,
+``noc_clk`` 1.6 ns (625 MHz) on the decode-error inputs, ``tgt_lo_cap``, ``cong_base`` and the
+80 congestion values, input and output delays of 20 percent of the period of each port's clock,
 both reset inputs excluded (before placement each is one unbuffered net). The two clocks are
-asynchronous clock groups in the SDC: every path between them runs through the two handshake
-bundle synchronizers (request and acknowledge into two-flop synchronizers, the word held stable
-in its source register into its destination register). ``syn/sta.tcl`` then times those crossing
+asynchronous clock groups in the SDC: every path between them runs through the three handshake
+bundle synchronizers (error log and congestion snapshots, control word; request and
+acknowledge into two-flop synchronizers, the word held stable in its source register into its
+destination register). ``syn/sta.tcl`` then times those crossing
 paths on their own against a maximum delay of one ``noc_clk`` period (1.6 ns).
 
 ===================================  ===========================================================
 Figure                               Result
 ===================================  ===========================================================
-cells                                5,330
-cell area                            790.1 um2, of which 52 percent in flops
-worst setup slack, ``noc_clk``       +899.3 ps, 13 cells: from an event-valid register of the
+cells                                31,594
+cell area                            4,466.7 um2, of which 48 percent in flops (5,897 flops:
+                                     per regulator the shadow and send sets and the four
+                                     counters, most of the rest)
+worst setup slack, ``noc_clk``       +836.1 ps, 14 cells: from an event-valid register of the
                                      error log (``u_err_log.ev_valid_q``) to its saturating
                                      error count (``u_err_log.snap_count``)
-worst setup slack, ``apb_clk``       +5588.3 ps, 11 cells: from input ``paddr`` through the read
+worst setup slack, ``apb_clk``       +5365.5 ps, 13 cells: from input ``paddr`` through the read
                                      multiplexer to output ``prdata`` (zero-wait read, within
                                      the access phase)
-crossing ``noc_clk`` to ``apb_clk``  +1422.0 ps against 1.6 ns, 2 cells: snapshot word, source
-                                     register to destination register
+crossing ``noc_clk`` to ``apb_clk``  +1421.8 ps against 1.6 ns, 2 cells: congestion snapshot
+                                     word, source register to destination register
 crossing ``apb_clk`` to ``noc_clk``  +1421.8 ps against 1.6 ns, 2 cells: control word, source
                                      register to destination register
 ===================================  ===========================================================

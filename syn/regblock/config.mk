@@ -1,5 +1,6 @@
 # OpenROAD flow settings for the synthesis of the register block (bsn_regblock) at server-mesh
-# parameters: APB4 on apb_clk, error log and low-class cap on noc_clk. syn/synth.sh passes REPO
+# parameters: APB4 and the QoS regulator ports on apb_clk; error log, low-class cap, congestion
+# base and congestion values on noc_clk. syn/synth.sh passes REPO
 # (the repository root) and VERILOG_FILES (files.f expanded).
 export PLATFORM            = asap7
 export DESIGN_NAME         = bsn_regblock_synth_top
