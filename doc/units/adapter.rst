@@ -62,7 +62,8 @@ Both ratios ``AGENT_W / NI_W`` and ``NI_W / AGENT_W`` are powers of two; every c
 the listed widths is legal. Elaboration fails on other widths, on ``FIFO_DEPTH`` that is not a
 power of two or is below 4, and when the widths of the connected interfaces differ from
 ``AGENT_W``, ``NI_W``, ``ID_W`` or ``bsn_pkg::ADDR_W``. The response trackers have
-``TRK_ENTRIES`` = 8 entries (a local parameter of the adapter).
+``TRK_ENTRIES`` entries, a local parameter of the adapter computed from the crossing (section
+"Response tracker size"): 19 with ``SYNC = 0``, 7 with ``SYNC = 1``.
 
 Shipped uses:
 
@@ -199,7 +200,7 @@ Responses of different IDs may return in any order, and R beats of different IDs
 beat by beat. The conversion state of a response (beat address, beat count, partly merged data
 and response) is therefore held per outstanding request in a response tracker
 (``bsn_axi_resp_trk``): upsizer R, downsizer R and downsizer B each have one with
-``TRK_ENTRIES`` = 8 entries. An entry is allocated when the converter accepts the AR or AW and
+``TRK_ENTRIES`` entries. An entry is allocated when the converter accepts the AR or AW and
 freed with the last agent beat or the merged B. Entries of one ID are linked in issue order; a
 response beat is matched by its ID to the oldest entry of that ID. A full tracker stalls AR (or
 AW); nothing else depends on it. The downsizer R tracker keeps ``AGENT_W - NI_W`` bits of partly
@@ -224,6 +225,47 @@ upsizer's B channel, which passes as wires, is the exception.
 A downsizer converts on ``agent_clk``: it issues at most one NI beat per ``agent_clk`` cycle.
 With ``SYNC = 1`` (the shipped use) that is one NI beat per cycle; an asynchronous downsizer
 with a slower ``agent_clk`` cannot fill the NI port.
+
+Response tracker size
+~~~~~~~~~~~~~~~~~~~~~
+
+A tracker entry is held from the converter's AR (or AW) handshake to the last agent R beat (or
+the merged B), so single-beat requests issued one per cycle need as many entries as that round
+trip has cycles; with fewer, the tracker fills and stalls AR. The adapter computes
+``TRK_ENTRIES`` at elaboration as that round trip counted in cycles of the slower clock (a cycle
+of either clock is at most that long, so the count bounds the round trip at any clock ratio):
+
+==================  =====  ===============================================================
+Term                Value  Cycles
+==================  =====  ===============================================================
+``TrkConvCycles``   5      converter request output register, response input and output
+                           registers, the second NI beat a downsizer merges, and the cycle
+                           in which the registered full flag sees a freed entry
+``XingCycles``      6      per crossing FIFO, ``SYNC = 0`` only (two: request and
+                           response): the write cycle, ``SYNC_STAGES`` = 2 synchronizer
+                           cycles, the registered empty flag, the output register and one
+                           cycle of sampling uncertainty
+``NiRespCycles``    2      the NI side's fastest response: a registered ready, then a
+                           registered valid
+==================  =====  ===============================================================
+
+``TRK_ENTRIES = TrkConvCycles + 2 * XingCycles + NiRespCycles`` = 19 with ``SYNC = 0`` and
+``TrkConvCycles + NiRespCycles`` = 7 with ``SYNC = 1``. The bound covers the adapter's own round
+trip and the fastest NI; a longer NI-side latency (the network, a busy target) adds its cycles
+to the round trip, and single-beat reads then run at ``TRK_ENTRIES`` per round trip. The other
+FIFOs on the path do not bound the rate of single beats: the crossing FIFOs sustain one entry
+per cycle of the slower clock at ``FIFO_DEPTH`` = 8 (section "Clock crossing"), and the W
+conversion FIFO of four entries is freed by the W beat, one or two cycles after its AW.
+
+Measured with the unit throughput test run by hand with single beats
+(``build/<build>/sim +test=throughput +fixed_len=0 +n_txn=3000 +max_outstanding=64``, seed 1,
+``+write_pct=0`` for reads only and ``+write_pct=100`` for writes only; ``MEASURE
+adapter_r_rate`` and ``adapter_w_rate``, agent beats per ``agent_clk`` cycle): 64 to 128
+asynchronous 1.000 R and 1.000 W (0.679 R with the former 8 entries), 32 to 64 asynchronous 1.000
+and 1.000, 128 to 128 asynchronous 1.000 and 1.000, 128 to 64 synchronous 0.500 and 0.500 (the
+bound of a full-width beat that becomes two NI beats). Reads and writes mixed in one run are
+limited below one by the test's generator (at most two new bursts per cycle, address conflicts
+redrawn), not by the adapter. ``make test LIST=adapter`` (all five builds): 45 passed, 0 failed.
 
 Latency of the converter (``agent_clk`` cycles, zero load):
 

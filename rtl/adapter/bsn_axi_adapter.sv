@@ -28,8 +28,25 @@ module bsn_axi_adapter #(
           bsn_axi_if.mgr ni          // DATA_W = NI_W
 );
 
-  // Outstanding requests per response tracker of a converter.
-  localparam int unsigned TrkEntries = 8;
+  // Synchronizer stages of every crossing FIFO.
+  localparam int unsigned SyncStages = 2;
+
+  // Response tracker entries. An entry is held from the request handshake at the converter to
+  // the last response beat toward the agent, so single-beat requests at one per cycle need as
+  // many entries as that round trip has cycles. It is counted in cycles of the slower clock
+  // (a cycle of either clock is at most that long, so the count bounds the round trip at any
+  // clock ratio):
+  //   TrkConvCycles: the converter's request output register, its response input and output
+  //   registers, the second NI beat that a downsizer merges, and the cycle in which the
+  //   registered full flag sees a freed entry;
+  //   XingCycles, per crossing (request FIFO and response FIFO, SYNC = 0 only): the write
+  //   cycle, SYNC_STAGES pointer synchronizer cycles, the registered empty flag, the output
+  //   register and one cycle of sampling uncertainty;
+  //   NiRespCycles: the NI side's fastest response, a registered ready and a registered valid.
+  localparam int unsigned TrkConvCycles = 5;
+  localparam int unsigned XingCycles = SyncStages + 4;
+  localparam int unsigned NiRespCycles = 2;
+  localparam int unsigned TrkEntries = TrkConvCycles + (SYNC ? 0 : 2 * XingCycles) + NiRespCycles;
 
   if (!(AGENT_W inside {32, 64, 128})) begin : g_bad_agent_w
     $error("bsn_axi_adapter: AGENT_W must be 32, 64 or 128");
@@ -123,10 +140,11 @@ module bsn_axi_adapter #(
   end
 
   bsn_axi_cdc #(
-      .DATA_W    (NI_W),
-      .ID_W      (ID_W),
-      .SYNC      (SYNC),
-      .FIFO_DEPTH(FIFO_DEPTH)
+      .DATA_W     (NI_W),
+      .ID_W       (ID_W),
+      .SYNC       (SYNC),
+      .FIFO_DEPTH (FIFO_DEPTH),
+      .SYNC_STAGES(SyncStages)
   ) u_cdc (
       .agent_clk(agent_clk),
       .agent_rst(agent_rst),

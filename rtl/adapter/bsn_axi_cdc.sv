@@ -1,21 +1,22 @@
 // AXI clock crossing: the five channels of one AXI4 port from agent_clk to noc_clk.
 //
 // Function: SYNC = 0: one gray-pointer asynchronous FIFO (bsn_async_fifo, FIFO_DEPTH entries,
-// two synchronizer stages) per channel, each entry the whole payload of its channel; AW, W and
+// SYNC_STAGES synchronizer stages) per channel, each entry the whole payload of its channel; AW, W and
 // AR are written on agent_clk and read on noc_clk, B and R the other way. SYNC = 1: the two
 // clocks are one, and every signal passes as a wire.
-// Latency: SYNC = 0: up to one write-clock cycle plus four read-clock cycles per channel;
-// SYNC = 1: none. Full rate on the slower clock with FIFO_DEPTH = 8 at any clock ratio (the
-// pointer round trip is at most four cycles of each clock).
+// Latency: SYNC = 0: up to one write-clock cycle plus SYNC_STAGES + 2 read-clock cycles per
+// channel; SYNC = 1: none. Full rate on the slower clock with FIFO_DEPTH = 8 at any clock ratio
+// (with SYNC_STAGES = 2 the pointer round trip is at most four cycles of each clock).
 // Handshakes: valid/ready on both sides; with SYNC = 0 every ready and valid is a flop output
 // of its FIFO. Channels are independent: no channel waits for another.
 // Reset: SYNC = 0 needs agent_rst and noc_rst asserted together (each synchronous to its
 // clock) for at least four cycles of the slower clock.
 module bsn_axi_cdc #(
-    parameter int unsigned DATA_W     = 128,
-    parameter int unsigned ID_W       = 8,
-    parameter bit          SYNC       = 1'b0,
-    parameter int unsigned FIFO_DEPTH = 8
+    parameter int unsigned DATA_W      = 128,
+    parameter int unsigned ID_W        = 8,
+    parameter bit          SYNC        = 1'b0,
+    parameter int unsigned FIFO_DEPTH  = 8,
+    parameter int unsigned SYNC_STAGES = 2
 ) (
     // Agent side
     input logic          agent_clk,
@@ -29,7 +30,7 @@ module bsn_axi_cdc #(
   import bsn_pkg::*;
 
   localparam int unsigned StrbW = DATA_W / 8;
-  localparam int unsigned SyncStages = 2;
+  localparam int unsigned SyncStages = SYNC_STAGES;
 
   typedef struct packed {
     logic [ID_W-1:0] id;
