@@ -257,15 +257,15 @@ FIFOs on the path do not bound the rate of single beats: the crossing FIFOs sust
 per cycle of the slower clock at ``FIFO_DEPTH`` = 8 (section "Clock crossing"), and the W
 conversion FIFO of four entries is freed by the W beat, one or two cycles after its AW.
 
-Measured with the unit throughput test run by hand with single beats
-(``build/<build>/sim +test=throughput +fixed_len=0 +n_txn=3000 +max_outstanding=64``, seed 1,
-``+write_pct=0`` for reads only and ``+write_pct=100`` for writes only; ``MEASURE
-adapter_r_rate`` and ``adapter_w_rate``, agent beats per ``agent_clk`` cycle): 64 to 128
-asynchronous 1.000 R and 1.000 W (0.679 R with the former 8 entries), 32 to 64 asynchronous 1.000
-and 1.000, 128 to 128 asynchronous 1.000 and 1.000, 128 to 64 synchronous 0.500 and 0.500 (the
-bound of a full-width beat that becomes two NI beats). Reads and writes mixed in one run are
-limited below one by the test's generator (at most two new bursts per cycle, address conflicts
-redrawn), not by the adapter. ``make test LIST=adapter`` (all five builds): 45 passed, 0 failed.
+Measured with the unit throughput test run by hand with single beats (``build/<build>/sim
++test=throughput +fixed_len=0 +n_txn=3000 +max_outstanding=64``, seed 1, ``+write_pct=0`` for reads
+only and ``+write_pct=100`` for writes only; ``MEASURE adapter_r_rate`` and ``adapter_w_rate``,
+agent beats per ``agent_clk`` cycle): 64 to 128 asynchronous 1.000 R and 1.000 W, 32 to 64
+asynchronous 1.000 and 1.000, 128 to 128 asynchronous 1.000 and 1.000, 128 to 64 synchronous 0.500
+and 0.500 (the bound of a full-width beat that becomes two NI beats). Reads and writes mixed in one
+run are limited below one by the test's generator (at most two new bursts per cycle, address
+conflicts redrawn), not by the adapter. ``make test LIST=adapter`` (all five builds): 45 passed, 0
+failed.
 
 Latency of the converter (``agent_clk`` cycles, zero load):
 
@@ -366,7 +366,8 @@ Five one-line faults planted by hand in the converters and the tracker were each
 Synthesis results (make synth)
 ------------------------------
 
-Run: ``make synth`` (``syn/synth.sh``, units ``adapter_128`` and ``adapter_64``). The two
+Run: ``make synth`` (``syn/synth.sh``, units ``adapter_128`` and ``adapter_64``), with the
+response trackers sized from the round trip (19 entries in the upsizer of ``adapter_64``). The two
 server-mesh forms of ``bsn_axi_adapter``, both asynchronous (``SYNC`` = 0), NI side 128 bits,
 ``ID_W`` 8 (``AXI_ID_W``), ``FIFO_DEPTH`` 8: the agent side at 128 bits (no width conversion) and
 at 64 bits (upsizer on ``agent_clk``), in one flat-port wrapper
@@ -385,17 +386,17 @@ delay of one ``noc_clk`` period (1.6 ns), the bound that ``bsn_async_fifo`` asks
 ==================================  ==========================  ==========================
 Figure                              128 to 128 (adapter_128)    64 to 128 (adapter_64)
 ==================================  ==========================  ==========================
-cells                               20,521                      27,057
-cell area (um2)                     2,911.8, 52 percent flops   4,008.7, 52 percent flops
-worst setup slack, ``noc_clk``      +997.9 ps, 6 cells: from    +928.0 ps, 10 cells: from
-                                    input ``ni_rvalid`` to the  input ``ni_awready`` to the
-                                    R FIFO's write gray         AW FIFO's empty flag
+cells                               20,521                      29,625
+cell area (um2)                     2,911.8, 52 percent flops   4,375.4, 52 percent flops
+worst setup slack, ``noc_clk``      +997.9 ps, 6 cells: from    +912.8 ps, 7 cells: from
+                                    input ``ni_rvalid`` to the  input ``ni_rvalid`` to the
+                                    R FIFO's write gray         R FIFO's full flag
                                     pointer
-worst setup slack, ``agent_clk``    +1707.0 ps, 7 cells: from   +1485.0 ps, 12 cells: from
-                                    input ``agent_rready`` to   input ``agent_awsize`` to
-                                    the R FIFO's output         the upsizer's AW output
-                                    register                    register
-crossing ``agent_clk`` to           +1322.9 ps, 5 cells: AR     +1288.6 ps, 6 cells: AR
+worst setup slack, ``agent_clk``    +1707.0 ps, 7 cells: from   +1455.3 ps, 13 cells: from
+                                    input ``agent_rready`` to   input ``agent_arid`` to the
+                                    the R FIFO's output         R tracker's head flags
+                                    register                    (ID compare with the tails)
+crossing ``agent_clk`` to           +1322.9 ps, 5 cells: AR     +1289.1 ps, 6 cells: AW
 ``noc_clk``, against 1.6 ns         FIFO array to its output    FIFO array to its output
                                     register                    register
 crossing ``noc_clk`` to             +1322.8 ps, 5 cells: B      +1289.0 ps, 6 cells: R
