@@ -1,8 +1,8 @@
 // AXI clock crossing: the five channels of one AXI4 port from agent_clk to noc_clk.
 //
 // Function: SYNC = 0: one gray-pointer asynchronous FIFO (bsn_async_fifo, FIFO_DEPTH entries,
-// SYNC_STAGES synchronizer stages) per channel, each entry the whole payload of its channel; AW, W and
-// AR are written on agent_clk and read on noc_clk, B and R the other way. SYNC = 1: the two
+// SYNC_STAGES synchronizer stages) per channel, each entry the whole payload of its channel; AW,
+// W and AR are written on agent_clk and read on noc_clk, B and R the other way. SYNC = 1: the two
 // clocks are one, and every signal passes as a wire.
 // Latency: SYNC = 0: up to one write-clock cycle plus SYNC_STAGES + 2 read-clock cycles per
 // channel; SYNC = 1: none. Full rate on the slower clock with FIFO_DEPTH = 8 at any clock ratio

@@ -1,8 +1,9 @@
 // bsn_noc: the whole network on chip for one configuration: the mesh, one network interface per
 // node as the node table says (initiator: QoS regulator, width and clock adapter, then initiator
 // NI with its reorder buffer; target: target NI), the register block, and the reset
-// synchronizers of every domain. All ports are flat packed arrays indexed by initiator or target index; a narrow
-// initiator port uses the low lanes of the MAX_AXI_W-bit arrays and drives zero on the others.
+// synchronizers of every domain. All ports are flat packed arrays indexed by initiator or target
+// index; a narrow initiator port uses the low lanes of the MAX_AXI_W-bit arrays and drives zero
+// on the others.
 // Latency: see doc/architecture.rst (zero-load budget per unit). Handshakes: AXI4 on every
 // initiator and target port, APB4 on the register port; irq is a level on apb_clk.
 module bsn_noc

@@ -2,8 +2,9 @@
 // Function: brings every signal of the register block's APB4 port (apb_clk) out to flat ports,
 // with its noc_clk-side ports (decode-error events of every initiator NI, the target NIs'
 // low-class cap, the congestion base and every router port's congestion value), the flattened
-// QoS regulator interfaces (apb_clk) and its interrupt. Parameters: server-mesh (bsn_cfg_server_mesh_pkg): 12
-// initiators, 4 targets, 4 x 4 mesh, 128-bit flits, configuration identifier 0.
+// QoS regulator interfaces (apb_clk) and its interrupt. Parameters: server-mesh
+// (bsn_cfg_server_mesh_pkg): 12 initiators, 4 targets, 4 x 4 mesh, 128-bit flits, configuration
+// identifier 0.
 // Latency: that of bsn_regblock. Handshakes: APB4 setup and access phases.
 module bsn_regblock_synth_top
   import bsn_pkg::*;
