@@ -1,7 +1,6 @@
--f rtl/bsn_pkg.f
--f rtl/bsn_common.f
 -f rtl/bsn_qos.f
 -f dv/assert/bsn_common_chk.f
+-f dv/assert/bsn_qos_chk.f
 +incdir+dv/tb/qos
 dv/tb/qos/bsn_qos_tb_if.sv
 dv/tb/qos/bsn_qos_tb_pkg.sv
