@@ -118,6 +118,15 @@ class bsn_qos_tb_cfg_drv;
     ack_time.push_back(0);
     vif.cfg          <= c;
     vif.commit_valid <= 1'b1;
+    if ($test$plusargs("qos_debug"))
+      tb_info($sformatf(
+              "commit %0d: urg_bound %0d urg_qos %0d rd %p wr %p",
+              sets.size() - 1,
+              c.urg_bound,
+              c.urg_qos,
+              c.rd,
+              c.wr
+              ));
     do begin
       @(posedge tif.apb_clk);
       // A reset ends the handshake (the register block side is reset too).

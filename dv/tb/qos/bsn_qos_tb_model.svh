@@ -223,9 +223,10 @@ class bsn_qos_tb_model;
     // A new request on up.
     if (uv === 1'b1 && !up_busy[d]) begin
       obs_t o;
-      o.req   = sample_req(up, d);
-      o.a_cyc = cyc;
-      o.waitc = 0;
+      o.req     = sample_req(up, d);
+      o.a_cyc   = cyc;
+      o.waitc   = 0;
+      o.crossed = win;
       up_q[d].push_back(o);
     end
     up_busy[d] = (uv === 1'b1) && (ur !== 1'b1);
@@ -257,6 +258,7 @@ class bsn_qos_tb_model;
     // Held cycles of the request waiting at up (not when dn still holds the previous one).
     if (up_q[d].size() != 0 && !dn_busy[d]) begin
       up_q[d][0].waitc++;
+      if (win) up_q[d][0].crossed = 1'b1;
       stall_hi[d]++;
     end
   endfunction
@@ -276,6 +278,7 @@ class bsn_qos_tb_model;
     axi_req_t           u;
     bit           [3:0] e_old;
     bit           [3:0] e_new;
+    bit           [3:0] e_alt;
     int unsigned        w;
     int unsigned        by;
     qos_dir_cfg_t       c;
@@ -305,10 +308,13 @@ class bsn_qos_tb_model;
     last_adm_cyc[d] = cyc;
     e_old           = exp_qos(s_old, d, o.req.qos, w);
     e_new           = exp_qos(s_new, d, o.req.qos, w);
+    // A request that waited across a commit: the specification leaves open whether its wait
+    // before the new set applied counts toward that set's bound; both outcomes are accepted.
+    e_alt           = o.crossed ? exp_qos(s_new, d, o.req.qos, 0) : e_new;
     set_idx         = -1;
     if (!win) begin
       set_idx = drv.applied;
-      if (dreq.qos !== e_old)
+      if (dreq.qos !== e_old && dreq.qos !== e_alt)
         tb_error($sformatf(
                  "dn %s AxQOS %0d, expected %0d (initiator %0d, wait %0d, set %0d)",
                  dname(
@@ -320,9 +326,10 @@ class bsn_qos_tb_model;
                  w,
                  drv.applied
                  ), "qos");
-      if (escalates(s_old, w)) urg_exp++;
-      if (s_old.urg_bound != 0 && w == s_old.urg_bound) n_at_bound++;
-      if (s_old.urg_bound != 0 && w + 1 == s_old.urg_bound) n_below_bound++;
+      if (e_alt != e_old) urg_ambig = 1'b1;
+      else if (escalates(s_old, w)) urg_exp++;
+      if (!o.crossed && s_old.urg_bound != 0 && w == s_old.urg_bound) n_at_bound++;
+      if (!o.crossed && s_old.urg_bound != 0 && w + 1 == s_old.urg_bound) n_below_bound++;
       c = dir_cfg(s_old, d);
       if (c.bucket_en) begin
         longint need;
@@ -349,25 +356,34 @@ class bsn_qos_tb_model;
       if (escalates(s_old, w) || escalates(s_new, w)) urg_ambig = 1'b1;
       if (win_multi) begin
         // several commits in flight: no set is known
-      end else if (dreq.qos !== e_old && dreq.qos !== e_new) begin
+      end else if (dreq.qos !== e_old && dreq.qos !== e_new && dreq.qos !== e_alt) begin
         tb_error($sformatf(
-                 "dn %s AxQOS %0d matches neither set (old %0d, new %0d, wait %0d)",
+                 {
+                   "dn %s AxQOS %0d matches neither set (old %0d, new %0d, wait %0d; ",
+                   "sets %0d and %0d: urg_bound %0d / %0d, urg_qos %0d / %0d)"
+                 },
                  dname(
                      d
                  ),
                  dreq.qos,
                  e_old,
                  e_new,
-                 w
+                 w,
+                 win_old,
+                 win_new,
+                 s_old.urg_bound,
+                 s_new.urg_bound,
+                 s_old.urg_qos,
+                 s_new.urg_qos
                  ), "qos_window");
-      end else if (e_old != e_new && dreq.qos === e_old) begin
+      end else if (dreq.qos === e_old && dreq.qos !== e_new && dreq.qos !== e_alt) begin
         n_win_old++;
         set_idx = win_old;
         if (win_new_seen)
           tb_error($sformatf(
                    "dn %s admitted under the old set after one under the new set", dname(d)),
                    "commit_order");
-      end else if (e_old != e_new) begin
+      end else if (dreq.qos !== e_old) begin
         n_win_new++;
         set_idx = win_new;
         if (!win_new_seen) begin

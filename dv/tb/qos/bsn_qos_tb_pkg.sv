@@ -43,11 +43,13 @@ package bsn_qos_tb_pkg;
     bit [3:0]          qos;
   } axi_req_t;
 
-  // A request seen on up: its fields, the cycle it appeared and the cycles it has been held.
+  // A request seen on up: its fields, the cycle it appeared, the cycles it has been held and
+  // whether it waited while a commit was in flight.
   typedef struct {
     axi_req_t    req;
     longint      a_cyc;
     int unsigned waitc;
+    bit          crossed;
   } obs_t;
 
   int unsigned tb_errors = 0;
