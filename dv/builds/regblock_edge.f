@@ -2,6 +2,7 @@
 -f rtl/bsn_common.f
 -f rtl/bsn_regs.f
 -f dv/assert/bsn_common_chk.f
+-f dv/assert/bsn_regs_chk.f
 +incdir+dv/tb/regblock
 dv/tb/regblock/bsn_regblock_tb_if.sv
 dv/tb/regblock/bsn_regblock_tb_pkg.sv

@@ -20,6 +20,12 @@ module bsn_regblock_tb #(
   localparam longint unsigned WatchdogCycles = 4_000_000;
 
   bsn_regblock_tb_if tb_if ();
+  bsn_qos_cfg_if qos_if[NUM_INI] ();
+  virtual bsn_qos_cfg_if qos_vifs[MAX_INI];
+
+  for (genvar i = 0; i < NUM_INI; i++) begin : g_qos_vif
+    initial qos_vifs[i] = qos_if[i];
+  end
   bsn_apb_if #(
       .ADDR_W(12),
       .DATA_W(32)
@@ -45,6 +51,9 @@ module bsn_regblock_tb #(
       .decerr_valid(tb_if.decerr_valid[NUM_INI-1:0]),
       .decerr_info (tb_if.decerr_info[NUM_INI-1:0]),
       .tgt_lo_cap  (tb_if.tgt_lo_cap),
+      .cong_base   (tb_if.cong_base),
+      .cong_value  (tb_if.cong_value[MESH_X*MESH_Y-1:0]),
+      .qos         (qos_if),
       .irq         (tb_if.irq)
   );
 
@@ -78,15 +87,19 @@ module bsn_regblock_tb #(
     tb_if.noc_rst      = 1'b1;
     tb_if.decerr_valid = '0;
     tb_if.decerr_info  = '0;
-    apb_if.psel        = 1'b0;
-    apb_if.penable     = 1'b0;
-    apb_if.pwrite      = 1'b0;
-    apb_if.paddr       = '0;
-    apb_if.pwdata      = '0;
-    apb_if.pstrb       = '0;
-    apb_if.pprot       = '0;
-    cfg                = new(NUM_INI, NUM_TGT, MESH_X, MESH_Y, FLIT_W, CONFIG_ID);
-    env                = new(cfg, tb_if, apb_if);
+    tb_if.cong_value   = '0;
+    // The regulator interface handles are set by the generate blocks at time zero.
+    #1;
+    apb_if.psel    = 1'b0;
+    apb_if.penable = 1'b0;
+    apb_if.pwrite  = 1'b0;
+    apb_if.paddr   = '0;
+    apb_if.pwdata  = '0;
+    apb_if.pstrb   = '0;
+    apb_if.pprot   = '0;
+    cfg            = new(NUM_INI, NUM_TGT, MESH_X, MESH_Y, FLIT_W, CONFIG_ID);
+    env            = new(cfg, tb_if, apb_if);
+    for (int i = 0; i < NUM_INI; i++) env.qos_vif[i] = qos_vifs[i];
     if (!$value$plusargs("test=%s", name)) name = "";
     case (name)
       "reset_values": begin
@@ -126,6 +139,21 @@ module bsn_regblock_tb #(
       end
       "reset_mid": begin
         bsn_regblock_tb_test_reset_mid t;
+        t    = new(env);
+        test = t;
+      end
+      "cong": begin
+        bsn_regblock_tb_test_cong t;
+        t    = new(env);
+        test = t;
+      end
+      "qos_commit": begin
+        bsn_regblock_tb_test_qos_commit t;
+        t    = new(env);
+        test = t;
+      end
+      "qos_snap": begin
+        bsn_regblock_tb_test_qos_snap t;
         t    = new(env);
         test = t;
       end

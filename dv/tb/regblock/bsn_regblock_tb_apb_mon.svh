@@ -2,8 +2,8 @@
 // test. Per completed transfer (PSEL, PENABLE and PREADY high): PSLVERR set exactly for offsets
 // outside the map, reads or writes; a mapped write is passed to the model at this edge; an
 // unmapped write is not (it must have no effect). Per access-phase cycle: PREADY high (zero wait
-// states). Per cycle out of reset: irq known, irq low while IRQ_ENABLE.DECERR is 0, and on a
-// read of IRQ_STATUS irq equals the DECERR bit read with the enable set. irq is sampled at the
+// states). Per cycle out of reset: irq known, irq low while every IRQ_ENABLE bit is 0, and on a
+// read of IRQ_STATUS irq equals the OR of the bits read that are enabled. irq is sampled at the
 // same edge as the read data, against the model state before this edge's write, so a lag of
 // irq behind IRQ_STATUS or IRQ_ENABLE fails. The time of the first edge that sees irq high
 // after arm_irq() is kept for the tests.
@@ -44,10 +44,10 @@ class bsn_regblock_tb_apb_mon;
   endtask
 
   function void observe();
-    logic               irq;
-    logic               mapped;
-    bit                 en_now;
-    bsn_regblock_tb_reg r;
+    logic                     irq;
+    logic                     mapped;
+    logic               [2:0] en_now;
+    bsn_regblock_tb_reg       r;
     irq = vif.irq;
     if (vif.apb_rst !== 1'b0 || model.in_reset) begin
       irq_prev = 1'b0;
@@ -60,7 +60,7 @@ class bsn_regblock_tb_apb_mon;
       if (irq) begin
         irq_high_cycles++;
         if (irq_first_high == NEVER) irq_first_high = $time;
-        if (!en_now) tb_error("irq high while IRQ_ENABLE.DECERR is 0", "irq_en");
+        if (en_now == 0) tb_error("irq high while every IRQ_ENABLE bit is 0", "irq_en");
       end
       irq_prev = irq;
     end
@@ -99,8 +99,14 @@ class bsn_regblock_tb_apb_mon;
     end else begin
       n_reads++;
       r = map.at(apb.paddr);
-      if (r != null && r.name == "IRQ_STATUS" && en_now && !$isunknown(irq)) begin
-        if (irq !== (r.get(apb.prdata, "DECERR") != 0)) begin
+      if (r != null && r.name == "IRQ_STATUS" && !$isunknown(irq)) begin
+        logic [2:0] st;
+        st = {
+          r.get(apb.prdata, "QOS_URG") != 0,
+          r.get(apb.prdata, "QOS_SAT") != 0,
+          r.get(apb.prdata, "DECERR") != 0
+        };
+        if (irq !== ((st & en_now) != 0)) begin
           tb_error($sformatf("irq %b while IRQ_STATUS reads %h with IRQ_ENABLE set", irq, apb.prdata
                    ), "irq_status");
         end

@@ -13,6 +13,8 @@ class bsn_regblock_tb_env;
   bsn_regblock_tb_apb_mon    mon;
   bsn_regblock_tb_err_drv    err;
   bsn_regblock_tb_cap_mon    cap;
+  virtual bsn_qos_cfg_if     qos_vif            [MAX_INI];
+  bsn_regblock_tb_qos_sub    qos                [MAX_INI];
   bit                        map_ok;
   longint                    reset_release_time;
 
@@ -25,12 +27,17 @@ class bsn_regblock_tb_env;
 
   // Called after the test has applied its settings.
   function void build();
-    map_ok = map.load(cfg.regs_tsv);
-    model  = new(cfg, map);
-    drv    = new(apb, vif, cfg);
-    mon    = new(apb, vif, map, model);
-    err    = new(vif, cfg, model);
-    cap    = new(vif, model);
+    map.num_blocks = cfg.num_ini;
+    map_ok         = map.load(cfg.regs_tsv);
+    model          = new(cfg, map);
+    for (int i = 0; i < cfg.num_ini; i++) begin
+      qos[i]           = new(i, qos_vif[i], vif, model);
+      model.qos_sub[i] = qos[i];
+    end
+    drv = new(apb, vif, cfg);
+    mon = new(apb, vif, map, model);
+    err = new(vif, cfg, model);
+    cap = new(vif, model);
   endfunction
 
   task start();
@@ -42,6 +49,12 @@ class bsn_regblock_tb_env;
       mon.run();
       cap.run();
     join_none
+    for (int i = 0; i < cfg.num_ini; i++) begin
+      automatic int k = i;
+      fork
+        qos[k].run();
+      join_none
+    end
   endtask
 
   // Both resets, asserted and released together on their own clock edges.
@@ -81,6 +94,25 @@ class bsn_regblock_tb_env;
   task settle();
     repeat (cfg.settle_noc) @(posedge vif.noc_clk);
     repeat (cfg.settle_apb) @(posedge vif.apb_clk);
+    // Commits and clears the regulators still have to apply keep the state open.
+    for (int i = 0; i < cfg.num_ini; i++) begin
+      int unsigned n;
+      n = 0;
+      while (qos[i].busy() && n < 4000) begin
+        @(posedge vif.apb_clk);
+        n++;
+      end
+      if (qos[i].busy()) tb_error($sformatf("regulator %0d: commit or clear not finished", i));
+    end
+    repeat (cfg.settle_apb) @(posedge vif.apb_clk);
+    model.settled();
+  endtask
+
+  // Drive one congestion input (node, port) from the next noc_clk edge on.
+  task set_cong(int unsigned node, int unsigned port, logic [7:0] v);
+    @(posedge vif.noc_clk);
+    vif.cong_value[node][port] <= v;
+    model.set_cong(node, port, v);
   endtask
 
   task wait_apb(int unsigned n);

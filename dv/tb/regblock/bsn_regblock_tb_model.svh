@@ -8,34 +8,48 @@
 // - the error log holds the first decode error since the last clear (lowest initiator index
 //   among simultaneous events) and counts every event, saturating at 65535; writing 1 to
 //   ERR_STATUS.VALID clears the log and the count;
-// - IRQ_STATUS.DECERR is set when an error enters the empty log; irq = IRQ_STATUS & IRQ_ENABLE;
-// - tgt_lo_cap follows TGT_LO_CAP (latest written value wins).
-// The model changes state at the clock edge where the unit samples the event or the APB write;
-// the values read back through the crossings lag it, so exact comparisons are made only after
-// the environment has let the crossings settle.
+// - IRQ_STATUS.DECERR is set when an error enters the empty log, QOS_SAT / QOS_URG with a
+//   regulator's QOS_STATUS.SAT / URG; irq = |(IRQ_STATUS & IRQ_ENABLE);
+// - tgt_lo_cap follows TGT_LO_CAP; CONG_VALUE shows the selected cong_value input (zero outside
+//   the mesh or the ports); QOS_COMMIT, QOS_STATUS and the counters follow the stand-in
+//   regulators (bsn_regblock_tb_qos_sub), exact only once the crossings have settled.
+// The model changes state at the edge where the unit samples the event or the APB write; values
+// read back through the crossings lag it and are compared exactly only after settling.
 class bsn_regblock_tb_model;
-  bsn_regblock_tb_cfg            cfg;
-  bsn_regblock_tb_reg_map        map;
-  logic                   [31:0] rw_val[string];
+  bsn_regblock_tb_cfg cfg;
+  bsn_regblock_tb_reg_map map;
+  logic [31:0] rw_val[string];
   // error log, as in the noc_clk domain
-  bit                            log_valid;
-  decerr_event_t                 log_first;
-  int unsigned                   log_count;
-  bit                            log_cleared;  // cleared since reset: address and ID unknown
-  longint                        events_total;
-  longint                        log_set_time;  // noc edge at which the log became valid
-  // interrupt status
-  bit                            irq_status;
+  bit log_valid;
+  decerr_event_t log_first;
+  int unsigned log_count;
+  bit log_cleared;  // cleared since reset: address and ID unknown
+  longint events_total;
+  longint log_set_time;  // noc edge at which the log became valid
+  // interrupt status: DECERR, QOS_SAT, QOS_URG
+  logic [2:0] irq_status;
+  // regulator blocks: QOS_STATUS (SAT bit 0, URG bit 1) and the stand-in regulators
+  logic [1:0] qos_status[MAX_INI];
+  bsn_regblock_tb_qos_sub qos_sub[MAX_INI];
+  int unsigned commits_written[MAX_INI];
+  int unsigned clears_written[MAX_INI];
+  // congestion inputs as driven (noc_clk), node by port
+  logic [7:0] cong_in[64][8];
+  // crossings settled: no CONG_SEL or QOS_COMMIT write and no input or snapshot change since
+  bit sel_quiet;
+  bit snap_quiet;
   // TGT_LO_CAP values written since reset, in order, starting with the reset value
-  logic                   [ 7:0] cap_hist                                                    [$];
-  longint                        cap_hist_time                                               [$];
-  int unsigned                   cap_idx;  // oldest value tgt_lo_cap may still show
-  longint                        cap_valid_from;
-  bit                            in_reset;
+  logic [7:0] cap_hist[$];
+  longint cap_hist_time[$];
+  int unsigned cap_idx;  // oldest value tgt_lo_cap may still show
+  longint cap_valid_from;
+  bit in_reset;
 
   function new(bsn_regblock_tb_cfg cfg, bsn_regblock_tb_reg_map map);
     this.cfg = cfg;
     this.map = map;
+    // The top drives every congestion input to zero at time zero.
+    foreach (cong_in[n, p]) cong_in[n][p] = '0;
     reset_assert();
   endfunction
 
@@ -56,7 +70,14 @@ class bsn_regblock_tb_model;
     log_count    = 0;
     log_cleared  = 1'b0;
     log_set_time = NEVER;
-    irq_status   = 1'b0;
+    irq_status   = '0;
+    foreach (qos_status[i]) begin
+      qos_status[i]      = '0;
+      commits_written[i] = 0;
+      clears_written[i]  = 0;
+    end
+    sel_quiet  = 1'b1;
+    snap_quiet = 1'b1;
     cap_hist.delete();
     cap_hist_time.delete();
     cap_hist.push_back(cap_value());
@@ -97,12 +118,102 @@ class bsn_regblock_tb_model;
     return v;
   endfunction
 
-  function bit irq_enable();
-    return map.get("IRQ_ENABLE").get(rw_val["IRQ_ENABLE"], "DECERR") != 0;
+  function logic [2:0] irq_enable();
+    bsn_regblock_tb_reg r;
+    r = map.get("IRQ_ENABLE");
+    return {
+      r.get(rw_val["IRQ_ENABLE"], "QOS_URG") != 0,
+      r.get(rw_val["IRQ_ENABLE"], "QOS_SAT") != 0,
+      r.get(rw_val["IRQ_ENABLE"], "DECERR") != 0
+    };
   endfunction
 
   function bit irq_level();
-    return irq_status && irq_enable();
+    return (irq_status & irq_enable()) != 0;
+  endfunction
+
+  // Block index and register name of an array register NAME[i]; -1 for other registers.
+  static function int blk_of(string name, output string base);
+    base = name;
+    for (int k = 0; k < name.len(); k++) begin
+      if (name.getc(k) == "[") begin
+        base = name.substr(0, k - 1);
+        return name.substr(k + 1, name.len() - 2).atoi();
+      end
+    end
+    return -1;
+  endfunction
+
+  // A stand-in regulator changed its snapshot: QOS_STATUS and IRQ_STATUS events.
+  function void qos_snap_change(int unsigned i, qos_snap_t old_s, qos_snap_t new_s);
+    snap_quiet = 1'b0;
+    sel_quiet  = 1'b0;
+    if ((new_s.sat & ~old_s.sat) != 0) begin
+      qos_status[i][0] = 1'b1;
+      irq_status[1]    = 1'b1;
+    end
+    if (new_s.urg_events != old_s.urg_events) begin
+      qos_status[i][1] = 1'b1;
+      irq_status[2]    = 1'b1;
+    end
+  endfunction
+
+  function void set_cong(int unsigned node, int unsigned port, logic [7:0] v);
+    cong_in[node][port] = v;
+    sel_quiet           = 1'b0;
+  endfunction
+
+  // After the environment let every crossing settle.
+  function void settled();
+    sel_quiet  = 1'b1;
+    snap_quiet = 1'b1;
+  endfunction
+
+  function logic [31:0] qos_read(bsn_regblock_tb_reg r, int i, string base, output bit known);
+    qos_snap_t s;
+    known = 1'b1;
+    s     = qos_sub[i].snap;
+    case (base)
+      "QOS_COMMIT": begin
+        known = sel_quiet;
+        return r.put('0, "EPOCH", s.commit_epoch);
+      end
+      "QOS_STATUS": begin
+        known = snap_quiet;
+        return r.put(r.put('0, "SAT", qos_status[i][0]), "URG", qos_status[i][1]);
+      end
+      "QOS_RD_BYTES": begin
+        known = sel_quiet;
+        return s.cnt.rd_bytes;
+      end
+      "QOS_WR_BYTES": begin
+        known = sel_quiet;
+        return s.cnt.wr_bytes;
+      end
+      "QOS_RD_STALL": begin
+        known = sel_quiet;
+        return s.cnt.rd_stall;
+      end
+      "QOS_WR_STALL": begin
+        known = sel_quiet;
+        return s.cnt.wr_stall;
+      end
+      default: return rw_val[r.name];
+    endcase
+  endfunction
+
+  function logic [31:0] cong_read(bsn_regblock_tb_reg r);
+    bsn_regblock_tb_reg        s;
+    int unsigned               node;
+    int unsigned               port;
+    logic               [31:0] v;
+    s    = map.get("CONG_SEL");
+    node = s.get(rw_val["CONG_SEL"], "NODE");
+    port = s.get(rw_val["CONG_SEL"], "PORT");
+    v    = r.put(r.put('0, "SEL_NODE", node), "SEL_PORT", port);
+    if (node < cfg.mesh_x * cfg.mesh_y && port < NUM_PORTS)
+      v = r.put(v, "VALUE", cong_in[node][port]);
+    return v;
   endfunction
 
   function logic [7:0] cap_value();
@@ -117,7 +228,20 @@ class bsn_regblock_tb_model;
     r   = map.at(addr);
     if (r == null) return 1'b0;
     case (r.name)
-      "IRQ_STATUS": exp = r.put('0, "DECERR", irq_status);
+      "IRQ_STATUS": begin
+        if (!snap_quiet) return 1'b0;
+        exp = r.put(
+            r.put(
+                r.put('0, "DECERR", irq_status[0]), "QOS_SAT", irq_status[1]
+            ),
+            "QOS_URG",
+            irq_status[2]
+        );
+      end
+      "CONG_VALUE": begin
+        if (!sel_quiet) return 1'b0;
+        exp = cong_read(r);
+      end
       "ERR_STATUS": exp = err_status_value();
       "ERR_ADDR_LO", "ERR_ADDR_HI", "ERR_ID": begin
         if (log_valid) begin
@@ -128,6 +252,14 @@ class bsn_regblock_tb_model;
         else exp = r.reset_value();
       end
       default: begin
+        string base;
+        int    i;
+        bit    known;
+        i = blk_of(r.name, base);
+        if (i >= 0) begin
+          exp = qos_read(r, i, base, known);
+          return known;
+        end
         if (r.access == ACC_RW) exp = rw_val[r.name];
         else exp = static_value(r);
       end
@@ -144,14 +276,43 @@ class bsn_regblock_tb_model;
     ones = wdata & strb_mask(strb);
     case (r.access)
       ACC_RW: begin
-        rw_val[r.name] = strb_merge(rw_val[r.name], wdata, strb) & r.mask();
+        string base;
+        int    i;
+        rw_val[r.name] = strb_merge(rw_val[r.name], wdata, strb) & r.rw_mask();
+        i              = blk_of(r.name, base);
+        if (r.name == "CONG_SEL") sel_quiet = 1'b0;
+        if (i >= 0 && base == "QOS_COMMIT") begin
+          if ((ones & r.field_mask("COMMIT")) != 0) begin
+            commits_written[i]++;
+            sel_quiet = 1'b0;
+          end
+          if ((ones & r.field_mask("CLEAR")) != 0) begin
+            // The counters and SAT read zero at once.
+            clears_written[i]++;
+            qos_status[i][0] = 1'b0;
+            sel_quiet        = 1'b0;
+          end
+        end
         if (r.name == "TGT_LO_CAP") begin
           cap_hist.push_back(cap_value());
           cap_hist_time.push_back(t);
         end
       end
       ACC_W1C: begin
-        if (r.name == "IRQ_STATUS" && (ones & r.field_mask("DECERR")) != 0) irq_status = 1'b0;
+        if (r.name == "IRQ_STATUS") begin
+          if ((ones & r.field_mask("DECERR")) != 0) irq_status[0] = 1'b0;
+          if ((ones & r.field_mask("QOS_SAT")) != 0) irq_status[1] = 1'b0;
+          if ((ones & r.field_mask("QOS_URG")) != 0) irq_status[2] = 1'b0;
+        end
+        begin
+          string base;
+          int    i;
+          i = blk_of(r.name, base);
+          if (i >= 0 && base == "QOS_STATUS") begin
+            if ((ones & r.field_mask("SAT")) != 0) qos_status[i][0] = 1'b0;
+            if ((ones & r.field_mask("URG")) != 0) qos_status[i][1] = 1'b0;
+          end
+        end
         if (r.name == "ERR_STATUS" && (ones & r.field_mask("VALID")) != 0) clear_log();
       end
       default: ;
@@ -173,10 +334,10 @@ class bsn_regblock_tb_model;
       if (!vec[i]) continue;
       n++;
       if (!log_valid) begin
-        log_valid    = 1'b1;
-        log_first    = info[i];
-        log_set_time = $time;
-        irq_status   = 1'b1;
+        log_valid     = 1'b1;
+        log_first     = info[i];
+        log_set_time  = $time;
+        irq_status[0] = 1'b1;
       end
     end
     events_total += n;

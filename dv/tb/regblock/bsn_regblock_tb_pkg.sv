@@ -3,13 +3,17 @@
 // table of the architecture and the handshake-synchronizer specification, never from the RTL.
 // Function: the register map read from the register description at time zero, a register and
 // error-log reference model, an APB4 manager driver (setup and access phases, random idle gaps,
-// PSTRB, PPROT), a monitor of the APB port and the irq output, a decode-error event driver and
-// a monitor of tgt_lo_cap on noc_clk, the environment and the tests.
+// PSTRB, PPROT), a monitor of the APB port and the irq output, a decode-error event driver, a
+// monitor of tgt_lo_cap on noc_clk, a stand-in regulator per initiator on the regulator
+// interfaces, the environment and the tests.
 // Drivers and monitors run on clock edges: they sample the values of the cycle before the edge
 // and drive the next cycle's values with non-blocking assignments, as registers around the unit.
 // Latency: none. Handshakes: APB4 (PSEL, PENABLE, PREADY), decerr_valid pulses.
 package bsn_regblock_tb_pkg;
   import bsn_pkg::*;
+  import bsn_qos_pkg::*;
+
+  typedef class bsn_regblock_tb_qos_sub;
 
   localparam int unsigned MAX_INI = 16;  // width of the initiator field of decerr_event_t
   localparam int unsigned APB_WORDS = 1024;  // 4 KB window of 32-bit registers
@@ -101,6 +105,7 @@ package bsn_regblock_tb_pkg;
   `include "bsn_regblock_tb_reg.svh"
   `include "bsn_regblock_tb_reg_map.svh"
   `include "bsn_regblock_tb_model.svh"
+  `include "bsn_regblock_tb_qos_sub.svh"
   `include "bsn_regblock_tb_apb_txn.svh"
   `include "bsn_regblock_tb_apb_drv.svh"
   `include "bsn_regblock_tb_apb_mon.svh"
@@ -116,5 +121,8 @@ package bsn_regblock_tb_pkg;
   `include "bsn_regblock_tb_test_lo_cap.svh"
   `include "bsn_regblock_tb_test_slow_noc.svh"
   `include "bsn_regblock_tb_test_reset_mid.svh"
+  `include "bsn_regblock_tb_test_cong.svh"
+  `include "bsn_regblock_tb_test_qos_commit.svh"
+  `include "bsn_regblock_tb_test_qos_snap.svh"
 
 endpackage

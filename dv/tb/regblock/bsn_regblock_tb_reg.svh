@@ -1,6 +1,7 @@
 // bsn_regblock_tb_reg: one register of the map as the register description gives it: name, byte
-// offset, access type and its fields (name, lowest bit, width, reset value). Bits outside every
-// field are reserved and read as zero.
+// offset, access type and its fields (name, lowest bit, width, reset value, and an access of
+// the field's own: WO, a write action that reads zero, or RO, read state that writes leave
+// alone). Bits outside every field are reserved and read as zero.
 class bsn_regblock_tb_reg;
   string              name;
   int unsigned        offset;
@@ -9,6 +10,7 @@ class bsn_regblock_tb_reg;
   int unsigned        fld_lsb  [$];
   int unsigned        fld_width[$];
   logic        [31:0] fld_reset[$];
+  string              fld_acc  [$];  // "", "WO" or "RO"
 
   function new(string name, int unsigned offset, access_e access);
     this.name   = name;
@@ -16,11 +18,35 @@ class bsn_regblock_tb_reg;
     this.access = access;
   endfunction
 
-  function void add_field(string fname, int unsigned lsb, int unsigned width, logic [31:0] rst);
+  function void add_field(string fname, int unsigned lsb, int unsigned width, logic [31:0] rst,
+                          string acc = "");
     fld_name.push_back(fname);
     fld_lsb.push_back(lsb);
     fld_width.push_back(width);
     fld_reset.push_back(rst);
+    fld_acc.push_back(acc);
+  endfunction
+
+  // A copy under another name and offset (one block of a register array).
+  function bsn_regblock_tb_reg copy_as(string cname, int unsigned coffset);
+    bsn_regblock_tb_reg c;
+    c = new(cname, coffset, access);
+    foreach (fld_name[i])
+    c.add_field(fld_name[i], fld_lsb[i], fld_width[i], fld_reset[i], fld_acc[i]);
+    return c;
+  endfunction
+
+  // Bits of the fields with their own access acc ("WO" or "RO").
+  function logic [31:0] acc_mask(string acc);
+    logic [31:0] m;
+    m = '0;
+    foreach (fld_name[i]) if (fld_acc[i] == acc) m |= field_mask_at(i);
+    return m;
+  endfunction
+
+  // Bits that a write stores and a read returns (of an RW register).
+  function logic [31:0] rw_mask();
+    return mask() & ~acc_mask("WO") & ~acc_mask("RO");
   endfunction
 
   function int find_field(string fname);
@@ -59,7 +85,9 @@ class bsn_regblock_tb_reg;
   function logic [31:0] reset_value();
     logic [31:0] v;
     v = '0;
-    foreach (fld_name[i]) v |= (fld_reset[i] << fld_lsb[i]) & field_mask_at(i);
+    foreach (fld_name[i]) begin
+      if (fld_acc[i] != "WO") v |= (fld_reset[i] << fld_lsb[i]) & field_mask_at(i);
+    end
     return v;
   endfunction
 

@@ -1,12 +1,24 @@
 // bsn_regblock_tb_reg_map: the register map, read at time zero from the register description
 // (sw/bsn_regs.tsv: tab-separated "reg NAME OFFSET ACCESS DESCRIPTION" and
-// "fld REG FIELD LSB WIDTH RESET DESCRIPTION" lines, '#' comments). The typed part of the model
-// is only the list of registers the tests name and, in bsn_regblock_tb_model, the behaviour the
-// register specification gives them; a description without one of those registers fails.
+// "fld REG FIELD LSB WIDTH RESET DESCRIPTION [ACCESS]" and "arr PREFIX BASE STRIDE MAX
+// DESCRIPTION" lines, '#' comments). The reg lines after an arr line are the registers of one
+// block of the array (offsets within the block, names starting with PREFIX_); the map holds one
+// copy per present block, named NAME[i] at BASE + STRIDE * i for i below num_blocks, and the
+// words of the absent blocks stay unmapped. The typed part of the model is only the list of
+// registers the tests name and, in bsn_regblock_tb_model, the behaviour the register
+// specification gives them; a description without one of those registers fails.
 class bsn_regblock_tb_reg_map;
   bsn_regblock_tb_reg regs[$];
   bsn_regblock_tb_reg by_name[string];
   bsn_regblock_tb_reg by_word[int unsigned];
+  // register array (one per description): template registers and placement
+  bsn_regblock_tb_reg arr_regs[$];
+  bsn_regblock_tb_reg arr_by_name[string];
+  string arr_prefix;
+  int unsigned arr_base;
+  int unsigned arr_stride;
+  int unsigned arr_max;
+  int unsigned num_blocks;  // blocks present (set before load)
 
   // Registers whose behaviour the model and the tests know from the register specification.
   static
@@ -21,8 +33,34 @@ class bsn_regblock_tb_reg_map;
       "ERR_ADDR_LO",
       "ERR_ADDR_HI",
       "ERR_ID",
-      "TGT_LO_CAP"
+      "TGT_LO_CAP",
+      "CONG_BASE",
+      "CONG_SEL",
+      "CONG_VALUE"
   };
+  // Registers of the regulator array that the tests name.
+  static
+  string
+  required_arr[] = '{
+      "QOS_CTRL",
+      "QOS_RD_RATE",
+      "QOS_RD_DEPTH",
+      "QOS_WR_RATE",
+      "QOS_WR_DEPTH",
+      "QOS_OUTST",
+      "QOS_URG",
+      "QOS_COMMIT",
+      "QOS_STATUS",
+      "QOS_RD_BYTES",
+      "QOS_WR_BYTES",
+      "QOS_RD_STALL",
+      "QOS_WR_STALL"
+  };
+
+  // Name of register rname (an array register) in block i.
+  static function string blk(string rname, int unsigned i);
+    return $sformatf("%s[%0d]", rname, i);
+  endfunction
 
   static function void split_tabs(string line, ref string cols[$]);
     int start;
@@ -70,12 +108,14 @@ class bsn_regblock_tb_reg_map;
     logic               [31:0] rst;
     access_e                   acc;
     bsn_regblock_tb_reg        r;
+    bit                        in_arr;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       tb_error($sformatf("cannot open the register description %s", path));
       return 1'b0;
     end
     lineno = 0;
+    in_arr = 1'b0;
     while ($fgets(
         line, fd
     ) > 0) begin
@@ -83,6 +123,61 @@ class bsn_regblock_tb_reg_map;
       line = strip_eol(line);
       if (line.len() == 0 || line.getc(0) == "#") continue;
       split_tabs(line, cols);
+      if (cols[0] == "arr" && cols.size() >= 5) begin
+        logic [31:0] b;
+        logic [31:0] st;
+        logic [31:0] mx;
+        if (in_arr || !parse_num(
+                cols[2], b
+            ) || !parse_num(
+                cols[3], st
+            ) || !parse_num(
+                cols[4], mx
+            ) || st == 0 || st[1:0] != 0 || b + st * mx > 4 * APB_WORDS) begin
+          tb_error($sformatf("%s:%0d: bad or second register array line", path, lineno));
+          continue;
+        end
+        in_arr     = 1'b1;
+        arr_prefix = cols[1];
+        arr_base   = b;
+        arr_stride = st;
+        arr_max    = mx;
+        continue;
+      end
+      if (cols[0] == "reg" && cols.size() >= 4 && in_arr) begin
+        if (!parse_num(
+                cols[2], offset
+            ) || offset[1:0] != 0 || offset >= arr_stride || cols[1].substr(
+                0, arr_prefix.len()
+            ) != {arr_prefix, "_"} || arr_by_name.exists(
+                cols[1]
+            ) || !(cols[3] == "RO" || cols[3] == "RW" || cols[3] == "W1C")) begin
+          tb_error($sformatf("%s:%0d: bad register of the array", path, lineno));
+          continue;
+        end
+        acc = (cols[3] == "RO") ? ACC_RO : (cols[3] == "RW") ? ACC_RW : ACC_W1C;
+        r   = new(cols[1], offset, acc);
+        arr_regs.push_back(r);
+        arr_by_name[r.name] = r;
+        continue;
+      end
+      if (cols[0] == "fld" && cols.size() >= 6 && arr_by_name.exists(cols[1])) begin
+        string facc;
+        facc = (cols.size() >= 8) ? cols[7] : "";
+        if (!parse_num(
+                cols[3], lsb
+            ) || !parse_num(
+                cols[4], width
+            ) || !parse_num(
+                cols[5], rst
+            ) || width == 0 || lsb + width > 32 ||
+                !(facc == "" || facc == "RO" || facc == "WO")) begin
+          tb_error($sformatf("%s:%0d: bad field line", path, lineno));
+          continue;
+        end
+        arr_by_name[cols[1]].add_field(cols[2], lsb, width, rst, facc);
+        continue;
+      end
       if (cols[0] == "reg" && cols.size() >= 4) begin
         if (!parse_num(cols[2], offset)) begin
           tb_error($sformatf("%s:%0d: bad offset '%s'", path, lineno, cols[2]));
@@ -125,12 +220,36 @@ class bsn_regblock_tb_reg_map;
           tb_error($sformatf("%s:%0d: bad field line", path, lineno));
           continue;
         end
-        by_name[cols[1]].add_field(cols[2], lsb, width, rst);
+        by_name[cols[1]].add_field(cols[2], lsb, width, rst, (cols.size() >= 8) ? cols[7] : "");
       end else begin
         tb_error($sformatf("%s:%0d: line not understood", path, lineno));
       end
     end
     $fclose(fd);
+    // One copy of the array registers per present block.
+    if (num_blocks > arr_max) begin
+      tb_error($sformatf("%0d regulator blocks present, the array holds %0d", num_blocks, arr_max));
+    end
+    for (int unsigned i = 0; i < num_blocks && i < arr_max; i++) begin
+      foreach (arr_regs[k]) begin
+        int unsigned o;
+        o = arr_base + arr_stride * i + arr_regs[k].offset;
+        if (by_word.exists(o >> 2)) begin
+          tb_error($sformatf(
+                   "array register %s overlaps %s", blk(arr_regs[k].name, i), by_word[o>>2].name));
+          continue;
+        end
+        r = arr_regs[k].copy_as(blk(arr_regs[k].name, i), o);
+        regs.push_back(r);
+        by_name[r.name] = r;
+        by_word[o>>2]   = r;
+      end
+    end
+    foreach (required_arr[i]) begin
+      if (!arr_by_name.exists(required_arr[i])) begin
+        tb_error($sformatf("array register %s missing from %s", required_arr[i], path));
+      end
+    end
     foreach (required[i]) begin
       if (!by_name.exists(required[i])) begin
         tb_error($sformatf("register %s missing from %s", required[i], path));
