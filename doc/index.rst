@@ -18,6 +18,7 @@ Basalt-NoC documentation
    testplan
    testplan_router
    testplan_regblock
+   testplan_qos
    testplan_rob
    testplan_units
    known_issues

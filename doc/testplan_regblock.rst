@@ -2,10 +2,12 @@ Register block test plan
 ========================
 
 This plan covers the unit testbench of ``bsn_regblock`` (the register block with its
-decode-error log ``bsn_err_log``): the features that the register specification
+decode-error log ``bsn_err_log``, the congestion read-out and the regulator register blocks):
+the features that the register specification
 (``doc/registers.rst`` and its table), the register description ``sw/bsn_regs.tsv``, the error
 handling table of the architecture, the handshake bundle synchronizer of the common cells and
-``decerr_event_t`` of ``bsn_pkg`` give it, the tests and checks that verify each one, and what was
+``decerr_event_t`` of ``bsn_pkg``, ``bsn_qos_pkg`` and the regulator configuration interface
+``bsn_qos_cfg_if`` give it, the tests and checks that verify each one, and what was
 run with what result. Expected values come from the specification, never from the RTL.
 
 Environment
@@ -18,8 +20,12 @@ Register map (``bsn_regblock_tb_reg_map``, ``bsn_regblock_tb_reg``)
   Read at time zero from ``sw/bsn_regs.tsv`` with ``$fopen``/``$fgets`` (path relative to the
   directory the simulation runs in, the repository root under ``make test``; ``+regs_tsv=<file>``
   overrides it). Offsets, fields, access types and reset values come from the file; a file that
-  cannot be read, a malformed line or a missing register of the ten the tests name fails the
-  test. The map is not taken from the generated RTL package.
+  cannot be read, a malformed line or a missing register of the thirteen the tests name (and of
+  the thirteen of the regulator array) fails the test. The register array (``arr`` line) is
+  placed once per present initiator, as ``QOS_CTRL[i]`` and so on at ``0x100 + 0x40 * i``; the
+  words of absent blocks stay unmapped. Fields with their own access (``WO`` actions, ``RO``
+  state) are neither stored nor read back as RW bits. The map is not taken from the generated
+  RTL package.
 Reference model (``bsn_regblock_tb_model``)
   Behaviour typed in from the register specification: ``ID.CONFIG`` and the ``CFG0`` fields read
   the unit parameters; RW registers keep the bytes that PSTRB selects and read zero in reserved
@@ -28,7 +34,13 @@ Reference model (``bsn_regblock_tb_model``)
   clear (lowest initiator index among simultaneous events) and counts every event up to 65535;
   writing 1 to ``VALID`` clears the log and the count; ``IRQ_STATUS.DECERR`` is set when an error
   enters the empty log; ``irq`` is ``IRQ_STATUS & IRQ_ENABLE``; ``tgt_lo_cap`` follows
-  ``TGT_LO_CAP`` (latest value wins). The model changes state at the edge where the unit samples
+  ``TGT_LO_CAP`` (latest value wins); ``IRQ_STATUS.QOS_SAT`` and ``QOS_URG`` are set with a
+  regulator's ``QOS_STATUS.SAT`` (a saturation flag new in a snapshot) and ``URG`` (a changed
+  escalation count), ``irq`` is the OR of the enabled status bits; ``CLEAR`` clears
+  ``QOS_STATUS.SAT`` at once; ``CONG_VALUE`` shows the selected node's and port's input (zero
+  outside the mesh and the ports) with the selection; ``QOS_COMMIT`` reads ``EPOCH`` of the
+  regulator's latest snapshot and ``PENDING`` / ``CLEAR_PENDING`` 0 once settled, the counters
+  the regulator's latest counters. The model changes state at the edge where the unit samples
   the event or the write; values that cross a clock domain are compared exactly only after the
   environment has let the crossings settle.
 APB4 manager (``bsn_regblock_tb_apb_drv``, ``bsn_regblock_tb_apb_txn``)
@@ -44,6 +56,16 @@ Monitors (``bsn_regblock_tb_apb_mon``, ``bsn_regblock_tb_cap_mon``)
   read of ``IRQ_STATUS`` equal to the bit read. ``tgt_lo_cap``: from its bound after reset on,
   known and equal to a ``TGT_LO_CAP`` value written since reset (the reset value first), never
   one older than a value already shown.
+Stand-in regulators (``bsn_regblock_tb_qos_sub``)
+  One per initiator on its ``bsn_qos_cfg_if`` (regulator side, ``apb_clk``): takes commits and
+  clears after 0 to 6 cycles, applies each after a delay the test sets (epochs step then; a clear
+  zeroes counters and flags), sends snapshots every three cycles with counters, flags and an
+  escalation count the test sets. It checks the register block side: ``cfg`` stable while
+  ``commit_valid`` waits and unchanged between commits, ``commit_valid`` and ``clear_valid``
+  held until READY, no commit raised while the previous one is not applied, known values.
+Congestion inputs
+  ``cong_value`` of every node and port driven on ``noc_clk`` (zero unless a test sets them);
+  ``cong_base`` observed by the ``cong`` test.
 Decode-error driver (``bsn_regblock_tb_err_drv``)
   One-cycle ``decerr_valid`` pulses on ``noc_clk``, any subset of initiators per cycle,
   back-to-back cycles; random address (40 bits), ID (16 bits) and direction; the event of
@@ -75,7 +97,8 @@ Bounds
 Builds and list
   ``dv/builds/regblock.f`` (server-mesh parameters: ``NUM_INI`` 12, ``NUM_TGT`` 4, 4 x 4,
   ``FLIT_W`` 128, ``CONFIG_ID`` 0) and ``dv/builds/regblock_edge.f`` (edge-pair: 3, 1, 2 x 2, 64,
-  1). List ``dv/tests/lists/regblock.list``: the eight tests on both builds. Run with
+  1). Both include the register-block bound checkers (``dv/assert/bsn_regs_chk.f``). List
+  ``dv/tests/lists/regblock.list``: the eleven tests on both builds. Run with
   ``make test LIST=regblock``; one test: ``build/regblock/sim +test=<test> +verilator+seed+1
   +verilator+rand+reset+2``.
 
@@ -181,6 +204,44 @@ Features, tests and checks
        each: every register at its reset value, ``irq`` low, 16 reads of an empty log,
        ``tgt_lo_cap`` at the reset value within its bound; then a new error logged exactly with
        the interrupt and a ``TGT_LO_CAP`` write at the output
+     -
+
+   * - ``CONG_BASE`` reaches ``cong_base`` on ``noc_clk`` (reset value 4, latest value wins)
+     - ``cong``: reset value within its bound after reset; 20 isolated writes, each within the
+       back-to-back bound; five back-to-back writes, the last one wins
+     -
+   * - ``CONG_SEL`` / ``CONG_VALUE``: snapshot of the selected input with the selection; zero
+       outside the mesh or the ports
+     - ``cong``: random non-zero inputs on every node and port; every node of the mesh and three
+       past it, node 63, every port 0 to 7 selected in turn, polled until ``SEL_NODE`` and
+       ``SEL_PORT`` show the selection, value compared; ten inputs changed under a fixed
+       selection. Every other test compares ``CONG_VALUE`` after settling
+     -
+   * - Shadow registers; a commit hands the whole set over intact and holds it stable
+     - ``qos_commit``: per block, random sets under random PSTRB read back, ``COMMIT``, the set the
+       regulator took compared field by field with ``qos_cfg_t`` from the register fields;
+       stand-in checks of ``cfg`` throughout; all blocks committed together
+     -
+   * - ``PENDING`` and ``EPOCH``; one commit at a time; merged commits
+     - ``qos_commit``: ``PENDING`` reads 1 while the regulator delays the application (60 cycles)
+       and 0 after, ``EPOCH`` steps by one (17 commits on one block: wraps); a second and third
+       ``COMMIT`` with shadow writes while one is pending: the first carries its set, the merged
+       one the final shadow set, two applications in all
+     -
+   * - Counter snapshots; a clear zeroes the counters at once, stale snapshots dropped
+     - ``qos_snap``: random counters per block read back; ``CLEAR`` with the regulator applying it
+       300 cycles later while it keeps sending the old counters: ``CLEAR_PENDING`` 1 and the
+       counters zero on ten reads during the delay, 0 and zero after, newer counters read after
+     -
+   * - ``QOS_STATUS.SAT`` / ``URG``, ``IRQ_STATUS`` bits 1 and 2 with their enables
+     - ``qos_snap``: per block and for all eight ``IRQ_ENABLE`` values, a new saturation flag and
+       a changed escalation count set the bits; the same flags again set nothing; all flags set,
+       ``CLEAR`` clears ``SAT`` (not ``IRQ_STATUS``); W1C of every bit; ``irq`` against the model
+       after each step and, on every ``IRQ_STATUS`` read, against the bits read
+     -
+   * - PSLVERR for the blocks of absent initiators
+     - ``qos_snap``: every word of blocks ``NUM_INI`` to 15 read (PSLVERR) and written (PSLVERR,
+       no effect); ``pslverr`` covers them with every other unmapped word
      -
 
 Results

@@ -109,6 +109,7 @@ class bsn_regblock_tb_test_qos_commit extends bsn_regblock_tb_test;
     int unsigned        n_pend;
     logic        [31:0] v;
     qos_cfg_t           exp;
+    int unsigned        n_hist;
     // Every block, short and long application delays.
     for (int i = 0; i < cfg.num_ini; i++) begin
       one_commit(i, 0);
@@ -131,7 +132,8 @@ class bsn_regblock_tb_test_qos_commit extends bsn_regblock_tb_test;
       write_shadow(i);
       commit(i);
       wait_applied(i, n_pend, v);
-      if (env.qos[i].cfg_hist.size() < 2 || env.qos[i].cfg_hist[env.qos[i].cfg_hist.size()-2] !== exp)
+      n_hist = env.qos[i].cfg_hist.size();
+      if (n_hist < 2 || env.qos[i].cfg_hist[n_hist-2] !== exp)
         tb_error($sformatf("block %0d: the first of two commits did not carry its set", i));
       if (env.qos[i].last_cfg !== shadow_set(i))
         tb_error($sformatf(
