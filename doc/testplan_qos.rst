@@ -160,7 +160,70 @@ Specification points settled by the bench
 Results
 -------
 
-.. include:: testplan_qos_results.rst
+Run with ``make test LIST=qos JOBS=2`` (Verilator 5.052, seed 1, random initial state): 23
+tests, all pass; none is in ``dv/tests/known_failures.list``. Every test but ``saturation`` takes
+a few seconds of wall time; ``saturation`` simulates about 1.1 million ``agent_clk`` cycles
+(2.7 ms) in about 50 s. Other seeds were not run.
+
+=============  =======  ======  ===========================================================
+Test           qos_128  qos_32  Note
+=============  =======  ======  ===========================================================
+passthru       pass     pass
+latency        pass     pass
+bucket         pass     pass
+depth          pass     pass
+outst          pass     pass
+qos_ovr        pass     pass
+urgency        pass     pass    ``qos_128``: 552 escalations, 446 waits at the bound, 407
+                                one below
+commit         pass     pass    ``qos_128``: 72 requests under the old set and 361 under the
+                                new one inside the 40 commit windows
+counters       pass     pass
+saturation     pass     (none)  both byte counters ``ffffffff``, flags ``0011``
+reset_traffic  pass     pass
+random         pass     pass
+=============  =======  ======  ===========================================================
+
+Measured figures (``make test LIST=qos``, ``MEASURE`` lines, build ``qos_128``; ``qos_32``
+gives the same fractions of its 4-byte port):
+
+======================================================================  =====================
+Figure                                                                  Measured
+======================================================================  =====================
+``latency``: longest wait, disabled set / override only                 0 / 0 cycles
+``latency``: longest wait, bucket at the highest rate (not full)        1 cycle
+``bucket``: read, rate 4.0 B/cycle, depth 256                           3.999 B/cycle
+``bucket``: write, rate 2.0, depth 1024                                 2.003 B/cycle
+``bucket``: read, rate 1.602, depth 64                                  1.589 B/cycle
+``bucket``: write, rate 4.801, depth 4096                               4.796 B/cycle
+``bucket``: read, rate 0.328, depth 16 (requests above the depth)       0.321 B/cycle
+``bucket``: write, rate 0.801, depth 8 (requests above the depth)       0.782 B/cycle
+``bucket``: read, rate 6.398, depth 65535 (bucket not emptied)          6.042 B/cycle
+``bucket``: write, rate 0.160, depth 32                                 0.161 B/cycle
+``depth``: wait after a write of twice the depth (512 B, 0.25 B/cycle)  2033 cycles
+``outst``: most outstanding at limits (3, 2), (1, 5), (8, 1), (2, 2)    equal to the limits
+======================================================================  =====================
+
+The read case of rate 6.398 (single-beat requests, 16 bytes each, with random ARREADY and
+RREADY) is the one case more than 2 percent below its rate; it is within the 90 percent bound.
+
+Failures found in bring-up
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``random`` (both builds): a write that waited about 6,700 cycles for a quiet point under the
+  all-zero set left under the new set (bound 188) with its override AxQOS, not escalated. The
+  specification does not say whether the wait before the new set applied counts toward its
+  bound (see above); the model now accepts either outcome for such a request. The regulator
+  document's microarchitecture section describes the RTL's choice (the timer counts only under
+  a set with a non-zero bound).
+
+Sensitivity of the bench
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+One-line faults planted by hand in copies of the RTL (not kept), built without the designer's
+bound checkers so that the bench alone had to find them, each run against the test named:
+
+.. include:: testplan_qos_mutants.rst
 
 Not covered
 -----------

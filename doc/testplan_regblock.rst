@@ -248,22 +248,28 @@ Results
 -------
 
 Run with ``make test LIST=regblock JOBS=2`` (Verilator 5.052, seed 1, random initial state): both
-builds and the sixteen tests take about 75 s of wall time, each test under 2 s; the longest
-simulated time is 1.1 ms. All sixteen tests pass; none is in ``dv/tests/known_failures.list``.
-Seeds 2 to 7 were also run once by hand on both builds (``+verilator+seed+2`` to ``+7``): all
-tests pass.
+builds and the 22 tests (eleven per build) all pass; none is in
+``dv/tests/known_failures.list``. The runs with the regulator registers were made on a shared,
+heavily loaded machine, so wall times are not given. Seeds 2 to 7 were run by hand for the first
+eight tests before the regulator registers were added (all passed); the three new tests and the
+updated harness were run on seed 1 only.
 
 =================  ========  =============  ===============================================
 Test               regblock  regblock_edge  Note
 =================  ========  =============  ===============================================
 reset_values       pass      pass
 access             pass      pass
-pslverr            pass      pass           1014 unmapped offsets, 3042 PSLVERR responses
+pslverr            pass      pass           ``regblock``: 855 unmapped offsets (169 mapped),
+                                            2565 PSLVERR responses; ``regblock_edge``: 972
+                                            (52 mapped), 2916
 err_log            pass      pass
 irq                pass      pass
 lo_cap             pass      pass
 slow_noc           pass      pass
 reset_mid          pass      pass
+cong               pass      pass
+qos_commit         pass      pass
+qos_snap           pass      pass
 =================  ========  =============  ===============================================
 
 Measured figures (``make test LIST=regblock``, ``MEASURE`` lines; both builds alike except
