@@ -223,7 +223,19 @@ Sensitivity of the bench
 One-line faults planted by hand in copies of the RTL (not kept), built without the designer's
 bound checkers so that the bench alone had to find them, each run against the test named:
 
-.. include:: testplan_qos_mutants.rst
+=====================================================================  ============  ==============
+Fault                                                                  Test          Result
+=====================================================================  ============  ==============
+quiet point ignores write bursts in progress (``bsn_qos_commit``)      ``commit``    caught
+                                                                       ``random``    caught
+escalation one cycle late, ``>`` for ``>=`` (``bsn_qos_urg``)          ``urgency``   caught
+outstanding limit one too high, ``<=`` for ``<`` (``bsn_qos_outst``)   ``outst``     caught
+pending commit does not hold admissions (``bsn_qos_gate``)             ``commit``    caught
+=====================================================================  ============  ==============
+
+The last fault shows as a commit that never applies (admissions go on, so no quiet point
+comes). With the bound checkers in the build, the first fault is also reported by the regulator's own
+checker. The register-block faults tried are in the register block test plan.
 
 Not covered
 -----------
