@@ -234,8 +234,8 @@ pending commit does not hold admissions (``bsn_qos_gate``)             ``commit`
 =====================================================================  ============  ==============
 
 The last fault shows as a commit that never applies (admissions go on, so no quiet point
-comes). With the bound checkers in the build, the first fault is also reported by the regulator's own
-checker. The register-block faults tried are in the register block test plan.
+comes). With the bound checkers in the build, the first fault is also reported by the
+regulator's own checker. The register-block faults tried are in the register block test plan.
 
 Not covered
 -----------
