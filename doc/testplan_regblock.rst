@@ -319,6 +319,12 @@ while a clear is pending, a second clear is sent only after the first one's hand
 completed, by which time every snapshot taken before the first clear has arrived, so at the
 clock ratios run this fault is not expected to be observable.
 
+Two more one-line faults were planted in copies of ``bsn_qos_regs.sv`` (built without the
+register-block bound checkers) for the regulator registers, both caught by ``qos_snap``: snapshots
+accepted whatever their ``clear_epoch`` (the counters read the stale values while a clear was not
+yet applied), and a saturation event raised by every snapshot with a flag set instead of a new
+flag only (``IRQ_STATUS.QOS_SAT`` set again after its clear with no new flag).
+
 Not covered
 ~~~~~~~~~~~
 
