@@ -1,13 +1,18 @@
 // bsn_link_hop_chk: per-hop checker of the routers, fed by the flit monitor bound into every
 // bsn_router (bsn_router_flit_mon); one instance for the whole simulation (get()).
-// Function: for every head flit that leaves router (x,y) on port q it checks that q is the XY
-// route at (x,y) and the route field that the head carried in, that the head entered that router
-// (matched on its head flit with the route field masked), that no packet turns back the way it
-// came, that its route field is the XY route at the next router (PORT_L on the local port), and
-// that its VC follows the rules (a request keeps its VC; a response on the escape VC stays on
-// it). It records each router's head latency (input link to output link) and, per output VC
-// of an inter-router port, the interval from a flit on the link to its credit. Reset of a
-// router drops its state.
+// Function: for every head flit that leaves router (x,y) on port q it checks the output port
+// against the routing rules of the router specification: a request, and a response on the
+// escape VC 2, leave on the XY route at (x,y); a response on the adaptive VC 3 leaves on a
+// productive (minimal) port, and on VC 3 when that port is not the XY port. It also checks that
+// the head entered that router (matched on its head flit with the route field masked) with the
+// XY route at (x,y) in its route field, that no packet turns back the way it came, that its new
+// route field is the XY route at the next router (PORT_L on the local port), and the VC rules (a
+// request keeps its VC; a response on the escape VC stays on it, at this hop and at every later
+// hop of the packet). It records each router's head latency (input link to output link), per
+// output VC of an inter-router port the interval from a flit on the link to its credit, the
+// count of adaptive heads that left on a non-XY port or fell back to the escape VC, and, when
+// record_paths is set, the path of every packet that reaches a local port, per source and
+// destination. Reset of a router drops its state.
 class bsn_link_hop_chk;
   typedef struct {
     port_e  in_port;
@@ -19,15 +24,27 @@ class bsn_link_hop_chk;
 
   static bsn_link_hop_chk inst;
 
-  hop_t                   pend       [hop_key_t][$];
-  longint                 sent[int]             [$];  // key: node, port, VC
-  int unsigned            mesh_x                                             = 4;
+  hop_t                   pend                    [hop_key_t][$];
+  longint                 sent[int]                          [$];  // key: node, port, VC
+  int unsigned            mesh_x                                                          = 4;
 
   longint unsigned        heads;
-  longint                 hop_lat_min                                        = -1;
-  longint                 hop_lat_max                                        = -1;
-  longint                 crd_int_min                                        = -1;
-  longint                 crd_int_max                                        = -1;
+  longint                 hop_lat_min                                                     = -1;
+  longint                 hop_lat_max                                                     = -1;
+  longint                 crd_int_min                                                     = -1;
+  longint                 crd_int_max                                                     = -1;
+  // Adaptive routing statistics: heads on VC 3 in, of them out on a non-XY port, of them out on
+  // the escape VC 2.
+  longint unsigned        adaptive_heads;
+  longint unsigned        non_xy_heads;
+  longint unsigned        escape_heads;
+  // Packets (by testbench packet id) seen on the escape VC at an earlier hop.
+  bit                     escaped[int unsigned];
+  // Paths: per packet the hops so far; per (source, destination) the paths taken and their
+  // packet counts.
+  bit                     record_paths                                                    = 1'b0;
+  string                  path[int unsigned];
+  int unsigned            pair_paths[int][string];
 
   static function bsn_link_hop_chk get();
     if (inst == null) inst = new();
@@ -75,27 +92,18 @@ class bsn_link_hop_chk;
   endfunction
 
   function void on_out_head(int x, int y, port_e q, vc_t vc, flit_data_t d, longint cycle);
-    route_hdr_t h;
-    hop_key_t   k;
-    hop_t       in;
-    port_e      exp_route;
-    longint     lat;
+    route_hdr_t                  h;
+    hop_key_t                    k;
+    hop_t                        in;
+    port_e                       exp_route;
+    port_e                       xy;
+    longint                      lat;
+    int unsigned                 id;
+    int                          pk;
+    logic        [NUM_PORTS-1:0] prod;
     h = get_hdr(d);
     heads++;
     k = key(x, y, d);
-    if (q != xy_route(coord_t'(x), coord_t'(y), h.dst_x, h.dst_y)) begin
-      tb_error($sformatf(
-               "router (%0d,%0d): head to (%0d,%0d) left on port %s, XY route is %s",
-               x,
-               y,
-               h.dst_x,
-               h.dst_y,
-               q.name(),
-               xy_route(
-                   coord_t'(x), coord_t'(y), h.dst_x, h.dst_y
-               ).name()
-               ));
-    end
     exp_route = (q == PORT_L) ? PORT_L :
         xy_route_next(coord_t'(x), coord_t'(y), q, h.dst_x, h.dst_y);
     if (h.route != exp_route) begin
@@ -124,14 +132,79 @@ class bsn_link_hop_chk;
     end
     in = pend[k].pop_front();
     if (pend[k].size() == 0) pend.delete(k);
-    if (in.in_route != q) begin
+    xy = xy_route(coord_t'(x), coord_t'(y), h.dst_x, h.dst_y);
+    if (in.in_route != xy) begin
       tb_error($sformatf(
-               "router (%0d,%0d): head with route field %s left on port %s",
+               "router (%0d,%0d): head to (%0d,%0d) came in with route field %s, XY route is %s",
                x,
                y,
+               h.dst_x,
+               h.dst_y,
                in.in_route.name(),
-               q.name()
+               xy.name()
                ));
+    end
+    if (in.in_vc == VC_RSP_ADAPTIVE) begin
+      adaptive_heads++;
+      prod = productive_ports(coord_t'(x), coord_t'(y), h.dst_x, h.dst_y);
+      if (!prod[q]) begin
+        tb_error($sformatf(
+                 "router (%0d,%0d): adaptive head to (%0d,%0d) left on port %s, not minimal",
+                 x,
+                 y,
+                 h.dst_x,
+                 h.dst_y,
+                 q.name()
+                 ));
+      end
+      if (q != xy) begin
+        non_xy_heads++;
+        if (vc != VC_RSP_ADAPTIVE) begin
+          tb_error($sformatf(
+                   "router (%0d,%0d): adaptive head left on the non-XY port %s on VC %0d",
+                   x,
+                   y,
+                   q.name(),
+                   vc
+                   ));
+        end
+      end
+      if (vc == VC_RSP_ESCAPE) escape_heads++;
+    end else if (q != xy) begin
+      tb_error($sformatf(
+               "router (%0d,%0d): head on VC %0d to (%0d,%0d) left on port %s, XY route is %s",
+               x,
+               y,
+               in.in_vc,
+               h.dst_x,
+               h.dst_y,
+               q.name(),
+               xy.name()
+               ));
+    end
+    id = get_pkt_id(d);
+    if (in.in_vc == VC_RSP_ESCAPE) escaped[id] = 1'b1;
+    if (escaped.exists(id) && vc != VC_RSP_ESCAPE) begin
+      tb_error($sformatf(
+               "router (%0d,%0d): packet %0d, on the escape VC at an earlier hop, left on VC %0d",
+               x,
+               y,
+               id,
+               vc
+               ));
+    end
+    if (q == PORT_L) escaped.delete(id);
+    if (record_paths) begin
+      if (!path.exists(id)) path[id] = "";
+      path[id] = {path[id], $sformatf("(%0d,%0d)%s ", x, y, q.name())};
+      if (q == PORT_L) begin
+        pk = pair_key(h.src_x, h.src_y, h.dst_x, h.dst_y);
+        if (!pair_paths.exists(pk) || !pair_paths[pk].exists(path[id])) begin
+          pair_paths[pk][path[id]] = 0;
+        end
+        pair_paths[pk][path[id]]++;
+        path.delete(id);
+      end
     end
     if (in.in_port == q && q != PORT_L) begin
       tb_error($sformatf("router (%0d,%0d): head turned back on port %s", x, y, q.name()));
@@ -163,6 +236,17 @@ class bsn_link_hop_chk;
     t = cycle - sent[k].pop_front();
     if (crd_int_min < 0 || t < crd_int_min) crd_int_min = t;
     if (t > crd_int_max) crd_int_max = t;
+  endfunction
+
+  static function int pair_key(int sx, int sy, int dx, int dy);
+    return ((sy * 8 + sx) * 8 + dy) * 8 + dx;
+  endfunction
+
+  // Distinct paths recorded from (sx,sy) to (dx,dy).
+  function int unsigned n_paths(int sx, int sy, int dx, int dy);
+    int k;
+    k = pair_key(sx, sy, dx, dy);
+    return pair_paths.exists(k) ? pair_paths[k].size() : 0;
   endfunction
 
   function int unsigned in_flight();

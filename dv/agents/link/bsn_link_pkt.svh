@@ -24,6 +24,10 @@ class bsn_link_pkt;
   // Expected delivery: sink link index and route field of the head there.
   int exp_sink = -1;
   port_e exp_route = PORT_L;
+  // A second allowed sink (an adaptive response at a router with two productive ports: the
+  // non-XY one, reached only on the adaptive VC) and the route field expected there.
+  int exp_sink_alt = -1;
+  port_e exp_route_alt = PORT_L;
   // Injection link (set by the driver) and time stamps (cycles on the link).
   int inj_link = -1;
   longint inj_cycle = -1;  // head sent

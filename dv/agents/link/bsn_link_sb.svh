@@ -2,19 +2,21 @@
 // (on_inject), received ones from the monitors at the sinks (on_packet). Each packet must be
 // delivered exactly once (a second copy is a duplicate, an unknown id a corrupted head), intact
 // (flit count and types, every payload and sideband bit, the head except its route field), at
-// its expected sink with its expected route field, on an allowed VC (a request keeps its VC; a
+// its expected sink with its expected route field (or at its second allowed sink, when it has
+// one, with the route field expected there and on the adaptive VC), on an allowed VC (a request keeps its VC; a
 // response injected on the escape VC arrives on it, an adaptive response on the escape or
 // adaptive VC), and, on the request network, in order per (injection link, source,
 // destination, VC). It keeps head-latency statistics and the cycle of the last delivery.
 class bsn_link_sb extends bsn_link_listener;
   bsn_link_pkt     exp[int unsigned];
   bit              done[int unsigned];
-  int unsigned     order[longint]     [$];
-  bit              check_order             = 1'b1;
+  int unsigned     order[longint]                                             [$];
+  bit              check_order                                                     = 1'b1;
 
   longint unsigned n_inj;
   longint unsigned n_del;
   longint unsigned flits_del;
+  longint unsigned alt_del;  // packets delivered at their second allowed sink
   longint          last_del_cycle;
   longint          lat_sum;
   longint          lat_min;
@@ -97,17 +99,44 @@ class bsn_link_sb extends bsn_link_listener;
     if (!e.compare(a, why)) begin
       tb_error($sformatf("scoreboard: %s corrupted at sink %0d: %s", e.sprint(), link, why));
     end
-    if (link != e.exp_sink) begin
+    if (link == e.exp_sink) begin
+      if (a.arr_route != e.exp_route) begin
+        tb_error($sformatf(
+                 "scoreboard: %s route field %s at sink %0d, expected %s",
+                 e.sprint(),
+                 a.arr_route.name(),
+                 link,
+                 e.exp_route.name()
+                 ));
+      end
+    end else if (e.exp_sink_alt >= 0 && link == e.exp_sink_alt) begin
+      alt_del++;
+      if (a.arr_route != e.exp_route_alt) begin
+        tb_error($sformatf(
+                 "scoreboard: %s route field %s at sink %0d, expected %s",
+                 e.sprint(),
+                 a.arr_route.name(),
+                 link,
+                 e.exp_route_alt.name()
+                 ));
+      end
+      if (a.arr_vc != VC_RSP_ADAPTIVE) begin
+        tb_error($sformatf(
+                 "scoreboard: %s at its non-XY sink %0d on VC %0d, not the adaptive VC",
+                 e.sprint(),
+                 link,
+                 a.arr_vc
+                 ));
+      end
+    end else begin
       tb_error($sformatf(
-               "scoreboard: %s delivered at sink %0d, expected %0d", e.sprint(), link, e.exp_sink));
-    end
-    if (a.arr_route != e.exp_route) begin
-      tb_error($sformatf(
-               "scoreboard: %s route field %s at sink %0d, expected %s",
+               "scoreboard: %s delivered at sink %0d, expected %0d%s",
                e.sprint(),
-               a.arr_route.name(),
                link,
-               e.exp_route.name()
+               e.exp_sink,
+               (e.exp_sink_alt >= 0) ? $sformatf(
+                   " or %0d", e.exp_sink_alt
+               ) : ""
                ));
     end
     if (!vc_allowed(e, a.arr_vc)) begin

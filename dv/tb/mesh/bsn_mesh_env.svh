@@ -5,6 +5,7 @@
 class bsn_mesh_env extends bsn_link_env;
   int unsigned mesh_x;
   int unsigned mesh_y;
+  int unsigned cong_base = CONG_BASE_RESET;  // driven to every router
 
   function new(int unsigned mesh_x, int unsigned mesh_y, int unsigned flit_w,
                int unsigned vc_depth);

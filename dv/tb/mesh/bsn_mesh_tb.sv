@@ -27,8 +27,10 @@ module bsn_mesh_tb
 `endif
   localparam int unsigned NumNodes = MESH_X * MESH_Y;
 
-  logic clk;
-  logic rst;
+  logic                                clk;
+  logic                                rst;
+  cong_t                               cong_base;
+  cong_t [NumNodes-1:0][NUM_PORTS-1:0] cong_value;
 
   bsn_link_if #(.FLIT_W(FLIT_W)) in_if[NumNodes] ();
   bsn_link_if #(.FLIT_W(FLIT_W)) out_if[NumNodes] ();
@@ -40,10 +42,12 @@ module bsn_mesh_tb
       .VC_DEPTH    (VC_DEPTH),
       .SA_AGE_BOUND(SA_AGE_BOUND)
   ) u_dut (
-      .clk      (clk),
-      .rst      (rst),
-      .local_in (in_if),
-      .local_out(out_if)
+      .clk       (clk),
+      .rst       (rst),
+      .local_in  (in_if),
+      .local_out (out_if),
+      .cong_base (cong_base),
+      .cong_value(cong_value)
   );
 
   bsn_link_port_base in_port [NumNodes];
@@ -64,9 +68,11 @@ module bsn_mesh_tb
   initial clk = 1'b0;
   always #0.8 clk = ~clk;
 
+  // cong_value of every router is checked by its bound flit monitor.
   always @(posedge clk) begin
     rst <= (env == null) || env.rst_req;
     if (env != null) env.tick(rst);
+    cong_base <= cong_t'((env == null) ? CONG_BASE_RESET : env.cong_base);
   end
 
   initial begin

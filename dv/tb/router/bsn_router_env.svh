@@ -3,7 +3,10 @@
 // = port_e). Packet helpers build packets that are legal at this router under XY routing: the
 // destination is reachable through the chosen input port without a forbidden turn, the source
 // lies upstream of that port, the route field is the XY route here, and the expected sink and
-// route field are the XY output port here and the XY route at the next router.
+// route field are the XY output port here and the XY route at the next router; an adaptive
+// response with two productive ports here may also leave on the other one (on VC 3, with the
+// route field of that port). The bench drives cong_base from the field cong_base; the bound
+// flit monitor's selection checker (sel()) checks cong_value and every adaptive head's port.
 class bsn_router_env extends bsn_link_env;
   int unsigned mesh_x;
   int unsigned mesh_y;
@@ -11,6 +14,7 @@ class bsn_router_env extends bsn_link_env;
   int unsigned y;
   int unsigned age_bound;
   bit          present   [NUM_PORTS];
+  int unsigned cong_base              = CONG_BASE_RESET;
 
   function new(int unsigned mesh_x, int unsigned mesh_y, int unsigned x, int unsigned y,
                int unsigned flit_w, int unsigned vc_depth, int unsigned age_bound);
@@ -25,6 +29,45 @@ class bsn_router_env extends bsn_link_env;
     present[PORT_E] = (x + 1 < mesh_x);
     present[PORT_S] = (y > 0);
     present[PORT_W] = (x > 0);
+  endfunction
+
+  // The selection checker of the router under test.
+  function bsn_link_sel_chk sel();
+    return bsn_link_sel_chk::get(x, y);
+  endfunction
+
+  function logic [NUM_PORTS-1:0] prod_of(int unsigned dst);
+    return
+        productive_ports(coord_t'(x), coord_t'(y), coord_t'(dst % mesh_x), coord_t'(dst / mesh_x));
+  endfunction
+
+  // A response on the adaptive VC may enter on port i toward dst when the route is minimal:
+  // the destination does not lie behind port i (y-to-x turns allowed).
+  function bit legal_min(port_e i, int unsigned dst);
+    int unsigned dx;
+    int unsigned dy;
+    dx = dst % mesh_x;
+    dy = dst / mesh_x;
+    if (!present[i]) return 1'b0;
+    case (i)
+      PORT_L:  return !(dx == x && dy == y);
+      PORT_W:  return dx >= x;
+      PORT_E:  return dx <= x;
+      PORT_N:  return dy <= y;
+      PORT_S:  return dy >= y;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Destinations for a packet on VC v from input i that leave on output o whatever the route
+  // selection: for the adaptive VC only those whose one productive port is o.
+  function void dsts_to_vc(port_e i, port_e o, vc_t v, output int unsigned d[$]);
+    int unsigned a[$];
+    dsts_to(i, o, a);
+    d.delete();
+    foreach (a[k]) begin
+      if (v != VC_RSP_ADAPTIVE || $countones(prod_of(a[k])) == 1) d.push_back(a[k]);
+    end
   endfunction
 
   function int unsigned num_nodes();
@@ -99,6 +142,51 @@ class bsn_router_env extends bsn_link_env;
     p.exp_sink = int'(o);
     p.exp_route = (o == PORT_L) ? PORT_L :
         xy_route_next(coord_t'(x), coord_t'(y), o, p.dst_x, p.dst_y);
+    set_alt_sink(p);
+    return p;
+  endfunction
+
+  // An adaptive response with two productive ports may leave on the non-XY one.
+  function void set_alt_sink(bsn_link_pkt p);
+    logic  [NUM_PORTS-1:0] m;
+    port_e                 o;
+    if (p.vc != VC_RSP_ADAPTIVE) return;
+    o = out_of(int'(p.dst_y) * mesh_x + int'(p.dst_x));
+    m = productive_ports(coord_t'(x), coord_t'(y), p.dst_x, p.dst_y);
+    for (int q = 1; q < NUM_PORTS; q++) begin
+      if (m[q] && q != int'(o)) begin
+        p.exp_sink_alt  = q;
+        p.exp_route_alt = xy_route_next(coord_t'(x), coord_t'(y), port_e'(q), p.dst_x, p.dst_y);
+      end
+    end
+  endfunction
+
+  // Adaptive response from input i to dst, legal under minimal routing (legal_min), with its
+  // source upstream of i; the route field is the XY route here.
+  function bsn_link_pkt make_rsp_min(port_e i, int unsigned dst, int unsigned len,
+                                     int unsigned qos);
+    bsn_link_pkt p;
+    coord_t      sx;
+    coord_t      sy;
+    port_e       o;
+    sx = coord_t'(x);
+    sy = coord_t'(y);
+    case (i)
+      PORT_W:  sx = coord_t'($urandom_range(x - 1, 0));
+      PORT_E:  sx = coord_t'($urandom_range(mesh_x - 1, x + 1));
+      PORT_N:  sy = coord_t'($urandom_range(mesh_y - 1, y + 1));
+      PORT_S:  sy = coord_t'($urandom_range(y - 1, 0));
+      default: ;
+    endcase
+    p = new();
+    p.set_fields(sx, sy, coord_t'(dst % mesh_x), coord_t'(dst / mesh_x), VC_RSP_ADAPTIVE,
+                 (QOS_LEVEL_W)'(qos), len, flit_w);
+    o = out_of(dst);
+    p.set_first_route(o);
+    p.exp_sink = int'(o);
+    p.exp_route = (o == PORT_L) ? PORT_L :
+        xy_route_next(coord_t'(x), coord_t'(y), o, p.dst_x, p.dst_y);
+    set_alt_sink(p);
     return p;
   endfunction
 
@@ -163,7 +251,7 @@ class bsn_router_env extends bsn_link_env;
     longint unsigned n_before;
     longint unsigned got;
     bit              block;
-    dsts_to(i, o, d);
+    dsts_to_vc(i, o, v, d);
     if (d.size() == 0) return;
     // Let every credit of earlier traffic reach the router first.
     while (rcv[o].occupancy(v) != 0) wait_cycles(1);

@@ -32,8 +32,10 @@ module bsn_router_tb
     X > 0, Y > 0, X + 1 < MESH_X, Y + 1 < MESH_Y, 1'b1
   };
 
-  logic clk;
-  logic rst;
+  logic                  clk;
+  logic                  rst;
+  cong_t                 cong_base;
+  cong_t [NUM_PORTS-1:0] cong_value;
 
   bsn_link_if #(.FLIT_W(FLIT_W)) in_if[NUM_PORTS] ();
   bsn_link_if #(.FLIT_W(FLIT_W)) out_if[NUM_PORTS] ();
@@ -47,10 +49,12 @@ module bsn_router_tb
       .VC_DEPTH    (VC_DEPTH),
       .SA_AGE_BOUND(SA_AGE_BOUND)
   ) u_dut (
-      .clk     (clk),
-      .rst     (rst),
-      .in_link (in_if),
-      .out_link(out_if)
+      .clk       (clk),
+      .rst       (rst),
+      .in_link   (in_if),
+      .out_link  (out_if),
+      .cong_base (cong_base),
+      .cong_value(cong_value)
   );
 
   bsn_link_port_base in_port [NUM_PORTS];
@@ -84,6 +88,7 @@ module bsn_router_tb
   always @(posedge clk) begin
     rst <= (env == null) || env.rst_req;
     if (env != null) env.tick(rst);
+    cong_base <= cong_t'((env == null) ? CONG_BASE_RESET : env.cong_base);
   end
 
   initial begin
@@ -138,6 +143,7 @@ module bsn_router_tb
     endcase
     env.reset(8);
     t.run();
+    env.sel().report("selector");
     env.finish();
   end
 

@@ -52,7 +52,9 @@ class bsn_router_test_age_bound extends bsn_router_test;
           for (int v = 1; v < NUM_VCS; v++) begin
             if (env.drv[ins[j]].queued(v) < 2) begin
               int unsigned d[$];
-              env.dsts_to(ins[j], o, d);
+              // An adaptive response floods o only when o is its one productive port.
+              env.dsts_to_vc(ins[j], o, vc_t'(v), d);
+              if (d.size() == 0) env.dsts_to(ins[j], o, d);
               env.drv[ins[j]].push(env.make_pkt(
                                    ins[j], d[$urandom_range(d.size()-1)], vc_t'(v), 17, 3));
             end

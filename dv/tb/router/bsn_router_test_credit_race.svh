@@ -43,7 +43,8 @@ class bsn_router_test_credit_race extends bsn_router_test;
       port_e cand[$];
       for (int i = 0; i < NUM_PORTS; i++) begin
         int unsigned d[$];
-        env.dsts_to(port_e'(i), port_e'(c), d);
+        // Destinations whose only productive port is c, so that adaptive responses race at c.
+        env.dsts_to_vc(port_e'(i), port_e'(c), VC_RSP_ADAPTIVE, d);
         if (d.size() != 0) begin
           cand.push_back(port_e'(i));
           dst[i] = d[0];

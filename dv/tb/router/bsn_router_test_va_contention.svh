@@ -31,7 +31,8 @@ class bsn_router_test_va_contention extends bsn_router_test;
       port_e cand[$];
       for (int i = 0; i < NUM_PORTS; i++) begin
         int unsigned d[$];
-        env.dsts_to(port_e'(i), port_e'(c), d);
+        // Destinations whose only productive port is c, so that adaptive responses contend there.
+        env.dsts_to_vc(port_e'(i), port_e'(c), VC_RSP_ADAPTIVE, d);
         if (d.size() != 0) cand.push_back(port_e'(i));
       end
       if (cand.size() > best) begin
@@ -63,12 +64,12 @@ class bsn_router_test_va_contention extends bsn_router_test;
       foreach (ins[j]) begin
         int unsigned d [$];
         vc_t         v;
-        env.dsts_to(ins[j], o, d);
         case (kind)
           0: v = VC_RSP_ADAPTIVE;
           1: v = (j % 2 == 0) ? VC_REQ_NORMAL : VC_REQ_HIGH;
           default: v = (j == 0) ? VC_RSP_ESCAPE : VC_RSP_ADAPTIVE;
         endcase
+        env.dsts_to_vc(ins[j], o, v, d);
         pk.push_back(
             env.make_pkt(
             ins[j], d[$urandom_range(d.size()-1)], v, $urandom_range(env.vc_depth + 2, 2), qos));
