@@ -7,8 +7,8 @@
 // the head entered that router (matched on its head flit with the route field masked) with the
 // XY route at (x,y) in its route field, that no packet turns back the way it came, that its new
 // route field is the XY route at the next router (PORT_L on the local port), and the VC rules (a
-// request keeps its VC; a response on the escape VC stays on it, at this hop and at every later
-// hop of the packet). It records each router's head latency (input link to output link), per
+// request keeps its VC; a response on the escape VC stays on it, at this hop and, by packet id
+// when record_paths is set, at every later hop). It records each router's head latency, per
 // output VC of an inter-router port the interval from a flit on the link to its credit, the
 // count of adaptive heads that left on a non-XY port or fell back to the escape VC, and, when
 // record_paths is set, the path of every packet that reaches a local port, per source and
@@ -24,27 +24,28 @@ class bsn_link_hop_chk;
 
   static bsn_link_hop_chk inst;
 
-  hop_t                   pend                    [hop_key_t][$];
-  longint                 sent[int]                          [$];  // key: node, port, VC
-  int unsigned            mesh_x                                                          = 4;
+  hop_t pend[hop_key_t][$];
+  longint sent[int][$];  // key: node, port, VC
+  longint unsigned link_flits[int];  // flits sent per key, cumulative
+  int unsigned mesh_x = 4;
 
-  longint unsigned        heads;
-  longint                 hop_lat_min                                                     = -1;
-  longint                 hop_lat_max                                                     = -1;
-  longint                 crd_int_min                                                     = -1;
-  longint                 crd_int_max                                                     = -1;
+  longint unsigned heads;
+  longint hop_lat_min = -1;
+  longint hop_lat_max = -1;
+  longint crd_int_min = -1;
+  longint crd_int_max = -1;
   // Adaptive routing statistics: heads on VC 3 in, of them out on a non-XY port, of them out on
   // the escape VC 2.
-  longint unsigned        adaptive_heads;
-  longint unsigned        non_xy_heads;
-  longint unsigned        escape_heads;
-  // Packets (by testbench packet id) seen on the escape VC at an earlier hop.
-  bit                     escaped[int unsigned];
+  longint unsigned adaptive_heads;
+  longint unsigned non_xy_heads;
+  longint unsigned escape_heads;
+  // Packets (by testbench packet id, with record_paths) seen on the escape VC at an earlier hop.
+  bit escaped[int unsigned];
   // Paths: per packet the hops so far; per (source, destination) the paths taken and their
   // packet counts.
-  bit                     record_paths                                                    = 1'b0;
-  string                  path[int unsigned];
-  int unsigned            pair_paths[int][string];
+  bit record_paths = 1'b0;
+  string path[int unsigned];
+  int unsigned pair_paths[int][string];
 
   static function bsn_link_hop_chk get();
     if (inst == null) inst = new();
@@ -182,9 +183,10 @@ class bsn_link_hop_chk;
                xy.name()
                ));
     end
+    // With testbench packet ids (record_paths): the packet's whole path, not only this hop.
     id = get_pkt_id(d);
-    if (in.in_vc == VC_RSP_ESCAPE) escaped[id] = 1'b1;
-    if (escaped.exists(id) && vc != VC_RSP_ESCAPE) begin
+    if (record_paths && in.in_vc == VC_RSP_ESCAPE) escaped[id] = 1'b1;
+    if (record_paths && escaped.exists(id) && vc != VC_RSP_ESCAPE) begin
       tb_error($sformatf(
                "router (%0d,%0d): packet %0d, on the escape VC at an earlier hop, left on VC %0d",
                x,
@@ -224,7 +226,25 @@ class bsn_link_hop_chk;
 
   // Credit tracking on inter-router output ports (the local port's receiver is the NI).
   function void on_out_flit(int x, int y, port_e q, vc_t vc, longint cycle);
-    if (q != PORT_L) sent[crd_key(x, y, q, vc)].push_back(cycle);
+    if (q == PORT_L) return;
+    sent[crd_key(x, y, q, vc)].push_back(cycle);
+    if (!link_flits.exists(crd_key(x, y, q, vc))) link_flits[crd_key(x, y, q, vc)] = 0;
+    link_flits[crd_key(x, y, q, vc)]++;
+  endfunction
+
+  // Flits on the link of router (x,y) port q, VC vc, whose credit has not returned: the
+  // occupancy of the downstream VC buffer (with flits and credits on their way).
+  function int unsigned occupancy(int x, int y, port_e q, vc_t vc);
+    int k;
+    k = crd_key(x, y, q, vc);
+    return sent.exists(k) ? sent[k].size() : 0;
+  endfunction
+
+  // Flits sent so far on the link of router (x,y) port q, VC vc.
+  function longint unsigned flits_on(int x, int y, port_e q, vc_t vc);
+    int k;
+    k = crd_key(x, y, q, vc);
+    return link_flits.exists(k) ? link_flits[k] : 0;
   endfunction
 
   function void on_out_credit(int x, int y, port_e q, vc_t vc, longint cycle);

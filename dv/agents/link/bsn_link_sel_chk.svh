@@ -39,12 +39,15 @@ class bsn_link_sel_chk;
     longint cycle;
     int     ival;
   } ret_t;
+  // A head inside the router, by serial number (heads are matched from input to output on the
+  // head flit with its route field masked, so that the check needs no testbench packet id).
   typedef struct {
-    port_e  in_port;
-    vc_t    in_vc;
-    longint b;
-    int     pred;     // packet before it in its input VC (-1: none)
-    bit     left;
+    port_e       in_port;
+    vc_t         in_vc;
+    longint      b;
+    int          pred;     // serial number of the packet before it in its input VC (-1: none)
+    bit          left;
+    int unsigned pkt_id;   // testbench packet id, for the decisions kept for directed tests
   } head_t;
   typedef struct {
     int unsigned id;
@@ -54,7 +57,8 @@ class bsn_link_sel_chk;
     vc_t         vc;
     longint      t;
   } pend_t;
-  // Outcome of the check of one head (by packet id), for the directed tests.
+  // Outcome of the check of one head (by testbench packet id, when keep_decisions is set), for
+  // the directed tests.
   typedef struct {
     bit    exact;
     port_e port;
@@ -75,22 +79,25 @@ class bsn_link_sel_chk;
   int unsigned            y;
   int unsigned            mesh_x;
   int unsigned            vc_depth;
-  bit                     present                [NUM_PORTS];
-  bit                     check_values                                      = 1'b1;
+  bit                     present                [  NUM_PORTS];
+  bit                     check_values                                        = 1'b1;
 
-  longint                 stamps                 [NUM_PORTS] [NUM_VCS] [$];
-  ret_t                   rets                   [NUM_PORTS] [      $];
-  span_t                  spans                  [NUM_PORTS] [      $];
-  int                     s_cnt                  [NUM_PORTS];
-  int                     c_cnt                  [NUM_PORTS];
-  int                     exp_cong               [NUM_PORTS];
+  longint                 stamps                 [  NUM_PORTS] [NUM_VCS] [$];
+  ret_t                   rets                   [  NUM_PORTS] [      $];
+  span_t                  spans                  [  NUM_PORTS] [      $];
+  int                     s_cnt                  [  NUM_PORTS];
+  int                     c_cnt                  [  NUM_PORTS];
+  int                     exp_cong               [  NUM_PORTS];
   bit                     exp_known;
   hist_t                  hist[longint];
   head_t                  heads[int unsigned];
-  int                     last_in                [NUM_PORTS] [NUM_VCS];
-  int                     cur_out                [NUM_PORTS] [NUM_VCS];
+  int unsigned            by_data                [flit_data_t] [      $];
+  int unsigned            next_sn;
+  bit                     keep_decisions                                      = 1'b0;
+  int                     last_in                [  NUM_PORTS] [NUM_VCS];
+  int                     cur_out                [  NUM_PORTS] [NUM_VCS];
   longint                 tail_out[int unsigned];
-  pend_t                  pend                   [        $];
+  pend_t                  pend                   [          $];
   decision_t              decision[int unsigned];
   longint                 now;
 
@@ -142,6 +149,7 @@ class bsn_link_sel_chk;
     end
     hist.delete();
     heads.delete();
+    by_data.delete();
     tail_out.delete();
     pend.delete();
   endfunction
@@ -150,14 +158,16 @@ class bsn_link_sel_chk;
   function void on_in_head(port_e p, flit_data_t d, vc_t vc, longint b);
     head_t       h;
     int unsigned id;
-    id             = get_pkt_id(d);
+    id             = next_sn++;
     h.in_port      = p;
     h.in_vc        = vc;
     h.b            = b;
     h.pred         = last_in[p][vc];
     h.left         = 1'b0;
+    h.pkt_id       = get_pkt_id(d);
     heads[id]      = h;
     last_in[p][vc] = int'(id);
+    by_data[set_route(d, PORT_L)].push_back(id);
   endfunction
 
   static function int interval(longint c, longint st);
@@ -279,12 +289,17 @@ class bsn_link_sel_chk;
     heads.delete(c.id);
     if (poss == '0) return 1'b1;  // within cycles of a reset: no state to check against
     n_checked++;
-    d          = ex[c.q];
-    d.port     = c.q;
-    d.vc       = c.vc;
-    d.exact    = ($countones(poss) == 1);
     d.expected = c.q;
-    for (int p = 0; p < NUM_PORTS; p++) if (poss[p]) d.expected = port_e'(p);
+    for (int p = 0; p < NUM_PORTS; p++) if (poss[p] && !poss[c.q]) d.expected = port_e'(p);
+    d       = ex[poss[c.q]?c.q : d.expected];
+    d.port  = c.q;
+    d.vc    = c.vc;
+    d.exact = ($countones(poss) == 1);
+    if (!poss[c.q]) begin
+      for (int p = 0; p < NUM_PORTS; p++) if (poss[p]) d.expected = port_e'(p);
+    end else begin
+      d.expected = c.q;
+    end
     if (d.exact) n_exact++;
     if (c.q != xy) n_non_xy++;
     if ($countones(prod) == 2 && d.exact) begin
@@ -301,13 +316,13 @@ class bsn_link_sel_chk;
         end
       end
     end
-    decision[c.id] = d;
+    if (keep_decisions) decision[h.pkt_id] = d;
     if (!poss[c.q]) begin
       tb_error($sformatf(
                "router (%0d,%0d): adaptive head %0d to (%0d,%0d) in %0d left on %s in %0d, %s %s",
                x,
                y,
-               c.id,
+               h.pkt_id,
                c.dx,
                c.dy,
                h.b,
@@ -360,9 +375,14 @@ class bsn_link_sel_chk;
     route_hdr_t  h;
     int unsigned id;
     pend_t       c;
-    h  = get_hdr(f.data);
-    id = get_pkt_id(f.data);
-    if (!heads.exists(id)) return;  // the hop checker reports a head that never entered
+    flit_data_t  k;
+    h = get_hdr(f.data);
+    k = set_route(f.data, PORT_L);
+    // The hop checker reports a head that never entered.
+    if (!by_data.exists(k) || by_data[k].size() == 0) return;
+    id = by_data[k].pop_front();
+    if (by_data[k].size() == 0) by_data.delete(k);
+    if (!heads.exists(id)) return;
     if (f.vc == VC_RSP_ADAPTIVE) begin
       span_t sp;
       sp.id         = id;

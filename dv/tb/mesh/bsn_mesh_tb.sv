@@ -77,6 +77,7 @@ module bsn_mesh_tb
 
   initial begin
     string        name;
+    int unsigned  seed;
     bsn_mesh_test t;
     #0.1;
     env = new(MESH_X, MESH_Y, FLIT_W, VC_DEPTH);
@@ -85,6 +86,7 @@ module bsn_mesh_tb
       env.add_out(n, $sformatf("node%0d_out", n), out_port[n]);
     end
     if (!$value$plusargs("test=%s", name)) name = "uniform_random";
+    if ($value$plusargs("seed=%d", seed)) process::self().srandom(seed);
     $display("bsn_mesh_tb: %0dx%0d mesh, FLIT_W %0d, VC_DEPTH %0d, test %s", MESH_X, MESH_Y,
              FLIT_W, VC_DEPTH, name);
     case (name)
@@ -120,6 +122,21 @@ module bsn_mesh_tb
       end
       "throughput": begin
         bsn_mesh_test_throughput c;
+        c = new(env);
+        t = c;
+      end
+      "adaptive_hotspot": begin
+        bsn_mesh_test_adaptive_hotspot c;
+        c = new(env);
+        t = c;
+      end
+      "deadlock_cycle": begin
+        bsn_mesh_test_deadlock_cycle c;
+        c = new(env);
+        t = c;
+      end
+      "deadlock_random": begin
+        bsn_mesh_test_deadlock_random c;
         c = new(env);
         t = c;
       end

@@ -12,4 +12,8 @@ package bsn_mesh_tb_pkg;
   `include "bsn_mesh_test_zero_load_latency.svh"
   `include "bsn_mesh_test_credit_loop.svh"
   `include "bsn_mesh_test_throughput.svh"
+  `include "bsn_mesh_ring_probe.svh"
+  `include "bsn_mesh_test_adaptive_hotspot.svh"
+  `include "bsn_mesh_test_deadlock_cycle.svh"
+  `include "bsn_mesh_test_deadlock_random.svh"
 endpackage

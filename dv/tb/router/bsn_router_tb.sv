@@ -93,6 +93,7 @@ module bsn_router_tb
 
   initial begin
     string          name;
+    int unsigned    seed;
     bsn_router_test t;
     #0.1;
     env = new(MESH_X, MESH_Y, X, Y, FLIT_W, VC_DEPTH, SA_AGE_BOUND);
@@ -103,6 +104,7 @@ module bsn_router_tb
       end
     end
     if (!$value$plusargs("test=%s", name)) name = "random_all";
+    if ($value$plusargs("seed=%d", seed)) process::self().srandom(seed);
     $display("bsn_router_tb: router (%0d,%0d) in %0dx%0d, FLIT_W %0d, VC_DEPTH %0d, test %s", X, Y,
              MESH_X, MESH_Y, FLIT_W, VC_DEPTH, name);
     case (name)
@@ -133,6 +135,21 @@ module bsn_router_tb
       end
       "reset_traffic": begin
         bsn_router_test_reset_traffic c;
+        c = new(env);
+        t = c;
+      end
+      "adaptive_select": begin
+        bsn_router_test_adaptive_select c;
+        c = new(env);
+        t = c;
+      end
+      "adaptive_escape": begin
+        bsn_router_test_adaptive_escape c;
+        c = new(env);
+        t = c;
+      end
+      "adaptive_random": begin
+        bsn_router_test_adaptive_random c;
         c = new(env);
         t = c;
       end

@@ -11,4 +11,8 @@ package bsn_router_tb_pkg;
   `include "bsn_router_test_va_contention.svh"
   `include "bsn_router_test_age_bound.svh"
   `include "bsn_router_test_reset_traffic.svh"
+  `include "bsn_router_adaptive_test.svh"
+  `include "bsn_router_test_adaptive_select.svh"
+  `include "bsn_router_test_adaptive_escape.svh"
+  `include "bsn_router_test_adaptive_random.svh"
 endpackage
