@@ -20,27 +20,28 @@ class bsn_mesh_test_deadlock_cycle extends bsn_mesh_test;
   endfunction
 
   virtual task run();
+    bsn_link_hop_chk    hc;
     bsn_mesh_ring_probe pr;
     int unsigned        x0;
     int unsigned        y0;
-    int unsigned        c   [4];
-    int unsigned        opp [4];
+    int unsigned        c  [4];
+    int unsigned        opp[4];
     longint             t0;
     x0 = (env.mesh_x >= 4) ? 1 : 0;
     y0 = (env.mesh_y >= 4) ? 1 : 0;
-    c  = '{env.node(x0, y0), env.node(x0 + 1, y0), env.node(x0 + 1, y0 + 1), env.node(
-        x0, y0 + 1)};
+    c = '{env.node(x0, y0), env.node(x0 + 1, y0), env.node(x0 + 1, y0 + 1), env.node(x0, y0 + 1)};
     opp = '{c[2], c[3], c[0], c[1]};
     pr = new(x0, y0, env.vc_depth);
-    bsn_link_hop_chk::get().record_paths = 1'b1;
+    hc = bsn_link_hop_chk::get();
+    hc.record_paths = 1'b1;
     $display("deadlock_cycle: square at (%0d,%0d), nodes %0d %0d %0d %0d", x0, y0, c[0], c[1],
              c[2], c[3]);
     env.deadlock_check = 1'b0;
     foreach (c[i]) env.rcv[c[i]].hold = 1'b1;
     foreach (c[i]) begin
       for (int unsigned k = 0; k < pkts_per_node; k++) begin
-        env.drv[c[i]].push(env.make_pkt(c[i], opp[i], VC_RSP_ADAPTIVE, 2 * env.vc_depth + 3,
-                                        $urandom_range(3)));
+        env.drv[c[i]].push(env.make_pkt(
+                           c[i], opp[i], VC_RSP_ADAPTIVE, 2 * env.vc_depth + 3, $urandom_range(3)));
       end
     end
     t0 = env.cycle;
@@ -58,7 +59,7 @@ class bsn_mesh_test_deadlock_cycle extends bsn_mesh_test;
              pr.first_full, env.cycle);
     foreach (c[i]) env.rcv[c[i]].hold = 1'b0;
     env.deadlock_check = 1'b1;
-    t0 = env.cycle;
+    t0                 = env.cycle;
     while ((env.queued() != 0 || env.sb.outstanding() != 0) && env.cycle - t0 < DRAIN_MAX) begin
       env.wait_cycles(1);
       #0.01;

@@ -13,12 +13,14 @@ class bsn_mesh_test_deadlock_random extends bsn_mesh_test;
   endfunction
 
   virtual task run();
+    bsn_link_hop_chk    hc;
     bsn_mesh_ring_probe pr       [$];
     bsn_link_pkt_cfg    cfg;
     longint unsigned    full_any;
     int unsigned        rounds;
     void'($value$plusargs("pkts=%d", pkts_per_node));
-    bsn_link_hop_chk::get().record_paths = 1'b1;
+    hc              = bsn_link_hop_chk::get();
+    hc.record_paths = 1'b1;
     for (int unsigned x = 0; x + 1 < env.mesh_x; x++) begin
       for (int unsigned y = 0; y + 1 < env.mesh_y; y++) begin
         bsn_mesh_ring_probe p;
@@ -26,11 +28,11 @@ class bsn_mesh_test_deadlock_random extends bsn_mesh_test;
         pr.push_back(p);
       end
     end
-    cfg         = env.new_cfg();
-    cfg.vc_mask = '0;
+    cfg                          = env.new_cfg();
+    cfg.vc_mask                  = '0;
     cfg.vc_mask[VC_RSP_ADAPTIVE] = 1'b1;
-    cfg.len_min = 2;
-    cfg.len_max = 3 * env.vc_depth;
+    cfg.len_min                  = 2;
+    cfg.len_max                  = 3 * env.vc_depth;
     for (int unsigned s = 0; s < env.num_nodes(); s++) begin
       for (int unsigned k = 0; k < pkts_per_node; k++) begin
         bsn_link_pkt p;
@@ -73,8 +75,8 @@ class bsn_mesh_test_deadlock_random extends bsn_mesh_test;
     env.drain(20000);
     env.check_idle_credits();
     foreach (pr[i]) $display("deadlock_random: %s", pr[i].sprint());
-    $display("deadlock_random: %0d stall rounds, %0d square-cycles with a full VC 3 cycle",
-             rounds, full_any);
+    $display("deadlock_random: %0d stall rounds, %0d square-cycles with a full VC 3 cycle", rounds,
+             full_any);
     foreach (pr[i]) begin
       if (pr[i].moved_full[0][VC_RSP_ADAPTIVE] + pr[i].moved_full[1][VC_RSP_ADAPTIVE] != 0) begin
         tb_error("deadlock_random: a VC 3 flit moved on a full cycle of VC 3 links");

@@ -17,6 +17,7 @@ virtual class bsn_router_adaptive_test extends bsn_router_test;
 
   // Clean start of a scenario: reset of the router and the agents, no holds, no delays.
   task scen_reset();
+    bsn_link_sel_chk sc;
     env.reset(8);
     foreach (env.rcv[o]) begin
       if (env.rcv[o] == null) continue;
@@ -26,8 +27,9 @@ virtual class bsn_router_adaptive_test extends bsn_router_test;
       env.rcv[o].set_stall(0, 1);
     end
     foreach (env.drv[i]) if (env.drv[i] != null) env.drv[i].vc_hold = '0;
-    n_open                   = 0;
-    env.sel().keep_decisions = 1'b1;
+    n_open            = 0;
+    sc                = env.sel();
+    sc.keep_decisions = 1'b1;
     env.wait_cycles(4);
   endtask
 
@@ -47,7 +49,7 @@ virtual class bsn_router_adaptive_test extends bsn_router_test;
   function bit input_for(port_e o, vc_t v, port_e excl[$], output port_e i,
                          output int unsigned dst);
     for (int k = NUM_PORTS - 1; k >= 0; k--) begin
-      int unsigned d[$];
+      int unsigned d    [$];
       bit          skip;
       skip = 1'b0;
       foreach (excl[j]) if (excl[j] == port_e'(k)) skip = 1'b1;
@@ -80,7 +82,9 @@ virtual class bsn_router_adaptive_test extends bsn_router_test;
       if (env.rcv[o] == null) continue;
       for (int v = 0; v < NUM_VCS; v++) begin
         n = 0;
-        while (!env.rcv[o].vc_hold[v] && env.rcv[o].occupancy(v) != 0 && n < 2000) begin
+        while (!env.rcv[o].vc_hold[v] && env.rcv[o].occupancy(
+            v
+        ) != 0 && n < 2000) begin
           env.wait_cycles(1);
           n++;
         end
@@ -93,7 +97,7 @@ virtual class bsn_router_adaptive_test extends bsn_router_test;
   // (interval dly + 2 each), then credits at once again.
   task build_cong(port_e o, int unsigned dly, int unsigned n);
     port_e       i;
-    port_e       ex [$];
+    port_e       ex  [$];
     int unsigned dst;
     if (!input_for(o, VC_REQ_NORMAL, ex, i, dst)) begin
       tb_error($sformatf("no input for requests to %s", o.name()));
@@ -157,7 +161,7 @@ virtual class bsn_router_adaptive_test extends bsn_router_test;
   // allocated meanwhile) whose credits the receiver withholds until give_back(o).
   task hold_credits(port_e o, int unsigned n);
     port_e           i;
-    port_e           ex [$];
+    port_e           ex  [$];
     int unsigned     dst;
     bit              ok;
     longint unsigned n0;
@@ -173,8 +177,12 @@ virtual class bsn_router_adaptive_test extends bsn_router_test;
     while (env.drv[i].queued(VC_RSP_ADAPTIVE) != 0) env.wait_cycles(1);
     env.wait_cycles(8);
     if (env.rcv[o].flits_rcvd_vc[VC_RSP_ADAPTIVE] - n0 != n) begin
-      tb_error($sformatf("scenario: %0d of %0d VC 3 credits of %s taken",
-                         env.rcv[o].flits_rcvd_vc[VC_RSP_ADAPTIVE] - n0, n, o.name()));
+      tb_error($sformatf(
+               "scenario: %0d of %0d VC 3 credits of %s taken",
+               env.rcv[o].flits_rcvd_vc[VC_RSP_ADAPTIVE] - n0,
+               n,
+               o.name()
+               ));
     end
     release_open(PORT_L, VC_RSP_ESCAPE);
     settle();
@@ -201,7 +209,7 @@ virtual class bsn_router_adaptive_test extends bsn_router_test;
   // The outcome of p against the expectation: delivered at port o, on VC vc (or on 2 or 3 when
   // vc < 0), and for an adaptive head an exact decision of the selection checker.
   function void expect_out(string what, bsn_link_pkt p, port_e o, int vc);
-    bsn_link_sel_chk           s;
+    bsn_link_sel_chk             s;
     bsn_link_sel_chk::decision_t d;
     n_scen++;
     s = env.sel();
@@ -210,9 +218,19 @@ virtual class bsn_router_adaptive_test extends bsn_router_test;
       return;
     end
     if (p.arr_link != int'(o) || (vc >= 0 && int'(p.arr_vc) != vc)) begin
-      tb_error($sformatf("%s: %s left on %s VC %0d, expected %s VC %s", what, p.sprint(),
-                         port_name(p.arr_link), p.arr_vc, o.name(),
-                         (vc >= 0) ? $sformatf("%0d", vc) : "2 or 3"));
+      tb_error($sformatf(
+               "%s: %s left on %s VC %0d, expected %s VC %s",
+               what,
+               p.sprint(),
+               port_name(
+                   p.arr_link
+               ),
+               p.arr_vc,
+               o.name(),
+               (vc >= 0) ? $sformatf(
+                   "%0d", vc
+               ) : "2 or 3"
+               ));
     end
     if (p.vc == VC_RSP_ADAPTIVE) begin
       s.flush_checks();
@@ -221,10 +239,10 @@ virtual class bsn_router_adaptive_test extends bsn_router_test;
         return;
       end
       d = s.decision[p.id];
-      if (!d.exact) tb_error($sformatf("%s: the deciding state of %s is not exact", what,
-                                       p.sprint()));
-      $display("%s: %s left on %s VC %0d;%s", what, p.sprint(), port_name(p.arr_link),
-               p.arr_vc, s.state_str(d));
+      if (!d.exact)
+        tb_error($sformatf("%s: the deciding state of %s is not exact", what, p.sprint()));
+      $display("%s: %s left on %s VC %0d;%s", what, p.sprint(), port_name(p.arr_link), p.arr_vc,
+               s.state_str(d));
     end else begin
       $display("%s: %s left on %s VC %0d", what, p.sprint(), port_name(p.arr_link), p.arr_vc);
     end
@@ -237,8 +255,8 @@ virtual class bsn_router_adaptive_test extends bsn_router_test;
     px.delete();
     py.delete();
     for (int unsigned n = 0; n < env.num_nodes(); n++) begin
-      logic [NUM_PORTS-1:0] m;
-      port_e                xy;
+      logic  [NUM_PORTS-1:0] m;
+      port_e                 xy;
       m  = env.prod_of(n);
       xy = env.out_of(n);
       if ($countones(m) != 2 || seen.exists(int'(m))) continue;
