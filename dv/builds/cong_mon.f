@@ -1,4 +1,6 @@
 -f rtl/bsn_router.f
+-f dv/assert/bsn_common_chk.f
+-f dv/assert/bsn_router_chk.f
 +incdir+dv/tb/cong_mon
 dv/tb/cong_mon/bsn_cong_mon_tb_if.sv
 dv/tb/cong_mon/bsn_cong_mon_tb_pkg.sv
