@@ -12,8 +12,8 @@
 // q in cycle t: its VA grant was in some cycle g <= t-2 and used the selection registered from
 // the state of g-1, so q must be the specification's selection for the state of some cycle in
 // [b, t-3] (for a head queued behind a tail in its input VC: from its ROUTING cycle r, the cycle
-// after the tail left the FIFO; in r itself it requests the XY port, so a grant there, t = r+2,
-// allows the XY port). State: the VC 3 of a productive port is available when it is not
+// after the tail left the FIFO; in r itself it requests the XY port, so a VA grant there allows
+// the XY port). State: the VC 3 of a productive port is available when it is not
 // allocated and has a credit; of two available ports the lower congestion value wins, then the
 // larger credit count, then the XY port; of one, that one; of none, the XY port (escape
 // fallback). What the ports do not fix is enumerated: the credit count of a cycle (the counter,
@@ -276,11 +276,10 @@ class bsn_link_sel_chk;
     k0   = h.b;
     if (h.pred >= 0 && tail_out.exists(h.pred) && tail_out[h.pred] - 1 > h.b) begin
       // Queued behind the previous packet's tail: ROUTING in the cycle after the tail's read.
-      k0 = tail_out[h.pred];
-      if (c.t == k0 + 2) begin
-        poss[xy] = 1'b1;
-        n_routing_xy++;
-      end
+      // A VA grant in ROUTING gives the XY port, whenever the switch grant follows.
+      k0       = tail_out[h.pred];
+      poss[xy] = 1'b1;
+      if (c.q == xy) n_routing_xy++;
     end
     for (longint k = k0; k <= c.t - 3; k++) begin
       if (!hist.exists(k - 1) || !hist.exists(k + 1)) continue;
@@ -334,6 +333,8 @@ class bsn_link_sel_chk;
                )
                ));
       if (tb_errors < MAX_ERROR_PRINTS) begin
+        $display("    from input %s VC %0d, window of cycles %0d..%0d%s", h.in_port.name(),
+                 h.in_vc, k0, c.t - 3, (k0 != h.b) ? " (queued behind a tail)" : "");
         for (int p = 0; p < NUM_PORTS; p++) begin
           if (poss[p]) $display("    selection %s from state%s", port_name(p), state_str(ex[p]));
         end

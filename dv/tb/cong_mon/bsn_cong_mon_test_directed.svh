@@ -7,8 +7,19 @@
 // in one cycle (same VC with its stamp queue full, and two VCs); a return on a VC without a
 // stamp gives no interval; an interval of 1024 cycles or more counts modulo 1024.
 class bsn_cong_mon_test_directed extends bsn_cong_mon_test;
+  static int unsigned n_off = 0;
+
   function new(bsn_cong_agent agents[$]);
     super.new(agents);
+  endfunction
+
+  // Assertions off while any agent is in its case of a return without a stamp.
+  static function void assert_off();
+    if (n_off++ == 0) $assertoff;
+  endfunction
+
+  static function void assert_on();
+    if (--n_off == 0) $asserton;
   endfunction
 
   virtual task run();
@@ -127,8 +138,12 @@ class bsn_cong_mon_test_directed extends bsn_cong_mon_test;
     a.wait_cycles(1);
     // A return on a VC without a stamp: no interval.
     a.wait_cycles(6);
+    // The bound checker treats this input as illegal (it never occurs after a common reset);
+    // the specification defines its result, so assertions are off for these cycles only.
+    assert_off();
     a.nxt_ret[2] = 1'b1;
     latency_of_change(a, lat);
+    assert_on();
     if (lat != 0) a.fail("a credit returned without a stamp changed the value");
     // An interval of 1030 cycles counts as 6.
     for (int k = 0; k < CONG_WINDOW; k++) flit(a, 0, 4);

@@ -192,12 +192,12 @@ virtual class bsn_router_adaptive_test extends bsn_router_test;
     env.rcv[o].vc_hold[VC_RSP_ADAPTIVE] = 1'b0;
   endtask
 
-  // Sends the test head (2 flits) from input i to dst on VC v and waits for it (at most
-  // timeout cycles).
+  // Sends the test packet (one head-tail flit, so that it fits the credits a scenario leaves)
+  // from input i to dst on VC v and waits for it (at most timeout cycles).
   task send_head(port_e i, int unsigned dst, vc_t v, output bsn_link_pkt p,
                  input int unsigned timeout = 200);
     int unsigned n;
-    p = pkt(i, dst, v, 2);
+    p = pkt(i, dst, v, 1);
     env.drv[i].push(p);
     n = 0;
     while (!p.delivered && n < timeout) begin
