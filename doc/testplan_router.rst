@@ -38,13 +38,50 @@ Scoreboard (``bsn_link_sb``)
   expected sink, with the expected route field (the XY route at the next router; ``PORT_L`` on a
   local port), on an allowed VC (a request keeps its VC; a response on VC 2 stays on VC 2; a
   response on VC 3 may arrive on VC 2 or 3), and on the request network in order per (injection
-  link, source, destination, VC). At the end nothing is outstanding.
+  link, source, destination, VC). In the router bench an adaptive response whose destination has
+  two productive ports at the router may also arrive at the other productive port, then only on
+  VC 3 and with the route field of that port. At the end nothing is outstanding.
 
 Per-hop checker (``bsn_link_hop_chk``, ``bsn_router_flit_mon``)
-  For every head leaving a router: the output port is the XY route at that router and the route
-  field the head carried in; the head entered that router; no U-turn; the new route field is the
-  XY route at the next router; the VC rule per hop. Records each router's head latency and the
-  interval from a flit on a router-to-router link to its credit.
+  For every head leaving a router: a request or a response on VC 2 leaves on the XY route at that
+  router; a response that entered on VC 3 leaves on a productive (minimal) port, and on VC 3 when
+  that port is not the XY port; the head entered that router carrying the XY route there in its
+  route field; no U-turn; the new route field is the XY route at the next router; the VC rule per
+  hop (a request keeps its VC, VC 2 stays VC 2); in the mesh tests that record paths, by packet
+  id, no packet seen on VC 2 at one hop is on VC 3 at a later one. Records each router's head
+  latency, the interval from a flit on a router-to-router link to its credit, the count of
+  adaptive heads that left on a non-XY port or on the escape VC, the path of every packet per
+  (source, destination), and per link and VC the flits sent and the occupancy (flits whose credit
+  has not returned).
+
+Selection checker (``bsn_link_sel_chk``, one per router, kept by ``bsn_router_flit_mon``)
+  An independent model of the router's congestion monitors and a check of its route selection,
+  written from the router specification (section "Adaptive response routing") and fed only by
+  the router's ports (flits and credits of every output link, the head flits of every input
+  link, ``cong_base``, ``cong_value``). Monitor model per built output port: the interval of a
+  credit is its ``crd_valid`` cycle minus the switch-traversal cycle of the oldest outstanding
+  flit of its VC (the cycle before that flit was on ``out_link``), modulo 1024 and saturated at
+  255; the window is the last eight intervals of the port; the value of cycle k is the window
+  of the credits up to k-3, shifted by 3, less the ``cong_base`` of k-1, saturated at zero. It is
+  compared with ``cong_value`` of every port (zero for an absent one) in every cycle. Selection
+  check, for every head that entered on VC 3: the specification's selection (available = VC 3
+  free and with a credit; lower congestion, then more VC 3 credits, then the XY port; the one
+  available port; the XY port under escape fallback) is evaluated for the state of every cycle
+  from the head's buffer-write cycle (or, for a head queued behind a tail in its VC, its
+  ``ROUTING`` cycle, in which it requests the XY port) to three cycles before it left, over the
+  cases the ports leave open (the credit count as the counter, less a grant in flight, or with a
+  credit arriving; a VC 3 of another head between its earliest grant and its departure); the port
+  it left on must be one of the selections, and the decision is exact when there is only one.
+  It counts decisions by congestion, by credits, by the XY tie-break and by escape fallback.
+
+Congestion monitor bench (``dv/tb/cong_mon/``)
+  ``bsn_cong_mon`` at ``VC_DEPTH`` 4 and 2 side by side, each driven by a ``bsn_cong_agent``
+  (free-running timestamp cleared by reset, credit takes and returns, ``cong_base``) and checked
+  in every cycle against ``bsn_cong_ref``, a model written from the specification's statements:
+  per-VC stamp queues, interval ``(ts - stamp) mod 1024`` saturated at 255, a return on an empty
+  queue giving none, the window of the last eight intervals in return order (zero after reset),
+  and the value of cycle t as ``max(0, window of the returns up to t-3 >> 3 - base of t-1)``,
+  zero after a reset cycle. The router's bound checkers (``dv/assert/bsn_router_chk.f``) are on.
 
 Benches
   ``dv/tb/router/``: one router, a driver on every present input, a receiver and monitor on every
@@ -52,10 +89,21 @@ Benches
   five ports, 128-bit flits, ``VC_DEPTH`` 4) and ``router_edge`` (router (0,0) of the edge pair:
   three ports, 64-bit flits, ``VC_DEPTH`` 2). Only packets that are legal at that router under XY
   routing are generated (destination reachable through the input port without a U-turn or a
-  y-to-x turn, source upstream of the port).
+  y-to-x turn, source upstream of the port). Tests that measure one output use, for adaptive
+  responses, destinations whose only productive port is that output, so that route selection
+  cannot take them elsewhere.
+  The adaptive tests (``adaptive_*``) also generate adaptive responses that are legal under
+  minimal routing (a y-to-x turn before this router), and drive ``cong_base`` (the reset value 4
+  unless a test changes it).
   ``dv/tb/mesh/``: ``bsn_mesh`` with an NI-side driver and receiver/monitor on every local port,
-  the link checker and flit monitor on every router port. Builds ``mesh_server`` (parameters of
-  ``bsn_cfg_server_mesh_pkg``) and ``mesh_edge`` (``bsn_cfg_edge_pair_pkg``).
+  the link checker and flit monitor on every router port, ``cong_base`` driven by the test.
+  Builds ``mesh_server`` (parameters of ``bsn_cfg_server_mesh_pkg``) and ``mesh_edge``
+  (``bsn_cfg_edge_pair_pkg``). ``bsn_mesh_ring_probe`` watches the two cycles of channel
+  dependencies of VC 3 around a 2 x 2 square of routers: the cycles in which all four VC 3
+  buffers of a cycle are full at once, and the flits per VC that move on those links meanwhile.
+  ``dv/tb/cong_mon/``: build ``cong_mon`` (list ``cong_mon``).
+  Tests that read ``+seed=N`` reseed their random stimulus with it (the runner fixes
+  ``+verilator+seed+1``): ``adaptive_random``, ``deadlock_random`` and the ``cong_mon`` tests.
   Every test is self-checking, runs on fixed seeds, starts from random initial state
   (``+verilator+rand+reset+2``), has a cycle watchdog and (where packets are outstanding) a
   deadlock watchdog, and prints one final line ``TEST PASSED`` or ``TEST FAILED``. Run one list
@@ -81,11 +129,13 @@ Features, tests and cover points
      - link checker; monitor framing check; scoreboard flit types; ``random_all``,
        ``uniform_random``
      - ``c_vc_interleave``, ``c_multi_flit_pkt``
-   * - XY routing and lookahead route rewrite; other head bits, body flits and sideband unchanged
+   * - XY routing of requests and VC 2, and lookahead route rewrite (the XY route at the next
+       router whatever port a head leaves on); other head bits, body flits and sideband unchanged
      - scoreboard (route field at the sink, intact payload); per-hop checker (output port, route
        field at every hop); ``single_hop`` (every legal input/output pair), all mesh tests
      - every legal input/output pair of the router (``single_hop`` prints the pair count)
    * - VC rules: a request keeps its VC; response VC 2 stays on VC 2; VC 3 may take VC 2 or 3
+       of its XY port and only VC 3 of a non-XY port
      - scoreboard end to end; per-hop checker per router
      - ``va_contention`` rounds with adaptive responses competing
    * - Request order per (source, destination, VC)
@@ -132,6 +182,46 @@ Features, tests and cover points
        (server mesh)
      - ``throughput`` (saturation, source queues, 1000 cycles warm-up, 4000-cycle window)
      - measured figure printed
+   * - Congestion monitor: stamp FIFO per VC, interval ``(ts - stamp) mod 1024`` saturated at
+       255, window of eight in credit-return order over all VCs, incremental sum, ``>> 3``, base
+       subtraction saturated at zero; credit return in c shows in ``cong_value`` from c+3, a base
+       change in t from t+1; reset clears every stage
+     - ``cong_mon`` ``directed`` (each case, and both latencies measured and checked exactly),
+       ``random`` (seeds 1 to 3), ``reset_traffic`` (seeds 1, 2), at ``VC_DEPTH`` 4 and 2,
+       every cycle against the model; in the router and mesh benches the selection checker
+       compares every router's ``cong_value`` with its port-level model in every cycle
+     - required and printed: take and return in one cycle at a full stamp queue, returns out of
+       VC order, full stamp queue, saturated interval, interval past 1024 cycles, timestamp
+       wrap, non-zero value, reset with an interval in flight, return on an empty queue
+   * - Route selection of a VC 3 head between two productive ports: lower congestion wins, then
+       more VC 3 credits, then the XY port; one productive direction; selection registered from
+       the state of the cycle before the request; a queued head requests XY in ``ROUTING``
+     - ``adaptive_select`` (router, both builds; every pair of productive ports; from input L
+       and from router inputs with a y-to-x turn ahead); selection checker on every adaptive
+       head of every router test and every mesh test
+     - decisions by congestion, by credits, by the XY tie-break and exact decisions (printed by
+       every router test; ``adaptive_random`` requires decisions by congestion, on the non-XY
+       port and by fallback)
+   * - Escape fallback: no productive port with VC 3 free and a credit: the XY port with
+       candidates {2, 3} (VC 2 when VC 3 is allocated); VC 2 stays on VC 2 and XY; requests stay
+       XY on their VC; a non-XY port only on VC 3
+     - ``adaptive_escape`` (VC 3 allocated on both ports; no VC 3 credit on both ports; in both
+       the XY port congested); per-hop checker and scoreboard VC rules
+     - escape-fallback decisions (printed)
+   * - Minimal adaptive paths in the mesh; responses delivered once and intact whatever the path;
+       no packet back on VC 3 after VC 2; cong_value of every router against the model
+     - ``adaptive_hotspot`` (both mesh builds): hotspot node (1,0) with a stalling receiver;
+       the pair (0,0) to (1,1) must use both of its minimal paths
+     - source-destination pairs with more than one path, heads on non-XY ports (printed)
+   * - Deadlock freedom of the response network with its escape VC (the race of every adaptive
+       VC of a cycle of channel dependencies full at once)
+     - ``deadlock_cycle`` (directed, both mesh builds: the four VC 3 buffers of one cycle
+       around a 2 x 2 square full at the same time by probe, no VC 3 flit on them while full,
+       drain after the release within 20000 cycles with the deadlock watchdog on);
+       ``deadlock_random`` (seeds 1 to 3, both mesh builds: random stalls of up to half the
+       ejections, every square probed)
+     - cycles with a full VC 3 cycle and flits moved meanwhile per VC (printed; at least one
+       full cycle required)
 
 Definitions used by the measurements
 ------------------------------------
