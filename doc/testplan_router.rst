@@ -243,6 +243,58 @@ Definitions used by the measurements
 Results
 -------
 
+Adaptive response routing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run on the router RTL with the congestion monitor and the route selector (Verilator 5.052,
+``+verilator+seed+1 +verilator+rand+reset+2``; ``+seed=N`` where listed). What ran:
+
+* ``make test LIST=cong_mon``: 6 passed, 0 failed (``directed``; ``random`` with seeds 1, 2, 3;
+  ``reset_traffic`` with seeds 1, 2), with the router's bound checkers on. ``directed`` measured
+  3 cycles from a credit return to ``cong_value`` and 1 cycle from a ``cong_base`` change, at
+  both ``VC_DEPTH`` 4 and 2 (specified: 3 and 1). ``random`` (seed 1): about 30,900 cycles per
+  monitor checked, 8,259 and 7,271 credits returned (``VC_DEPTH`` 4 and 2), of them 365 and 183
+  saturated, 3,720 and 3,511 out of VC order, 1,797 and 2,372 take-and-return at a full stamp
+  queue; ``reset_traffic``: 99 and 100 reset cycles, 62 and 53 with an interval in flight.
+* Build ``router``, each test run directly (``build/router/sim +test=<t> ...``), all passed:
+
+  =================  ==========================================================================
+  Test               Measured (selection checker figures: heads checked / exact / non-XY port)
+  =================  ==========================================================================
+  single_hop         head latency 3 cycles, input flit-to-credit 2 cycles; 80 / 80 / 0
+  random_all         1,521 / 1,392 / 55; congestion values up to 147
+  credit_race        single-VC stream 0.908 flits/cycle before and after (target 0.8)
+  va_contention      95 / 95 / 0
+  age_bound          worst low-QoS wait 17 cycles (bound 36)
+  reset_traffic      318 / 300 / 7
+  adaptive_select    52 / 52 / 12: 12 decisions by congestion, 4 by credits, 8 XY tie-breaks
+  adaptive_escape    48 / 48 / 0: 8 escape fallbacks (VC 2 when VC 3 allocated)
+  adaptive_random    seed 1: 4,500 packets, 2,702 / 2,094 / 402, 9 by congestion, 4 by
+                     credits, 6 fallbacks; seed 2: 4,500 packets, 2,683 / 2,261 / 245, 10 by
+                     congestion, 8 by credits, 23 fallbacks
+  =================  ==========================================================================
+
+* Build ``router_edge``, run directly on a build of the bench one change before the final one:
+  ``single_hop``, ``va_contention`` (now passing: both output VCs used in every round),
+  ``credit_race`` (0.504 flits/cycle, target 0.4) and ``adaptive_escape`` passed;
+  ``adaptive_select`` failed in the bench itself (a 2-flit test packet against the one VC 3
+  credit that a scenario left at ``VC_DEPTH`` 2); the test packet is now one flit. The
+  ``router_edge`` list entries on the final bench, and the whole mesh list (``mesh_server`` and
+  ``mesh_edge``, including ``adaptive_hotspot``, ``deadlock_cycle``, ``deadlock_random``,
+  ``zero_load_latency`` and ``throughput`` with adaptive routing on), were not run here: their
+  builds did not finish in the time available on the shared machine. The figures of the mesh
+  targets below (4.00 cycles per hop, 0.560 flits/node/cycle) are from the XY release.
+
+Bench sensitivity, run by hand (not part of the project): the congestion monitor bench, on a
+behavioural stand-in monitor, caught a window of seven instead of eight and a saturation at 254
+instead of 255 (``directed`` and ``random``). Before the adaptive RTL existed, the router bench
+was run against a copy of the XY router with a stand-in monitor: the selection checker reported
+every head that stayed on a congested or unavailable XY port while the specification selects
+the other productive port, and the monitor model agreed with the stand-in in every cycle.
+
+XY release
+~~~~~~~~~~
+
 Run with ``make test LIST=router`` and ``make test LIST=mesh`` (Verilator 5.052, fixed seed 1,
 ``+verilator+rand+reset+2``) on the router and mesh RTL with the registered-grant pipeline of
 the router specification. The random tests (``random_all``, ``credit_race``,
