@@ -256,34 +256,48 @@ Run on the router RTL with the congestion monitor and the route selector (Verila
   monitor checked, 8,259 and 7,271 credits returned (``VC_DEPTH`` 4 and 2), of them 365 and 183
   saturated, 3,720 and 3,511 out of VC order, 1,797 and 2,372 take-and-return at a full stamp
   queue; ``reset_traffic``: 99 and 100 reset cycles, 62 and 53 with an interval in flight.
-* Build ``router``, each test run directly (``build/router/sim +test=<t> ...``), all passed:
+* ``make test LIST=router``: 20 passed, 0 failed (the twelve earlier tests on both builds,
+  ``adaptive_select``, ``adaptive_escape``, ``adaptive_random`` with seeds 1 and 2 on both
+  builds). ``router_edge va_contention``, listed as failing in the XY release below, passes.
+  Figures of the selection checker (adaptive heads checked / exact decisions / left on the
+  non-XY port) and of the tests:
 
-  =================  ==========================================================================
-  Test               Measured (selection checker figures: heads checked / exact / non-XY port)
-  =================  ==========================================================================
-  single_hop         head latency 3 cycles, input flit-to-credit 2 cycles; 80 / 80 / 0
-  random_all         1,521 / 1,392 / 55; congestion values up to 147
-  credit_race        single-VC stream 0.908 flits/cycle before and after (target 0.8)
-  va_contention      95 / 95 / 0
-  age_bound          worst low-QoS wait 17 cycles (bound 36)
-  reset_traffic      318 / 300 / 7
-  adaptive_select    52 / 52 / 12: 12 decisions by congestion, 4 by credits, 8 XY tie-breaks
-  adaptive_escape    48 / 48 / 0: 8 escape fallbacks (VC 2 when VC 3 allocated)
-  adaptive_random    seed 1: 4,500 packets, 2,702 / 2,094 / 402, 9 by congestion, 4 by
-                     credits, 6 fallbacks; seed 2: 4,500 packets, 2,683 / 2,261 / 245, 10 by
-                     congestion, 8 by credits, 23 fallbacks
-  =================  ==========================================================================
+  ===========  =================  =============================================================
+  Build        Test               Measured
+  ===========  =================  =============================================================
+  router       single_hop         head latency 3 cycles, input flit-to-credit 2 cycles;
+                                  80 / 80 / 0
+  router       random_all         1,521 / 1,392 / 55; congestion values up to 147
+  router       credit_race        single-VC stream 0.908 flits/cycle before and after
+                                  (target 0.8)
+  router       va_contention      95 / 95 / 0
+  router       age_bound          worst low-QoS wait 17 cycles (bound 36)
+  router       reset_traffic      318 / 300 / 7
+  router       adaptive_select    52 / 52 / 12: 12 decisions by congestion, 4 by credits, 8 XY
+                                  tie-breaks
+  router       adaptive_escape    48 / 48 / 0: 8 escape fallbacks
+  router       adaptive_random    seed 1: 4,500 packets, 2,702 / 2,094 / 402, 9 by congestion,
+                                  4 by credits, 6 fallbacks; seed 2: 4,500 packets,
+                                  2,683 / 2,261 / 245, 10 by congestion, 8 by credits, 23
+                                  fallbacks
+  router_edge  single_hop         head latency 3 cycles
+  router_edge  credit_race        0.504 flits/cycle (target 0.4)
+  router_edge  age_bound          worst low-QoS wait 17 cycles (bound 28)
+  router_edge  adaptive_select    11 / 11 / 2: 2 by congestion, 1 by credits, 2 XY tie-breaks
+  router_edge  adaptive_escape    8 / 8 / 0: 2 escape fallbacks
+  router_edge  adaptive_random    seed 2: 2,700 packets, 1,622 / 1,593 / 27, 4 by congestion,
+                                  3 by credits, 9 fallbacks
+  ===========  =================  =============================================================
 
-* Build ``router_edge``, run directly on a build of the bench one change before the final one:
-  ``single_hop``, ``va_contention`` (now passing: both output VCs used in every round),
-  ``credit_race`` (0.504 flits/cycle, target 0.4) and ``adaptive_escape`` passed;
-  ``adaptive_select`` failed in the bench itself (a 2-flit test packet against the one VC 3
-  credit that a scenario left at ``VC_DEPTH`` 2); the test packet is now one flit. The
-  ``router_edge`` list entries on the final bench, and the whole mesh list (``mesh_server`` and
-  ``mesh_edge``, including ``adaptive_hotspot``, ``deadlock_cycle``, ``deadlock_random``,
-  ``zero_load_latency`` and ``throughput`` with adaptive routing on), were not run here: their
-  builds did not finish in the time available on the shared machine. The figures of the mesh
-  targets below (4.00 cycles per hop, 0.560 flits/node/cycle) are from the XY release.
+  In the random tests most adaptive heads are queued behind a tail in their input VC; for those
+  the XY port is always allowed (a VA grant in the ``ROUTING`` cycle), which the figures count
+  as exact only when no other port was possible.
+* Not run here: the mesh list (``mesh_server`` and ``mesh_edge``, including
+  ``adaptive_hotspot``, ``deadlock_cycle``, ``deadlock_random``, ``zero_load_latency`` and
+  ``throughput`` with adaptive routing on): their builds did not finish in the time available
+  on the shared machine. The figures of the mesh targets below (4.00 cycles per hop, 0.560
+  flits/node/cycle) are from the XY release; the top-level builds, which bind the same
+  per-hop and selection checkers into every router, were not run either.
 
 Bench sensitivity, run by hand (not part of the project): the congestion monitor bench, on a
 behavioural stand-in monitor, caught a window of seven instead of eight and a saturation at 254
