@@ -69,12 +69,12 @@ class bsn_mesh_ring_probe;
 
   function string sprint();
     return $sformatf(
-        "square (%0d,%0d): VC 3 cycle full for %0d (clockwise) and %0d (reverse) cycles; %s %0d %0d",
+        "square (%0d,%0d): VC 3 cycle full for %0d (clockwise) and %0d (reverse) %s %0d %0d",
         x,
         y,
         full_cycles[0],
         full_cycles[1],
-        "flits moved while full on VC 2 / VC 3:",
+        "cycles; flits moved while full on VC 2 / VC 3:",
         moved_full[0][VC_RSP_ESCAPE] + moved_full[1][VC_RSP_ESCAPE],
         moved_full[0][VC_RSP_ADAPTIVE] + moved_full[1][VC_RSP_ADAPTIVE]
     );
