@@ -6,7 +6,8 @@
 // one, with the route field expected there and on the adaptive VC), on an allowed VC (a
 // request keeps its VC; a response injected on the escape VC arrives on it, an adaptive
 // response on the escape or adaptive VC), and, on the request network, in order per
-// (injection link, source, destination, VC). It keeps head-latency statistics and the cycle of the last delivery.
+// (injection link, source, destination, VC). It keeps head-latency statistics and the cycle of
+// the last delivery.
 class bsn_link_sb extends bsn_link_listener;
   bsn_link_pkt     exp[int unsigned];
   bit              done[int unsigned];
