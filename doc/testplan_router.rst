@@ -292,12 +292,25 @@ Run on the router RTL with the congestion monitor and the route selector (Verila
   In the random tests most adaptive heads are queued behind a tail in their input VC; for those
   the XY port is always allowed (a VA grant in the ``ROUTING`` cycle), which the figures count
   as exact only when no other port was possible.
-* Not run here: the mesh list (``mesh_server`` and ``mesh_edge``, including
-  ``adaptive_hotspot``, ``deadlock_cycle``, ``deadlock_random``, ``zero_load_latency`` and
-  ``throughput`` with adaptive routing on): their builds did not finish in the time available
-  on the shared machine. The figures of the mesh targets below (4.00 cycles per hop, 0.560
-  flits/node/cycle) are from the XY release; the top-level builds, which bind the same
-  per-hop and selection checkers into every router, were not run either.
+* Build ``mesh_edge``, every test of the mesh list run directly (``build/mesh_edge/sim
+  +test=<t> ...``) on the bench before the last change of ``deadlock_cycle``: passed
+  ``adaptive_hotspot`` (280 packets; the pair (0,0) to (1,1) took both minimal paths, 58 packets
+  through (1,0) and 2 through (0,1); 442 adaptive heads, 7 on a non-XY port, 94 on the escape
+  VC), ``deadlock_random`` seeds 1, 2, 3 (600 packets each; a full VC 3 cycle in 559, 2 and 1
+  sampled square-cycles; no VC 3 flit moved on a full cycle), ``zero_load_latency`` (4.00
+  cycles per hop, 3 cycles per router, 3 cycles flit-to-credit on router links),
+  ``uniform_random``, ``hotspot_flits``, ``transpose``, ``reset_traffic``; failed
+  ``credit_loop`` (0.335 flits/cycle, target 0.4: the listed known failure) and
+  ``deadlock_cycle``: with diagonal packets alone the probe saw no cycle of VC 3 links full in
+  3,000 stall cycles (all 48 packets delivered after the release, in 247 cycles). The stimulus
+  now adds packets to the next corner clockwise, which fill the clockwise links; that version
+  was not run, and the test is listed as a known failure.
+* Not run here: the ``mesh_server`` tests (including ``adaptive_hotspot``, ``deadlock_cycle``,
+  ``deadlock_random``, ``zero_load_latency`` and ``throughput`` with adaptive routing on): the
+  build did not finish in the time available on the shared machine, so the server-mesh figures
+  of the targets below (4.00 cycles per hop, 0.560 flits/node/cycle) are from the XY release.
+  The top-level builds, which bind the same per-hop and selection checkers into every router,
+  were not run either.
 
 Bench sensitivity, run by hand (not part of the project): the congestion monitor bench, on a
 behavioural stand-in monitor, caught a window of seven instead of eight and a saturation at 254
@@ -356,7 +369,8 @@ mesh_edge      credit_loop         fail     0.288 flits/cycle on one VC (target 
                                             0.4; known failure)
 =============  ==================  =======  ================================================
 
-Failures (listed in ``dv/tests/known_failures.list``):
+Failures (listed in ``dv/tests/known_failures.list``; ``mesh_edge deadlock_cycle`` is described
+under Adaptive response routing above):
 
 * ``mesh_server credit_loop``, ``mesh_edge credit_loop``: a VC between two routers sustains
   ``VC_DEPTH / 7`` flits per cycle (the router specification's own figure), below the
