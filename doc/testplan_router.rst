@@ -38,13 +38,50 @@ Scoreboard (``bsn_link_sb``)
   expected sink, with the expected route field (the XY route at the next router; ``PORT_L`` on a
   local port), on an allowed VC (a request keeps its VC; a response on VC 2 stays on VC 2; a
   response on VC 3 may arrive on VC 2 or 3), and on the request network in order per (injection
-  link, source, destination, VC). At the end nothing is outstanding.
+  link, source, destination, VC). In the router bench an adaptive response whose destination has
+  two productive ports at the router may also arrive at the other productive port, then only on
+  VC 3 and with the route field of that port. At the end nothing is outstanding.
 
 Per-hop checker (``bsn_link_hop_chk``, ``bsn_router_flit_mon``)
-  For every head leaving a router: the output port is the XY route at that router and the route
-  field the head carried in; the head entered that router; no U-turn; the new route field is the
-  XY route at the next router; the VC rule per hop. Records each router's head latency and the
-  interval from a flit on a router-to-router link to its credit.
+  For every head leaving a router: a request or a response on VC 2 leaves on the XY route at that
+  router; a response that entered on VC 3 leaves on a productive (minimal) port, and on VC 3 when
+  that port is not the XY port; the head entered that router carrying the XY route there in its
+  route field; no U-turn; the new route field is the XY route at the next router; the VC rule per
+  hop (a request keeps its VC, VC 2 stays VC 2); in the mesh tests that record paths, by packet
+  id, no packet seen on VC 2 at one hop is on VC 3 at a later one. Records each router's head
+  latency, the interval from a flit on a router-to-router link to its credit, the count of
+  adaptive heads that left on a non-XY port or on the escape VC, the path of every packet per
+  (source, destination), and per link and VC the flits sent and the occupancy (flits whose credit
+  has not returned).
+
+Selection checker (``bsn_link_sel_chk``, one per router, kept by ``bsn_router_flit_mon``)
+  An independent model of the router's congestion monitors and a check of its route selection,
+  written from the router specification (section "Adaptive response routing") and fed only by
+  the router's ports (flits and credits of every output link, the head flits of every input
+  link, ``cong_base``, ``cong_value``). Monitor model per built output port: the interval of a
+  credit is its ``crd_valid`` cycle minus the switch-traversal cycle of the oldest outstanding
+  flit of its VC (the cycle before that flit was on ``out_link``), modulo 1024 and saturated at
+  255; the window is the last eight intervals of the port; the value of cycle k is the window
+  of the credits up to k-3, shifted by 3, less the ``cong_base`` of k-1, saturated at zero. It is
+  compared with ``cong_value`` of every port (zero for an absent one) in every cycle. Selection
+  check, for every head that entered on VC 3: the specification's selection (available = VC 3
+  free and with a credit; lower congestion, then more VC 3 credits, then the XY port; the one
+  available port; the XY port under escape fallback) is evaluated for the state of every cycle
+  from the head's buffer-write cycle (or, for a head queued behind a tail in its VC, its
+  ``ROUTING`` cycle, in which it requests the XY port) to three cycles before it left, over the
+  cases the ports leave open (the credit count as the counter, less a grant in flight, or with a
+  credit arriving; a VC 3 of another head between its earliest grant and its departure); the port
+  it left on must be one of the selections, and the decision is exact when there is only one.
+  It counts decisions by congestion, by credits, by the XY tie-break and by escape fallback.
+
+Congestion monitor bench (``dv/tb/cong_mon/``)
+  ``bsn_cong_mon`` at ``VC_DEPTH`` 4 and 2 side by side, each driven by a ``bsn_cong_agent``
+  (free-running timestamp cleared by reset, credit takes and returns, ``cong_base``) and checked
+  in every cycle against ``bsn_cong_ref``, a model written from the specification's statements:
+  per-VC stamp queues, interval ``(ts - stamp) mod 1024`` saturated at 255, a return on an empty
+  queue giving none, the window of the last eight intervals in return order (zero after reset),
+  and the value of cycle t as ``max(0, window of the returns up to t-3 >> 3 - base of t-1)``,
+  zero after a reset cycle. The router's bound checkers (``dv/assert/bsn_router_chk.f``) are on.
 
 Benches
   ``dv/tb/router/``: one router, a driver on every present input, a receiver and monitor on every
@@ -52,10 +89,21 @@ Benches
   five ports, 128-bit flits, ``VC_DEPTH`` 4) and ``router_edge`` (router (0,0) of the edge pair:
   three ports, 64-bit flits, ``VC_DEPTH`` 2). Only packets that are legal at that router under XY
   routing are generated (destination reachable through the input port without a U-turn or a
-  y-to-x turn, source upstream of the port).
+  y-to-x turn, source upstream of the port). Tests that measure one output use, for adaptive
+  responses, destinations whose only productive port is that output, so that route selection
+  cannot take them elsewhere.
+  The adaptive tests (``adaptive_*``) also generate adaptive responses that are legal under
+  minimal routing (a y-to-x turn before this router), and drive ``cong_base`` (the reset value 4
+  unless a test changes it).
   ``dv/tb/mesh/``: ``bsn_mesh`` with an NI-side driver and receiver/monitor on every local port,
-  the link checker and flit monitor on every router port. Builds ``mesh_server`` (parameters of
-  ``bsn_cfg_server_mesh_pkg``) and ``mesh_edge`` (``bsn_cfg_edge_pair_pkg``).
+  the link checker and flit monitor on every router port, ``cong_base`` driven by the test.
+  Builds ``mesh_server`` (parameters of ``bsn_cfg_server_mesh_pkg``) and ``mesh_edge``
+  (``bsn_cfg_edge_pair_pkg``). ``bsn_mesh_ring_probe`` watches the two cycles of channel
+  dependencies of VC 3 around a 2 x 2 square of routers: the cycles in which all four VC 3
+  buffers of a cycle are full at once, and the flits per VC that move on those links meanwhile.
+  ``dv/tb/cong_mon/``: build ``cong_mon`` (list ``cong_mon``).
+  Tests that read ``+seed=N`` reseed their random stimulus with it (the runner fixes
+  ``+verilator+seed+1``): ``adaptive_random``, ``deadlock_random`` and the ``cong_mon`` tests.
   Every test is self-checking, runs on fixed seeds, starts from random initial state
   (``+verilator+rand+reset+2``), has a cycle watchdog and (where packets are outstanding) a
   deadlock watchdog, and prints one final line ``TEST PASSED`` or ``TEST FAILED``. Run one list
@@ -81,11 +129,13 @@ Features, tests and cover points
      - link checker; monitor framing check; scoreboard flit types; ``random_all``,
        ``uniform_random``
      - ``c_vc_interleave``, ``c_multi_flit_pkt``
-   * - XY routing and lookahead route rewrite; other head bits, body flits and sideband unchanged
+   * - XY routing of requests and VC 2, and lookahead route rewrite (the XY route at the next
+       router whatever port a head leaves on); other head bits, body flits and sideband unchanged
      - scoreboard (route field at the sink, intact payload); per-hop checker (output port, route
        field at every hop); ``single_hop`` (every legal input/output pair), all mesh tests
      - every legal input/output pair of the router (``single_hop`` prints the pair count)
    * - VC rules: a request keeps its VC; response VC 2 stays on VC 2; VC 3 may take VC 2 or 3
+       of its XY port and only VC 3 of a non-XY port
      - scoreboard end to end; per-hop checker per router
      - ``va_contention`` rounds with adaptive responses competing
    * - Request order per (source, destination, VC)
@@ -132,6 +182,46 @@ Features, tests and cover points
        (server mesh)
      - ``throughput`` (saturation, source queues, 1000 cycles warm-up, 4000-cycle window)
      - measured figure printed
+   * - Congestion monitor: stamp FIFO per VC, interval ``(ts - stamp) mod 1024`` saturated at
+       255, window of eight in credit-return order over all VCs, incremental sum, ``>> 3``, base
+       subtraction saturated at zero; credit return in c shows in ``cong_value`` from c+3, a base
+       change in t from t+1; reset clears every stage
+     - ``cong_mon`` ``directed`` (each case, and both latencies measured and checked exactly),
+       ``random`` (seeds 1 to 3), ``reset_traffic`` (seeds 1, 2), at ``VC_DEPTH`` 4 and 2,
+       every cycle against the model; in the router and mesh benches the selection checker
+       compares every router's ``cong_value`` with its port-level model in every cycle
+     - required and printed: take and return in one cycle at a full stamp queue, returns out of
+       VC order, full stamp queue, saturated interval, interval past 1024 cycles, timestamp
+       wrap, non-zero value, reset with an interval in flight, return on an empty queue
+   * - Route selection of a VC 3 head between two productive ports: lower congestion wins, then
+       more VC 3 credits, then the XY port; one productive direction; selection registered from
+       the state of the cycle before the request; a queued head requests XY in ``ROUTING``
+     - ``adaptive_select`` (router, both builds; every pair of productive ports; from input L
+       and from router inputs with a y-to-x turn ahead); selection checker on every adaptive
+       head of every router test and every mesh test
+     - decisions by congestion, by credits, by the XY tie-break and exact decisions (printed by
+       every router test; ``adaptive_random`` requires decisions by congestion, on the non-XY
+       port and by fallback)
+   * - Escape fallback: no productive port with VC 3 free and a credit: the XY port with
+       candidates {2, 3} (VC 2 when VC 3 is allocated); VC 2 stays on VC 2 and XY; requests stay
+       XY on their VC; a non-XY port only on VC 3
+     - ``adaptive_escape`` (VC 3 allocated on both ports; no VC 3 credit on both ports; in both
+       the XY port congested); per-hop checker and scoreboard VC rules
+     - escape-fallback decisions (printed)
+   * - Minimal adaptive paths in the mesh; responses delivered once and intact whatever the path;
+       no packet back on VC 3 after VC 2; cong_value of every router against the model
+     - ``adaptive_hotspot`` (both mesh builds): hotspot node (1,0) with a stalling receiver;
+       the pair (0,0) to (1,1) must use both of its minimal paths
+     - source-destination pairs with more than one path, heads on non-XY ports (printed)
+   * - Deadlock freedom of the response network with its escape VC (the race of every adaptive
+       VC of a cycle of channel dependencies full at once)
+     - ``deadlock_cycle`` (directed, both mesh builds: the four VC 3 buffers of one cycle
+       around a 2 x 2 square full at the same time by probe, no VC 3 flit on them while full,
+       drain after the release within 20000 cycles with the deadlock watchdog on);
+       ``deadlock_random`` (seeds 1 to 3, both mesh builds: random stalls of up to half the
+       ejections, every square probed)
+     - cycles with a full VC 3 cycle and flits moved meanwhile per VC (printed; at least one
+       full cycle required)
 
 Definitions used by the measurements
 ------------------------------------
@@ -152,6 +242,85 @@ Definitions used by the measurements
 
 Results
 -------
+
+Adaptive response routing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run on the router RTL with the congestion monitor and the route selector (Verilator 5.052,
+``+verilator+seed+1 +verilator+rand+reset+2``; ``+seed=N`` where listed). What ran:
+
+* ``make test LIST=cong_mon``: 6 passed, 0 failed (``directed``; ``random`` with seeds 1, 2, 3;
+  ``reset_traffic`` with seeds 1, 2), with the router's bound checkers on. ``directed`` measured
+  3 cycles from a credit return to ``cong_value`` and 1 cycle from a ``cong_base`` change, at
+  both ``VC_DEPTH`` 4 and 2 (specified: 3 and 1). ``random`` (seed 1): about 30,900 cycles per
+  monitor checked, 8,259 and 7,271 credits returned (``VC_DEPTH`` 4 and 2), of them 365 and 183
+  saturated, 3,720 and 3,511 out of VC order, 1,797 and 2,372 take-and-return at a full stamp
+  queue; ``reset_traffic``: 99 and 100 reset cycles, 62 and 53 with an interval in flight.
+* ``make test LIST=router``: 20 passed, 0 failed (the twelve earlier tests on both builds,
+  ``adaptive_select``, ``adaptive_escape``, ``adaptive_random`` with seeds 1 and 2 on both
+  builds). ``router_edge va_contention``, listed as failing in the XY release below, passes.
+  Figures of the selection checker (adaptive heads checked / exact decisions / left on the
+  non-XY port) and of the tests:
+
+  ===========  =================  =============================================================
+  Build        Test               Measured
+  ===========  =================  =============================================================
+  router       single_hop         head latency 3 cycles, input flit-to-credit 2 cycles;
+                                  80 / 80 / 0
+  router       random_all         1,521 / 1,392 / 55; congestion values up to 147
+  router       credit_race        single-VC stream 0.908 flits/cycle before and after
+                                  (target 0.8)
+  router       va_contention      95 / 95 / 0
+  router       age_bound          worst low-QoS wait 17 cycles (bound 36)
+  router       reset_traffic      318 / 300 / 7
+  router       adaptive_select    52 / 52 / 12: 12 decisions by congestion, 4 by credits, 8 XY
+                                  tie-breaks
+  router       adaptive_escape    48 / 48 / 0: 8 escape fallbacks
+  router       adaptive_random    seed 1: 4,500 packets, 2,702 / 2,094 / 402, 9 by congestion,
+                                  4 by credits, 6 fallbacks; seed 2: 4,500 packets,
+                                  2,683 / 2,261 / 245, 10 by congestion, 8 by credits, 23
+                                  fallbacks
+  router_edge  single_hop         head latency 3 cycles
+  router_edge  credit_race        0.504 flits/cycle (target 0.4)
+  router_edge  age_bound          worst low-QoS wait 17 cycles (bound 28)
+  router_edge  adaptive_select    11 / 11 / 2: 2 by congestion, 1 by credits, 2 XY tie-breaks
+  router_edge  adaptive_escape    8 / 8 / 0: 2 escape fallbacks
+  router_edge  adaptive_random    seed 2: 2,700 packets, 1,622 / 1,593 / 27, 4 by congestion,
+                                  3 by credits, 9 fallbacks
+  ===========  =================  =============================================================
+
+  In the random tests most adaptive heads are queued behind a tail in their input VC; for those
+  the XY port is always allowed (a VA grant in the ``ROUTING`` cycle), which the figures count
+  as exact only when no other port was possible.
+* Build ``mesh_edge``, every test of the mesh list run directly (``build/mesh_edge/sim
+  +test=<t> ...``) on the bench before the last change of ``deadlock_cycle``: passed
+  ``adaptive_hotspot`` (280 packets; the pair (0,0) to (1,1) took both minimal paths, 58 packets
+  through (1,0) and 2 through (0,1); 442 adaptive heads, 7 on a non-XY port, 94 on the escape
+  VC), ``deadlock_random`` seeds 1, 2, 3 (600 packets each; a full VC 3 cycle in 559, 2 and 1
+  sampled square-cycles; no VC 3 flit moved on a full cycle), ``zero_load_latency`` (4.00
+  cycles per hop, 3 cycles per router, 3 cycles flit-to-credit on router links),
+  ``uniform_random``, ``hotspot_flits``, ``transpose``, ``reset_traffic``; failed
+  ``credit_loop`` (0.335 flits/cycle, target 0.4: the listed known failure) and
+  ``deadlock_cycle``: with diagonal packets alone the probe saw no cycle of VC 3 links full in
+  3,000 stall cycles (all 48 packets delivered after the release, in 247 cycles). The stimulus
+  now adds packets to the next corner clockwise, which fill the clockwise links; that version
+  was not run, and the test is listed as a known failure.
+* Not run here: the ``mesh_server`` tests (including ``adaptive_hotspot``, ``deadlock_cycle``,
+  ``deadlock_random``, ``zero_load_latency`` and ``throughput`` with adaptive routing on): the
+  build did not finish in the time available on the shared machine, so the server-mesh figures
+  of the targets below (4.00 cycles per hop, 0.560 flits/node/cycle) are from the XY release.
+  The top-level builds, which bind the same per-hop and selection checkers into every router,
+  were not run either.
+
+Bench sensitivity, run by hand (not part of the project): the congestion monitor bench, on a
+behavioural stand-in monitor, caught a window of seven instead of eight and a saturation at 254
+instead of 255 (``directed`` and ``random``). Before the adaptive RTL existed, the router bench
+was run against a copy of the XY router with a stand-in monitor: the selection checker reported
+every head that stayed on a congested or unavailable XY port while the specification selects
+the other productive port, and the monitor model agreed with the stand-in in every cycle.
+
+XY release
+~~~~~~~~~~
 
 Run with ``make test LIST=router`` and ``make test LIST=mesh`` (Verilator 5.052, fixed seed 1,
 ``+verilator+rand+reset+2``) on the router and mesh RTL with the registered-grant pipeline of
@@ -200,7 +369,8 @@ mesh_edge      credit_loop         fail     0.288 flits/cycle on one VC (target 
                                             0.4; known failure)
 =============  ==================  =======  ================================================
 
-Failures (listed in ``dv/tests/known_failures.list``):
+Failures (listed in ``dv/tests/known_failures.list``; ``mesh_edge deadlock_cycle`` is described
+under Adaptive response routing above):
 
 * ``mesh_server credit_loop``, ``mesh_edge credit_loop``: a VC between two routers sustains
   ``VC_DEPTH / 7`` flits per cycle (the router specification's own figure), below the

@@ -27,9 +27,10 @@ module bsn_mesh_tb
 `endif
   localparam int unsigned NumNodes = MESH_X * MESH_Y;
 
-  logic                                     clk;
-  logic                                     rst;
-  cong_t [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0] cong_value;
+  logic                                clk;
+  logic                                rst;
+  cong_t                               cong_base;
+  cong_t [NumNodes-1:0][NUM_PORTS-1:0] cong_value;
 
   bsn_link_if #(.FLIT_W(FLIT_W)) in_if[NumNodes] ();
   bsn_link_if #(.FLIT_W(FLIT_W)) out_if[NumNodes] ();
@@ -43,10 +44,10 @@ module bsn_mesh_tb
   ) u_dut (
       .clk       (clk),
       .rst       (rst),
-      .cong_base (cong_t'(CONG_BASE_RESET)),
-      .cong_value(cong_value),
       .local_in  (in_if),
-      .local_out (out_if)
+      .local_out (out_if),
+      .cong_base (cong_base),
+      .cong_value(cong_value)
   );
 
   bsn_link_port_base in_port [NumNodes];
@@ -67,13 +68,16 @@ module bsn_mesh_tb
   initial clk = 1'b0;
   always #0.8 clk = ~clk;
 
+  // cong_value of every router is checked by its bound flit monitor.
   always @(posedge clk) begin
     rst <= (env == null) || env.rst_req;
     if (env != null) env.tick(rst);
+    cong_base <= cong_t'((env == null) ? CONG_BASE_RESET : env.cong_base);
   end
 
   initial begin
     string        name;
+    int unsigned  seed;
     bsn_mesh_test t;
     #0.1;
     env = new(MESH_X, MESH_Y, FLIT_W, VC_DEPTH);
@@ -82,6 +86,7 @@ module bsn_mesh_tb
       env.add_out(n, $sformatf("node%0d_out", n), out_port[n]);
     end
     if (!$value$plusargs("test=%s", name)) name = "uniform_random";
+    if ($value$plusargs("seed=%d", seed)) process::self().srandom(seed);
     $display("bsn_mesh_tb: %0dx%0d mesh, FLIT_W %0d, VC_DEPTH %0d, test %s", MESH_X, MESH_Y,
              FLIT_W, VC_DEPTH, name);
     case (name)
@@ -117,6 +122,21 @@ module bsn_mesh_tb
       end
       "throughput": begin
         bsn_mesh_test_throughput c;
+        c = new(env);
+        t = c;
+      end
+      "adaptive_hotspot": begin
+        bsn_mesh_test_adaptive_hotspot c;
+        c = new(env);
+        t = c;
+      end
+      "deadlock_cycle": begin
+        bsn_mesh_test_deadlock_cycle c;
+        c = new(env);
+        t = c;
+      end
+      "deadlock_random": begin
+        bsn_mesh_test_deadlock_random c;
         c = new(env);
         t = c;
       end

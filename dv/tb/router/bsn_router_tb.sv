@@ -34,6 +34,7 @@ module bsn_router_tb
 
   logic                  clk;
   logic                  rst;
+  cong_t                 cong_base;
   cong_t [NUM_PORTS-1:0] cong_value;
 
   bsn_link_if #(.FLIT_W(FLIT_W)) in_if[NUM_PORTS] ();
@@ -50,10 +51,10 @@ module bsn_router_tb
   ) u_dut (
       .clk       (clk),
       .rst       (rst),
-      .cong_base (cong_t'(CONG_BASE_RESET)),
-      .cong_value(cong_value),
       .in_link   (in_if),
-      .out_link  (out_if)
+      .out_link  (out_if),
+      .cong_base (cong_base),
+      .cong_value(cong_value)
   );
 
   bsn_link_port_base in_port [NUM_PORTS];
@@ -87,10 +88,12 @@ module bsn_router_tb
   always @(posedge clk) begin
     rst <= (env == null) || env.rst_req;
     if (env != null) env.tick(rst);
+    cong_base <= cong_t'((env == null) ? CONG_BASE_RESET : env.cong_base);
   end
 
   initial begin
     string          name;
+    int unsigned    seed;
     bsn_router_test t;
     #0.1;
     env = new(MESH_X, MESH_Y, X, Y, FLIT_W, VC_DEPTH, SA_AGE_BOUND);
@@ -101,6 +104,7 @@ module bsn_router_tb
       end
     end
     if (!$value$plusargs("test=%s", name)) name = "random_all";
+    if ($value$plusargs("seed=%d", seed)) process::self().srandom(seed);
     $display("bsn_router_tb: router (%0d,%0d) in %0dx%0d, FLIT_W %0d, VC_DEPTH %0d, test %s", X, Y,
              MESH_X, MESH_Y, FLIT_W, VC_DEPTH, name);
     case (name)
@@ -134,6 +138,21 @@ module bsn_router_tb
         c = new(env);
         t = c;
       end
+      "adaptive_select": begin
+        bsn_router_test_adaptive_select c;
+        c = new(env);
+        t = c;
+      end
+      "adaptive_escape": begin
+        bsn_router_test_adaptive_escape c;
+        c = new(env);
+        t = c;
+      end
+      "adaptive_random": begin
+        bsn_router_test_adaptive_random c;
+        c = new(env);
+        t = c;
+      end
       default: begin
         tb_error($sformatf("unknown test %s", name));
         env.finish();
@@ -141,6 +160,7 @@ module bsn_router_tb
     endcase
     env.reset(8);
     t.run();
+    env.sel().report("selector");
     env.finish();
   end
 
