@@ -61,8 +61,9 @@ Structure
 Module              Function
 ==================  ========================================================================
 ``bsn_ini_ni``      wrapper: the parts below, the reorder buffer and the slot interface
-``bsn_ini_req``     one direction (instantiated for AR and for AW): two-entry input FIFO,
-                    address decode, ID tracker, burst splitting, header build
+``bsn_ini_req``     one direction (instantiated for AR and for AW): two-entry input buffer
+                    (reads: the younger entry may pass a waiting older one, see Class
+                    ordering), address decode, ID tracker, burst splitting, header build
 ``bsn_ini_decode``  region match and target coordinates (combinational, constant tables)
 ``bsn_ini_id_trk``  one direction's ID tracker (instantiated twice, inside each request path)
 ``bsn_ini_alloc``   one reorder slot per cycle between the two directions, decode-error event
@@ -79,8 +80,9 @@ Request path, zero load (edge numbers are ``clk`` rising edges):
 Edge or cycle           Action
 ======================  ====================================================================
 edge t0                 AR (or AW) handshake; the request is held in the two-entry input
-                        FIFO of its direction (``arready``/``awready`` are its registered
-                        full flags, inverted)
+                        buffer of its direction (``arready``/``awready`` are its registered
+                        full flags, inverted); with the buffer empty before, it is the
+                        offered entry from t0
 cycle t0 .. t0+1        address decode, ID tracker lookup, stall check, slot allocation from
                         the reorder buffer's free-slot offer, header build
 edge t0+1               slot allocated (``alloc_valid`` was high in the cycle before); the
@@ -98,9 +100,10 @@ tw+1. Each further part of a split burst takes one more allocation cycle, so a 2
 puts its 16 read-request flits on the link in 16 consecutive cycles when credits allow.
 
 Throughput: one slot allocation per cycle shared by both directions (the reorder buffer offers
-one slot per cycle), one flit per cycle on the link, one W beat per cycle. The input FIFOs and
-the W FIFO are FIFOs rather than register slices so that their pop, decided late in the cycle by
-the allocation grant or the link arbitration, moves a read pointer only.
+one slot per cycle), one flit per cycle on the link, one W beat per cycle. The input buffers and
+the W FIFO are not register slices: their pop, decided late in the cycle by the allocation grant
+or the link arbitration, clears a valid flag or moves a read pointer only, and no data register
+has its enable on that path.
 
 Address decode
 --------------
@@ -179,17 +182,88 @@ alternates between them part by part. The granted part's fields drive the slot i
 ``alloc_write``, ``alloc_id`` (the AXI ID), ``alloc_stream``, ``alloc_len`` (beats - 1 of the
 part), ``alloc_last`` (last part of the request), ``alloc_decerr`` (unmapped).
 
-A direction requests a slot when its input register holds a request and
+Each direction offers one part per cycle, the current part of its *offered entry* (the older
+entry of its input buffer, or for reads the younger one when the older waits; see Class
+ordering). The offered part requests a slot when
 
 * its ID hits the tracker, or the tracker has a free entry, and
 * the queue that the part goes into has space (the read queue of its VC for a mapped read,
   the write queue for any write; an unmapped read needs no queue).
 
-AR or AW therefore stall only for: no free reorder slot (full remap table), a new ID with its
-tracker full, and flow control from the network (when credits do not return, the injection
-queues fill, then the input register slice, then ``arready``/``awready`` fall). Alternation with
-the other direction delays a part by at most one cycle. Nothing else stalls AR or AW: there is no
-limit per target, per ID or per QoS class beyond these.
+AR or AW requests therefore wait only for: no free reorder slot (full remap table, which is also
+the full reorder space), a new ID with its direction's tracker full, and flow control from the
+network (when credits of a VC do not return, the injection queue of that VC fills). Per class:
+
+* The read queue space is per class: a full read queue of VC ``v`` stalls only reads that go to
+  VC ``v``. A read of the other class (of another AXI ID) in the input buffer behind a waiting
+  read passes it.
+* A new ID with the tracker full waits, and a read of an ID that hits the tracker (another ID)
+  passes it the same way; the tracker entries themselves are shared by both classes.
+* The reorder slots are shared by both directions and both classes: with no free slot nothing is
+  allocated.
+* Writes keep AW order in one write queue: AXI4 W beats carry no ID and follow AW order, so a
+  write never passes an earlier write, whatever its class.
+
+``arready`` (``awready``) is low only while both entries of the direction's input buffer are
+held. Alternation with the other direction delays a part by at most one cycle. Nothing else
+stalls AR or AW: there is no limit per target, per ID or per QoS class beyond these.
+
+Class ordering
+--------------
+
+Request VC 1 carries the high class (a new ID of QoS level 2 or 3), VC 0 the normal class; an ID
+with outstanding packets keeps its pinned VC (ID tracker), so a request's class is the VC its
+ID tracker lookup returns. Two mechanisms keep the high class from waiting behind the normal
+class; neither changes the order of the requests of one AXI ID.
+
+Read input buffer. The read direction holds accepted AR requests in two entries with an age
+order (older, younger). In each cycle one entry is the offered entry, named by a register, and
+only its current part can be allocated. The register is updated at each clock edge:
+
+1. With no entry held, it names the entry that the next AR enters, so a single AR accepted at
+   edge t0 is offered from t0 (the zero-load timing above is unchanged).
+2. The older entry is offered in a cycle. If it does not request a slot in that cycle (it waits
+   for a tracker entry or for space in the read queue of its VC), and at the next edge the
+   younger entry is held and has an AXI ID different from the older's, the younger entry is
+   offered next. Otherwise the older stays offered (also when it requests a slot and loses the
+   direction arbitration, or there is no free slot).
+3. The younger entry is offered in a cycle. If it is granted a slot and parts of it remain, it
+   stays offered; otherwise the older entry is offered next.
+4. When the entry offered is taken (its last part is granted), the remaining entry, if any, is
+   offered next (it is then the older).
+
+Each entry keeps its own burst-split state (part index, next page offset), so a split read
+waiting between parts lets the younger pass and resumes where it stopped. The younger entry
+never passes an older entry of the same AXI ID, so for each ID the allocation order is the AR
+order; a read's parts enter the read queue of its pinned VC in allocation order and leave it in
+that order, so same-ID reads leave the NI in AR order on their pinned VC. Reads of different IDs
+have no AXI order.
+
+Rates and limits of the bypass: while the older entry waits, rule 3 returns to it after every
+request of the younger, so the passing reads are allocated at most one per two cycles (a
+single-part read: offered, granted and taken, then the older is offered again while the next AR
+enters the freed entry). The older entry is offered at least every second cycle, so it is
+allocated at most one cycle after the cycle its resources are there (plus the direction
+alternation). When both entries wait (both of the waiting class, or the younger of the same
+ID, or both new IDs with the tracker full), ``arready`` is low: the AXI address channel is in
+order, and a third request waits on the channel whatever its class. The write direction's
+offered entry is always the older (rule 2 does not apply).
+
+Link priority with a starvation bound. The link arbiter favours VC 1, the high class, with a
+guard for VC 0. A VC *requests* the link in a cycle when it has a flit ready and a credit.
+
+* Only one VC requests: its flit is sent.
+* Both request: VC 1 is sent, unless VC 1 has been sent in each of the last ``LINK_HI_RUN`` = 4
+  cycles in which both requested without a VC 0 flit in between; then VC 0 is sent.
+
+Exactly: a counter ``c`` (0 to 4), reset to 0. In a cycle in which both VCs request, VC 0 is
+sent if ``c`` = 4 and ``c`` becomes 0, else VC 1 is sent and ``c`` becomes ``c + 1``. In every
+other cycle ``c`` becomes 0. A VC that requests keeps requesting until its flit is sent (its flit
+and its credit stay), so the bound is: a VC 0 flit that is ready with a credit is sent within 5
+cycles, at most 4 VC 1 flits passing it. With both VCs backlogged the link repeats 4 VC 1 flits
+then 1 VC 0 flit, so the normal class keeps one fifth of the link. The rank is by class (VC),
+not by the level within a class: a level-3 request pinned to VC 0 by its ID goes as normal
+class.
 
 Packet header
 -------------
@@ -242,9 +316,10 @@ port (``net_out`` is driven from flops only).
   packet's flits go on ``v``. At a packet boundary on ``v``, a round-robin arbiter chooses between
   the head of the read queue of ``v`` and the current write part if its VC is ``v`` (and its
   first W beat is present).
-* Link: each cycle, a round-robin arbiter chooses among the VCs that have a flit ready and a
-  credit. Packets on the two VCs interleave flit by flit; a VC whose write packet waits for W
-  beats does not block the other VC.
+* Link: each cycle, the link arbiter chooses among the VCs that have a flit ready and a
+  credit, VC 1 first with the starvation bound of VC 0 (Class ordering). Packets on the two VCs
+  interleave flit by flit; a VC whose write packet waits for W beats does not block the other
+  VC.
 * Queues: one read-request queue per VC (2 entries of one header each) and one write queue
   (2 entries, parts in AW order, mapped and unmapped). Read parts of one VC leave in allocation
   order, write parts in allocation order; reads and writes are not ordered with each other (AXI4
@@ -294,9 +369,13 @@ Timing
 
 Built for 625 MHz (1.6 ns) on ASAP7. The allocation cycle (t0 .. t0+1) carries the tracker
 compare, the stall check, the direction arbitration and then the queue write enables, the tracker
-count update and the input FIFO pop, in parallel with the constant-mask region compare feeding
-the header. The injection cycle selects among registered queue heads with registered credit
-flags, then pops the W FIFO or a queue. The split increment is a registered 12-bit add; there is
+count update and the input-buffer pop, in parallel with the constant-mask region compare feeding
+the header. The offered entry of the input buffer is named by a register, so the allocation
+path starts at a two-way multiplexer of registers, as it did at the read port of a two-entry
+FIFO; the bypass decision (rules 2 to 4 of Class ordering) only ends in that register. The
+injection cycle selects among registered queue heads with registered credit flags, then pops the
+W FIFO or a queue; the link priority is two gates on the VC requests, its guard a registered
+flag. The split increment is a registered 12-bit add; there is
 no 40-bit adder and no divide or modulo on signals. ``arready``, ``awready``, ``wready`` and all of
 ``net_out`` come from flops (``wready`` is the AND of two flops).
 
@@ -313,9 +392,10 @@ for this section.
 Known limitations
 -----------------
 
-* Requests leave each direction's input FIFO in order. A read whose VC queue is full (its VC
-  held by a write packet waiting for W beats, or out of credits) holds the reads behind it, also
-  those of the other VC, until the queue drains.
+* Writes leave in AW order (AXI4 W order): a write waiting for the write queue (its VC held or
+  out of credits) holds the writes behind it, also those of the other class. Reads pass a waiting
+  read of another ID by one input-buffer entry only: when both entries wait, ``arready`` falls,
+  and while the older waits the passing reads are allocated at most one per two cycles.
 * A write packet holds its VC from its head flit to its tail; only its first W beat is waited
   for before the head is sent, so a manager that pauses W inside a packet stalls that VC for the
   pause.
@@ -323,8 +403,8 @@ Known limitations
   flags a WLAST that does not match.
 * The port assumptions (AxSIZE within the bus, INCR within one 4 KB page, FIXED, WRAP and
   exclusive bursts of at most 16 beats) are not checked in the RTL; the bound checker flags them.
-* The two request VCs share the link round-robin flit by flit; the NI does not favour the high
-  class (the routers rank switch allocation by QoS level).
+* The link ranks by class (VC 1 before VC 0, with the bound of Class ordering), not by the
+  QoS level within a class; the routers rank switch allocation by the header's QoS level.
 * Exclusive accesses pass to the target unchanged; an EXOKAY response is the target's.
 * ``REGION_TABLE`` has no usable default: the default ``'0`` fails the elaboration checks, so
   ``bsn_ini_ni`` is elaborated only with a configuration table.
@@ -344,6 +424,13 @@ for each unmapped write slot, no more parts allocated than the accepted requests
 allocation only while ``free_valid``); retirement only of a stream that has slots; VC pinning
 (while an ID's tracker entry is counted, all its packets use one VC, the VC of the class of the
 entry's first request); a decode-error event only in the cycle after an unmapped allocation.
+Class ordering: the first part of a read is allocated only when no earlier accepted read of the
+same AXI ID has parts still to be allocated, its address is that of the oldest such read of its
+ID, and the mapped parts of one read stream (ID tracker entry) leave on the link in the order of
+their allocation (same-ID requests leave in order on their pinned VC); writes are allocated in
+AW order; on the link, when both VCs request, VC 1 is sent unless it was sent in the last 4
+such cycles, and a requesting VC 0 is never passed by more than ``LINK_HI_RUN`` = 4 flits of
+VC 1 in a row.
 
 Verification status
 -------------------
@@ -381,7 +468,8 @@ random order.
   them, the credit counter's checker stops the run first), W accepted before its AW
   (``a_w_after_aw``), an unmapped read injected into the network (``a_head_tag``).
 
-Not run here: the end-to-end tests through the mesh (see doc/testplan.rst), coverage, formal, layout.
+Not run here: the end-to-end tests through the mesh (see doc/testplan.rst), coverage, formal,
+layout.
 Synthesis: see the next section.
 
 Synthesis results (make synth)

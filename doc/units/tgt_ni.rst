@@ -144,7 +144,11 @@ complete; it never cancels anything.
 AR and AW issue. AR and AW each leave through a ``bsn_skid_buf`` (registered valid, payload and
 ready toward the subordinate). Fields: ARID/AWID as above, ``AxADDR`` = ``addr``, ``AxLEN`` =
 ``len`` (zero-extended), ``AxSIZE``, ``AxBURST``, ``AxLOCK``, ``AxCACHE``, ``AxPROT`` as in the
-header, ``AxQOS`` = ``req_hdr_t.axqos``. Issue order per channel is acceptance order.
+header, ``AxQOS`` = ``req_hdr_t.axqos``. Issue order per channel is acceptance order, and
+acceptance is the class selection of the ejection (VC 1 first, VC 0 after ``HI_BURST`` high-class
+packets, Class selection above), so AR and AW issue favour the high class by that rule and within
+that guard. Nothing is reordered after acceptance: a request waits at most in its two-entry skid
+buffer, and the W bursts follow AW order as AXI4 requires.
 
 R lookup: direct, the entry index is the RID (a multiplexer over the entries, no search). B lookup
 by AWID: the writes of one AWID form an ordering chain in the tracker: each write entry holds its
@@ -202,18 +206,40 @@ B. A B beat is looked up by BID in the tracker (the oldest write of that AWID), 
 and a one-flit ``HEAD_TAIL`` response with ``resp`` = BRESP is formed in a B response register.
 
 Response header: ``pkt_type`` = read or write response, ``vnet`` = response, ``qos`` = the
-request's QoS level, ``route`` = ``xy_route(X, Y, src_x, src_y)``, ``dst`` = the request's
-source, ``src`` = (``X``, ``Y``), tag and stream copied, ``mcast`` = ``poison`` = 0, reserved
-bits zero; only ``rsp_hdr_t`` bits [63:0] are sent (at 128-bit flits the upper payload bits are
-zero).
+request's QoS level (the ``qos`` field of the request's route header, bits [6:5], stored in the
+tracker entry at acceptance; every response packet of a request carries it, so that switch
+allocation ranks responses as it ranks requests), ``route`` = ``xy_route(X, Y, src_x, src_y)``,
+``dst`` = the request's source, ``src`` = (``X``, ``Y``), tag and stream copied, ``mcast`` =
+``poison`` = 0, reserved bits zero; only ``rsp_hdr_t`` bits [63:0] are sent (at 128-bit flits
+the upper payload bits are zero).
 
-Response VC choice and output. One credit counter (``bsn_credit_cnt``, reset to ``VC_DEPTH``)
-per response VC. A new packet takes VC 3 (adaptive) when VC 3 has a credit and no other packet is
-open on it, else VC 2 (escape) under the same condition; otherwise it waits. Body and tail flits
-stay on the VC of their packet and wait for its credit. At most one R packet is open, and a B is
-one flit, so a B goes on the VC that the open R packet does not use. When the R packetizer and the
-B register both have a flit that can go, they alternate. The selected flit is written into the
-output register that drives ``net_out``, and its credit is taken in the same cycle.
+Response VC choice. One credit counter (``bsn_credit_cnt``, reset to ``VC_DEPTH``) per response
+VC. A response VC is *free for a new packet* in a cycle when its counter is non-zero and no R
+packet is open on it. A register ``last_vc`` holds the VC of the last new response packet sent
+(an R header flit or a B flit); reset sets it to VC 2, so the first packet after reset prefers
+VC 3. A new packet takes the VC other than ``last_vc`` when that VC is free, else ``last_vc``
+when that VC is free, else it waits. When a new packet is sent, ``last_vc`` becomes its VC. So
+successive new packets alternate between VC 2 (escape) and VC 3 (adaptive) while both have
+credits, and take the one with credits otherwise; a single R stream of 16-beat packets puts
+consecutive packets on different VCs, which the architecture's 6-cycle credit loop per VC needs
+for full link rate. Body and tail flits stay on the VC of their packet and wait for its credit.
+At most one R packet is open, and a B is one flit, so while an R packet is open on a VC, a B can
+only take the other VC (when that one is free).
+
+Output arbitration. When the R packetizer and the B register both have a flit that can go in a
+cycle, they are ranked by QoS level, the ``qos`` of their response headers (the open R packet's
+level for its body and tail flits): the flit of the higher level is sent; at equal levels they
+alternate as before. Starvation guard: a counter of consecutive cycles in which both can go,
+their levels differ and the higher-level flit is sent; when it reaches ``HI_BURST`` = 4, the
+lower-level flit is sent in the next such cycle and the counter restarts; it also restarts in
+every other cycle (the lower one sent, or not both can go, or equal levels). A flit that can go
+keeps that state until it is sent, unless its VC runs out of credits, so a lower-level response
+flit waits at most 4 higher-level flits. The selected flit is written into the output register
+that drives ``net_out``, and its credit is taken in the same cycle.
+
+The R packetizer takes the R beats in the subordinate's order: it has one open packet and one
+held beat, so a high-class read never waits behind a low-class read except behind the beat order
+the subordinate chose (the subordinate sees the AR issue order above, and ``AxQOS``).
 
 Protocol deadlock: the response path depends only on response-network credits and the
 subordinate, never on the request network. Requests wait for tracker entries, which free as
@@ -244,7 +270,9 @@ register; cycle 2 the head flit is on ``net_out``.
 
 Throughput: one flit per cycle in (one FIFO pop per cycle, over both VCs) and one flit per cycle
 out (one output register). A single response packet is bounded by the credit loop of its VC
-(0.8 flits per cycle at 4 flits and a 5-cycle loop); the other VC carries B flits meanwhile.
+(0.8 flits per cycle at 4 flits and a 5-cycle loop, 4/6 with the routers' 6-cycle loop);
+successive packets alternate between the response VCs, and the other VC carries B flits
+meanwhile.
 With every R beat from a different ARID than the one before, each beat becomes a packet of two
 flits and R runs at half rate (``RREADY`` backpressure).
 
@@ -265,8 +293,13 @@ Assertions
 - AXI manager handshakes: AWVALID, WVALID and ARVALID stay high with stable payload until READY;
   no AXI output is unknown out of reset;
 - no response flit without a credit (an independent credit count per response VC), responses only
-  on VC 2 or 3, packets contiguous per VC, and a new packet on VC 2 only when VC 3 had no credit
-  or held an open packet in the cycle of the decision;
+  on VC 2 or 3, packets contiguous per VC, and the VC of a new packet: the VC other than the one
+  of the previous new packet whenever that VC was free (a credit and no open packet) in the cycle
+  of the decision, else the same VC;
+- the ``qos`` of every response header equals the ``qos`` of its request's route header (matched
+  by the request's source node and tag);
+- output arbitration: a lower-level response flit that can go is passed by at most
+  ``HI_BURST`` = 4 higher-level flits in a row;
 - one credit per ejected flit: per request VC, credits returned never exceed flits received, and
   flits held never exceed ``VC_DEPTH`` (plus the 64-bit header register);
 - request flits only on VC 0 and 1, and only read and write request packet types;
