@@ -59,11 +59,15 @@ bind bsn_ini_ni bsn_ini_ni_chk #(
     .alloc_decerr   (rob_slot.alloc_decerr),
     .alloc_last     (rob_slot.alloc_last),
     .alloc_stream   (rob_slot.alloc_stream),
+    .alloc_id       (rob_slot.alloc_id),
+    .alloc_len      (rob_slot.alloc_len),
     .lerr_valid     (rob_slot.lerr_valid),
     .lerr_slot      (rob_slot.lerr_slot),
     .retire_r_valid (rob_slot.retire_r_valid),
     .retire_r_stream(rob_slot.retire_r_stream),
     .retire_b_valid (rob_slot.retire_b_valid),
     .retire_b_stream(rob_slot.retire_b_stream),
-    .decerr_valid   (decerr_valid)
+    .decerr_valid   (decerr_valid),
+    .link_req       (u_inject.link_req),
+    .vc_send        (u_inject.vc_send)
 );

@@ -12,7 +12,11 @@
 // retirement only of a stream with allocated slots; a decode-error event only in the cycle after
 // the allocation of an unmapped part. VC pinning: while a stream (ID tracker entry) of a direction
 // has allocated slots, all its packets use one VC, and the first packet of the stream takes the
-// VC of its QoS class (level 2 and 3: VC 1).
+// VC of its QoS class (level 2 and 3: VC 1). Class ordering: each allocated part belongs to the
+// oldest accepted request of its AXI ID with parts left (writes: the oldest write), with that
+// part's length, last flag and address in its header; the mapped parts of one stream leave on
+// the link in allocation order; the link sends VC 1 when both VCs request unless VC 1 went in
+// the last LINK_HI_RUN such cycles, so a requesting VC 0 waits at most LINK_HI_RUN cycles.
 // Checks start after the first reset and are off while rst is high.
 module bsn_ini_ni_chk
   import bsn_pkg::*;
@@ -81,6 +85,8 @@ module bsn_ini_ni_chk
     input logic                                    alloc_decerr,
     input logic                                    alloc_last,
     input logic       [$clog2(ID_TRK_ENTRIES)-1:0] alloc_stream,
+    input logic       [              AXI_ID_W-1:0] alloc_id,
+    input logic       [             PKT_LEN_W-1:0] alloc_len,
     input logic                                    lerr_valid,
     input logic       [   $clog2(ROB_ENTRIES)-1:0] lerr_slot,
     input logic                                    retire_r_valid,
@@ -88,11 +94,29 @@ module bsn_ini_ni_chk
     input logic                                    retire_b_valid,
     input logic       [$clog2(ID_TRK_ENTRIES)-1:0] retire_b_stream,
     // Decode-error event
-    input logic                                    decerr_valid
+    input logic                                    decerr_valid,
+    // Link arbitration inside the injection stage: VCs with a flit and a credit, VC sent
+    input logic       [          VCS_PER_VNET-1:0] link_req,
+    input logic       [          VCS_PER_VNET-1:0] vc_send
 );
 
   localparam int unsigned NumReqVcs = VCS_PER_VNET;
   localparam int unsigned MaxSize = $clog2(FLIT_W / 8);
+  localparam int unsigned HdrFlits = req_hdr_flits(FLIT_W);
+  localparam int unsigned LinkHiRun = 4;  // the specification's starvation bound of VC 0
+
+  // An accepted address request, until all its parts are allocated.
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    bit                  cls;      // QoS class of the request
+    int unsigned         parts;    // parts not yet allocated
+    int unsigned         part;     // index of the next part
+    bit                  started;  // its first part is allocated
+    addr_t               addr;
+    logic [7:0]          len;
+    logic [2:0]          size;
+    logic [1:0]          burst;
+  } ax_rec_t;
 
   bit reset_seen;
   int credits[NumReqVcs];
@@ -112,9 +136,14 @@ module bsn_ini_ni_chk
   vc_t pin_vc[2][ID_TRK_ENTRIES];
   bit epoch_cls[2][ID_TRK_ENTRIES];  // class of a stream's first request
   int unsigned stream_outs[2][ID_TRK_ENTRIES];  // parts counted as the ID tracker does
-  bit ax_cls_q[2][$];  // QoS class of each accepted request, in order
-  int unsigned ax_parts_q[2][$];  // its parts not yet allocated
-  bit ax_started_q[2][$];  // its first part is allocated
+  ax_rec_t ax_q[2][$];  // accepted requests with parts left, in AXI order
+  int unsigned stream_tags[2][ID_TRK_ENTRIES][$];  // mapped slots of a stream, allocation order
+  addr_t exp_addr[ROB_ENTRIES];  // header address of the part in a slot
+  logic [PKT_LEN_W-1:0] exp_len[ROB_ENTRIES];
+  logic [FLIT_W-1:0] hdr_lo[NumReqVcs];  // 64-bit flits: head flit waiting for its second flit
+  bit hdr_wait[NumReqVcs];
+  int unsigned hi_run;  // VC 1 sent in a row while both VCs requested
+  int unsigned lo_wait;  // cycles a requesting VC 0 was not sent
 
   initial reset_seen = 1'b0;
 
@@ -139,6 +168,25 @@ module bsn_ini_ni_chk
     return ok;
   endfunction
 
+  // Address and length of a request header against its slot's part.
+  task automatic check_hdr(logic [HDR_W-1:0] bits);
+    req_hdr_t h;
+    h = req_hdr_t'(bits);
+    if (int'(h.txn.tag) < ROB_ENTRIES) begin
+      a_part_hdr :
+      assert (h.addr == exp_addr[h.txn.tag] && h.len == exp_len[h.txn.tag])
+      else
+        $error(
+            "bsn_ini_ni_chk: slot %0d header addr %h len %0d, its part addr %h len %0d",
+            h.txn.tag,
+            h.addr,
+            h.len,
+            exp_addr[h.txn.tag],
+            exp_len[h.txn.tag]
+        );
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst) begin
       reset_seen <= 1'b1;
@@ -160,13 +208,15 @@ module bsn_ini_ni_chk
       end
       aw_hs_cnt    = 0;
       wlast_hs_cnt = 0;
-      ax_cls_q[0].delete();
-      ax_cls_q[1].delete();
-      ax_parts_q[0].delete();
-      ax_parts_q[1].delete();
-      ax_started_q[0].delete();
-      ax_started_q[1].delete();
-      w_beat = 0;
+      ax_q[0].delete();
+      ax_q[1].delete();
+      for (int d = 0; d < 2; d++) begin
+        for (int s = 0; s < ID_TRK_ENTRIES; s++) stream_tags[d][s].delete();
+      end
+      for (int v = 0; v < NumReqVcs; v++) hdr_wait[v] = 1'b0;
+      hi_run  = 0;
+      lo_wait = 0;
+      w_beat  = 0;
       aw_len_q.delete();
     end else if (reset_seen) begin
       // ---- W never before its AW: counts of earlier cycles only
@@ -205,9 +255,8 @@ module bsn_ini_ni_chk
               arsize
           );
         parts_due[0] += int'(arlen[7:4]) + 1;
-        ax_cls_q[0].push_back(arqos[3]);
-        ax_parts_q[0].push_back(int'(arlen[7:4]) + 1);
-        ax_started_q[0].push_back(1'b0);
+        ax_q[0].push_back('{arid, arqos[3], int'(arlen[7:4]) + 1, 0, 1'b0, araddr, arlen, arsize,
+                          arburst});
       end
       if (awvalid && awready) begin
         a_aw_legal :
@@ -220,9 +269,8 @@ module bsn_ini_ni_chk
               awsize
           );
         parts_due[1] += int'(awlen[7:4]) + 1;
-        ax_cls_q[1].push_back(awqos[3]);
-        ax_parts_q[1].push_back(int'(awlen[7:4]) + 1);
-        ax_started_q[1].push_back(1'b0);
+        ax_q[1].push_back('{awid, awqos[3], int'(awlen[7:4]) + 1, 0, 1'b0, awaddr, awlen, awsize,
+                          awburst});
         aw_len_q.push_back(int'(awlen));
         aw_hs_cnt++;
       end
@@ -250,6 +298,16 @@ module bsn_ini_ni_chk
               d  = (head_rt.pkt_type == PKT_WR_REQ) ? 1 : 0;
               st = int'(head_txn.stream);
               if (st < ID_TRK_ENTRIES) begin
+                a_stream_order :
+                assert (stream_tags[d][st].size() != 0 && stream_tags[d][st][0] == int'(head_tag))
+                else
+                  $error(
+                      "bsn_ini_ni_chk: stream %0d (write %0d) sent slot %0d out of order",
+                      st,
+                      d,
+                      head_tag
+                  );
+                if (stream_tags[d][st].size() != 0) void'(stream_tags[d][st].pop_front());
                 if (pin_valid[d][st]) begin
                   a_vc_pinned :
                   assert (out_vc == pin_vc[d][st])
@@ -281,9 +339,38 @@ module bsn_ini_ni_chk
             assert (in_pkt[out_vc])
             else $error("bsn_ini_ni_chk: body or tail flit outside a packet on VC %0d", out_vc);
           end
+          // Header address and length of the part, once the whole header is on the link.
+          if (flit_is_head(out_ftype) && HdrFlits == 1) begin
+            check_hdr(HDR_W'(out_data));
+          end else if (flit_is_head(out_ftype)) begin
+            hdr_lo[out_vc]   = out_data;
+            hdr_wait[out_vc] = 1'b1;
+          end else if (hdr_wait[out_vc]) begin
+            check_hdr(HDR_W'({out_data, hdr_lo[out_vc]}));
+            hdr_wait[out_vc] = 1'b0;
+          end
           in_pkt[out_vc] = !flit_is_tail(out_ftype);
         end
       end
+      // ---- Link arbitration: VC 1 first, VC 0 after LinkHiRun VC 1 flits in a row
+      if (link_req == 2'b11) begin
+        a_link_prio :
+        assert (vc_send == ((hi_run == LinkHiRun) ? 2'b01 : 2'b10))
+        else
+          $error(
+              "bsn_ini_ni_chk: both VCs request, VC %0b sent after %0d VC 1 flits", vc_send, hi_run
+          );
+        hi_run = (hi_run == LinkHiRun) ? 0 : hi_run + 1;
+      end else begin
+        a_link_single :
+        assert (vc_send == link_req)
+        else $error("bsn_ini_ni_chk: link request %0b, sent %0b", link_req, vc_send);
+        hi_run = 0;
+      end
+      lo_wait = (link_req[0] && !vc_send[0]) ? lo_wait + 1 : 0;
+      a_lo_bound :
+      assert (lo_wait <= LinkHiRun)
+      else $error("bsn_ini_ni_chk: VC 0 waited %0d cycles with a flit and a credit", lo_wait);
       // A credit sampled at this edge is usable only for flits sent from now on.
       if (out_crd_valid) begin
         a_crd_vc :
@@ -318,20 +405,66 @@ module bsn_ini_ni_chk
         else $error("bsn_ini_ni_chk: slot %0d allocated again before its packet", free_slot);
         if (!alloc_decerr) inj_pending[free_slot] = 1'b1;
         if (alloc_decerr && alloc_write) lerr_pending[free_slot] = 1'b1;
-        if (ax_parts_q[alloc_write].size() != 0) begin
-          if (!ax_started_q[alloc_write][0]) begin
-            // The ID tracker counts every part of a request from its first part on.
-            if (stream_outs[alloc_write][alloc_stream] == 0) begin
-              epoch_cls[alloc_write][alloc_stream] = ax_cls_q[alloc_write][0];
-            end
-            stream_outs[alloc_write][alloc_stream] += ax_parts_q[alloc_write][0];
-            ax_started_q[alloc_write][0] = 1'b1;
+        begin
+          int k;
+          int d;
+          d = alloc_write ? 1 : 0;
+          k = -1;
+          // The part belongs to the oldest request of its ID with parts left; writes keep AW order.
+          for (int i = 0; i < ax_q[d].size(); i++) begin
+            if (k < 0 && ax_q[d][i].id == alloc_id) k = i;
           end
-          ax_parts_q[alloc_write][0]--;
-          if (ax_parts_q[alloc_write][0] == 0) begin
-            void'(ax_parts_q[alloc_write].pop_front());
-            void'(ax_cls_q[alloc_write].pop_front());
-            void'(ax_started_q[alloc_write].pop_front());
+          a_alloc_id :
+          assert (k >= 0)
+          else
+            $error(
+                "bsn_ini_ni_chk: part of ID %0h allocated, no request of it (write %0d)",
+                alloc_id,
+                d
+            );
+          if (d == 1) begin
+            a_wr_order :
+            assert (k == 0)
+            else $error("bsn_ini_ni_chk: write part allocated before an earlier write's");
+          end
+          if (k >= 0) begin
+            int unsigned                 last_part;
+            logic        [PKT_LEN_W-1:0] len_exp;
+            addr_t                       addr_exp;
+            logic        [         11:0] ofs;
+            last_part = int'(ax_q[d][k].len[7:4]);
+            len_exp   = (ax_q[d][k].part == last_part) ? ax_q[d][k].len[3:0] :
+                                                         PKT_LEN_W'(MAX_PKT_BEATS - 1);
+            a_part_len :
+            assert (alloc_len == len_exp && alloc_last == (ax_q[d][k].part == last_part))
+            else
+              $error(
+                  "bsn_ini_ni_chk: part %0d of ID %0h allocated with len %0d last %0d",
+                  ax_q[d][k].part,
+                  alloc_id,
+                  alloc_len,
+                  alloc_last
+              );
+            addr_exp = ax_q[d][k].addr;
+            if (ax_q[d][k].part != 0 && ax_q[d][k].burst == BURST_INCR) begin
+              ofs            = ax_q[d][k].addr[11:0] & ~((12'd1 << ax_q[d][k].size) - 12'd1);
+              ofs            = ofs + 12'((ax_q[d][k].part * MAX_PKT_BEATS) << ax_q[d][k].size);
+              addr_exp[11:0] = ofs;
+            end
+            exp_addr[free_slot] = addr_exp;
+            exp_len[free_slot]  = len_exp;
+            if (!alloc_decerr) stream_tags[d][alloc_stream].push_back(int'(free_slot));
+            if (!ax_q[d][k].started) begin
+              // The ID tracker counts every part of a request from its first part on.
+              if (stream_outs[d][alloc_stream] == 0) begin
+                epoch_cls[d][alloc_stream] = ax_q[d][k].cls;
+              end
+              stream_outs[d][alloc_stream] += ax_q[d][k].parts;
+              ax_q[d][k].started = 1'b1;
+            end
+            ax_q[d][k].parts--;
+            ax_q[d][k].part++;
+            if (ax_q[d][k].parts == 0) ax_q[d].delete(k);
           end
         end
         stream_slots[alloc_write][alloc_stream]++;

@@ -20,6 +20,7 @@ bind bsn_tgt_ni bsn_tgt_ni_chk #(
     .out_valid    (net_out.valid),
     .out_ftype    (net_out.ftype),
     .out_vc       (net_out.vc),
+    .out_data     (net_out.data),
     .out_crd_valid(net_out.crd_valid),
     .out_crd_vc   (net_out.crd_vc),
     .awid         (axi.awid),
@@ -62,5 +63,11 @@ bind bsn_tgt_ni bsn_tgt_ni_chk #(
     .alloc_idx    (u_trk.alloc_idx_w),
     .r_free       (u_trk.r_free),
     .r_free_idx   (r_idx),
-    .b_free_vec   (u_trk.b_free_oh)
+    .b_free_vec   (u_trk.b_free_oh),
+    .rsp_r_can    (u_rsp.r_can),
+    .rsp_b_can    (u_rsp.b_can),
+    .rsp_r_qos    (u_rsp.r_qos),
+    .rsp_b_qos    (u_rsp.b_qos_q),
+    .rsp_gnt_r    (u_rsp.gnt_r),
+    .rsp_gnt_b    (u_rsp.gnt_b)
 );

@@ -8,7 +8,10 @@
 // that fit the AWID, no flit beyond VC_DEPTH uncredited (upstream), and never more credits
 // returned than flits received (one credit per ejected flit). Response link: flits only on VC 2
 // and 3, never more than VC_DEPTH uncredited (no flit without credit), packets contiguous per
-// VC, and a new packet on VC 2 only when VC 3 had no credit or held an open packet.
+// VC, a new packet on the VC other than the previous new packet's whenever that VC was free (a
+// credit, no open packet) in the cycle of the decision, and every response header's qos equal to
+// its request's (matched by source node and tag). Output arbitration: when R and B both can go
+// at different QoS levels, the higher goes unless it went in the last HI_BURST such cycles.
 // Tracker (reference model from the acceptance and free events): no allocation of an entry in
 // use, no free of an idle entry, low-class entries at most TRK_ENTRIES - HI_RESERVED, and a
 // low-class packet accepted only below lo_cap (as sampled in the previous cycle) or with cap 0.
@@ -36,6 +39,7 @@ module bsn_tgt_ni_chk
     input logic                                 out_valid,
     input flit_type_e                           out_ftype,
     input vc_t                                  out_vc,
+    input logic       [             FLIT_W-1:0] out_data,
     input logic                                 out_crd_valid,
     input vc_t                                  out_crd_vc,
     // AXI AW, W, B
@@ -82,7 +86,14 @@ module bsn_tgt_ni_chk
     input logic       [$clog2(TRK_ENTRIES)-1:0] alloc_idx,
     input logic                                 r_free,
     input logic       [$clog2(TRK_ENTRIES)-1:0] r_free_idx,
-    input logic       [        TRK_ENTRIES-1:0] b_free_vec
+    input logic       [        TRK_ENTRIES-1:0] b_free_vec,
+    // Output arbitration of the response packetizer: R and B can go, their QoS levels, grants
+    input logic                                 rsp_r_can,
+    input logic                                 rsp_b_can,
+    input logic       [        QOS_LEVEL_W-1:0] rsp_r_qos,
+    input logic       [        QOS_LEVEL_W-1:0] rsp_b_qos,
+    input logic                                 rsp_gnt_r,
+    input logic                                 rsp_gnt_b
 );
 
   localparam int unsigned SrcIdW = TGT_ID_W - STREAM_W;
@@ -90,27 +101,41 @@ module bsn_tgt_ni_chk
 
   bit                reset_seen;
   // Link credit models
-  int unsigned       in_held      [          2];
-  int unsigned       out_held     [          4];
-  bit                out_open     [          4];
-  bit                crd_ada_last;
+  int unsigned       in_held     [          2];
+  int unsigned       out_held    [          4];
+  bit                out_open    [          4];
+  bit                crd_last    [          4];
+  vc_t               last_new_vc;
+  int unsigned       rank_run;
+  // QoS level of the last request seen per {source node, tag}
+  logic        [1:0] req_qos     [int];
+  route_hdr_t        out_rt;
+  txn_hdr_t          out_txn;
+  txn_hdr_t          in_txn;
   // AXI models
   int unsigned       aw_done;
   int unsigned       w_bursts;
   int unsigned       w_beat;
-  int unsigned       aw_len_q     [          $];
-  bit                rd_out       [     NumIds];
-  int unsigned       wr_out       [     NumIds];
+  int unsigned       aw_len_q    [          $];
+  bit                rd_out      [     NumIds];
+  int unsigned       wr_out      [     NumIds];
   // Tracker model
-  bit                ent_busy     [TRK_ENTRIES];
-  bit                ent_lo       [TRK_ENTRIES];
+  bit                ent_busy    [TRK_ENTRIES];
+  bit                ent_lo      [TRK_ENTRIES];
   int unsigned       lo_used;
   logic        [7:0] lo_cap_q;
   route_hdr_t        in_rt;
 
   initial reset_seen = 1'b0;
 
-  assign in_rt = route_hdr_t'(in_data[ROUTE_HDR_W-1:0]);
+  assign in_rt   = route_hdr_t'(in_data[ROUTE_HDR_W-1:0]);
+  assign in_txn  = txn_hdr_t'(in_data[ROUTE_HDR_W+:TXN_HDR_W]);
+  assign out_rt  = route_hdr_t'(out_data[ROUTE_HDR_W-1:0]);
+  assign out_txn = txn_hdr_t'(out_data[ROUTE_HDR_W+:TXN_HDR_W]);
+
+  function automatic int qos_key(coord_t x, coord_t y, logic [TAG_W-1:0] tag);
+    return (int'(y) * 8 + int'(x)) * (1 << TAG_W) + int'(tag);
+  endfunction
 
   task automatic err(string msg);
     $error("bsn_tgt_ni_chk: %s", msg);
@@ -118,14 +143,17 @@ module bsn_tgt_ni_chk
 
   always @(posedge clk) begin
     if (rst) begin
-      reset_seen   = 1'b1;
-      in_held      = '{default: 0};
-      out_held     = '{default: 0};
-      out_open     = '{default: 0};
-      crd_ada_last = 1'b0;
-      aw_done      = 0;
-      w_bursts     = 0;
-      w_beat       = 0;
+      reset_seen  = 1'b1;
+      in_held     = '{default: 0};
+      out_held    = '{default: 0};
+      out_open    = '{default: 0};
+      crd_last    = '{default: 0};
+      last_new_vc = VC_RSP_ESCAPE;
+      rank_run    = 0;
+      req_qos.delete();
+      aw_done  = 0;
+      w_bursts = 0;
+      w_beat   = 0;
       aw_len_q.delete();
       rd_out   = '{default: 0};
       wr_out   = '{default: 0};
@@ -149,6 +177,7 @@ module bsn_tgt_ni_chk
           if (int'(in_rt.src_y) * MESH_X + int'(in_rt.src_x) >= (1 << SrcIdW)) begin
             err("source node id does not fit the AWID");
           end
+          req_qos[qos_key(in_rt.src_x, in_rt.src_y, in_txn.tag)] = in_rt.qos;
         end
       end
       if (in_crd_valid) begin
@@ -157,9 +186,10 @@ module bsn_tgt_ni_chk
         else in_held[in_crd_vc[0]]--;
       end
       // Response link: a flit needs a free slot at the receiver; packets are contiguous per
-      // VC; a new packet takes VC 3 when the NI held a credit for it and no packet was open on
-      // it in the cycle of the decision (the cycle before the flit is on the link). The NI's
-      // count then was VC_DEPTH minus the flits held, less a credit still on its way.
+      // VC; a new packet takes the VC other than the previous new packet's when that VC was free
+      // (the NI held a credit for it and no packet was open on it) in the cycle of the decision
+      // (the cycle before the flit is on the link). The NI's count then was VC_DEPTH minus the
+      // flits held, less a credit still on its way.
       if (out_valid) begin
         if (out_vc != VC_RSP_ESCAPE && out_vc != VC_RSP_ADAPTIVE) begin
           err($sformatf("response flit on VC %0d", out_vc));
@@ -167,21 +197,45 @@ module bsn_tgt_ni_chk
           if (out_held[out_vc] >= VC_DEPTH) err("response flit without a credit");
           if (flit_is_head(out_ftype) && out_open[out_vc]) err("head flit inside an open packet");
           if (!flit_is_head(out_ftype) && !out_open[out_vc]) err("data flit without a head");
-          if (flit_is_head(
-                  out_ftype
-              ) && out_vc == VC_RSP_ESCAPE && !out_open[VC_RSP_ADAPTIVE] &&
-                  (out_held[VC_RSP_ADAPTIVE] + int'(crd_ada_last)) < VC_DEPTH) begin
-            err("new response packet on VC 2 while VC 3 was free with a credit");
+          if (flit_is_head(out_ftype)) begin
+            vc_t other;
+            int  key;
+            other = (last_new_vc == VC_RSP_ESCAPE) ? VC_RSP_ADAPTIVE : VC_RSP_ESCAPE;
+            if (out_vc != other && !out_open[other] &&
+                (out_held[other] + int'(crd_last[other])) < VC_DEPTH) begin
+              err($sformatf("new response packet on VC %0d while VC %0d was free", out_vc, other));
+            end
+            last_new_vc = out_vc;
+            key         = qos_key(out_rt.dst_x, out_rt.dst_y, out_txn.tag);
+            if (!req_qos.exists(key)) err("response header for no request");
+            else if (req_qos[key] != out_rt.qos) begin
+              err($sformatf("response qos %0d, its request's %0d", out_rt.qos, req_qos[key]));
+            end
           end
           out_held[out_vc]++;
           out_open[out_vc] = !flit_is_tail(out_ftype);
         end
       end
-      crd_ada_last = out_crd_valid && (out_crd_vc == VC_RSP_ADAPTIVE);
+      for (int v = 0; v < 4; v++) crd_last[v] = out_crd_valid && (int'(out_crd_vc) == v);
       if (out_crd_valid) begin
         if (out_held[out_crd_vc] == 0) err("response credit for no flit");
         else out_held[out_crd_vc]--;
       end
+      // Output arbitration: the higher QoS level first, the lower after HI_BURST in a row.
+      if (rsp_r_can && rsp_b_can && rsp_r_qos != rsp_b_qos) begin
+        bit hi_is_b;
+        bit hi_sent;
+        hi_is_b = (rsp_b_qos > rsp_r_qos);
+        hi_sent = hi_is_b ? rsp_gnt_b : rsp_gnt_r;
+        if (hi_sent != (rank_run < bsn_tgt_pkg::HI_BURST)) begin
+          err($sformatf(
+              "response arbitration: higher level sent %0d after %0d in a row", hi_sent, rank_run));
+        end
+        rank_run = hi_sent ? rank_run + 1 : 0;
+      end else begin
+        rank_run = 0;
+      end
+      if (rank_run > bsn_tgt_pkg::HI_BURST) err("lower-level response flit passed too often");
       // W after its AW (handshaken in an earlier cycle), WLAST after AWLEN + 1 beats.
       if (wvalid && wready) begin
         if (aw_done <= w_bursts) begin

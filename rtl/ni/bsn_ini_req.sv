@@ -1,14 +1,15 @@
 // Request path of one direction of the initiator NI (instantiated for AR and for AW).
 //
-// Function: takes AXI address requests into a two-entry input FIFO, decodes the address,
+// Function: takes AXI address requests into a two-entry input buffer, decodes the address,
 // looks the ID up in the direction's ID tracker, splits INCR bursts into parts of at most
-// MAX_PKT_BEATS beats, and offers one part per cycle for reorder-slot allocation together with
-// its request header (tag = the offered slot, stream = the tracker entry). Part 0 carries the
-// address as issued, part k the address of beat 16k; only the page offset (bits [11:0]) changes,
-// since a burst never crosses 4 KB, so the increment is a registered 12-bit add.
-// Latency: a request accepted at edge t0 offers its first part in cycle t0..t0+1; each further
-// part one cycle after its predecessor was granted.
-// Handshakes: ax_valid/ax_ready (AXI; ax_ready is the FIFO's registered full flag, inverted).
+// MAX_PKT_BEATS beats, and offers one part per cycle of the offered entry for reorder-slot
+// allocation with its request header (tag = the offered slot, stream = the tracker entry). Reads
+// (BYPASS): a younger entry of another ID is offered while the older one waits for a tracker
+// entry or for its VC's queue; writes stay in AW order. Part k carries the address of beat 16k;
+// only the page offset changes (a burst never crosses 4 KB): a registered 12-bit add per entry.
+// Latency: a request accepted at edge t0 offers its first part in cycle t0..t0+1 when it is the
+// only entry; each further part one cycle after its predecessor was granted.
+// Handshakes: ax_valid/ax_ready (AXI; ax_ready is the registered both-entries-held flag, inverted).
 // alloc_req is high when a part can be allocated (tracker entry available, queue space); the part
 // is taken in a cycle with alloc_gnt, which the allocator raises only with alloc_req. pkt_* are
 // valid with alloc_req. The ID tracker counts all parts of a request at its first part.
@@ -92,12 +93,31 @@ module bsn_ini_req #(
   localparam int unsigned AxW = $bits(ax_t);
 
   // -----------------------------------------------------------------------------------------
-  // Input FIFO (registered ax_ready)
+  // Input buffer: two entries with an age order and a registered offered entry
   // -----------------------------------------------------------------------------------------
-  ax_t  ax_in;
-  ax_t  cur;
-  logic cur_valid;
-  logic cur_pop;
+  // Only the offered entry (ofs_q) can be allocated, so the allocation path starts at a two-way
+  // multiplexer of registers, like the read port of a two-entry FIFO. The pop (the grant of the
+  // last part, late in the cycle) clears a valid flag only; entry data registers are written by
+  // the AXI handshake alone.
+  ax_t        ax_in;
+  ax_t        cur;
+  logic       cur_valid;
+  logic       cur_pop;
+  ax_t  [1:0] ent_q;
+  logic [1:0] ent_vld_q;
+  logic [1:0] ent_vld_d;
+  logic       old_q;  // older held entry (the held one when only one is held)
+  logic       old_d;
+  logic       ofs_q;  // offered entry
+  logic       ofs_d;
+  logic       full_q;  // both entries held
+  logic       push;
+  logic       push_idx;
+  logic       young_next;
+  logic       young_diff_id;
+  logic       older_waits;
+  logic       young_goes_on;
+  logic       part_last;
 
   assign ax_in = '{
           id: ax_id,
@@ -111,30 +131,76 @@ module bsn_ini_req #(
           qos: ax_qos
       };
 
-  // A two-entry FIFO rather than a register slice: the pop (the grant of the last part, late in
-  // the cycle) moves a read pointer only, and no request register has its enable on that path.
-  logic                   in_full;
-  logic                   in_empty;
-  logic [$clog2(2+1)-1:0] unused_in_count;
-
-  bsn_fifo #(
-      .WIDTH(AxW),
-      .DEPTH(2)
-  ) u_in_fifo (
-      .clk      (clk),
-      .rst      (rst),
-      .push     (ax_valid && !in_full),
-      .push_data(ax_in),
-      .full     (in_full),
-      .pop      (cur_pop),
-      .pop_data (cur),
-      .empty    (in_empty),
-      .count    (unused_in_count)
-  );
-
-  assign ax_ready  = !in_full;
-  assign cur_valid = !in_empty;
+  assign ax_ready = !full_q;
   assign ax_accept = ax_valid && ax_ready;
+  assign push = ax_accept;
+  // An empty buffer takes the request into the offered entry, so a lone request is offered at
+  // once; otherwise it takes the free entry.
+  assign push_idx = (ent_vld_q == 2'b00) ? ofs_q : !ent_vld_q[1];
+  assign cur = ent_q[ofs_q];
+  assign cur_valid = ent_vld_q[ofs_q];
+
+  always_comb begin
+    ent_vld_d = ent_vld_q;
+    if (cur_pop) begin
+      ent_vld_d[ofs_q] = 1'b0;
+    end
+    if (push) begin
+      ent_vld_d[push_idx] = 1'b1;
+    end
+  end
+
+  // Age order: the older entry stays older until it is taken; then the other one, if held.
+  always_comb begin
+    old_d = old_q;
+    if (ent_vld_q[old_q] && !(cur_pop && ofs_q == old_q)) begin
+      old_d = old_q;
+    end else if (ent_vld_q[!old_q] && !(cur_pop && ofs_q == !old_q)) begin
+      old_d = !old_q;
+    end else if (push) begin
+      old_d = push_idx;
+    end
+  end
+
+  // Offered entry. A waiting older read lets a younger read of another ID be offered; the
+  // younger stays offered only while it is granted and has parts left. A younger of the same ID
+  // never passes, so same-ID requests are allocated in AXI order.
+  assign older_waits = cur_valid && (ofs_q == old_q) && !alloc_req;
+  assign young_next = ent_vld_q[!old_q] || (push && push_idx == !old_q);
+  assign young_diff_id = ent_vld_q[!old_q] ? (ent_q[!old_q].id != ent_q[old_q].id) :
+                                             (ax_id != ent_q[old_q].id);
+  assign young_goes_on = (ofs_q != old_q) && alloc_gnt && !part_last;
+
+  always_comb begin
+    ofs_d = old_d;
+    if (!IS_WRITE && older_waits && young_next && young_diff_id) begin
+      ofs_d = !old_q;
+    end else if (!IS_WRITE && young_goes_on) begin
+      ofs_d = ofs_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ent_vld_q <= '0;
+      old_q     <= 1'b0;
+      ofs_q     <= 1'b0;
+      full_q    <= 1'b0;
+    end else begin
+      ent_vld_q <= ent_vld_d;
+      old_q     <= old_d;
+      ofs_q     <= ofs_d;
+      full_q    <= &ent_vld_d;
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_ent
+    always_ff @(posedge clk) begin
+      if (push && (push_idx == 1'(e))) begin
+        ent_q[e] <= ax_in;
+      end
+    end
+  end
 
   // -----------------------------------------------------------------------------------------
   // Decode (combinational; registered with the header in the injection queue)
@@ -163,17 +229,21 @@ module bsn_ini_req #(
   // -----------------------------------------------------------------------------------------
   // Burst splitting
   // -----------------------------------------------------------------------------------------
-  logic  [ PartIdxW-1:0] part_q;  // index of the part offered now
-  logic  [ PartIdxW-1:0] part_d;
-  logic  [ PageOfsW-1:0] next_ofs_q;  // page offset of part part_q when part_q > 0
-  logic  [ PageOfsW-1:0] next_ofs_d;
-  logic  [ PageOfsW-1:0] aligned_ofs;
-  logic  [ PageOfsW-1:0] part_step;
-  logic  [ PageOfsW-1:0] ofs_base;
-  logic                  part_last;
-  logic  [PKT_LEN_W-1:0] part_len;
-  addr_t                 part_addr;
+  // Split state per entry, so that an entry waiting between parts keeps its place.
+  logic  [          1:0][PartIdxW-1:0] ent_part_q;  // index of the entry's next part
+  logic  [          1:0][PageOfsW-1:0] ent_ofs_q;  // page offset of that part when it is not part 0
+  logic  [ PartIdxW-1:0]               part_q;  // of the offered entry
+  logic  [ PartIdxW-1:0]               part_d;
+  logic  [ PageOfsW-1:0]               next_ofs_q;
+  logic  [ PageOfsW-1:0]               next_ofs_d;
+  logic  [ PageOfsW-1:0]               aligned_ofs;
+  logic  [ PageOfsW-1:0]               part_step;
+  logic  [ PageOfsW-1:0]               ofs_base;
+  logic  [PKT_LEN_W-1:0]               part_len;
+  addr_t                               part_addr;
 
+  assign part_q      = ent_part_q[ofs_q];
+  assign next_ofs_q  = ent_ofs_q[ofs_q];
   assign part_last   = (part_q == cur.len[7:4]);
   assign part_len    = part_last ? cur.len[3:0] : PKT_LEN_W'(MAX_PKT_BEATS - 1);
 
@@ -190,28 +260,25 @@ module bsn_ini_req #(
     end
   end
 
-  always_comb begin
-    part_d = part_q;
-    if (alloc_gnt) begin
-      part_d = part_last ? '0 : part_q + PartIdxW'(1);
+  assign part_d = part_last ? '0 : part_q + PartIdxW'(1);
+
+  for (genvar e = 0; e < 2; e++) begin : g_split
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        ent_part_q[e] <= '0;
+      end else if (alloc_gnt && (ofs_q == 1'(e))) begin
+        ent_part_q[e] <= part_d;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (alloc_gnt && (ofs_q == 1'(e))) begin
+        ent_ofs_q[e] <= next_ofs_d;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      part_q <= '0;
-    end else begin
-      part_q <= part_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (alloc_gnt) begin
-      next_ofs_q <= next_ofs_d;
-    end
-  end
-
-  // The request leaves the input FIFO with its last part.
+  // The request leaves the input buffer with its last part.
   assign cur_pop = alloc_gnt && part_last;
 
   // -----------------------------------------------------------------------------------------

@@ -5,9 +5,10 @@
 // as the tail; otherwise it is sent as a body flit when the next beat of its ARID arrives. A beat
 // with no open packet first sends the header (beat offset = beats of that read already
 // returned, from the tracker). B: looked up by BID in the tracker (oldest write of that AWID)
-// into a one-flit response register. Output: R and B alternate when both can send; a new packet
-// takes VC 3 when it has a credit and no other packet is open on it, else VC 2; body and tail
-// flits follow their packet's VC. The output register drives net_out; credits per response VC.
+// into a one-flit response register. Output: when R and B both can send, the higher QoS level
+// goes (equal levels alternate), the lower after HI_BURST losses in a row. A new packet takes the
+// response VC other than the last new packet's when that one is free (credit, no open packet),
+// else the same VC; body and tail flits follow their packet's VC. Credits per response VC.
 // Latency: R handshake in cycle t, header in the output register at the end of t+1, on net_out
 // in t+2; each beat leaves one cycle after the next beat of its ARID arrives (or at once with
 // RLAST). B handshake in t, B response register in t+1, on net_out in t+2 at the earliest.
@@ -77,6 +78,8 @@ module bsn_tgt_rsp
   logic                                hold_valid_d;
   r_beat_t                             hold_q;
   vc_t                                 open_vc_q;
+  logic       [       QOS_LEVEL_W-1:0] open_qos_q;
+  logic       [       QOS_LEVEL_W-1:0] r_qos;
   // R packetizer decisions
   logic                                r_send_tail_last;
   logic                                r_send_body;
@@ -97,6 +100,21 @@ module bsn_tgt_rsp
   logic                                b_load;
   vc_t                                 b_vc;
   logic                                b_can;
+  logic       [       QOS_LEVEL_W-1:0] b_qos_q;
+  // New-packet VC choice
+  vc_t                                 last_vc_q;
+  vc_t                                 pref_vc;
+  logic                                esc_free;
+  logic                                ada_free;
+  logic                                pref_free;
+  logic                                last_free;
+  // QoS ranking of R against B
+  logic                                both_can;
+  logic                                b_higher;
+  logic                                r_higher;
+  logic       [          HI_CNT_W-1:0] rank_cnt_q;
+  logic       [          HI_CNT_W-1:0] rank_cnt_d;
+  logic                                lo_turn_q;
   // Output arbitration and register
   logic                                gnt_r;
   logic                                gnt_b;
@@ -183,21 +201,19 @@ module bsn_tgt_rsp
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Response VC for a new packet: VC 3 if it has a credit and is not in use, else VC 2.
-  // Only the R packet can be open (a B is one flit), so a new R packet finds both VCs unused.
+  // Response VC for a new packet (an R header or a B): the VC other than the last new packet's
+  // when it is free, else the last one when free. A VC is free with a credit and no open R
+  // packet on it; only the R packet can be open (a B is one flit), so a B never enters it.
   // ---------------------------------------------------------------------------------------------
-  assign new_vc    = crd_ada_avail ? VC_RSP_ADAPTIVE : VC_RSP_ESCAPE;
-  assign new_vc_ok = crd_ada_avail || crd_esc_avail;
-
-  always_comb begin
-    if (crd_ada_avail && !(hold_valid_q && open_vc_q == VC_RSP_ADAPTIVE)) begin
-      b_vc  = VC_RSP_ADAPTIVE;
-      b_can = b_reg_valid_q;
-    end else begin
-      b_vc  = VC_RSP_ESCAPE;
-      b_can = b_reg_valid_q && crd_esc_avail && !(hold_valid_q && open_vc_q == VC_RSP_ESCAPE);
-    end
-  end
+  assign esc_free = crd_esc_avail && !(hold_valid_q && open_vc_q == VC_RSP_ESCAPE);
+  assign ada_free = crd_ada_avail && !(hold_valid_q && open_vc_q == VC_RSP_ADAPTIVE);
+  assign pref_vc = (last_vc_q == VC_RSP_ESCAPE) ? VC_RSP_ADAPTIVE : VC_RSP_ESCAPE;
+  assign pref_free = (last_vc_q == VC_RSP_ESCAPE) ? ada_free : esc_free;
+  assign last_free = (last_vc_q == VC_RSP_ESCAPE) ? esc_free : ada_free;
+  assign new_vc = pref_free ? pref_vc : last_vc_q;
+  assign new_vc_ok = pref_free || last_free;
+  assign b_vc = new_vc;
+  assign b_can = b_reg_valid_q && new_vc_ok;
 
   // ---------------------------------------------------------------------------------------------
   // R packetizer. hold_valid_q is also the open-packet flag: a packet is open exactly while
@@ -214,9 +230,44 @@ module bsn_tgt_rsp
   assign r_can  = r_want && (hold_valid_q ? (open_vc_q == VC_RSP_ADAPTIVE ? crd_ada_avail :
                                              crd_esc_avail) : new_vc_ok);
 
-  // Alternate between R and B when both can send.
-  assign gnt_b = b_can && (!r_can || prio_b_q);
+  // R against B: the higher QoS level goes; equal levels alternate. The lower level goes after
+  // HI_BURST cycles in a row in which it could go and lost (lo_turn_q, a register).
+  assign r_qos = hold_valid_q ? open_qos_q : r_info.qos;
+  assign both_can = r_can && b_can;
+  assign b_higher = (b_qos_q > r_qos);
+  assign r_higher = (r_qos > b_qos_q);
+
+  always_comb begin
+    gnt_b = b_can;
+    if (both_can) begin
+      if (b_higher) begin
+        gnt_b = !lo_turn_q;
+      end else if (r_higher) begin
+        gnt_b = lo_turn_q;
+      end else begin
+        gnt_b = prio_b_q;
+      end
+    end
+  end
+
   assign gnt_r = r_can && !gnt_b;
+
+  always_comb begin
+    rank_cnt_d = '0;
+    if (both_can && ((b_higher && gnt_b) || (r_higher && gnt_r))) begin
+      rank_cnt_d = rank_cnt_q + HI_CNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rank_cnt_q <= '0;
+      lo_turn_q  <= 1'b0;
+    end else begin
+      rank_cnt_q <= rank_cnt_d;
+      lo_turn_q  <= (rank_cnt_d == HI_CNT_W'(HI_BURST));
+    end
+  end
 
   always_comb begin
     prio_b_d = prio_b_q;
@@ -245,12 +296,23 @@ module bsn_tgt_rsp
       hold_valid_q <= 1'b0;
       open_vc_q    <= VC_RSP_ESCAPE;
       prio_b_q     <= 1'b0;
+      last_vc_q    <= VC_RSP_ESCAPE;
     end else begin
       hold_valid_q <= hold_valid_d;
       prio_b_q     <= prio_b_d;
       if (gnt_r && r_send_hdr) begin
         open_vc_q <= new_vc;
       end
+      if (gnt_b || (gnt_r && r_send_hdr)) begin
+        last_vc_q <= new_vc;
+      end
+    end
+  end
+
+  // QoS level of the open R packet, for its body and tail flits.
+  always_ff @(posedge clk) begin
+    if (gnt_r && r_send_hdr) begin
+      open_qos_q <= r_info.qos;
     end
   end
 
@@ -288,6 +350,7 @@ module bsn_tgt_rsp
   always_ff @(posedge clk) begin
     if (b_load) begin
       b_reg_flit_q <= b_hdr_flit;
+      b_qos_q      <= b_info.qos;
     end
   end
 
