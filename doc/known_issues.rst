@@ -48,10 +48,10 @@ Weaknesses found by tests, probes or review
   beat makes every beat its own two-flit packet, and R runs at half rate.
 * Target NI: AW is issued when the request header is accepted, before its write data has
   arrived; a slow writer delays the W data of later writes to the same subordinate.
-* Initiator NI: requests leave each direction's input FIFO in order, so a read blocked on a full
-  queue of one request VC also holds reads for the other VC; a write packet holds its VC while
-  its W beats after the first lag; the two request VCs share the link round-robin (the high
-  class is not favoured at injection).
+* Initiator NI: writes leave in AW order (AXI4 W order), so a write waiting on its request VC
+  holds later writes of the other class; a read passes a waiting read of another ID by one
+  input-buffer entry only (with both entries waiting, ``arready`` falls); a write packet holds
+  its VC while its W beats after the first lag.
 * Reorder buffer at edge-pair: the data RAM is 128 x 66 bits (data and RRESP), which the ASAP7
   wrapper maps onto two 128 x 64 register-file macros where the architecture counts one.
 * Register block: an error that reaches the noc_clk log before a clear has crossed from

@@ -1,6 +1,6 @@
 // Initiator network interface: AXI4 subordinate port at the flit width on noc_clk.
 //
-// Function: request path (bsn_ini_req for AR and for AW: input FIFO, address decode, ID
+// Function: request path (bsn_ini_req for AR and for AW: input buffer, address decode, ID
 // tracker, burst splitting), reorder-slot allocation (bsn_ini_alloc, one part per cycle),
 // injection (bsn_ini_inject: request queues, W path, per-VC sequencing, credits, output
 // register), and the response reorder buffer (bsn_rob), which sinks the response flits of net_in

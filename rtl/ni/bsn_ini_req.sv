@@ -4,7 +4,7 @@
 // looks the ID up in the direction's ID tracker, splits INCR bursts into parts of at most
 // MAX_PKT_BEATS beats, and offers one part per cycle of the offered entry for reorder-slot
 // allocation with its request header (tag = the offered slot, stream = the tracker entry). Reads
-// (BYPASS): a younger entry of another ID is offered while the older one waits for a tracker
+// (IS_WRITE 0): a younger entry of another ID is offered while the older waits for a tracker
 // entry or for its VC's queue; writes stay in AW order. Part k carries the address of beat 16k;
 // only the page offset changes (a burst never crosses 4 KB): a registered 12-bit add per entry.
 // Latency: a request accepted at edge t0 offers its first part in cycle t0..t0+1 when it is the
@@ -89,8 +89,6 @@ module bsn_ini_req #(
     logic [2:0]          prot;
     logic [3:0]          qos;
   } ax_t;
-
-  localparam int unsigned AxW = $bits(ax_t);
 
   // -----------------------------------------------------------------------------------------
   // Input buffer: two entries with an age order and a registered offered entry
