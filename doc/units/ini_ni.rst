@@ -467,6 +467,15 @@ random order.
   without a credit (caught by ``a_flit_credit`` when the common-cell checkers are left out; with
   them, the credit counter's checker stops the run first), W accepted before its AW
   (``a_w_after_aw``), an unmapped read injected into the network (``a_head_tag``).
+* Class ordering (read bypass, link priority), with the checker's class-ordering checks bound:
+  ``make test LIST=ini_ni_smoke`` passes both tests at seed 1 with the figures above unchanged
+  (AR and AW to head flit 2 cycles at both configurations, W 0.941 and 0.445 beats per cycle, AR
+  1.000 and 0.274 per cycle); ``random`` also passed with seeds 2 to 5, run by hand. No existing
+  test needed a change. Planted faults on a copy of the RTL: a younger read of the same AXI ID
+  allowed to pass (caught by ``a_part_len`` in ``directed`` and ``random``, which shows that both
+  tests make the bypass happen), the link guard removed (caught by ``a_link_prio`` in ``random``;
+  ``directed`` passes with it, so no test measures the bound yet). No test yet measures the
+  high-class latency with the normal class backlogged.
 
 Not run here: the end-to-end tests through the mesh (see doc/testplan.rst), coverage, formal,
 layout.

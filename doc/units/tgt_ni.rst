@@ -343,6 +343,15 @@ smoke_guard        both request VCs backlogged with reads: class selection and s
                    (exact 4:1 pattern checked at 128-bit flits, low-class share at 64-bit)
 =================  ==============================================================================
 
+With response QoS ranking and alternating response VCs (the checker's new checks bound), all ten
+tests pass at seed 1, with the figures of the table below unchanged except the 64-bit read
+stream, 0.703 response flits per cycle against 0.697 before (successive packets now alternate
+between the two 2-flit response VCs); no test needed a change. Planted faults on a copy of the RTL: a new packet kept on the last VC while the other
+was free (caught in ``smoke_basic`` and ``smoke_random``), response ``qos`` forced to 0 (caught in
+both), the ranking guard of B over R removed (caught in ``smoke_reset`` and ``smoke_lo_cap``, not
+in ``smoke_basic``, ``smoke_random``, ``smoke_chain``, ``smoke_full``, ``smoke_tput_wr``). No
+test yet measures the response ranking or the two-VC read stream rate.
+
 Results, measured by ``make test LIST=tgt_ni_smoke`` (all ten pass at seed 1; ``smoke_random``
 and ``smoke_lo_cap`` also passed with seeds 2 to 9, run by hand):
 
@@ -353,7 +362,7 @@ head flit on ``net_in`` to ARVALID / AWVALID        2 / 2          2 / 2
 first R beat handshake to response head flit        2              2
 first W flit on ``net_in`` to WVALID                4              4
 B handshake to B flit on ``net_out``                3              3
-read stream, response flits per cycle               1.000          0.697
+read stream, response flits per cycle               1.000          0.703
 write stream, W beats per cycle                     0.896          0.796
 low-class requests outstanding, cap 3 (peak)        3              3
 high/low ARs with both VCs backlogged (longest      4 / 1          5 / 1
