@@ -477,8 +477,13 @@ random order.
   ``directed`` passes with it, so no test measures the bound yet). No test yet measures the
   high-class latency with the normal class backlogged.
 
-Not run here: the end-to-end tests through the mesh (see doc/testplan.rst), coverage, formal,
-layout.
+Top level with this change (``make test LIST=top``): the ten ``top_edge`` tests pass at seed 1
+(built by the list run, run one by one with the list's arguments; ``zero_load_rw`` first hit the
+900 s time-out while the machine was out of memory, then passed in 1.6 s). The ``top_server``
+and ``top_server_sync`` builds did not finish in time and were stopped: their tests were not
+run with this change.
+
+Not run here: coverage, formal, layout.
 Synthesis: see the next section.
 
 Synthesis results (make synth)
@@ -502,16 +507,24 @@ used at the slow corner as well.
 ===================================  ===========================================================
 Figure                               Result
 ===================================  ===========================================================
-cells                                66,326, of which 54,245 in the reorder buffer
-cell area                            15,374.8 um2: reorder buffer 13,719.7 um2 (6,604.5 um2 of
-                                     it the 24 macros), flops 3,095.7 um2
-worst setup slack, ``noc_clk``       32.7 ps, total negative slack 0 ps: 1.6 ns is met
-worst path                           from a register of the request path (name lost in
-                                     synthesis) through the slot allocation of the same cycle
+cells                                66,242
+cell area                            15,354.2 um2, of which the reorder buffer 13,652.3 um2
+worst setup slack, ``noc_clk``       +26.2 ps, total negative slack 0 ps: 1.6 ns is met
+worst path                           from the offered-entry register of the write request path
+                                     (``u_wr_req.ofs_q``, the select of its input-buffer read
+                                     multiplexer) through the slot allocation of the same cycle
                                      (``bsn_ini_alloc``) to a next pointer of the reorder
-                                     buffer's B order list (``u_rob.u_order_b.next_q``); 33
+                                     buffer's R order list (``u_rob.u_order_r.next_q``); 32
                                      cells in series, buffers included
 ===================================  ===========================================================
+
+These are the figures with the class ordering (read bypass, link priority) in. The run before
+it gave 66,326 cells (54,245 in the reorder buffer), 15,374.8 um2 (reorder buffer 13,719.7 um2,
+6,604.5 um2 of it the 24 macros; flops 3,095.7 um2) and +32.7 ps on the same kind of path, from
+a register of the request path to the B order list's next pointer (33 cells). The link priority
+and the offered-entry decision are not on the worst path; the path now starts at the
+offered-entry register where it started at the input FIFO's read pointer, and the margin is
+6.5 ps smaller. The per-module cell split of this run was not extracted.
 
 The reorder buffer was restructured for this result (doc/units/rob.rst, sections
 "Microarchitecture" and "Synthesis results (make synth)"): the earlier run of this section gave

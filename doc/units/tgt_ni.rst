@@ -346,8 +346,8 @@ smoke_guard        both request VCs backlogged with reads: class selection and s
 With response QoS ranking and alternating response VCs (the checker's new checks bound), all ten
 tests pass at seed 1, with the figures of the table below unchanged except the 64-bit read
 stream, 0.703 response flits per cycle against 0.697 before (successive packets now alternate
-between the two 2-flit response VCs); no test needed a change. Planted faults on a copy of the RTL: a new packet kept on the last VC while the other
-was free (caught in ``smoke_basic`` and ``smoke_random``), response ``qos`` forced to 0 (caught in
+between the two 2-flit response VCs); no test needed a change. Planted faults on a copy of the
+RTL: a new packet kept on the last VC while the other was free (caught in ``smoke_basic`` and ``smoke_random``), response ``qos`` forced to 0 (caught in
 both), the ranking guard of B over R removed (caught in ``smoke_reset`` and ``smoke_lo_cap``, not
 in ``smoke_basic``, ``smoke_random``, ``smoke_chain``, ``smoke_full``, ``smoke_tput_wr``). No
 test yet measures the response ranking or the two-VC read stream rate.
@@ -433,7 +433,10 @@ worst path                           from a write pointer of the write data buff
                                      included
 ===================================  ===========================================================
 
-The figures equal those of the hand run above (21,045 cells, +584 ps). What this is not: timing
+The figures equal those of the hand run above (21,045 cells, +584 ps). With the response QoS
+ranking and the alternating response VCs, ``syn/synth.sh tgt_ni`` gives 21,150 cells, 3,348.7
+um2 and +584.9 ps on the same path (write pointer to ``u_wdb.beat_vld_q``, 17 cells); the new
+arbitration is not on the worst path. What this is not: timing
 before placement with ideal clocks and no wire parasitics (pin loads only); the slow corner only
 (no fast corner, no hold check); no placement, clock tree or routing; the edge-pair target NI is
 not in ``make synth``.
