@@ -344,13 +344,14 @@ smoke_guard        both request VCs backlogged with reads: class selection and s
 =================  ==============================================================================
 
 With response QoS ranking and alternating response VCs (the checker's new checks bound), all ten
-tests pass at seed 1, with the figures of the table below unchanged except the 64-bit read
-stream, 0.703 response flits per cycle against 0.697 before (successive packets now alternate
-between the two 2-flit response VCs); no test needed a change. Planted faults on a copy of the
-RTL: a new packet kept on the last VC while the other was free (caught in ``smoke_basic`` and
-``smoke_random``), response ``qos`` forced to 0 (caught in both), the ranking guard of B over R
-removed (caught in ``smoke_reset`` and ``smoke_lo_cap``, not in ``smoke_basic``, ``smoke_random``, ``smoke_chain``, ``smoke_full``, ``smoke_tput_wr``). No
-test yet measures the response ranking or the two-VC read stream rate.
+tests pass at seed 1, with the figures of the table below unchanged except the 64-bit read stream,
+0.703 response flits per cycle against 0.697 before (successive packets now alternate between the
+two 2-flit response VCs); no test needed a change. Planted faults on a copy of the RTL: a new packet
+kept on the last VC while the other was free (caught in ``smoke_basic`` and ``smoke_random``),
+response ``qos`` forced to 0 (caught in both), the ranking guard of B over R removed (caught in
+``smoke_reset`` and ``smoke_lo_cap``, not in ``smoke_basic``, ``smoke_random``, ``smoke_chain``,
+``smoke_full``, ``smoke_tput_wr``). No test yet measures the response ranking or the two-VC read
+stream rate.
 
 Results, measured by ``make test LIST=tgt_ni_smoke`` (all ten pass at seed 1; ``smoke_random``
 and ``smoke_lo_cap`` also passed with seeds 2 to 9, run by hand):
