@@ -79,6 +79,12 @@ class bsn_top_scoreboard extends bsn_axi_listener;
     if (m.is_target) model.tgt_w_beat(m.port, t, beat);
   endfunction
 
+  // The last W beat of a write at an initiator port: the end of its write burst for the
+  // regulator's quiet point.
+  virtual function void on_write(bsn_axi_mon m, bsn_axi_txn t);
+    if (!m.is_target) model.qos.wlast(m.port);
+  endfunction
+
   virtual function void on_r(bsn_axi_mon m, bit [7:0] id, tb_data_t data, bit [1:0] resp, bit last);
     bsn_axi_txn  t;
     int          key = int'(m.port * 256 + id);

@@ -14,6 +14,7 @@
 //   the access (to whole target bus words, as a width converter may pack a burst), every written
 //   byte equal to the byte its initiator strobed there, in beat order; at B, all have arrived.
 // - End of test: nothing outstanding, and every subordinate memory equal to the image.
+// - Regulated bandwidth and outstanding limits per initiator: bsn_qos_acct, at the end.
 // Per-ID order is checked by the scoreboard against the order of admission and acceptance.
 class bsn_fabric_model;
   string name = "model";
@@ -54,6 +55,7 @@ class bsn_fabric_model;
     tgt_mem  = new[cfg.num_tgt];
     ini_out  = new[cfg.num_ini];
     foreach (ini_out[i]) ini_out[i] = 0;
+    qos.reset_flush();
   endfunction
 
   protected function void err(string msg);
@@ -328,6 +330,7 @@ class bsn_fabric_model;
   endfunction
 
   function void read_done(bsn_axi_txn t);
+    qos.done(t.ini, 1'b0);
     retire(t);
   endfunction
 
@@ -345,6 +348,7 @@ class bsn_fabric_model;
             ));
       if (t.updates_mem) foreach (t.fin_bytes[a]) image.write(a, t.fin_bytes[a]);
     end
+    qos.done(t.ini, 1'b1);
     retire(t);
   endfunction
 
@@ -526,6 +530,7 @@ class bsn_fabric_model;
     resv_lo.delete();
     resv_hi.delete();
     foreach (ini_out[i]) ini_out[i] = 0;
+    qos.reset_flush();
   endfunction
 
   function int unsigned outstanding();
@@ -581,5 +586,7 @@ class bsn_fabric_model;
       end
     end
     if (bad != 0) err($sformatf("end of test: %0d memory bytes differ from the model", bad));
+    // Regulated bandwidth and outstanding limits of every initiator with a programmed set.
+    void'(qos.check());
   endfunction
 endclass
