@@ -14,6 +14,7 @@ class bsn_top_env;
   bsn_axi_mgr_agent     ini           [];
   bsn_axi_sub_agent     tgt           [];
   bsn_apb_agent         apb;
+  bsn_qos_prog          qos;
   bsn_ni_flit_mon       flit_mons     [$ ];
   bsn_clk_vif_t         noc_cif;
   bsn_clk_vif_t         ini_cif       [];
@@ -44,6 +45,7 @@ class bsn_top_env;
       model.tgt_mem[t] = tgt[t].mem;
     end
     apb = new("apb", apb_vif, apb_cif);
+    qos = new(apb, model.qos);
     wd  = new(noc_cif, sb, model);
   endfunction
 

@@ -14,5 +14,7 @@ package bsn_top_env_pkg;
   `include "bsn_ni_flit_mon.sv"
   `include "bsn_top_traffic_seq.sv"
   `include "bsn_top_watchdog.sv"
+  `include "bsn_qos_prog.sv"
+  `include "bsn_top_split_mon.sv"
   `include "bsn_top_env.sv"
 endpackage

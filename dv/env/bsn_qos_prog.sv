@@ -1,0 +1,163 @@
+// bsn_qos_prog: programs the QoS regulators over the APB agent and tells the model.
+// Function: writes one initiator's setting set to its shadow registers (register block at
+// 0x100 + 0x40 * i, register map of the register document), commits it, records the set with
+// the time of the commit write's completing apb_clk edge in the model's accounting
+// (bsn_qos_acct), and waits until QOS_COMMIT shows it applied (PENDING clear, EPOCH advanced).
+// It measures each initiator's agent_clk period for the accounting and reads the counters.
+// Every PSLVERR, and a commit not applied within its poll budget, is an error.
+class bsn_qos_prog;
+  // Register offsets inside one regulator's block, and the block stride (register document).
+  localparam bit [11:0] QOS_BASE = 12'h100;
+  localparam bit [11:0] QOS_STRIDE = 12'h040;
+  localparam bit [11:0] QOS_CTRL = 12'h00;
+  localparam bit [11:0] QOS_RD_RATE = 12'h04;
+  localparam bit [11:0] QOS_RD_DEPTH = 12'h08;
+  localparam bit [11:0] QOS_WR_RATE = 12'h0c;
+  localparam bit [11:0] QOS_WR_DEPTH = 12'h10;
+  localparam bit [11:0] QOS_OUTST = 12'h14;
+  localparam bit [11:0] QOS_URG = 12'h18;
+  localparam bit [11:0] QOS_COMMIT = 12'h1c;
+  localparam bit [11:0] QOS_STATUS = 12'h20;
+  localparam bit [11:0] QOS_RD_BYTES = 12'h24;
+  localparam bit [11:0] QOS_WR_BYTES = 12'h28;
+  localparam bit [11:0] QOS_RD_STALL = 12'h2c;
+  localparam bit [11:0] QOS_WR_STALL = 12'h30;
+  // Fields of QOS_CTRL, QOS_OUTST and QOS_COMMIT.
+  localparam int unsigned CTRL_RD_EN = 0;
+  localparam int unsigned CTRL_WR_EN = 1;
+  localparam int unsigned OUTST_RD_LSB = 0;
+  localparam int unsigned OUTST_WR_LSB = 8;
+  localparam int unsigned COMMIT_COMMIT = 0;
+  localparam int unsigned COMMIT_PENDING = 0;
+  localparam int unsigned COMMIT_EPOCH_LSB = 8;
+  localparam int unsigned COMMIT_EPOCH_W = 4;
+
+  string                  name                                           = "qos_prog";
+  bsn_apb_agent           apb;
+  bsn_qos_acct            acct;
+  int unsigned            epoch[int];  // commits written per initiator
+  bsn_qos_acct::qos_set_t cur[int];  // last committed set per initiator
+  int unsigned            n_errs;
+
+  function new(bsn_apb_agent apb, bsn_qos_acct acct);
+    this.apb  = apb;
+    this.acct = acct;
+  endfunction
+
+  function bit [11:0] reg_addr(int unsigned ini, bit [11:0] ofs);
+    return QOS_BASE + QOS_STRIDE * 12'(ini) + ofs;
+  endfunction
+
+  // A set: bucket per direction (enable, rate 8.8, depth) and outstanding limits.
+  static function bsn_qos_acct::qos_set_t make_set(
+      bit rd_en, int unsigned rd_rate_fx, int unsigned rd_depth, bit wr_en, int unsigned wr_rate_fx,
+      int unsigned wr_depth, int unsigned rd_max, int unsigned wr_max);
+    bsn_qos_acct::qos_set_t s;
+    s.t_commit  = 0;
+    s.en        = '{rd_en, wr_en};
+    s.rate_fx   = '{rd_rate_fx, wr_rate_fx};
+    s.depth     = '{rd_depth, wr_depth};
+    s.max_outst = '{rd_max, wr_max};
+    return s;
+  endfunction
+
+  protected task wr(int unsigned ini, bit [11:0] ofs, bit [31:0] d);
+    bit e;
+    apb.write(reg_addr(ini, ofs), d, e);
+    if (e) begin
+      n_errs++;
+      bsn_tb_log::error(name, $sformatf(
+                        "initiator %0d: PSLVERR on the write of QoS register +0x%02h", ini, ofs));
+    end
+  endtask
+
+  task rd(int unsigned ini, bit [11:0] ofs, output bit [31:0] d);
+    bit e;
+    apb.read(reg_addr(ini, ofs), d, e);
+    if (e) begin
+      n_errs++;
+      bsn_tb_log::error(name, $sformatf(
+                        "initiator %0d: PSLVERR on the read of QoS register +0x%02h", ini, ofs));
+    end
+  endtask
+
+  // Shadow registers of set s, then the commit; the model learns the set with the commit time.
+  task program_set(int unsigned ini, bsn_qos_acct::qos_set_t s);
+    wr_shadow(ini, s);
+    commit(ini, s);
+  endtask
+
+  task wr_shadow(int unsigned ini, bsn_qos_acct::qos_set_t s);
+    bit [31:0] ctrl = 32'(s.en[0]) << CTRL_RD_EN | 32'(s.en[1]) << CTRL_WR_EN;
+    wr(ini, QOS_CTRL, ctrl);
+    wr(ini, QOS_RD_RATE, 32'(s.rate_fx[0] & 16'hffff));
+    wr(ini, QOS_RD_DEPTH, 32'(s.depth[0] & 16'hffff));
+    wr(ini, QOS_WR_RATE, 32'(s.rate_fx[1] & 16'hffff));
+    wr(ini, QOS_WR_DEPTH, 32'(s.depth[1] & 16'hffff));
+    wr(ini, QOS_OUTST,
+       32'(s.max_outst[0] & 8'hff) << OUTST_RD_LSB | 32'(s.max_outst[1] & 8'hff) << OUTST_WR_LSB);
+    wr(ini, QOS_URG, 32'h0);
+  endtask
+
+  task commit(int unsigned ini, bsn_qos_acct::qos_set_t s);
+    wr(ini, QOS_COMMIT, 32'(1) << COMMIT_COMMIT);
+    s.t_commit = $time;
+    acct.add_set(ini, s);
+    cur[ini]   = s;
+    epoch[ini] = epoch.exists(ini) ? epoch[ini] + 1 : 1;
+    bsn_tb_log::info(name, $sformatf(
+                     "initiator %0d: commit %0d: read %0d rate %0d/256 depth %0d, write %0d %s",
+                     ini,
+                     epoch[ini],
+                     s.en[0],
+                     s.rate_fx[0],
+                     s.depth[0],
+                     s.en[1],
+                     $sformatf(
+                         "rate %0d/256 depth %0d, outstanding %0d/%0d",
+                         s.rate_fx[1],
+                         s.depth[1],
+                         s.max_outst[0],
+                         s.max_outst[1]
+                     )
+                     ));
+  endtask
+
+  // Poll QOS_COMMIT until the last commit of ini shows applied; returns 1 when it did.
+  task wait_applied(int unsigned ini, output bit ok, input int unsigned max_polls = 200);
+    bit          [31:0] d;
+    int unsigned        exp = epoch.exists(ini) ? epoch[ini] % (1 << COMMIT_EPOCH_W) : 0;
+    ok = 1'b0;
+    for (int unsigned p = 0; p < max_polls && !ok; p++) begin
+      rd(ini, QOS_COMMIT, d);
+      if (!d[COMMIT_PENDING] && d[COMMIT_EPOCH_LSB+:COMMIT_EPOCH_W] == exp) ok = 1'b1;
+    end
+    if (!ok) begin
+      n_errs++;
+      bsn_tb_log::error(name, $sformatf(
+                        "initiator %0d: commit %0d not applied after %0d polls (QOS_COMMIT %08h)",
+                        ini,
+                        exp,
+                        max_polls,
+                        d
+                        ));
+    end
+  endtask
+
+  // Period of an agent clock in ps, from two rising edges.
+  static task measure_period(bsn_clk_vif_t cif, output longint p);
+    longint t0;
+    @(posedge cif.clk);
+    t0 = $time;
+    @(posedge cif.clk);
+    p = $time - t0;
+  endtask
+
+  task measure_periods(bsn_clk_vif_t cifs[]);
+    foreach (cifs[i]) begin
+      longint p;
+      measure_period(cifs[i], p);
+      acct.period_ps[i] = p;
+    end
+  endtask
+endclass
