@@ -8,6 +8,10 @@ dv/agents/common/bsn_tb_clk_if.sv
 dv/agents/common/bsn_tb_flit_if.sv
 dv/agents/common/bsn_tb_ctl_if.sv
 dv/agents/common/bsn_tb_common_pkg.sv
++incdir+dv/tb/common
+dv/tb/common/bsn_tb_router_pkg.sv
+dv/tb/common/bsn_tb_router_probe.sv
+dv/tb/common/bsn_tb_router_probe_bind.sv
 dv/agents/axi/bsn_axi_agent_pkg.sv
 dv/agents/apb/bsn_apb_agent_pkg.sv
 dv/model/bsn_model_pkg.sv

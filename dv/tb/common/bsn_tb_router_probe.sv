@@ -1,0 +1,61 @@
+// bsn_tb_router_probe: bound into every bsn_router (bsn_tb_router_probe_bind.sv); reports to
+// the recorder (bsn_tb_router_rec) every flit on every input and output link and every credit
+// returned on an output link, with a cycle count local to this router. Nothing is reported
+// before the first reset; a reset drops the router's state in the recorder. Only reads links.
+module bsn_tb_router_probe
+  import bsn_pkg::*;
+  import bsn_tb_router_pkg::*;
+#(
+    parameter int unsigned MESH_X       = 4,
+    parameter int unsigned MESH_Y       = 4,
+    parameter int unsigned X            = 0,
+    parameter int unsigned Y            = 0,
+    parameter int unsigned VC_DEPTH     = 4,
+    parameter int unsigned SA_AGE_BOUND = 16
+) (
+    // Clock and synchronous reset of the router
+    input logic          clk,
+    input logic          rst,
+    // Router input links (index = port_e), read only
+          bsn_link_if.rx in_link [NUM_PORTS],
+    // Router output links (index = port_e), read only
+          bsn_link_if.tx out_link[NUM_PORTS]
+);
+  longint cycle;
+  bit     reset_seen;
+
+  initial begin
+    bsn_tb_router_rec rec;
+    cycle        = 0;
+    reset_seen   = 1'b0;
+    rec          = bsn_tb_router_rec::get();
+    rec.mesh_x   = MESH_X;
+    rec.mesh_y   = MESH_Y;
+    rec.vc_depth = VC_DEPTH;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst) begin
+      reset_seen <= 1'b1;
+      bsn_tb_router_rec::get().reset_router(int'(Y * MESH_X + X));
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    always @(posedge clk) begin
+      if (!rst && reset_seen) begin
+        if (in_link[p].valid)
+          bsn_tb_router_rec::get().on_in(int'(Y * MESH_X + X), p, int'(in_link[p].vc), flit_is_head(
+                                         in_link[p].ftype), in_link[p].data[39:0], cycle);
+        if (out_link[p].valid)
+          bsn_tb_router_rec::get().on_out(int'(X), int'(Y), p, int'(out_link[p].vc), flit_is_head(
+                                          out_link[p].ftype), flit_is_tail(out_link[p].ftype),
+                                          out_link[p].data[39:0], cycle, SA_AGE_BOUND);
+        if (out_link[p].crd_valid)
+          bsn_tb_router_rec::get().on_crd(int'(Y * MESH_X + X), p, int'(out_link[p].crd_vc), cycle);
+      end
+    end
+  end
+
+endmodule
