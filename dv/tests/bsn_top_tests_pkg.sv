@@ -18,6 +18,10 @@ package bsn_top_tests_pkg;
   `include "bsn_test_interleaved_r.sv"
   `include "bsn_test_zero_load_latency.sv"
   `include "bsn_test_read_stream.sv"
+  `include "bsn_test_hotspot.sv"
+  `include "bsn_test_hotspot_unreg.sv"
+  `include "bsn_test_qos_reprogram.sv"
+  `include "bsn_test_rob_adaptive.sv"
 
   // The test named name, or null.
   function automatic bsn_top_test create_test(string name, bsn_top_env env);
@@ -64,6 +68,22 @@ package bsn_top_tests_pkg;
       end
       "read_stream": begin
         bsn_test_read_stream t = new(env);
+        return t;
+      end
+      "hotspot": begin
+        bsn_test_hotspot t = new(env);
+        return t;
+      end
+      "hotspot_unreg": begin
+        bsn_test_hotspot_unreg t = new(env);
+        return t;
+      end
+      "qos_reprogram": begin
+        bsn_test_qos_reprogram t = new(env);
+        return t;
+      end
+      "rob_adaptive": begin
+        bsn_test_rob_adaptive t = new(env);
         return t;
       end
       default: return null;

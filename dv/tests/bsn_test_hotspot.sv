@@ -1,0 +1,369 @@
+// hotspot (server-mesh): 11 batch initiators at QoS 0 saturate one memory target with 16-beat
+// reads and writes (every address on that target's interleaved pages); the last initiator, a
+// 128-bit one at QoS 15, is regulated over APB to 25 percent of the target port's bandwidth
+// (16 bytes per noc_clk cycle), its read rate in bytes per agent_clk cycle (8.8) from the
+// measured clock periods, bucket depth two reads. Phase 0, fabric idle: its zero-load read
+// latency (AR handshake to first R beat). Phase 1: it offers reads at its share; checked: its
+// R bandwidth at least 90 percent of the share, its mean read latency at most twice zero-load,
+// and every flit of the batch initiators (their requests and responses) waits in switch
+// allocation less than the router document's age bound (SA_AGE_BOUND + NUM_VCS * ports) at
+// every router, from the router probes. Phase 2: it offers twice its share; checked: its R
+// bandwidth within the share plus the depth over the window and at least 90 percent of it, and
+// the batch initiators take the rest of the target's R channel. The model checks every
+// admission against the programmed bucket; every batch initiator completes its transactions.
+// With regulate = 0 (hotspot_unreg) the regulator stays off, the initiator offers twice its
+// share in phase 1 and must take more than its share (phase 2 is not run).
+class bsn_test_hotspot extends bsn_top_test;
+  localparam int unsigned TGT = 0;
+  localparam int unsigned RD_BYTES = 256;  // 16 beats of 16 bytes
+  localparam real SHARE = 0.25;
+  localparam real PORT_BYTES = 16.0;  // per noc_clk cycle
+  localparam real BW_MIN = 0.90;  // of the share
+  localparam real LAT_MAX = 2.0;  // times zero-load
+  localparam int unsigned ZL_READS = 16;
+  localparam int unsigned LO_CAP = 2;  // TGT_LO_CAP: low-class requests at the subordinate
+  bit regulate = 1'b1;
+  int unsigned hp;
+  int unsigned warm_cyc;
+  int unsigned win_cyc;
+  longint noc_ps;
+  longint hp_ps;
+  int unsigned rate_fx;
+  int unsigned depth;
+  real share_bpns;  // the share in bytes per ns
+  real zl_lat;  // ns
+  real ld_lat;
+  real bw[3];  // HP R bandwidth per phase, bytes per ns
+  real tgt_busy[3];  // target R beats per noc_clk cycle
+  real batch_bw[3];
+  bsn_top_traffic_seq batch[$];
+  bsn_axi_txn hp_sent[3][$];
+  bit stop_hp;
+  longint hp_beats;
+  longint tgt_beats;
+  longint batch_beats;
+  bit counting;
+
+  function new(bsn_top_env env, string name = "hotspot");
+    super.new(name, env, 400);
+    if (!$value$plusargs("hs_warm=%d", warm_cyc)) warm_cyc = 1500;
+    if (!$value$plusargs("hs_win=%d", win_cyc)) win_cyc = 3000;
+  endfunction
+
+  virtual function void configure();
+    env.set_all_timing_zero_wait();
+    hp = cfg.num_ini - 1;
+  endfunction
+
+  // R beats of the HP initiator (agent clock) and of the target and batch ports (noc clock).
+  task count_hp();
+    forever begin
+      @(posedge env.ini_cif[hp].clk);
+      if (counting && env.ini[hp].mon.vif.rvalid && env.ini[hp].mon.vif.rready) hp_beats++;
+    end
+  endtask
+
+  task count_tgt();
+    forever begin
+      @(posedge env.noc_cif.clk);
+      if (counting && env.tgt[TGT].mon.vif.rvalid && env.tgt[TGT].mon.vif.rready) tgt_beats++;
+    end
+  endtask
+
+  task count_batch(int unsigned i);
+    forever begin
+      @(posedge env.ini_cif[i].clk);
+      if (counting && env.ini[i].mon.vif.rvalid && env.ini[i].mon.vif.rready)
+        batch_beats += cfg.ini_bus_bytes(i);
+    end
+  endtask
+
+  function bsn_axi_txn hp_read(int unsigned k);
+    bsn_axi_txn t = new();
+    t.dir       = AXI_RD;
+    t.ini       = int'(hp);
+    t.bus_bytes = cfg.ini_bus_bytes(hp);
+    t.id        = 8'(k % 8);
+    t.len       = 15;
+    t.size      = 3'd4;
+    t.burst     = BURST_INCR_C;
+    t.cache     = 4'b0011;
+    t.qos       = 4'd15;
+    t.addr      = tb_addr_t'((k * RD_BYTES) % 4096);
+    return t;
+  endfunction
+
+  // HP reads, one every gap_ps, until stop_hp; into hp_sent[ph].
+  task hp_offer(int unsigned ph, real gap_ps);
+    bsn_top_traffic_seq s = env.traffic(hp, 0);
+    longint             t0 = $time;
+    int unsigned        k = 0;
+    s.tgts    = '{int'(TGT)};
+    s.max_out = 32;
+    while (!stop_hp) begin
+      bsn_axi_txn t = hp_read(k);
+      bit         ok;
+      s.wait_room();
+      s.place(t, ok);
+      if (ok) begin
+        s.send_one(t);
+        hp_sent[ph].push_back(t);
+      end
+      k++;
+      while ($time < t0 + longint'(real'(k) * gap_ps) && !stop_hp) @(posedge env.ini_cif[hp].clk);
+    end
+  endtask
+
+  // Zero-load: one read at a time, fabric idle.
+  task zero_load();
+    bsn_top_traffic_seq s = env.traffic(hp, 0);
+    real                sum = 0.0;
+    s.tgts = '{int'(TGT)};
+    for (int unsigned k = 0; k < ZL_READS; k++) begin
+      bsn_axi_txn t = hp_read(k);
+      bit         ok;
+      s.place(t, ok);
+      if (!ok) continue;
+      s.send_one(t);
+      hp_sent[0].push_back(t);
+      env.wait_idle(20000, 20);
+    end
+    foreach (hp_sent[0][k]) sum += real'(hp_sent[0][k].t_first - hp_sent[0][k].t_addr) / 1000.0;
+    zl_lat = (hp_sent[0].size() == 0) ? 0.0 : sum / real'(hp_sent[0].size());
+  endtask
+
+  function real mean_lat(int unsigned ph, longint from_t, longint to_t);
+    real         sum = 0.0;
+    int unsigned n = 0;
+    foreach (hp_sent[ph][k]) begin
+      bsn_axi_txn t = hp_sent[ph][k];
+      if (t.t_addr < from_t || t.t_addr > to_t || t.t_first == 0) continue;
+      sum += real'(t.t_first - t.t_addr) / 1000.0;
+      n++;
+    end
+    return (n == 0) ? 0.0 : sum / real'(n);
+  endfunction
+
+  // One measured window of win_cyc noc_clk cycles after warm_cyc of warm-up.
+  task window(int unsigned ph, output longint t0, output longint t1);
+    noc_cycles(warm_cyc);
+    hp_beats    = 0;
+    tgt_beats   = 0;
+    batch_beats = 0;
+    counting    = 1'b1;
+    t0          = $time;
+    env.model.qos.open_window();
+    noc_cycles(win_cyc);
+    counting = 1'b0;
+    t1       = $time;
+    env.model.qos.close_window();
+    bw[ph]       = real'(hp_beats * 16) / (real'(t1 - t0) / 1000.0);
+    tgt_busy[ph] = real'(tgt_beats) / real'(win_cyc);
+    batch_bw[ph] = real'(batch_beats) / (real'(t1 - t0) / 1000.0);
+    bsn_tb_log::info(name, $sformatf(
+                     "phase %0d: HP %0.3f B/ns (share %0.3f), batch %0.3f B/ns, target R %0.3f %s",
+                     ph,
+                     bw[ph],
+                     share_bpns,
+                     batch_bw[ph],
+                     tgt_busy[ph],
+                     "beats per noc_clk cycle"
+                     ));
+  endtask
+
+  virtual task body();
+    bsn_tb_router_pkg::bsn_tb_router_rec rec = bsn_tb_router_pkg::bsn_tb_router_rec::get();
+    bit                                  ok;
+    bit                                  e;
+    longint                              t0;
+    longint                              t1;
+    real                                 offer;
+    bsn_qos_prog::measure_period(env.noc_cif, noc_ps);
+    env.qos.measure_periods(env.ini_cif);
+    hp_ps      = env.model.qos.period_ps[hp];
+    share_bpns = SHARE * PORT_BYTES / (real'(noc_ps) / 1000.0);
+    // Bytes per agent_clk cycle, 8.8, rounded to the nearest step.
+    rate_fx    = int'(SHARE * PORT_BYTES * real'(hp_ps) / real'(noc_ps) * 256.0 + 0.5);
+    depth      = 2 * RD_BYTES;
+    bsn_tb_log::info(name, $sformatf(
+                     "noc_clk %0d ps, agent_clk of initiator %0d %0d ps: share %0.3f B/ns = %s",
+                     noc_ps,
+                     hp,
+                     hp_ps,
+                     share_bpns,
+                     $sformatf(
+                         "%0d/256 B per agent cycle, depth %0d B", rate_fx, depth
+                     )
+                     ));
+    env.apb.write(bsn_regs_pkg::REG_TGT_LO_CAP, LO_CAP, e);
+    if (e) bsn_tb_log::error(name, "PSLVERR on TGT_LO_CAP");
+    if (regulate) begin
+      env.qos.program_set(hp, bsn_qos_prog::make_set(1, rate_fx, depth, 0, 0, 0, 0, 0));
+      env.qos.wait_applied(hp, ok);
+    end
+    for (int unsigned i = 0; i < cfg.num_ini; i++)
+      if (i != hp) rec.track_node[int'(cfg.ini_nodes[i])] = 1'b1;
+    rec.enabled = 1'b1;
+    zero_load();
+    bsn_tb_log::info(name, $sformatf("phase 0: zero-load read latency %0.2f ns", zl_lat));
+    fork
+      count_hp();
+      count_tgt();
+    join_none
+    for (int unsigned i = 0; i < cfg.num_ini; i++) begin
+      automatic int unsigned ii = i;
+      if (i == hp) continue;
+      fork
+        count_batch(ii);
+      join_none
+    end
+    // Batch load: 16-beat reads and writes at QoS 0, target TGT only.
+    rec.clear_stats();
+    for (int unsigned i = 0; i < cfg.num_ini; i++) begin
+      bsn_top_traffic_seq s;
+      if (i == hp) continue;
+      s                     = env.traffic(i, txns);
+      s.tgts                = '{int'(TGT)};
+      s.write_pct           = 50;
+      s.max_out             = 16;
+      s.gap_max             = 0;
+      s.proto.qos_lo        = 4'd0;
+      s.proto.qos_hi        = 4'd0;
+      s.proto.incr_pct      = 100;
+      s.proto.wrap_pct      = 0;
+      s.proto.narrow_pct    = 0;
+      s.proto.long_pct      = 0;
+      s.proto.single_pct    = 0;
+      s.proto.unaligned_pct = 0;
+      s.proto.excl_pct      = 0;
+      batch.push_back(s);
+    end
+    running = 0;
+    foreach (batch[k]) begin
+      automatic bsn_top_traffic_seq s = batch[k];
+      running++;
+      fork
+        begin
+          s.body();
+          running--;
+        end
+      join_none
+    end
+    // Phase 1: the share (regulated) or twice the share (unregulated).
+    offer   = regulate ? share_bpns : 2.0 * share_bpns;
+    stop_hp = 1'b0;
+    fork
+      hp_offer(1, real'(RD_BYTES) / offer * 1000.0);
+    join_none
+    window(1, t0, t1);
+    ld_lat  = mean_lat(1, t0, t1);
+    stop_hp = 1'b1;
+    if (regulate) begin
+      noc_cycles(10);
+      stop_hp = 1'b0;
+      fork
+        hp_offer(2, real'(RD_BYTES) / (2.0 * share_bpns) * 1000.0);
+      join_none
+      window(2, t0, t1);
+      stop_hp = 1'b1;
+    end
+    rec.enabled = 1'b0;
+    foreach (batch[k]) batch[k].stop = 1'b1;
+    while (running != 0) noc_cycles(1);
+  endtask
+
+  virtual function void check();
+    bsn_tb_router_pkg::bsn_tb_router_rec rec = bsn_tb_router_pkg::bsn_tb_router_rec::get();
+    int                                  p;
+    longint                              wmax;
+    int unsigned                         bound;
+    $display("MEASURE make test, top test %s: hp_zero_load_read_latency=%0.2f ns", name, zl_lat);
+    $display("MEASURE make test, top test %s: hp_loaded_read_latency=%0.2f ns (limit %0.2f)", name,
+             ld_lat, LAT_MAX * zl_lat);
+    $display("MEASURE make test, top test %s: hp_bw_phase1=%0.3f B/ns = %0.1f%% of share %0.3f",
+             name, bw[1], 100.0 * bw[1] / share_bpns, share_bpns);
+    $display(
+        "MEASURE make test, top test %s: target_r_busy_phase1=%0.3f, batch_bw_phase1=%0.3f B/ns",
+        name, tgt_busy[1], batch_bw[1]);
+    if (!regulate) begin
+      if (bw[1] <= 1.1 * share_bpns)
+        bsn_tb_log::error(
+            name, $sformatf(
+            "unregulated, offering twice its share: %0.3f B/ns, not above the share", bw[1]));
+      return;
+    end
+    $display(
+        "MEASURE make test, top test %s: hp_bw_phase2=%0.3f B/ns = %0.1f%% of share, offered 200%%",
+        name, bw[2], 100.0 * bw[2] / share_bpns);
+    $display(
+        "MEASURE make test, top test %s: target_r_busy_phase2=%0.3f, batch_bw_phase2=%0.3f B/ns",
+        name, tgt_busy[2], batch_bw[2]);
+    if (bw[1] < BW_MIN * share_bpns)
+      bsn_tb_log::error(name, $sformatf(
+                        "phase 1: %0.3f B/ns, below %0.0f%% of the share %0.3f B/ns",
+                        bw[1],
+                        100.0 * BW_MIN,
+                        share_bpns
+                        ));
+    if (zl_lat <= 0.0 || ld_lat <= 0.0 || ld_lat > LAT_MAX * zl_lat)
+      bsn_tb_log::error(name, $sformatf(
+                        "phase 1: mean read latency %0.2f ns, zero-load %0.2f ns (limit x%0.1f)",
+                        ld_lat,
+                        zl_lat,
+                        LAT_MAX
+                        ));
+    if (bw[2] < BW_MIN * share_bpns)
+      bsn_tb_log::error(name, $sformatf(
+                        "phase 2: %0.3f B/ns, below %0.0f%% of the share", bw[2], 100.0 * BW_MIN));
+    // Held to the rate within the depth (the R data of the window may include one depth of
+    // reads admitted before it and one read in flight).
+    if (bw[2] > share_bpns * 1.01 + real'(depth + RD_BYTES) / (real'(win_cyc * noc_ps) / 1000.0))
+      bsn_tb_log::error(
+          name, $sformatf(
+          "phase 2: %0.3f B/ns, above the share %0.3f B/ns plus the depth", bw[2], share_bpns));
+    // The target's R channel stays saturated, and what the HP initiator leaves goes to the
+    // batch initiators.
+    for (int ph = 1; ph <= 2; ph++)
+    if (tgt_busy[ph] < 0.80)
+      bsn_tb_log::error(
+          name, $sformatf(
+          "phase %0d: target R busy %0.3f beats per cycle: not saturated", ph, tgt_busy[ph]));
+    if (batch_bw[2] < 0.95 * (tgt_busy[2] * PORT_BYTES / (real'(noc_ps) / 1000.0) - bw[2]))
+      bsn_tb_log::error(name, $sformatf(
+                        "phase 2: batch initiators %0.3f B/ns of a target R %0.3f beats per cycle",
+                        batch_bw[2],
+                        tgt_busy[2]
+                        ));
+    // Switch-allocation wait of the batch initiators' flits, against the age bound.
+    p = (rec.pipe_min[0] < rec.pipe_min[1]) ? int'(rec.pipe_min[0]) : int'(rec.pipe_min[1]);
+    if (p < 1) p = 1;
+    if (p > bsn_tb_router_pkg::bsn_tb_router_rec::MAX_PIPE)
+      p = bsn_tb_router_pkg::bsn_tb_router_rec::MAX_PIPE;
+    wmax = (rec.wait_max[1][0][p] > rec.wait_max[1][1][p]) ? rec.wait_max[1][0][p] :
+        rec.wait_max[1][1][p];
+    bound = rec.age_wait_bound(cfg.sa_age_bound, 1, 1);
+    $display("MEASURE make test, top test %s: batch_sa_wait_max=%0d cycles (%0d flits over %s)",
+             name, wmax, rec.over_bound[1][p], "their router's bound; interior bound 36");
+    bsn_tb_log::info(name, $sformatf(
+                     "router probes: %0d flits followed, %0d unmatched, pipeline %0d/%0d cycles",
+                     rec.n_flits,
+                     rec.n_unmatched,
+                     rec.pipe_min[1],
+                     rec.pipe_min[0]
+                     ));
+    if (rec.n_flits == 0 || rec.n_unmatched != 0)
+      bsn_tb_log::error(
+          name, $sformatf(
+          "router probes followed %0d flits, %0d unmatched", rec.n_flits, rec.n_unmatched));
+    if (rec.over_bound[1][p] != 0)
+      bsn_tb_log::error(name, $sformatf(
+                        "%0d flits of the batch initiators waited at least the age bound %s %0d",
+                        rec.over_bound[1][p],
+                        "in switch allocation, worst",
+                        wmax
+                        ));
+    foreach (batch[k])
+    if (batch[k].sent.size() == 0)
+      bsn_tb_log::error(name, $sformatf("batch initiator %0d sent nothing", batch[k].ini));
+  endfunction
+endclass

@@ -1,0 +1,192 @@
+// rob_adaptive: the reorder buffer under out-of-order returns with adaptive response routing.
+// One initiator (server-mesh: initiator 2 at (0,1), target 3 at (2,3); edge-pair: initiator 0
+// at (0,0), the target at (1,1)) issues same-ID 32-beat INCR reads and writes, each split by
+// its NI into two 16-beat packets, keeping ROB_ENTRIES - 2 reorder-buffer slots in use (two per
+// transaction). The responses have two minimal paths; the XY path is congested by a second
+// initiator whose long reads from the same target return along it (server-mesh: initiator 10
+// at (0,3); edge-pair: initiator 2 at (0,1)), and the subordinate answers in random order. The
+// router probes record every response's path and the NI monitors the arrival order of the
+// parts. Checked: the scoreboard and model check order per ID and every data byte; the run
+// must include, for reads and for writes, at least one split transaction whose two parts took
+// different paths and arrived reversed (counts reported), and the initiator must have had at
+// least ROB_ENTRIES - 4 slots' worth of transactions accepted at once.
+class bsn_test_rob_adaptive extends bsn_top_test;
+  int unsigned      ini;
+  int unsigned      tgt;
+  int unsigned      bg_ini;
+  bsn_top_split_mon req_mon;
+  bsn_top_split_mon rsp_mon;
+  bsn_axi_txn       mine         [$];
+  int unsigned      n_split      [2];
+  int unsigned      n_diff_path  [2];
+  int unsigned      n_reversed   [2];
+  int unsigned      n_both       [2];
+  int unsigned      n_no_arrival;
+  bit               fg_done;
+
+  function new(bsn_top_env env);
+    super.new("rob_adaptive", env, 4);
+  endfunction
+
+  virtual function void configure();
+    if (cfg.num_ini > 3) begin
+      ini    = 2;
+      tgt    = 3;
+      bg_ini = 10;
+    end else begin
+      ini    = 0;
+      tgt    = 0;
+      bg_ini = 2;
+    end
+    env.set_all_timing_zero_wait();
+    env.tgt[tgt].knobs.lat_min = 0;
+    env.tgt[tgt].knobs.lat_max = 30;
+    env.tgt[tgt].knobs.order   = SUB_ORDER_RANDOM;
+  endfunction
+
+  // Background: long reads from the same target to the node on the XY path.
+  task background();
+    bsn_top_traffic_seq s = env.traffic(bg_ini, 0);
+    s.tgts             = '{int'(tgt)};
+    s.max_out          = 16;
+    s.gap_max          = 0;
+    s.write_pct        = 0;
+    s.proto.incr_pct   = 100;
+    s.proto.long_pct   = 100;
+    s.proto.narrow_pct = 0;
+    s.proto.max_len    = 63;
+    s.num_txns         = 1000000;
+    while (!fg_done) begin
+      bsn_axi_txn t;
+      bit         ok;
+      s.wait_room();
+      t = s.make(AXI_RD);
+      s.place(t, ok);
+      if (ok) s.send_one(t);
+    end
+  endtask
+
+  function bsn_axi_txn split_txn(axi_dir_e dir, int unsigned k);
+    bsn_axi_txn  t = new();
+    int unsigned bb = cfg.ini_bus_bytes(ini);
+    t.dir       = dir;
+    t.ini       = int'(ini);
+    t.bus_bytes = bb;
+    t.id        = 8'(5);
+    t.len       = 31;
+    t.size      = 3'($clog2(bb));
+    t.burst     = BURST_INCR_C;
+    t.cache     = 4'b0011;
+    t.qos       = 4'd0;
+    t.addr      = tb_addr_t'((k % (4096 / (32 * bb))) * 32 * bb);
+    if (dir == AXI_WR) t.fill_write_data();
+    return t;
+  endfunction
+
+  task foreground();
+    bsn_top_traffic_seq s = env.traffic(ini, 0);
+    int unsigned        n = (cfg.rob_entries - 2) / 2;
+    s.tgts    = '{int'(tgt)};
+    s.max_out = n;
+    for (int unsigned r = 0; r < txns; r++) begin
+      for (int unsigned d = 0; d < 2; d++) begin
+        for (int unsigned k = 0; k < 2 * n; k++) begin
+          bsn_axi_txn t = split_txn(d ? AXI_WR : AXI_RD, r * 4 * n + k);
+          bit         ok;
+          s.wait_room();
+          s.place(t, ok);
+          if (ok) begin
+            s.send_one(t);
+            mine.push_back(t);
+          end
+        end
+      end
+    end
+    while (env.model.ini_out[ini] != 0) noc_cycles(1);
+    fg_done = 1'b1;
+  endtask
+
+  virtual task body();
+    bsn_tb_router_pkg::bsn_tb_router_rec rec = bsn_tb_router_pkg::bsn_tb_router_rec::get();
+    int unsigned                         node = cfg.ini_nodes[ini];
+    req_mon = new(node, cfg.mesh_x, null);
+    rsp_mon = new(node, cfg.mesh_x, req_mon);
+    foreach (env.flit_mons[k]) begin
+      if (env.flit_mons[k].vif.is_tgt || env.flit_mons[k].vif.node != int'(node)) continue;
+      if (env.flit_mons[k].vif.is_out) env.flit_mons[k].lmon.listeners.push_back(req_mon);
+      else env.flit_mons[k].lmon.listeners.push_back(rsp_mon);
+    end
+    rec.enabled = 1'b1;
+    fg_done     = 1'b0;
+    fork
+      background();
+    join_none
+    foreground();
+  endtask
+
+  virtual function void check();
+    int unsigned bb = cfg.ini_bus_bytes(ini);
+    foreach (mine[j]) begin
+      bsn_axi_txn              t = mine[j];
+      bit                      w = (t.dir == AXI_WR);
+      bsn_top_split_mon::arr_t a0;
+      bsn_top_split_mon::arr_t a1;
+      bit                      ok0;
+      bit                      ok1;
+      ok0 = rsp_mon.take(w, 40'(t.addr), a0);
+      ok1 = rsp_mon.take(w, 40'(t.addr + 16 * bb), a1);
+      if (!ok0 || !ok1) begin
+        n_no_arrival++;
+        continue;
+      end
+      n_split[w]++;
+      if (a0.path != a1.path) n_diff_path[w]++;
+      if (a1.seq < a0.seq) n_reversed[w]++;
+      if (a0.path != a1.path && a1.seq < a0.seq) begin
+        if (n_both[w] == 0)
+          bsn_tb_log::info(name, $sformatf(
+                           "%s %s: part 1 via %s arrived before part 0 via %s",
+                           w ? "write" : "read",
+                           t.sprint(),
+                           a1.path,
+                           a0.path
+                           ));
+        n_both[w]++;
+      end
+    end
+    for (int w = 0; w < 2; w++)
+    $display(
+        "MEASURE make test, top test %s (%s): %s %0d split, %0d on two paths, %0d %s, %0d both",
+        name,
+        cfg.name,
+        w ? "writes" : "reads",
+        n_split[w],
+        n_diff_path[w],
+        n_reversed[w],
+        "reversed",
+        n_both[w]
+    );
+    if (n_no_arrival != 0)
+      bsn_tb_log::error(
+          name, $sformatf(
+          "%0d split transactions without both parts' responses seen at the NI", n_no_arrival));
+    for (int w = 0; w < 2; w++)
+    if (n_both[w] == 0)
+      bsn_tb_log::error(
+          name, $sformatf(
+          "no split %s had its parts on different paths and arriving reversed", w ? "write" : "read"
+          ));
+    bsn_tb_log::info(name, $sformatf(
+                     "initiator %0d: at most %0d transactions accepted at once (%0d slots)",
+                     ini,
+                     env.sb.acc_max[ini],
+                     2 * env.sb.acc_max[ini]
+                     ));
+    if (2 * env.sb.acc_max[ini] < cfg.rob_entries - 4)
+      bsn_tb_log::error(name, $sformatf(
+                        "initiator %0d never had %0d slots' worth of split transactions accepted",
+                        ini,
+                        cfg.rob_entries - 4
+                        ));
+  endfunction
+endclass
