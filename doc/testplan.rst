@@ -28,13 +28,16 @@ library. Every class sits in its own file; packages include them.
   read-compare and PSLVERR sequences.
 ``dv/model/`` (``bsn_model_pkg``)
   ``bsn_noc_cfg`` reads every number of a configuration from its package; ``bsn_fabric_model``
-  is the reference model (below); ``bsn_qos_acct`` counts accepted bytes per initiator and
-  direction inside a measurement window, next to the programmed regulator rates (a hook for the
-  QoS tests; the regulators are not in the design yet).
+  is the reference model (below); ``bsn_qos_acct`` accounts regulated bandwidth per initiator
+  (below, Regulated bandwidth).
 ``dv/env/`` (``bsn_top_env_pkg``)
   Scoreboard, coverage collector, flit monitors of the network-interface links, model-aware
   traffic sequence, watchdog, and the environment that builds one manager agent per initiator,
-  one subordinate agent per target and the APB agent.
+  one subordinate agent per target and the APB agent. ``bsn_qos_prog`` programs a regulator's
+  shadow set over the APB agent with the register map's names, commits it, tells the model the
+  set and the time of the commit write, and polls ``QOS_COMMIT`` until the set is applied
+  (``PENDING`` clear, ``EPOCH`` advanced); ``bsn_top_split_mon`` follows the request packets of
+  one initiator NI by tag and gives the arrival order and mesh path of their responses.
 ``dv/tb/top_server/``, ``dv/tb/top_edge/``
   Harnesses: the shipped top, ``noc_clk`` (1.6 ns), one ``agent_clk`` per asynchronous initiator
   (2.5 ns plus 14 ps times the clock index, each with its own phase, so no two are related),
@@ -45,7 +48,12 @@ library. Every class sits in its own file; packages include them.
 ``dv/tb/common/``
   A probe bound into every initiator and target NI copies ``net_in`` and ``net_out`` into a
   testbench interface; the environment puts a flit monitor on each. The link agents' router
-  flit monitor (``dv/agents/link``) is bound into every router and checks every hop.
+  flit monitor (``dv/agents/link``) is bound into every router and checks every hop. A router
+  probe (``bsn_tb_router_probe``, recorder ``bsn_tb_router_rec``) bound into every router sees
+  every flit and credit on every router port; when a test enables it, it follows each flit from
+  its input link to its output link (a head is matched to the input VC whose oldest flit is
+  that head, its packet's later flits follow it), computes the switch-allocation wait of every
+  flit and records the path of every response packet.
 
 Checking
 --------
@@ -85,6 +93,31 @@ Links
   destination of packets entering one, requests only to target NIs and responses only to
   initiator NIs, packet length from the header, credits within 0 and VC_DEPTH. Router flit
   monitors (link agents): per-hop route and VC rules.
+Regulated bandwidth
+  ``bsn_qos_acct`` keeps every admission (address handshake at the initiator port, with its
+  bytes ``(len + 1) << size`` and the transactions of its direction then outstanding), every
+  completion (last R beat, B) and every WLAST time per initiator, the agent_clk period measured
+  from the clock, and every set a test commits (bucket enable, rate 8.8, depth and outstanding
+  limit per direction) with the time of the commit's APB write. At the end it checks, from the
+  regulator document alone, every run of consecutive admissions of a direction under one set:
+  its bytes are at most ``depth + rate * T`` (``T`` the agent cycles from its first to its last
+  admission plus one, plus one cycle for the handshake seen at the port; plus one request when
+  a request of the run exceeds the depth), computed in one pass per run with the running
+  minimum of the bytes before each start less the rate times its cycle; and no request was
+  admitted with ``max_outst`` transactions of its direction outstanding. A commit takes effect
+  at a quiet point after its APB write: the check looks for the earliest split of the
+  admissions, after the write and after the WLAST of every write admitted before it, such that
+  the old set holds for every admission before it and the new one (with a full bucket) for every
+  admission after it; if there is none, it fails, naming the commit.
+Switch-allocation wait
+  From the router probes: the wait of a flit is its output cycle less the earliest cycle it
+  could have left, the latest of its arrival plus the router's zero-load pipeline, the previous
+  flit of its input VC plus one, the credit it uses (returned on the output link) plus the two
+  cycles until a flit sent on it is on the link, and for a head the cycle after the previous
+  tail on its output VC. The pipeline length is the least input-to-output time measured in the
+  same run. The bound is the router document's worst wait under the age bound,
+  ``SA_AGE_BOUND + NUM_VCS * P`` (``P`` built ports of the router: 36 cycles for an interior
+  server-mesh router, 28 for a corner).
 Watchdogs
   A run longer than its cycle budget, or outstanding transactions with no handshake anywhere
   for 50,000 ``noc_clk`` cycles, fail the test with the list of outstanding transactions.
@@ -156,6 +189,34 @@ initiator.
      - One 128-bit initiator streaming 16-beat reads to one target: R busy fraction of
        ``agent_clk`` cycles
      - measured, limit 95 %
+
+   * - ``rob_adaptive``
+     - Reorder buffer under out-of-order returns with adaptive response routing: same-ID 32-beat
+       reads and writes, each split into two 16-beat packets, ``ROB_ENTRIES - 2`` slots in use,
+       from server-mesh initiator 2 to target 3 (edge-pair: initiator 0 to the target); a second
+       initiator's long reads from the same target congest the XY response path; random order at
+       the subordinate. The router probes give each response's path, the NI monitor its arrival
+       order
+     - reads and writes whose two parts took different paths and arrived reversed (required, at
+       least one each; counts reported); nearly full reorder buffer
+   * - ``qos_reprogram``
+     - Regulator sets committed over APB at random times of random traffic with slow W beats
+       (server-mesh initiators 0, 2, 7, each in its own agent_clk domain; every edge-pair
+       initiator, including the asynchronous 32-bit one): slow and fast buckets, outstanding
+       limits, disabled; each commit applied (``QOS_COMMIT``) before the next
+     - commits while a write burst is open and while reads are outstanding (required); the model
+       finds each commit's quiet point; byte counters equal the model's
+   * - ``hotspot``
+     - Server-mesh: 11 batch initiators at QoS 0 saturate target 0 with reads and writes; the
+       QoS 15 initiator 11 regulated to 25 percent of the port (rate from the measured clock
+       periods, 8.8); zero-load phase, phase at its share, phase at twice its share;
+       ``TGT_LO_CAP`` 2
+     - measured: bandwidth (at least 90 percent of the share), mean read latency (at most twice
+       zero-load), batch flits' switch-allocation wait (below the age bound), bandwidth at twice
+       the offer (within the share and the depth), target R saturation
+   * - ``hotspot_unreg``
+     - As ``hotspot`` with the regulator off, offering twice the share
+     - the initiator takes more than 110 percent of its share
 
 Coverage is collected with covergroups (plain crosses) and read from the coverage data file of
 each run (``build/<build>/cov_<test>.dat``) with ``verilator_coverage``; the model's

@@ -1,36 +1,36 @@
 // bsn_qos_prog: programs the QoS regulators over the APB agent and tells the model.
 // Function: writes one initiator's setting set to its shadow registers (register block at
-// 0x100 + 0x40 * i, register map of the register document), commits it, records the set with
+// 0x100 + 0x40 * i, names of the register map), commits it, records the set with
 // the time of the commit write's completing apb_clk edge in the model's accounting
 // (bsn_qos_acct), and waits until QOS_COMMIT shows it applied (PENDING clear, EPOCH advanced).
 // It measures each initiator's agent_clk period for the accounting and reads the counters.
 // Every PSLVERR, and a commit not applied within its poll budget, is an error.
 class bsn_qos_prog;
-  // Register offsets inside one regulator's block, and the block stride (register document).
-  localparam bit [11:0] QOS_BASE = 12'h100;
-  localparam bit [11:0] QOS_STRIDE = 12'h040;
-  localparam bit [11:0] QOS_CTRL = 12'h00;
-  localparam bit [11:0] QOS_RD_RATE = 12'h04;
-  localparam bit [11:0] QOS_RD_DEPTH = 12'h08;
-  localparam bit [11:0] QOS_WR_RATE = 12'h0c;
-  localparam bit [11:0] QOS_WR_DEPTH = 12'h10;
-  localparam bit [11:0] QOS_OUTST = 12'h14;
-  localparam bit [11:0] QOS_URG = 12'h18;
-  localparam bit [11:0] QOS_COMMIT = 12'h1c;
-  localparam bit [11:0] QOS_STATUS = 12'h20;
-  localparam bit [11:0] QOS_RD_BYTES = 12'h24;
-  localparam bit [11:0] QOS_WR_BYTES = 12'h28;
-  localparam bit [11:0] QOS_RD_STALL = 12'h2c;
-  localparam bit [11:0] QOS_WR_STALL = 12'h30;
-  // Fields of QOS_CTRL, QOS_OUTST and QOS_COMMIT.
-  localparam int unsigned CTRL_RD_EN = 0;
-  localparam int unsigned CTRL_WR_EN = 1;
-  localparam int unsigned OUTST_RD_LSB = 0;
-  localparam int unsigned OUTST_WR_LSB = 8;
-  localparam int unsigned COMMIT_COMMIT = 0;
-  localparam int unsigned COMMIT_PENDING = 0;
-  localparam int unsigned COMMIT_EPOCH_LSB = 8;
-  localparam int unsigned COMMIT_EPOCH_W = 4;
+  // Register offsets inside one regulator's block, the block base and stride, and fields: the
+  // register map (bsn_regs_pkg, generated from the register description).
+  localparam bit [11:0] QOS_BASE = bsn_regs_pkg::REG_QOS_BASE;
+  localparam bit [11:0] QOS_STRIDE = bsn_regs_pkg::REG_QOS_STRIDE;
+  localparam bit [11:0] QOS_CTRL = bsn_regs_pkg::REG_QOS_CTRL;
+  localparam bit [11:0] QOS_RD_RATE = bsn_regs_pkg::REG_QOS_RD_RATE;
+  localparam bit [11:0] QOS_RD_DEPTH = bsn_regs_pkg::REG_QOS_RD_DEPTH;
+  localparam bit [11:0] QOS_WR_RATE = bsn_regs_pkg::REG_QOS_WR_RATE;
+  localparam bit [11:0] QOS_WR_DEPTH = bsn_regs_pkg::REG_QOS_WR_DEPTH;
+  localparam bit [11:0] QOS_OUTST = bsn_regs_pkg::REG_QOS_OUTST;
+  localparam bit [11:0] QOS_URG = bsn_regs_pkg::REG_QOS_URG;
+  localparam bit [11:0] QOS_COMMIT = bsn_regs_pkg::REG_QOS_COMMIT;
+  localparam bit [11:0] QOS_STATUS = bsn_regs_pkg::REG_QOS_STATUS;
+  localparam bit [11:0] QOS_RD_BYTES = bsn_regs_pkg::REG_QOS_RD_BYTES;
+  localparam bit [11:0] QOS_WR_BYTES = bsn_regs_pkg::REG_QOS_WR_BYTES;
+  localparam bit [11:0] QOS_RD_STALL = bsn_regs_pkg::REG_QOS_RD_STALL;
+  localparam bit [11:0] QOS_WR_STALL = bsn_regs_pkg::REG_QOS_WR_STALL;
+  localparam int unsigned CTRL_RD_EN = bsn_regs_pkg::QOS_CTRL_RD_EN_LSB;
+  localparam int unsigned CTRL_WR_EN = bsn_regs_pkg::QOS_CTRL_WR_EN_LSB;
+  localparam int unsigned OUTST_RD_LSB = bsn_regs_pkg::QOS_OUTST_RD_MAX_LSB;
+  localparam int unsigned OUTST_WR_LSB = bsn_regs_pkg::QOS_OUTST_WR_MAX_LSB;
+  localparam int unsigned COMMIT_COMMIT = bsn_regs_pkg::QOS_COMMIT_COMMIT_LSB;
+  localparam int unsigned COMMIT_PENDING = bsn_regs_pkg::QOS_COMMIT_PENDING_LSB;
+  localparam int unsigned COMMIT_EPOCH_LSB = bsn_regs_pkg::QOS_COMMIT_EPOCH_LSB;
+  localparam int unsigned COMMIT_EPOCH_W = bsn_regs_pkg::QOS_COMMIT_EPOCH_W;
 
   string                  name                                           = "qos_prog";
   bsn_apb_agent           apb;

@@ -1,18 +1,17 @@
-// hotspot (server-mesh): 11 batch initiators at QoS 0 saturate one memory target with 16-beat
-// reads and writes (every address on that target's interleaved pages); the last initiator, a
-// 128-bit one at QoS 15, is regulated over APB to 25 percent of the target port's bandwidth
-// (16 bytes per noc_clk cycle), its read rate in bytes per agent_clk cycle (8.8) from the
-// measured clock periods, bucket depth two reads. Phase 0, fabric idle: its zero-load read
-// latency (AR handshake to first R beat). Phase 1: it offers reads at its share; checked: its
-// R bandwidth at least 90 percent of the share, its mean read latency at most twice zero-load,
-// and every flit of the batch initiators (their requests and responses) waits in switch
-// allocation less than the router document's age bound (SA_AGE_BOUND + NUM_VCS * ports) at
-// every router, from the router probes. Phase 2: it offers twice its share; checked: its R
-// bandwidth within the share plus the depth over the window and at least 90 percent of it, and
-// the batch initiators take the rest of the target's R channel. The model checks every
-// admission against the programmed bucket; every batch initiator completes its transactions.
-// With regulate = 0 (hotspot_unreg) the regulator stays off, the initiator offers twice its
-// share in phase 1 and must take more than its share (phase 2 is not run).
+// hotspot (server-mesh): 11 batch initiators at QoS 0 saturate one memory target with INCR
+// reads and writes of 2 to 16 full-width beats (all on that target's interleaved pages); the
+// last initiator (128-bit, QoS 15) is regulated over APB to 25 percent of the target port's
+// bandwidth (16 bytes per noc_clk cycle): rate in bytes per agent_clk cycle (8.8) from the
+// measured clock periods, depth two reads; TGT_LO_CAP 2. Phase 0, fabric idle: zero-load read
+// latency (AR handshake to first R beat). Phase 1, offer at the share: R bandwidth at least 90
+// percent of the share, mean read latency at most twice zero-load, every flit of the batch
+// initiators (requests and responses) waits in switch allocation less than the router
+// document's age bound (SA_AGE_BOUND + NUM_VCS * ports of its router; router probes). Phase 2,
+// offer twice the share: R bandwidth within the share plus the depth over the window and at
+// least 90 percent of it; the batch initiators take the rest of the saturated R channel. The
+// model checks every admission against the programmed bucket, and that every transaction of
+// every batch initiator completes. With regulate = 0 (hotspot_unreg) the regulator stays off,
+// the initiator offers twice its share in phase 1 and must take more than it (no phase 2).
 class bsn_test_hotspot extends bsn_top_test;
   localparam int unsigned TGT = 0;
   localparam int unsigned RD_BYTES = 256;  // 16 beats of 16 bytes
@@ -38,7 +37,7 @@ class bsn_test_hotspot extends bsn_top_test;
   real batch_bw[3];
   bsn_top_traffic_seq batch[$];
   bsn_axi_txn hp_sent[3][$];
-  bit stop_hp;
+  int unsigned hp_phase;  // the phase whose offer runs; 0: none
   longint hp_beats;
   longint tgt_beats;
   longint batch_beats;
@@ -93,24 +92,26 @@ class bsn_test_hotspot extends bsn_top_test;
     return t;
   endfunction
 
-  // HP reads, one every gap_ps, until stop_hp; into hp_sent[ph].
+  // HP reads, one every gap_ps, while phase ph lasts; into hp_sent[ph].
   task hp_offer(int unsigned ph, real gap_ps);
     bsn_top_traffic_seq s = env.traffic(hp, 0);
     longint             t0 = $time;
     int unsigned        k = 0;
     s.tgts    = '{int'(TGT)};
     s.max_out = 32;
-    while (!stop_hp) begin
+    while (hp_phase == ph) begin
       bsn_axi_txn t = hp_read(k);
       bit         ok;
       s.wait_room();
+      if (hp_phase != ph) break;
       s.place(t, ok);
       if (ok) begin
         s.send_one(t);
         hp_sent[ph].push_back(t);
       end
       k++;
-      while ($time < t0 + longint'(real'(k) * gap_ps) && !stop_hp) @(posedge env.ini_cif[hp].clk);
+      while ($time < t0 + longint'(real'(k) * gap_ps) && hp_phase == ph)
+      @(posedge env.ini_cif[hp].clk);
     end
   endtask
 
@@ -217,7 +218,7 @@ class bsn_test_hotspot extends bsn_top_test;
         count_batch(ii);
       join_none
     end
-    // Batch load: 16-beat reads and writes at QoS 0, target TGT only.
+    // Batch load: INCR reads and writes of 2 to 16 beats at QoS 0, target TGT only.
     rec.clear_stats();
     for (int unsigned i = 0; i < cfg.num_ini; i++) begin
       bsn_top_traffic_seq s;
@@ -250,23 +251,21 @@ class bsn_test_hotspot extends bsn_top_test;
       join_none
     end
     // Phase 1: the share (regulated) or twice the share (unregulated).
-    offer   = regulate ? share_bpns : 2.0 * share_bpns;
-    stop_hp = 1'b0;
+    offer    = regulate ? share_bpns : 2.0 * share_bpns;
+    hp_phase = 1;
     fork
       hp_offer(1, real'(RD_BYTES) / offer * 1000.0);
     join_none
     window(1, t0, t1);
-    ld_lat  = mean_lat(1, t0, t1);
-    stop_hp = 1'b1;
+    ld_lat = mean_lat(1, t0, t1);
     if (regulate) begin
-      noc_cycles(10);
-      stop_hp = 1'b0;
+      hp_phase = 2;
       fork
         hp_offer(2, real'(RD_BYTES) / (2.0 * share_bpns) * 1000.0);
       join_none
       window(2, t0, t1);
-      stop_hp = 1'b1;
     end
+    hp_phase    = 0;
     rec.enabled = 1'b0;
     foreach (batch[k]) batch[k].stop = 1'b1;
     while (running != 0) noc_cycles(1);

@@ -22,7 +22,9 @@ class bsn_test_rob_adaptive extends bsn_top_test;
   int unsigned      n_reversed   [2];
   int unsigned      n_both       [2];
   int unsigned      n_no_arrival;
+  int unsigned      n_no_path;
   bit               fg_done;
+  string            kind         [2]  = '{"reads", "writes"};
 
   function new(bsn_top_env env);
     super.new("rob_adaptive", env, 4);
@@ -140,13 +142,17 @@ class bsn_test_rob_adaptive extends bsn_top_test;
         continue;
       end
       n_split[w]++;
+      if (a0.path == "" || a1.path == "") n_no_path++;
+      if (n_split[w] == 1)
+        bsn_tb_log::info(name, $sformatf("first split %s: paths %s/ %s", kind[w], a0.path, a1.path
+                         ));
       if (a0.path != a1.path) n_diff_path[w]++;
       if (a1.seq < a0.seq) n_reversed[w]++;
       if (a0.path != a1.path && a1.seq < a0.seq) begin
         if (n_both[w] == 0)
           bsn_tb_log::info(name, $sformatf(
                            "%s %s: part 1 via %s arrived before part 0 via %s",
-                           w ? "write" : "read",
+                           kind[w],
                            t.sprint(),
                            a1.path,
                            a0.path
@@ -159,13 +165,17 @@ class bsn_test_rob_adaptive extends bsn_top_test;
         "MEASURE make test, top test %s (%s): %s %0d split, %0d on two paths, %0d %s, %0d both",
         name,
         cfg.name,
-        w ? "writes" : "reads",
+        kind[w],
         n_split[w],
         n_diff_path[w],
         n_reversed[w],
         "reversed",
         n_both[w]
     );
+    if (n_no_path != 0)
+      bsn_tb_log::error(
+          name, $sformatf(
+          "%0d split transactions with a response whose path the probes missed", n_no_path));
     if (n_no_arrival != 0)
       bsn_tb_log::error(
           name, $sformatf(
@@ -174,8 +184,7 @@ class bsn_test_rob_adaptive extends bsn_top_test;
     if (n_both[w] == 0)
       bsn_tb_log::error(
           name, $sformatf(
-          "no split %s had its parts on different paths and arriving reversed", w ? "write" : "read"
-          ));
+          "no split %s had its parts on different paths and arriving reversed", kind[w]));
     bsn_tb_log::info(name, $sformatf(
                      "initiator %0d: at most %0d transactions accepted at once (%0d slots)",
                      ini,
