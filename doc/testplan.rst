@@ -264,6 +264,29 @@ behind its upsizer had at most 9 reads accepted at once (its adapter bounds the 
 bursts), so the reorder buffer fills only from ports without a width converter; the test
 requires the nearly full reorder buffer on those ports only.
 
+Adaptive routing and QoS tests
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Run on this branch with the register block's integration of the regulators (QoS regulator per
+initiator in ``bsn_noc``) and XY response routing, seed 1 (the list's arguments; ``build/top_edge/sim
++test=<t> +verilator+seed+1 +verilator+rand+reset+2``):
+
+* ``qos_reprogram`` (``top_edge``, ``+txns=60``): passed. 24 commits (8, 9 and 7 on initiators 0,
+  1 and 2), of which 3, 6 and 1 were written while a write burst of that initiator was open at
+  its port and 5, 8 and 1 while reads were outstanding; the model found a quiet point for every
+  commit and checked 49 runs of admissions against their sets; ``QOS_RD_BYTES`` /
+  ``QOS_WR_BYTES`` equal the model's admitted bytes (8104 / 4157, 16705 / 11980, 2633 / 2481).
+  30 us of simulated time, 25 s.
+* ``rob_adaptive`` (``top_edge``, ``+txns=6``): failed as expected without adaptive routing:
+  36 split reads and 36 split writes, 8 reads whose second part arrived first (subordinate
+  order), none on two paths (every response on the XY path (1,1) W, (0,1) S); the nearly full
+  reorder buffer was reached (3 transactions, 6 of 8 slots). Listed as a known failure.
+* Not run: the server-mesh tests (``top_server``: ``hotspot``, ``hotspot_unreg``,
+  ``qos_reprogram``, ``rob_adaptive``). Their simulation build with the integrated regulators was
+  stopped by the machine after 86 minutes of compilation and could not be repeated in time, so
+  there is no figure of ``hotspot`` (bandwidth share, loaded and zero-load latency,
+  switch-allocation wait) yet; its thresholds are those of the customer targets above.
+
 Known weaknesses
 ----------------
 
@@ -271,10 +294,23 @@ Known weaknesses
   are never in flight together; their ordering is not exercised.
 - The subordinates keep exclusive reservations by address range because the target NI remaps
   IDs; a subordinate that tracks exclusives by ID would not see a matching exclusive pair.
-- QoS regulation is not exercised (the regulators are not in the design); the model's
-  accounting counts bytes but no test compares shares yet. Of the register block only the
-  identification registers, the decode-error log and its interrupt are used here (the decode
-  error tests); register tests belong to the register block's plan.
+- The regulator tests program only bucket enables, rates, depths and outstanding limits: the
+  AxQOS override and urgency escalation are not used at the top level (the model's target
+  check compares AxQOS with the initiator's, so an override would need the model to follow
+  it). Of the register block the identification registers, the decode-error log and its
+  interrupt, ``TGT_LO_CAP`` and the regulator blocks (settings, commit, byte counters) are used
+  here; register tests belong to the register block's plan.
+- The regulated-bandwidth check takes the admission time as the address handshake at the
+  initiator port and allows one agent_clk cycle of offset; it does not see the regulator's own
+  commit arrival, so a commit applied later than its first quiet point (but before the next
+  admission) is not told apart.
+- The switch-allocation wait is computed from link observations: the earliest cycle a flit
+  could leave assumes the credit-use delay of the architecture document and one cycle after a
+  tail for a head on the same output VC; a virtual-channel allocation loss of a head whose
+  output VC is free counts as switch-allocation wait (which only makes the check stricter).
+- ``rob_adaptive`` counts a split as reversed when the response head of the second part reaches
+  the initiator NI before that of the first; two outstanding transactions to the same address
+  would be matched in order, which the test's address walk avoids in most cases.
 - The server-mesh simulates 0.2 to 0.6 microseconds of ``noc_clk`` time per second with all checkers
   bound, so its tests in the list run 1 to 10 transactions per initiator (``+txns=``); larger
   counts are for runs outside the five-minute list.
