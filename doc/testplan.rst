@@ -268,8 +268,9 @@ Adaptive routing and QoS tests
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Run on this branch with the register block's integration of the regulators (QoS regulator per
-initiator in ``bsn_noc``) and XY response routing, seed 1 (the list's arguments; ``build/top_edge/sim
-+test=<t> +verilator+seed+1 +verilator+rand+reset+2``):
+initiator in ``bsn_noc``) and XY response routing, seed 1, as ``make test`` runs them
+(``build/top_edge/sim +test=<t> +verilator+seed+1 +verilator+rand+reset+2`` and the list's
+arguments):
 
 * ``qos_reprogram`` (``top_edge``, ``+txns=60``): passed. 24 commits (8, 9 and 7 on initiators 0,
   1 and 2), of which 3, 6 and 1 were written while a write burst of that initiator was open at
