@@ -281,7 +281,13 @@ arguments):
 * ``rob_adaptive`` (``top_edge``, ``+txns=6``): failed as expected without adaptive routing:
   36 split reads and 36 split writes, 8 reads whose second part arrived first (subordinate
   order), none on two paths (every response on the XY path (1,1) W, (0,1) S); the nearly full
-  reorder buffer was reached (3 transactions, 6 of 8 slots). Listed as a known failure.
+  reorder buffer was reached (3 transactions, 6 of 8 slots). Listed as a known failure. Also
+  run, not in the list, on a build of the adaptive response routing (router branch, with the
+  router test branch's hop checks, without the regulators), seeds 1 to 5: per seed 36 split
+  reads and 36 split writes, 0 to 2 reads and 2 to 5 writes on two paths, 6 to 10 reads
+  reversed, but no split both on two paths and reversed (writes never reversed), so the test
+  fails there too: the congestion it builds on the XY path is too weak to reverse parts that
+  took different paths. No hop or data error in those runs.
 * Not run: the server-mesh tests (``top_server``: ``hotspot``, ``hotspot_unreg``,
   ``qos_reprogram``, ``rob_adaptive``). Their simulation build with the integrated regulators was
   stopped by the machine after 86 minutes of compilation and could not be repeated in time, so
