@@ -3,8 +3,9 @@
 // at (1,1) of server-mesh) each corner node sends long adaptive responses to the opposite
 // corner, whose two minimal paths are the two halves of the square, so each packet holds the
 // VC 3 of its first link and requests the next link of the square: the clockwise and reverse
-// cycles of channel dependencies of VC 3; each also sends adaptive responses to the next corner
-// clockwise, which fill the clockwise links behind the stalled ejections. The ejections of the
+// cycles of channel dependencies of VC 3; before them each sends a long escape and then a long
+// adaptive packet to the next corner clockwise, which fill VC 2 and VC 3 of the clockwise links
+// behind the stalled ejections. The ejections of the
 // four corner nodes stall (receivers hold every credit) until the probe sees one cycle's four
 // VC 3 buffers full at once
 // (or STALL_MAX cycles pass), then STALL_AFTER more cycles, then they are released. Checks: a
@@ -40,14 +41,22 @@ class bsn_mesh_test_deadlock_cycle extends bsn_mesh_test;
              c[2], c[3]);
     env.deadlock_check = 1'b0;
     foreach (c[i]) env.rcv[c[i]].hold = 1'b1;
-    // Diagonal packets make the dependencies; packets to the next corner clockwise fill the
-    // clockwise links on both response VCs behind the stalled ejections.
+    // First, per corner, a long escape packet and then a long adaptive packet to the next corner
+    // clockwise: the escape one holds VC 2 of the clockwise link, so the adaptive one takes its
+    // VC 3, and both stall at the ejection with the link buffers full. Then the diagonal packets,
+    // which make the dependencies between the links.
+    foreach (c[i]) begin
+      env.drv[c[i]].push(env.make_pkt(c[i], c[(i+1)%4], VC_RSP_ESCAPE, 4 * env.vc_depth, 0));
+    end
+    env.wait_cycles(20);
+    foreach (c[i]) begin
+      env.drv[c[i]].push(env.make_pkt(c[i], c[(i+1)%4], VC_RSP_ADAPTIVE, 4 * env.vc_depth, 0));
+    end
+    env.wait_cycles(20);
     foreach (c[i]) begin
       for (int unsigned k = 0; k < pkts_per_node; k++) begin
         env.drv[c[i]].push(env.make_pkt(
                            c[i], opp[i], VC_RSP_ADAPTIVE, 2 * env.vc_depth + 3, $urandom_range(3)));
-        env.drv[c[i]].push(env.make_pkt(
-                           c[i], c[(i+1)%4], VC_RSP_ADAPTIVE, env.vc_depth + 1, $urandom_range(3)));
       end
     end
     t0 = env.cycle;
