@@ -5,10 +5,9 @@
 // VC 3 of its first link and requests the next link of the square: the clockwise and reverse
 // cycles of channel dependencies of VC 3; before them each sends a long escape and then a long
 // adaptive packet to the next corner clockwise, which fill VC 2 and VC 3 of the clockwise links
-// behind the stalled ejections. The ejections of the
-// four corner nodes stall (receivers hold every credit) until the probe sees one cycle's four
-// VC 3 buffers full at once
-// (or STALL_MAX cycles pass), then STALL_AFTER more cycles, then they are released. Checks: a
+// behind the stalled ejections. The ejections of the four corner nodes stall (receivers hold
+// every credit) until the probe sees one cycle's four VC 3 buffers full at once (or STALL_MAX
+// cycles pass), then STALL_AFTER more cycles, then they are released. Checks: a
 // cycle was full at the same time; while it was, no VC 3 flit moved on its links (only escape
 // VCs could); after the release everything drains, with the deadlock watchdog on, within
 // DRAIN_MAX cycles; the scoreboard, per-hop and selection checks hold throughout.
