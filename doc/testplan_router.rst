@@ -300,11 +300,12 @@ Run on the router RTL with the congestion monitor and the route selector (Verila
   sampled square-cycles; no VC 3 flit moved on a full cycle), ``zero_load_latency`` (4.00
   cycles per hop, 3 cycles per router, 3 cycles flit-to-credit on router links),
   ``uniform_random``, ``hotspot_flits``, ``transpose``, ``reset_traffic``; failed
-  ``credit_loop`` (0.335 flits/cycle, target 0.4: the listed known failure) and
-  ``deadlock_cycle``: with diagonal packets alone the probe saw no cycle of VC 3 links full in
-  3,000 stall cycles (all 48 packets delivered after the release, in 247 cycles). The stimulus
-  now adds packets to the next corner clockwise, which fill the clockwise links; that version
-  was not run, and the test is listed as a known failure.
+  ``credit_loop`` (0.335 flits/cycle, target 0.4: the listed known failure). ``deadlock_cycle``
+  failed in its first two versions (the probe saw no cycle of VC 3 links full in 3,000 stall
+  cycles: the packets did not hold VC 3 of every clockwise link at once) and passed in its final
+  version, run on the final bench: the clockwise VC 3 cycle full from cycle 51 for 306 sampled
+  cycles, no VC 3 flit moved on it while full (no VC 2 flit either: every ejection was stalled),
+  all 56 packets delivered, drained 276 cycles after the release.
 * Not run here: the ``mesh_server`` tests (including ``adaptive_hotspot``, ``deadlock_cycle``,
   ``deadlock_random``, ``zero_load_latency`` and ``throughput`` with adaptive routing on): the
   build did not finish in the time available on the shared machine, so the server-mesh figures
@@ -369,8 +370,7 @@ mesh_edge      credit_loop         fail     0.288 flits/cycle on one VC (target 
                                             0.4; known failure)
 =============  ==================  =======  ================================================
 
-Failures (listed in ``dv/tests/known_failures.list``; ``mesh_edge deadlock_cycle`` is described
-under Adaptive response routing above):
+Failures (listed in ``dv/tests/known_failures.list``):
 
 * ``mesh_server credit_loop``, ``mesh_edge credit_loop``: a VC between two routers sustains
   ``VC_DEPTH / 7`` flits per cycle (the router specification's own figure), below the
