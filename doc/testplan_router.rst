@@ -306,12 +306,19 @@ Run on the router RTL with the congestion monitor and the route selector (Verila
   version, run on the final bench: the clockwise VC 3 cycle full from cycle 51 for 306 sampled
   cycles, no VC 3 flit moved on it while full (no VC 2 flit either: every ejection was stalled),
   all 56 packets delivered, drained 276 cycles after the release.
-* Not run here: the ``mesh_server`` tests (including ``adaptive_hotspot``, ``deadlock_cycle``,
-  ``deadlock_random``, ``zero_load_latency`` and ``throughput`` with adaptive routing on): the
-  build did not finish in the time available on the shared machine, so the server-mesh figures
-  of the targets below (4.00 cycles per hop, 0.560 flits/node/cycle) are from the XY release.
-  The top-level builds, which bind the same per-hop and selection checkers into every router,
-  were not run either.
+* Build ``mesh_server`` (bench before the ``deadlock_cycle`` changes), run directly: passed
+  ``zero_load_latency`` (4.00 cycles per hop, target at most 4; 3 cycles per router; 3 cycles
+  flit-to-credit on router links), ``throughput`` (0.564 flits/node/cycle, target at least
+  0.45), ``deadlock_random`` seed 1 (2,400 packets; a full VC 3 cycle in 23,456 sampled
+  square-cycles; no VC 3 flit moved on a full cycle), ``uniform_random``, ``hotspot_flits``;
+  failed ``adaptive_hotspot``: every selection and congestion value was checked correct (2,536
+  adaptive heads, 263 on a non-XY port, 321 on the escape VC; 10 of 160 pairs took more than
+  one path), but the watched pair (0,0) to (1,1) took only its XY path (60 packets through
+  (1,0)), so the stimulus does not make the other path the selector's choice at server-mesh
+  (listed as a known failure). Not run on ``mesh_server``: ``deadlock_cycle`` (final version),
+  ``deadlock_random`` seeds 2 and 3, ``transpose``, ``reset_traffic``, ``credit_loop``, for
+  lack of time. The top-level builds, which bind the same per-hop and selection checkers into
+  every router, were not run.
 
 Bench sensitivity, run by hand (not part of the project): the congestion monitor bench, on a
 behavioural stand-in monitor, caught a window of seven instead of eight and a saturation at 254
