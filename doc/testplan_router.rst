@@ -308,16 +308,17 @@ Run on the router RTL with the congestion monitor and the route selector (Verila
   all 56 packets delivered, drained 276 cycles after the release.
 * Build ``mesh_server`` (bench before the ``deadlock_cycle`` changes), run directly: passed
   ``zero_load_latency`` (4.00 cycles per hop, target at most 4; 3 cycles per router; 3 cycles
-  flit-to-credit on router links), ``throughput`` (0.564 flits/node/cycle, target at least
-  0.45), ``deadlock_random`` seed 1 (2,400 packets; a full VC 3 cycle in 23,456 sampled
-  square-cycles; no VC 3 flit moved on a full cycle), ``deadlock_random`` seed 2,
-  ``uniform_random``, ``hotspot_flits``, ``transpose``, ``reset_traffic``; failed ``adaptive_hotspot``: every selection and congestion value was checked correct (2,536
-  adaptive heads, 263 on a non-XY port, 321 on the escape VC; 10 of 160 pairs took more than
-  one path), but the watched pair (0,0) to (1,1) took only its XY path (60 packets through
-  (1,0)), so the stimulus does not make the other path the selector's choice at server-mesh
-  (listed as a known failure). Not run on ``mesh_server``: ``deadlock_cycle`` (final version),
-  ``deadlock_random`` seed 3 and ``credit_loop``, for lack of time. The top-level builds, which bind the same per-hop and selection checkers into
-  every router, were not run.
+  flit-to-credit on router links), ``throughput`` (0.564 flits/node/cycle, target at least 0.45),
+  ``deadlock_random`` seed 1 (2,400 packets; a full VC 3 cycle in 23,456 sampled square-cycles; no
+  VC 3 flit moved on a full cycle), ``deadlock_random`` seed 2, ``uniform_random``,
+  ``hotspot_flits``, ``transpose``, ``reset_traffic``; failed ``adaptive_hotspot``: every selection
+  and congestion value was checked correct (2,536 adaptive heads, 263 on a non-XY port, 321 on the
+  escape VC; 10 of 160 pairs took more than one path), but the watched pair (0,0) to (1,1) took only
+  its XY path (60 packets through (1,0)), so the stimulus does not make the other path the
+  selector's choice at server-mesh (listed as a known failure). Not run on ``mesh_server``:
+  ``deadlock_cycle`` (final version), ``deadlock_random`` seed 3 and ``credit_loop``, for lack of
+  time. The top-level builds, which bind the same per-hop and selection checkers into every router,
+  were not run.
 
 Bench sensitivity, run by hand (not part of the project): the congestion monitor bench, on a
 behavioural stand-in monitor, caught a window of seven instead of eight and a saturation at 254
