@@ -300,17 +300,25 @@ Run on the router RTL with the congestion monitor and the route selector (Verila
   sampled square-cycles; no VC 3 flit moved on a full cycle), ``zero_load_latency`` (4.00
   cycles per hop, 3 cycles per router, 3 cycles flit-to-credit on router links),
   ``uniform_random``, ``hotspot_flits``, ``transpose``, ``reset_traffic``; failed
-  ``credit_loop`` (0.335 flits/cycle, target 0.4: the listed known failure) and
-  ``deadlock_cycle``: with diagonal packets alone the probe saw no cycle of VC 3 links full in
-  3,000 stall cycles (all 48 packets delivered after the release, in 247 cycles). The stimulus
-  now adds packets to the next corner clockwise, which fill the clockwise links; that version
-  was not run, and the test is listed as a known failure.
-* Not run here: the ``mesh_server`` tests (including ``adaptive_hotspot``, ``deadlock_cycle``,
-  ``deadlock_random``, ``zero_load_latency`` and ``throughput`` with adaptive routing on): the
-  build did not finish in the time available on the shared machine, so the server-mesh figures
-  of the targets below (4.00 cycles per hop, 0.560 flits/node/cycle) are from the XY release.
-  The top-level builds, which bind the same per-hop and selection checkers into every router,
-  were not run either.
+  ``credit_loop`` (0.335 flits/cycle, target 0.4: the listed known failure). ``deadlock_cycle``
+  failed in its first two versions (the probe saw no cycle of VC 3 links full in 3,000 stall
+  cycles: the packets did not hold VC 3 of every clockwise link at once) and passed in its final
+  version, run on the final bench: the clockwise VC 3 cycle full from cycle 51 for 306 sampled
+  cycles, no VC 3 flit moved on it while full (no VC 2 flit either: every ejection was stalled),
+  all 56 packets delivered, drained 276 cycles after the release.
+* Build ``mesh_server`` (bench before the ``deadlock_cycle`` changes), run directly: passed
+  ``zero_load_latency`` (4.00 cycles per hop, target at most 4; 3 cycles per router; 3 cycles
+  flit-to-credit on router links), ``throughput`` (0.564 flits/node/cycle, target at least 0.45),
+  ``deadlock_random`` seed 1 (2,400 packets; a full VC 3 cycle in 23,456 sampled square-cycles; no
+  VC 3 flit moved on a full cycle), ``deadlock_random`` seed 2, ``uniform_random``,
+  ``hotspot_flits``, ``transpose``, ``reset_traffic``; failed ``adaptive_hotspot``: every selection
+  and congestion value was checked correct (2,536 adaptive heads, 263 on a non-XY port, 321 on the
+  escape VC; 10 of 160 pairs took more than one path), but the watched pair (0,0) to (1,1) took only
+  its XY path (60 packets through (1,0)), so the stimulus does not make the other path the
+  selector's choice at server-mesh (listed as a known failure). Not run on ``mesh_server``:
+  ``deadlock_cycle`` (final version), ``deadlock_random`` seed 3 and ``credit_loop``, for lack of
+  time. The top-level builds, which bind the same per-hop and selection checkers into every router,
+  were not run.
 
 Bench sensitivity, run by hand (not part of the project): the congestion monitor bench, on a
 behavioural stand-in monitor, caught a window of seven instead of eight and a saturation at 254
@@ -369,8 +377,7 @@ mesh_edge      credit_loop         fail     0.288 flits/cycle on one VC (target 
                                             0.4; known failure)
 =============  ==================  =======  ================================================
 
-Failures (listed in ``dv/tests/known_failures.list``; ``mesh_edge deadlock_cycle`` is described
-under Adaptive response routing above):
+Failures (listed in ``dv/tests/known_failures.list``):
 
 * ``mesh_server credit_loop``, ``mesh_edge credit_loop``: a VC between two routers sustains
   ``VC_DEPTH / 7`` flits per cycle (the router specification's own figure), below the
