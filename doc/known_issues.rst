@@ -16,31 +16,43 @@ Failing tests and missed targets
   has because successive packets take different response VCs. The threshold is kept unchanged.
 * ``mesh_edge credit_loop``: the same loop at edge-pair, 0.335 flits per cycle against the
   threshold of 0.4 (``VC_DEPTH / 6`` = 2/6).
-* ``adapter_64_128_async throughput`` and ``adapter_32_64_async throughput``: single-beat reads
-  on the asynchronous upsizer ports reach 0.68 R beats per agent_clk cycle against the
-  specification's one transfer per cycle (the test requires at least 0.98 over its window): the
-  upsizer's 8-entry R response tracker is shorter than the round trip through both FIFOs.
-
+* ``top_server hotspot``: the 11 batch initiators keep the target's R channel 0.556 busy, below
+  the test's saturation floor of 0.80, so the hotspot condition is not fully reached (the test
+  caps low-class requests at the subordinate at ``TGT_LO_CAP`` 2). The customer's figures pass in
+  the same run (``make test``, top test ``hotspot``): the regulated initiator receives 98.9
+  percent of its 25 percent share (target 90), 100.1 percent when it offers twice its share; its
+  mean read latency is 126.6 ns against a limit of twice zero-load, 219.3 ns; the batch
+  initiators' longest switch-allocation wait is 3 cycles against the bound of 36.
+* ``top_server rob_adaptive`` and ``top_edge rob_adaptive``: with adaptive routing on, the parts
+  of a split read took different paths and arrived reversed in 2 of 62 split reads at
+  server-mesh, and no split write did (17 of 62 took two paths, none reversed); none at
+  edge-pair. The congestion that the test builds on one minimal path is too weak; the model
+  found no order or data error in any run.
+* ``mesh_server adaptive_hotspot``: the watched pair (0,0) to (1,1) took only its XY path (60
+  packets); every selection and congestion value that the selection checker compared was
+  correct. The stimulus is too weak at 4 x 4.
+* ``mesh_edge deadlock_random``: on seed 1 the random stimulus never filled a cycle of adaptive
+  VC 3 links, so the test cannot show the escape drain (seeds 2 and 3 fill one and drain;
+  ``mesh_edge deadlock_cycle`` fills it by construction and drains in 276 cycles).
+* ``mesh_server deadlock_cycle`` and ``mesh_server deadlock_random``: listed until they have run
+  at server-mesh with the final stimulus; the earlier stimulus never filled the cycle at 4 x 4,
+  and ``deadlock_random`` seeds 1 and 2 passed on a build before it.
 * ``make synth`` margins are thin before placement: router +119 ps, initiator NI with its reorder
-  buffer +33 ps (after a restructuring of the reorder buffer from -744 ps); no placement, clock
+  buffer +26 ps (after a restructuring of the reorder buffer from -744 ps); no placement, clock
   tree, routing, fast corner or hold check has been run.
 
 Features not yet built
 ----------------------
 
-* QoS regulators (token buckets, outstanding limits, AxQOS override, urgency escalation, shadow
-  registers with commit) and their registers and byte and stall counters.
-* The hotspot target (a regulated high-priority initiator receiving at least 90 percent of its
-  share): not measured, as the regulators are not built.
 * Sign-off flows not run: coverage closure (90 percent lines and branches), formal beyond the
   common cells, the mutant table, ``make pnr`` of edge-pair and gate-level simulation.
 
 Weaknesses found by tests, probes or review
 -------------------------------------------
 
-* Width and clock adapter: with single-beat reads only, an asynchronous upsizer port returns
-  0.68 R beats per agent cycle (its 8-entry response tracker is shorter than the round trip
-  through both FIFOs); reads of two beats or more run at one beat per cycle.
+* Width and clock adapter: the asynchronous upsizer's response tracker (19 entries) covers the
+  round trip through both crossings and the fastest NI; with network latency added, single-beat
+  reads are bounded at 19 per round trip.
 * Width and clock adapter: an asynchronous downsizer (no shipped configuration has one) issues at
   most one NI beat per agent_clk cycle.
 * Router: the VC allocator's priority manager works from the previous cycle's state, so a head in
@@ -54,6 +66,26 @@ Weaknesses found by tests, probes or review
   holds later writes of the other class; a read passes a waiting read of another ID by one
   input-buffer entry only (with both entries waiting, ``arready`` falls); a write packet holds
   its VC while its W beats after the first lag.
+* Router: in random traffic most response heads are queued behind a tail, where the
+  specification lets the ROUTING cycle request the XY port; the selection checker is weaker for
+  those heads. The ``deadlock_cycle`` tests stall every ejection while the cycle of adaptive VCs
+  is full, so no escape flit moves either during that time.
+* Initiator NI: the link ranks the two request VCs by class, not by QoS level within a class;
+  while an older read waits, passing reads are allocated at most one per two cycles.
+* Target NI: alternating the response VC between packets does not raise the rate of one 17-flit
+  response packet, which stays on one VC at up to 4/6 flits per cycle.
+* QoS regulator: a direction whose bucket is enabled and not full admits at most one request
+  every two agent cycles (the admission compare is taken from a registered request size).
+* QoS regulator: the specification does not say whether the cycles a request waited before a
+  commit applied count toward the new set's urgency bound; the unit model accepts either.
+* QoS regulator: stall-counter saturation (2**32 cycles) is not simulated; byte-counter
+  saturation is reached only with one-beat test responses.
+* Register block: a ``QOS_COMMIT`` written while an earlier commit is still pending is handed
+  over later with the shadow set as it is then, not as it was at the write.
+* Register map: the generated constant ``QOS_URG_BOUND_W`` of ``bsn_regs_pkg`` has the name of a
+  ``bsn_qos_pkg`` constant; a module that wildcard-imports both and uses it does not compile
+  (the RTL imports such items by name).
+* Driver: compiled only (``make sw-check``), never run against the RTL.
 * Reorder buffer at edge-pair: the data RAM is 128 x 66 bits (data and RRESP), which the ASAP7
   wrapper maps onto two 128 x 64 register-file macros where the architecture counts one.
 * Register block: an error that reaches the noc_clk log before a clear has crossed from

@@ -320,6 +320,34 @@ arguments):
   there is no figure of ``hotspot`` (bandwidth share, loaded and zero-load latency,
   switch-allocation wait) yet; its thresholds are those of the customer targets above.
 
+Integrated run
+^^^^^^^^^^^^^^
+
+Run with ``make test`` on the integrated RTL (adaptive response routing, the regulators in
+``bsn_noc``, the NIs' class ordering, the router checkers bound in every top build), seed 1
+unless the list gives one, every list line as the list states it:
+
+* ``top_edge``: every test passed but ``rob_adaptive`` (known failure): ``zero_load_rw``,
+  ``same_id_reversed``, ``decerr_read``, ``decerr_write``, ``slverr``, ``reset_traffic``,
+  ``narrow_split``, ``interleaved_r``, ``qos_reprogram`` and ``rand_rw`` on seeds 1 to 4.
+* ``top_server``: every test passed but ``hotspot`` and ``rob_adaptive`` (known failures):
+  ``zero_load_rw``, ``same_id_reversed``, ``decerr_read``, ``decerr_write``, ``slverr``,
+  ``reset_traffic``, ``narrow_split``, ``interleaved_r``, ``read_stream`` (R busy 100.0 percent),
+  ``qos_reprogram``, ``hotspot_unreg`` and ``rand_rw`` on seeds 1 to 4.
+* ``hotspot``: the regulated initiator's R bandwidth is 2.473 B/ns, 98.9 percent of its share of
+  2.500 B/ns (phase 1, offering the share) and 100.1 percent (phase 2, offering twice the
+  share); its mean read latency 126.57 ns loaded against 109.64 ns zero-load (limit 219.29 ns);
+  the batch initiators' longest switch-allocation wait 3 cycles, no flit over its router's bound
+  (36 interior). It fails on its own precondition: the target's R channel is busy 0.556 (phase 1)
+  and 0.548 (phase 2) beats per cycle, below the test's saturation floor of 0.80, with
+  ``TGT_LO_CAP`` 2; the batch initiators take 2.925 and 2.847 B/ns. 21 us simulated in 124 s.
+* ``hotspot_unreg``: with the regulator off, the high-priority initiator takes 5.010 B/ns,
+  200.4 percent of its share (it must take more than its share), target R busy 0.664.
+* ``rob_adaptive``: server-mesh 62 split reads, 8 on two paths, 28 reversed, 2 both; 62 split
+  writes, 17 on two paths, none reversed; edge-pair none both. Known failure (stimulus).
+* ``top_server_sync zero_load_latency`` was not part of this run (its build was stopped to free
+  the machine); it runs in ``make test``.
+
 Known weaknesses
 ----------------
 

@@ -5,7 +5,8 @@
 # fails every test of that build; a missing list or an unparsed line fails the run.
 # Builds run in parallel, as many as memory and cores allow, each with a parallel C++ compile;
 # the tests of a build start, in parallel, as soon as that build is done.
-# A list line may give its own seed as +verilator+seed+<n>; otherwise the seed is 1.
+# A list line may give its own seed as +verilator+seed+<n>; otherwise the seed is 1. A test's
+# own seed plusarg +seed=<n> also names the log, so several seeds of one test keep apart logs.
 # Usage: run_tests.sh [LIST...]   (list names under dv/tests/lists/, default: all)
 # Environment overrides: JOBS (cores), BUILD_PAR, BUILD_JOBS, LARGE_PAR, LARGE_JOBS, TEST_JOBS,
 # TEST_TIMEOUT (seconds per test).
@@ -79,10 +80,12 @@ build_group() {
 
 # Run test number $1 and record ok or fail.
 run_one() {
-  local n=$1 b t args seed log tag
+  local n=$1 b t args seed tseed log tag
   read -r _ b t args < <(awk -v n="$n" '$1 == n' "$run/tests.txt")
   seed=$(echo "$args" | sed -n 's/.*+verilator+seed+\([0-9]*\).*/\1/p')
-  tag=${seed:+__seed$seed}
+  tseed=$(echo "$args" | sed -n 's/.*+seed=\([0-9]*\).*/\1/p')
+  # Runs of one test on several seeds (simulator seed or the test's own +seed=) keep apart logs.
+  tag=${seed:+__seed$seed}${tseed:+__tseed$tseed}
   [ -n "$seed" ] || args="+verilator+seed+1 $args"
   log="$logs/${b}__${t}${tag}.log"
   echo "$log" > "$run/log_$n"
@@ -113,7 +116,8 @@ pass=0; fail=0; kfail=0; kpass=0
 while read -r n b t args; do
   key="$b $t"
   seed=$(echo "$args" | sed -n 's/.*+verilator+seed+\([0-9]*\).*/\1/p')
-  shown="$key${seed:+ (seed $seed)}"
+  tseed=$(echo "$args" | sed -n 's/.*+seed=\([0-9]*\).*/\1/p')
+  shown="$key${seed:+ (seed $seed)}${tseed:+ (+seed=$tseed)}"
   log=$(cat "$run/log_$n" 2>/dev/null)
   [ "$(cat "$run/build_$b" 2>/dev/null)" = ok ] || log="$logs/build_$b.log"
   [ -n "$t" ] || log="unparsed line in the test lists"
