@@ -272,11 +272,17 @@ seed, 2,400 in all (against 240). At the server-mesh speed measured before (0.2 
 microseconds of ``noc_clk`` time per second, 125 to 375 cycles per second) the four seeds run in
 parallel beside the other tests.
 
-Not yet shown: the list has not been run to the end. The builds with the new cover points
-(``top_server``, ``top_edge``) did not finish compiling on the shared machine before the time of
-writing, so the transactions and simulated cycles per wall second, and the bins hit, are not
-measured; the volume above is therefore not yet checked against the bins, and a bin left unhit
-is to be closed by more volume or seeds, not by removing it.
+Measured in the integrated run (``make test``; coverage files merged per build with
+``verilator_coverage --write``, bins of ``dv/env/bsn_top_cov.sv`` counted with a count above
+zero): the four ``rand_rw`` seeds of server-mesh (2,400 transactions) hit 757 of the 782 bins;
+the bins they leave are the error responses and unmapped addresses, 17 or more outstanding
+transactions of one ID and one initiator-target pair's FIXED writes; all the server-mesh tests
+of the lists together hit 782 of 782. Edge-pair, all tests together: 206 of 215; not hit: 9 or more
+outstanding transactions of one ID (at most ``ROB_ENTRIES`` = 8 can be outstanding there) and
+target B backpressure of any length and long target R backpressure. Speed, one core per run:
+server-mesh 168 to 189 ns of simulated time per wall second (105 to 118 ``noc_clk`` cycles per
+second), about 4.4 transactions per second (600 per seed in 126 to 146 s); edge-pair 2.03 us per
+second, about 9.2 transactions per second (600 per seed in 65 s).
 
 Also run, not in the list: ``rand_rw``, ``narrow_split`` and ``reset_traffic`` on edge-pair with
 seeds 2 to 6 (all passed); ``zero_load_latency`` with seeds 2 and 3 (41 cycles both). The checks

@@ -18,11 +18,15 @@ cores=${JOBS:-$(nproc)}
 # Peak resident memory of one build (Verilator stays resident while the C++ compiles): a
 # 16-router build near LARGE_MB (top_server measured with a two-job compile), others below
 # SMALL_MB. Builds at a time: half the cores and what memory allows; of them, 16-router builds only
-# as many as leave SMALL_MB for each of the others.
+# as many as leave SMALL_MB for each of the others. RESERVE_MB stays free for the tests that run
+# beside the builds and for the system: three 16-router builds beside one other build on 23 GB
+# left no memory at all.
 large_mb=7000
 small_mb=2500
+reserve_mb=4000
 large_re='^(top_server|top_server_sync|mesh_server)$'
-avail_mb=$(awk '/^MemAvailable:/ {print int($2 / 1024)}' /proc/meminfo)
+mem_mb=$(awk '/^MemAvailable:/ {print int($2 / 1024)}' /proc/meminfo)
+avail_mb=$((mem_mb > reserve_mb ? mem_mb - reserve_mb : 0))
 by_mem=$((avail_mb / small_mb))
 build_par=${BUILD_PAR:-$((cores / 2 < by_mem ? cores / 2 : by_mem))}
 [ "$build_par" -ge 1 ] || build_par=1
@@ -58,7 +62,7 @@ export logs run timeout_s build_jobs large_jobs large_re
 echo "run_tests: $(wc -l < "$run/tests.txt") tests; $build_par builds at a time" \
   "($large_par of 16 routers), $build_jobs compile jobs each ($large_jobs for 16 routers);" \
   "$test_par tests at a time;" \
-  "${avail_mb} MB available"
+  "${mem_mb} MB available, ${reserve_mb} MB of it kept free"
 
 # Build each named build in turn, then print the numbers of its tests for the test stage.
 build_group() {

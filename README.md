@@ -81,8 +81,9 @@ How the run is spread over the machine:
   several at a time, and starts the tests of a build, as many at a time as there are cores, as
   soon as that build is done; the results are printed afterwards in list order. Builds at a time:
   half the cores, and no more than `MemAvailable` (read from `/proc/meminfo` at the start)
-  allows at 2.5 GB per build; of them, 16-router builds (`top_server`, `top_server_sync`,
-  `mesh_server`) only as many as leave 2.5 GB for each other build at 7 GB each. The 7 GB is the
+  allows at 2.5 GB per build, after keeping 4 GB free for the tests beside the builds and the
+  system; of them, 16-router builds (`top_server`, `top_server_sync`, `mesh_server`) only as many
+  as leave 2.5 GB for each other build at 7 GB each. The 7 GB is the
   peak of a `top_server` build with a two-job compile, sampled as the sum of its processes'
   resident sizes: Verilator stays resident at 1.9 GB while its two C++ units compile at 2.5 GB
   each. Each build compiles with `-j <cores / builds at a time>`, twice that for a 16-router
