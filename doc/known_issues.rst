@@ -34,9 +34,6 @@ Failing tests and missed targets
 * ``mesh_edge deadlock_random``: on seed 1 the random stimulus never filled a cycle of adaptive
   VC 3 links, so the test cannot show the escape drain (seeds 2 and 3 fill one and drain;
   ``mesh_edge deadlock_cycle`` fills it by construction and drains in 276 cycles).
-* ``mesh_server deadlock_cycle`` and ``mesh_server deadlock_random``: listed until they have run
-  at server-mesh with the final stimulus; the earlier stimulus never filled the cycle at 4 x 4,
-  and ``deadlock_random`` seeds 1 and 2 passed on a build before it.
 * ``make synth`` margins are thin before placement: router +119 ps, initiator NI with its reorder
   buffer +26 ps (after a restructuring of the reorder buffer from -744 ps); no placement, clock
   tree, routing, fast corner or hold check has been run.
@@ -95,9 +92,7 @@ Weaknesses found by tests, probes or review
   crossings use only the common cells.
 * Verilator is two-state: the testbenches' X checks have no effect there; the gate-level run
   from X in Icarus is not done.
-* CI time: the ten-minute aim of ``make lint test elab`` is not shown. Builds, tests and the lint
-  and elaboration of the two tops now run in parallel, but a ``top_server`` build alone (about
-  3 minutes of Verilator, then two C++ units that had used 18 CPU-minutes each, unfinished, at
-  ``-j 2``) is longer than the aim, and the whole run was not timed: on a clean clone on the
-  shared 8-core machine ``make lint`` took 11.5 minutes and the test run ended on a termination
-  signal 26 minutes later, unfinished (README, build and test). Not measured on two cores.
+* CI time: ``bash .ci/run`` (``make lint test elab``) took 35 minutes 40 seconds on a clean clone
+  on an idle 8-core machine, against the ten-minute aim; the 16-router simulation builds (12 to
+  19 minutes each at a four-job compile, mostly the class-based testbench's C++) are the longest
+  path. Not measured on two cores.

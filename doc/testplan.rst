@@ -351,8 +351,8 @@ unless the list gives one, every list line as the list states it:
   200.4 percent of its share (it must take more than its share), target R busy 0.664.
 * ``rob_adaptive``: server-mesh 62 split reads, 8 on two paths, 28 reversed, 2 both; 62 split
   writes, 17 on two paths, none reversed; edge-pair none both. Known failure (stimulus).
-* ``top_server_sync zero_load_latency`` was not part of this run (its build was stopped to free
-  the machine); it runs in ``make test``.
+* ``top_server_sync zero_load_latency``: 41 cycles (at most 45), in the clean-clone run of
+  ``make lint test elab`` that followed.
 
 Known weaknesses
 ----------------

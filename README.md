@@ -96,15 +96,14 @@ How the run is spread over the machine:
 - A list line may carry its own `+verilator+seed+<n>`; otherwise the seed is 1.
   `dv/tests/lists/top_random.list` runs the top-level random test on four seeds.
 
-CI time. The requirements aim at ten minutes. Measured on a clean clone (`bash .ci/run`) on an
-8-core, 24 GB machine that seven other people were loading at the same time (load average 30 to
-40, 5 to 7 GB available): `make lint` took 11.5 minutes, of which Verilator `-Wall` on
-`bsn_server_mesh_top` was 11.5 minutes of wall time for 1.9 minutes of CPU. The test run then
-chose 2 builds at a time (memory) and ended on a termination signal 26 minutes later, with 2 of
-26 builds done and `mesh_server` still compiling. So the whole run was not timed, nor the run on
-two cores (`taskset -c 0,1`). The longest path is one 16-router build and then its longest test:
-a `top_server` build at `-j 2` verilated in about 3 minutes, and its two C++ units had used 18
-CPU-minutes each, unfinished, when that build was stopped; the ten-minute aim is not shown.
+CI time. The requirements aim at ten minutes; the run is above it. Measured: `bash .ci/run` on a
+clean clone with an empty HOME, on an 8-core, 24 GB machine otherwise idle, took 35 minutes 40
+seconds of wall time (192 CPU-minutes): 229 tests, 222 passed and 0 failed, 7 listed known
+failures failed and 2 passed. The test stage chose 4 builds at a time, 2 of them 16-router ones.
+Its longest path is the 16-router builds: `mesh_server` 12 minutes, `top_server` 18 minutes and
+`top_server_sync` 19 minutes at a four-job compile, most of it the C++ compile of the class-based
+testbench; the server-mesh top tests then take about 2 to 2.5 minutes each. Not measured on two
+cores.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, SymbiYosys, GNU make, g++,
 Python 3.
@@ -124,7 +123,7 @@ Server-mesh unless stated; each figure names the make target and test that measu
 | uniform random traffic, five-flit packets, accepted | >= 0.45 flits/node/cycle | 0.564 | `make test`, mesh_server `throughput` |
 | one VC between two routers | 0.8 flits/cycle (test threshold; architecture limit 4/6) | 0.656 (known issue) | `make test`, mesh_server `credit_loop` |
 | worst low-QoS wait in switch allocation under a high-QoS flood | bound 36 cycles | 17 cycles | `make test`, router `age_bound` |
-| zero-load AXI read, AR to first R, three hops, synchronous NI | <= 45 cycles | see below | `make test`, top_server_sync `zero_load_latency` |
+| zero-load AXI read, AR to first R, three hops, synchronous NI | <= 45 cycles | 41 cycles | `make test`, top_server_sync `zero_load_latency` |
 | one 128-bit initiator streaming 16-beat reads: R busy | >= 95 % of agent_clk cycles | 100.0 % | `make test`, top_server `read_stream` |
 | hotspot: regulated high-priority initiator's bandwidth | >= 90 % of its 25 % share | 98.9 % (100.1 % offering twice the share) | `make test`, top_server `hotspot` (known issue: the batch load reaches 0.556 of the target's R channel, below the test's saturation floor) |
 | hotspot: its mean read latency | <= 2 x zero-load (219.3 ns) | 126.6 ns | `make test`, top_server `hotspot` |
