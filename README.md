@@ -98,8 +98,9 @@ How the run is spread over the machine:
 
 CI time. The requirements aim at ten minutes; the run is above it. Measured: `bash .ci/run` on a
 clean clone with an empty HOME, on an 8-core, 24 GB machine otherwise idle, took 35 minutes 40
-seconds of wall time (192 CPU-minutes): 229 tests, 222 passed and 0 failed, 7 listed known
-failures failed and 2 passed. The test stage chose 4 builds at a time, 2 of them 16-router ones.
+seconds of wall time (192 CPU-minutes): 229 tests, 222 passed and 0 failed; 7 listed known
+failures failed, and 6 listed ones passed (4 of them, the server-mesh deadlock tests, were then
+taken off the list). The test stage chose 4 builds at a time, 2 of them 16-router ones.
 Its longest path is the 16-router builds: `mesh_server` 12 minutes, `top_server` 18 minutes and
 `top_server_sync` 19 minutes at a four-job compile, most of it the C++ compile of the class-based
 testbench; the server-mesh top tests then take about 2 to 2.5 minutes each. Not measured on two
