@@ -259,9 +259,7 @@ module bsn_router_input
     assign sa_ready[v] = (vc_state[v] == VC_ACTIVE) && next_flit;
     // A selected non-XY port offers the adaptive VC only; the XY port (also under escape
     // fallback, and in the ROUTING cycle) offers escape and adaptive VC.
-    assign va_cand[v] = vc_candidates(
-        VcNum, (!in_routing && sel_nonxy) ? PORT_N : PORT_E, PORT_E, EscapeOnly
-    );
+    assign va_cand[v] = vc_candidates(VcNum, !in_routing && sel_nonxy, EscapeOnly);
     assign out_vc[v] = out_vc_q;
     assign wait_vc[v] = (vc_state[v] == VC_WAIT_VC);
     assign escape_only[v] = EscapeOnly;

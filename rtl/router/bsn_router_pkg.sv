@@ -36,19 +36,18 @@ package bsn_router_pkg;
     return m;
   endfunction
 
-  // Candidate output VCs of a head on input VC in_vc that requests sel_port (xy_port: its XY
-  // port). Request network: its own VC number. Response network: the escape VC only for a packet
-  // on the escape VC (escape_only); otherwise escape and adaptive VCs on the XY port and the
-  // adaptive VC alone on another minimal port.
-  function automatic logic [NUM_VCS-1:0] vc_candidates(vc_t in_vc, port_e sel_port, port_e xy_port,
-                                                       logic escape_only);
+  // Candidate output VCs of a head on input VC in_vc; non_xy: the selected port is a minimal port
+  // other than the head's XY port. Request network: its own VC number. Response network: the
+  // escape VC only for a packet on the escape VC (escape_only); otherwise escape and adaptive VCs
+  // on the XY port and the adaptive VC alone on another minimal port.
+  function automatic logic [NUM_VCS-1:0] vc_candidates(vc_t in_vc, logic non_xy, logic escape_only);
     logic [NUM_VCS-1:0] m;
     m = '0;
     if (in_vc < vc_t'(VCS_PER_VNET)) begin
       m[in_vc] = 1'b1;
     end else if (escape_only) begin
       m[VC_RSP_ESCAPE] = 1'b1;
-    end else if (sel_port == xy_port) begin
+    end else if (!non_xy) begin
       m[VC_RSP_ESCAPE]   = 1'b1;
       m[VC_RSP_ADAPTIVE] = 1'b1;
     end else begin
@@ -63,7 +62,7 @@ package bsn_router_pkg;
     logic [NUM_VCS-1:0] m;
     logic               esc;
     esc = (in_vc == VC_RSP_ESCAPE);
-    m   = vc_candidates(in_vc, PORT_E, PORT_E, esc) | vc_candidates(in_vc, PORT_E, PORT_N, esc);
+    m   = vc_candidates(in_vc, 1'b0, esc) | vc_candidates(in_vc, 1'b1, esc);
     return m[out_vc];
   endfunction
 
