@@ -1,9 +1,9 @@
 // Bound checker of bsn_arb_prio (bound into every instance by bsn_common_bind.sv).
 //
-// The cell has no clock, so the properties are immediate assertions evaluated whenever the
-// inputs change: gnt is one-hot or zero, a subset of req, non-zero when req is non-zero, and,
-// while prio is one-hot or zero, the first request at or after the priority position, wrapping
-// (linear reference search). The properties hold for any input values, including the unknown
+// The cell has no clock, so the properties are deferred immediate assertions evaluated whenever
+// the inputs change: gnt is one-hot or zero, a subset of req, non-zero when req is non-zero, and
+// the first request at or after the priority position (the lowest set bit of prio, position 0
+// when prio is zero), wrapping (linear reference search). The properties hold for any input values, including the unknown
 // values of registers before reset, so they need no reset qualification.
 module bsn_arb_prio_chk #(
     parameter int unsigned N = 4
@@ -19,7 +19,7 @@ module bsn_arb_prio_chk #(
     int unsigned         pos;
     bit                  found;
     start = 0;
-    for (int unsigned i = 0; i < N; i++) begin
+    for (int i = N - 1; i >= 0; i--) begin
       if (p[i]) begin
         start = i;
       end
@@ -46,11 +46,9 @@ module bsn_arb_prio_chk #(
     a_gnt_some :
     assert final ((req == '0) || (gnt != '0))
     else $error("bsn_arb_prio_chk: requests but no grant");
-    if ($onehot0(prio)) begin
-      a_gnt_first :
-      assert final (gnt == expected_grant(req, prio))
-      else $error("bsn_arb_prio_chk: grant is not the first request from the priority position");
-    end
+    a_gnt_first :
+    assert final (gnt == expected_grant(req, prio))
+    else $error("bsn_arb_prio_chk: grant is not the first request from the priority position");
   end
 
 endmodule

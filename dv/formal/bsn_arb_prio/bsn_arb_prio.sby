@@ -1,4 +1,5 @@
-# bsn_arb_prio: combinational properties, proved for all inputs at N = 5 and N = 20.
+# bsn_arb_prio: combinational properties, proved for all inputs at N = 5 and N = 20 (k-induction;
+# the cell has no state, so the base case and the induction step each cover every input).
 [tasks]
 n5
 n20

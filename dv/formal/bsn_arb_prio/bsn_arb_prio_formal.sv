@@ -1,9 +1,10 @@
 // Formal wrapper of bsn_arb_prio (combinational, proved for all inputs).
 //
-// Free inputs: req and prio, with prio assumed one-hot or zero as the cell specifies. Properties:
-// gnt is one-hot or zero; gnt is a subset of req; gnt is non-zero when req is non-zero; gnt is
-// the first request at or after the priority position, wrapping (reference: a linear search
-// written here from the specification, independent of the cell's mask network).
+// Free inputs: req and prio, any values (prio one-hot, zero, or with several bits set, which the
+// cell specifies as a search from the lowest set bit). Properties: gnt is one-hot or zero; gnt is
+// a subset of req; gnt is non-zero when req is non-zero; gnt is the first request at or after
+// the priority position, wrapping (reference: a linear search written here from the
+// specification, independent of the cell's mask network).
 module bsn_arb_prio_formal #(
     parameter int unsigned N = 5
 ) (
@@ -26,11 +27,11 @@ module bsn_arb_prio_formal #(
     return (vec & (vec - N'(1))) == '0;
   endfunction
 
-  // Priority position as an index: the set bit of prio, position 0 when prio is zero.
+  // Priority position as an index: the lowest set bit of prio, position 0 when prio is zero.
   function automatic int unsigned prio_index(input logic [N-1:0] vec);
     int unsigned idx;
     idx = 0;
-    for (int unsigned i = 0; i < N; i++) begin
+    for (int i = N - 1; i >= 0; i--) begin
       if (vec[i]) begin
         idx = i;
       end
@@ -56,7 +57,6 @@ module bsn_arb_prio_formal #(
   endfunction
 
   always_comb begin
-    assume (onehot0(prio));
     assert (onehot0(gnt));
     assert ((gnt & ~req) == '0);
     assert ((req == '0) || (gnt != '0));
