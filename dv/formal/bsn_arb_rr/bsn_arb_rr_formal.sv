@@ -4,7 +4,8 @@
 // (an index, kept here from the specification: reset to 0, moved to one past the grant when
 // update is high and the grant is non-zero) gives the expected grant. Properties: gnt is one-hot
 // or zero, a subset of req, non-zero when req is non-zero, and equal to the first request at or
-// after the reference pointer, wrapping. Fairness: per requester, a counter of the update cycles
+// after the reference pointer, wrapping; the cell's pointer register (read by hierarchical
+// reference) is one-hot. Fairness: per requester, a counter of the update cycles
 // in which its request was high and lost (cleared when the request is low or granted with
 // update) never reaches N, so a request held high is granted within N update cycles.
 module bsn_arb_rr_formal #(
@@ -107,6 +108,7 @@ module bsn_arb_rr_formal #(
       assert ((gnt & ~req) == '0);
       assert ((req == '0) || (gnt != '0));
       assert (gnt == expected_grant(req, ref_ptr));
+      assert ((u_dut.ptr_q != '0) && onehot0(u_dut.ptr_q));
     end
   end
 
