@@ -2,8 +2,8 @@
 //
 // Use: no push while full unless pop is high in the same cycle, no pop while empty.
 // Cell: count equals accepted pushes minus pops (reference counter), count within 0..DEPTH,
-// full == (count == DEPTH), empty == (count == 0), and every pop returns the oldest pushed word
-// (reference queue). Checks start after the first reset and are off while rst is high.
+// full == (count == DEPTH), empty == (count == 0), the reference queue holds count words, and
+// every pop returns the oldest pushed word (reference queue). Checks start after the first reset and are off while rst is high.
 module bsn_fifo_chk #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 4
@@ -21,10 +21,11 @@ module bsn_fifo_chk #(
 
   localparam int unsigned CountW = $clog2(DEPTH + 1);
 
-  bit                reset_seen;
-  logic [CountW-1:0] ref_count;
-  logic [ WIDTH-1:0] ref_queue  [$];
-  logic [ WIDTH-1:0] ref_head;
+  bit                       reset_seen;
+  logic        [CountW-1:0] ref_count;
+  logic        [ WIDTH-1:0] ref_queue  [$];
+  logic        [ WIDTH-1:0] ref_head;
+  int unsigned              ref_size;
 
   initial reset_seen = 1'b0;
 
@@ -47,6 +48,7 @@ module bsn_fifo_chk #(
 
   always_comb begin
     ref_head = (ref_queue.size() != 0) ? ref_queue[0] : '0;
+    ref_size = ref_queue.size();
   end
 
   default clocking cb @(posedge clk);
@@ -69,6 +71,9 @@ module bsn_fifo_chk #(
   a_empty_flag :
   assert property (empty == (count == '0))
   else $error("bsn_fifo_chk: empty inconsistent with count");
+  a_queue_size :
+  assert property (ref_size == int'(count))
+  else $error("bsn_fifo_chk: count differs from the words held by the reference queue");
   a_pop_data :
   assert property (pop && !empty |-> pop_data == ref_head)
   else $error("bsn_fifo_chk: pop_data is not the oldest entry");
