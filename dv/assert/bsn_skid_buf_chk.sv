@@ -2,7 +2,8 @@
 //
 // Cell: out_valid and out_data hold while out_valid is high and out_ready low; the words leave
 // in the order they entered and unchanged (reference queue); at most two words are held, in_ready
-// is low only with two words held and out_valid is high whenever a word is held. Checks start
+// is low only with two words held, out_valid is high whenever a word is held, and the words held
+// are out_valid plus (not in_ready). Checks start
 // after the first reset and are off while rst is high.
 module bsn_skid_buf_chk #(
     parameter int unsigned WIDTH = 8
@@ -57,6 +58,9 @@ module bsn_skid_buf_chk #(
   a_in_ready :
   assert property (!in_ready |-> ref_size == 2)
   else $error("bsn_skid_buf_chk: in_ready low with a free entry");
+  a_held :
+  assert property (ref_size == int'(out_valid) + int'(!in_ready))
+  else $error("bsn_skid_buf_chk: words held differ from out_valid plus not in_ready");
   a_out_valid :
   assert property (out_valid == (ref_size != 0))
   else $error("bsn_skid_buf_chk: out_valid inconsistent with the words held");
