@@ -8,9 +8,14 @@ bind bsn_fifo bsn_fifo_chk #(
 bind bsn_skid_buf bsn_skid_buf_chk #(.WIDTH(WIDTH)) u_chk (.*);
 
 bind bsn_async_fifo bsn_async_fifo_chk #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
-) u_chk (.*);
+    .WIDTH      (WIDTH),
+    .DEPTH      (DEPTH),
+    .SYNC_STAGES(SYNC_STAGES)
+) u_chk (
+    .*,
+    .rd_sync_q(u_rd_ptr_sync.sync_q),
+    .wr_sync_q(u_wr_ptr_sync.sync_q)
+);
 
 bind bsn_hs_sync bsn_hs_sync_chk #(.WIDTH(WIDTH)) u_chk (.*);
 
