@@ -1,11 +1,12 @@
-# bsn_arb_prio: combinational properties, proved for all inputs at N = 5 and N = 20 (k-induction;
-# the cell has no state, so the base case and the induction step each cover every input).
+# bsn_arb_prio: combinational properties, proved for all inputs at N = 5 and N = 20 (k-induction,
+# depth 1: the cell has no state, so the base case alone covers every input).
 [tasks]
 n5
 n20
 
 [options]
 mode prove
+depth 1
 
 [engines]
 smtbmc yices
