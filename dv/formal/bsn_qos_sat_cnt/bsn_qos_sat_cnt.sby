@@ -12,9 +12,9 @@ mode prove
 smtbmc yices
 
 [script]
-c8i4: read_slang bsn_qos_sat_cnt.sv bsn_qos_sat_cnt_formal.sv --top bsn_qos_sat_cnt_formal -G CNT_W=8 -G INC_W=4
-c32i16: read_slang bsn_qos_sat_cnt.sv bsn_qos_sat_cnt_formal.sv --top bsn_qos_sat_cnt_formal -G CNT_W=32 -G INC_W=16
-c32i1: read_slang bsn_qos_sat_cnt.sv bsn_qos_sat_cnt_formal.sv --top bsn_qos_sat_cnt_formal -G CNT_W=32 -G INC_W=1
+c8i4: read_slang bsn_qos_sat_cnt.sv bsn_qos_sat_cnt_formal.sv -G CNT_W=8 -G INC_W=4
+c32i16: read_slang bsn_qos_sat_cnt.sv bsn_qos_sat_cnt_formal.sv -G CNT_W=32 -G INC_W=16
+c32i1: read_slang bsn_qos_sat_cnt.sv bsn_qos_sat_cnt_formal.sv -G CNT_W=32 -G INC_W=1
 prep -top bsn_qos_sat_cnt_formal
 
 [files]
