@@ -381,3 +381,214 @@ Known weaknesses
 - The server-mesh simulates 0.2 to 0.6 microseconds of ``noc_clk`` time per second with all checkers
   bound, so its tests in ``top.list`` run 1 to 10 transactions per initiator (``+txns=``); the
   random volume is in ``top_random.list``.
+
+Formal proofs
+-------------
+
+``make formal`` (``dv/scripts/run_formal.sh``) runs SymbiYosys on every file
+``dv/formal/<cell>/<cell>.sby``, each task (one parameter set) in ``build/formal/``, and prints
+per task ``PASS`` or ``FAIL``, the engine and the wall time, then a count and the total time. A
+task that fails, cannot run or ends undecided (``UNKNOWN``, ``ERROR``, a time-out after
+``FORMAL_TIMEOUT`` seconds, default 900) counts as failed, as does a file whose ``sby`` run exits
+non-zero; results of an earlier run are deleted first. The tasks of one file run in parallel, at
+most ``FORMAL_JOBS`` (default: the number of cores). CI runs ``make formal`` after ``make lint test
+elab`` (``.ci/run``), which first checks that ``sby``, ``yosys``, ``yosys-abc`` and
+``yices-smt2`` are on the path.
+
+Each wrapper ``<cell>_formal.sv`` instantiates the cell with free inputs, keeps a reference written
+from the cell's specification (its header and ``doc/units/common_cells.rst``, or the QoS
+regulator's section for the saturating counter), and states the properties as immediate assertions,
+since Yosys takes immediate assertions only (no implications or sequences). Sequential wrappers
+assume reset in the first cycle; the properties then hold in every later cycle. Every task is a
+full proof, by abc ``pdr`` (property-directed reachability) or by k-induction with ``smtbmc
+yices``; none is a bounded check. An internal register that a property names is read by
+hierarchical reference.
+
+.. list-table:: Proofs of ``make formal``
+   :header-rows: 1
+   :widths: 22 26 22 14 16
+
+   * - Task
+     - Parameters
+     - Engine
+     - Result
+     - Time (s)
+   * - ``bsn_arb_prio_n5``
+     - N 5
+     - k-induction, depth 1
+     - proved
+     - 1
+   * - ``bsn_arb_prio_n20``
+     - N 20
+     - k-induction, depth 1
+     - proved
+     - 2
+   * - ``bsn_arb_rr_n4``
+     - N 4
+     - pdr
+     - proved
+     - 1
+   * - ``bsn_arb_rr_n5``
+     - N 5
+     - pdr
+     - proved
+     - 1
+   * - ``bsn_async_fifo_d4``
+     - DEPTH 4, WIDTH 1, SYNC_STAGES 2
+     - pdr, both clocks free
+     - proved
+     - 40
+   * - ``bsn_async_fifo_d8``
+     - DEPTH 8, WIDTH 1, SYNC_STAGES 2
+     - pdr, both clocks free
+     - proved
+     - 160
+   * - ``bsn_credit_cnt_d1``
+     - DEPTH 1
+     - k-induction, depth 20
+     - proved
+     - 0
+   * - ``bsn_credit_cnt_d3``
+     - DEPTH 3
+     - k-induction, depth 20
+     - proved
+     - 1
+   * - ``bsn_credit_cnt_d4``
+     - DEPTH 4
+     - k-induction, depth 20
+     - proved
+     - 1
+   * - ``bsn_fifo_d3``
+     - DEPTH 3, WIDTH 4
+     - pdr
+     - proved
+     - 1
+   * - ``bsn_fifo_d4``
+     - DEPTH 4, WIDTH 4
+     - pdr
+     - proved
+     - 2
+   * - ``bsn_qos_sat_cnt_c8i4``
+     - CNT_W 8, INC_W 4
+     - k-induction, depth 20
+     - proved
+     - 1
+   * - ``bsn_qos_sat_cnt_c32i16``
+     - CNT_W 32, INC_W 16 (byte counters)
+     - k-induction, depth 20
+     - proved
+     - 2
+   * - ``bsn_qos_sat_cnt_c32i1``
+     - CNT_W 32, INC_W 1 (stall counters)
+     - k-induction, depth 20
+     - proved
+     - 2
+   * - ``bsn_skid_buf_w1``
+     - WIDTH 1
+     - pdr
+     - proved
+     - 1
+   * - ``bsn_skid_buf_w4``
+     - WIDTH 4
+     - pdr
+     - proved
+     - 0
+
+The times are the run of ``taskset -c 0,1 env FORMAL_JOBS=2 make formal`` (two cores) on the
+shared 8-core machine while it carried other work (load average 22 to 25): 16 passed, 0 failed,
+3 minutes 12 seconds of wall time, almost all of it the two asynchronous FIFO proofs, which run
+side by side. ``bsn_arb_prio_n20`` took 14 s at the k-induction default depth of 20, 2 s at depth
+1. Not measured on an idle machine.
+
+Properties and their twins
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every property is also a concurrent assertion of the cell's bound checker
+``dv/assert/<cell>_chk.sv``, which Verilator runs in every build that lists the checker (the
+common cells through ``bsn_common_chk.f`` in nearly every build, the saturating counter through
+``bsn_qos_chk.f``). A wrapper's assumptions on the use of the cell are the checker's use
+assertions. The checkers keep their references as queues and integers where the wrappers, to
+stay small for the solver, track one word chosen freely by the solver (input ``track``) with
+the number of words ahead of it, or its pointer; as the tracked word is arbitrary, this covers
+every word.
+
+``bsn_arb_prio`` (combinational; the checker's twins are deferred immediate assertions, evaluated
+on every input change, as the cell has no clock)
+  gnt one-hot or zero (``a_gnt_onehot0``); gnt within req (``a_gnt_subset``); a grant when any
+  request (``a_gnt_some``); gnt is the first request at or after the lowest set bit of prio,
+  wrapping, for every prio value (``a_gnt_first``). Before this change the proof assumed prio
+  one-hot or zero and the checker checked the search only for such prio; both now cover a prio
+  with several bits set, which the cell specifies.
+``bsn_arb_rr``
+  one-hot or zero, subset, some, grant equal to a reference pointer's search (``a_gnt_onehot0``,
+  ``a_gnt_subset``, ``a_gnt_some``, ``a_gnt_ref``); pointer register one-hot (``a_ptr_onehot``,
+  new in the proof); a request held high loses fewer than N update cycles (``a_fair``).
+``bsn_credit_cnt``
+  use: no dec at count 0, no inc at DEPTH without dec (``a_no_underflow``, ``a_no_overflow``);
+  count equals DEPTH minus dec plus inc (``a_count_ref``), at most DEPTH (``a_count_range``),
+  avail equals count non-zero (``a_avail``).
+``bsn_fifo``
+  use: no push while full without pop, no pop while empty (``a_no_overflow``,
+  ``a_no_underflow``); count equals pushes minus pops (``a_count_ref``), at most DEPTH
+  (``a_count_range``); full and empty flags (``a_full_flag``, ``a_empty_flag``); the tracked
+  entry is still held (lemma; twin ``a_queue_size``, new: the reference queue holds count words);
+  the pop that reaches the tracked entry returns it (``a_pop_data``).
+``bsn_skid_buf`` (new proof)
+  out_valid and out_data hold while stalled (``a_out_hold``); at most two words held
+  (``a_occupancy``); in_ready low only with two words (``a_in_ready``); out_valid exactly when a
+  word is held (``a_out_valid``); words held equal out_valid plus not in_ready (``a_held``, new
+  in both); the tracked word at the head is on out_data (``a_out_data``). Together: no loss, no
+  duplication, order, and the valid/ready rules. The lemma that the tracked word is still held
+  is about the wrapper's own tracker and names no signal of the cell; the checker's queue holds
+  it by construction.
+``bsn_qos_sat_cnt`` (new proof and new checker, bound by ``bsn_qos_sat_cnt_bind.sv``)
+  count and flag equal a reference that adds one bit wider and limits at 2**CNT_W - 1, cleared
+  by reset or clear (``a_cnt_ref``, ``a_sat_ref``); flag high exactly when the count is all ones
+  (``a_sat_max``); without clear the count never falls (``a_no_fall``).
+``bsn_async_fifo`` (new proof; new checker assertions marked)
+  write pointer equals the words accepted (``a_wr_ptr_ref``, new); read pointer equals the words
+  delivered plus the output register's word (``a_rd_ptr_ref``, new); at most DEPTH words in the
+  array (``a_count_range``); a write only with fewer than DEPTH (``a_no_write_full``); an array
+  read only with a word (``a_no_read_empty``); each gray register is the gray code of its binary
+  pointer (``a_wr_gray_code``, ``a_rd_gray_code``, new) and changes by at most one bit per edge
+  (``a_wr_gray``, ``a_rd_gray``); rd_valid and rd_data hold while stalled (``a_rd_hold``); the
+  read of the tracked pointer puts the tracked word on rd_data until delivered (``a_rd_data``).
+  Lemmas, which let pdr close in minutes, each with a new twin: every synchronizer stage holds
+  the gray code of a pointer that lags its source by at most DEPTH, more so further from the
+  source (``a_wr_sync_lag``, ``a_rd_sync_lag``); with full low the write side sees fewer than
+  DEPTH words (``a_wr_full_cons``); with empty low the read side sees a word
+  (``a_rd_empty_cons``); the tracked word sits in the array at its pointer until read (twin
+  ``a_array_words``: the array words from the read pointer up are the reference queue's).
+  "Full and empty never both" is not a property of this cell and is not asserted: both flags are
+  conservative, so with a slow read clock the write side can see the FIFO full while the read
+  side still sees it empty.
+
+Checks run in Verilator with the changed and new checkers: build ``common`` (``make build
+B=common``), tests ``fifo``, ``skid_buf``, ``async_fifo``, ``arb_prio``, ``arb_rr``,
+``credit_cnt``: 6 passed. A planted fault on a copy of the asynchronous FIFO (binary pointer in
+place of its gray code) stopped the ``async_fifo`` test with ``a_wr_gray``. Deliberate faults
+applied to copies of the cells, to see that the proofs fail, all failed their proof: skid buffer
+(3 faults), saturating counter (2, and 1 that cannot change behaviour: the flag register
+or-ing itself), asynchronous FIFO (3: one MSB inverted in the full compare, empty registered
+from the current instead of the next read pointer, the output register loaded from the next read
+address), priority arbiter (1, and 1 that cannot change behaviour), FIFO (1), round-robin
+arbiter (1).
+
+Limits
+~~~~~~
+
+- The asynchronous FIFO proof models the synchronizer stages as plain registers: metastability,
+  and a pointer bit sampled in the cycle it changes, are not modelled (the one-bit gray change
+  is what makes that safe, and it is proved). Reset is one assertion of both resets together at
+  the start, held until each clock has had an edge, as the cell requires; a reset during
+  traffic is not covered. SYNC_STAGES is 2 only (the shipped value).
+- The properties are safety properties; liveness (a word written is eventually readable, a
+  credit returns) is not proved, apart from the round-robin bound, which is a counter bound.
+- When pdr finds a counterexample in a wrapper with an array (``bsn_fifo``, ``bsn_arb_rr``), the
+  tool's witness conversion crashes and the task ends ``ERROR`` instead of ``FAIL``; it still
+  counts as failed, but no trace is written. A bmc run (``mode bmc`` with ``smtbmc``) of the same
+  wrapper gives the trace.
+- k-induction (``smtbmc yices``, depth 6, with the lemmas) ended undecided on the asynchronous
+  FIFO: the induction step failed from a state no reset reaches, so that proof uses pdr.
+- The target NI's packet-boundary class arbiter is part of ``bsn_tgt_eject``, not a separate
+  module, and has no proof here.
