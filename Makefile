@@ -1,4 +1,4 @@
-# Basalt-NoC build entry points. CI runs: make lint test elab
+# Basalt-NoC build entry points. CI runs: make lint test elab formal
 SHELL      := /bin/bash
 JOBS       ?= $(shell nproc)
 VERILATOR  ?= verilator

@@ -63,7 +63,7 @@ block. The RTL is written for 625 MHz on ASAP7 and simulated in Verilator 5.052.
 The test command (what CI runs, through `.ci/run`):
 
 ```
-make lint test elab
+make lint test elab formal
 ```
 
 - `make lint`: Verilator `-Wall` and slang on each shipped top (waivers with reasons in
@@ -72,6 +72,12 @@ make lint test elab
   initial state; prints `N passed, N failed`. `make test LIST=<name>` runs one list.
 - `make elab`: Yosys (`read_slang`) elaborates each shipped top and fails on any latch,
   combinational loop, undriven or multiply driven net.
+- `make formal`: SymbiYosys full proofs (abc pdr or k-induction, no bounded-only task) of the
+  common arbiters, FIFO, skid buffer, credit counter and asynchronous FIFO and of the QoS
+  saturating counter, 16 tasks; each property is also a concurrent assertion of the cell's bound
+  checker, run in the simulations. Measured: 16 proved, 3 minutes 12 seconds of wall time on two
+  cores (`taskset -c 0,1`, `FORMAL_JOBS=2`) of the shared machine under other load; the two
+  asynchronous FIFO proofs take nearly all of it.
 
 How the run is spread over the machine:
 
