@@ -162,6 +162,9 @@ module bsn_async_fifo_formal #(
       assume (!rst);
     end
     if (checking) begin
+      // Full seen by the write side while the read side sees empty: both flags are conservative,
+      // so this is reachable (covered by the cover task), not a fault.
+      cover (u_dut.wr_full_q && u_dut.rd_empty_q);
       assert (wr_bin == ref_wr_cnt);
       assert (rd_bin == ref_rd_cnt + PtrW'(rd_valid));
       assert (array_count <= PtrW'(DEPTH));
