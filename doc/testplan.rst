@@ -401,7 +401,10 @@ regulator's section for the saturating counter), and states the properties as im
 since Yosys takes immediate assertions only (no implications or sequences). Sequential wrappers
 assume reset in the first cycle; the properties then hold in every later cycle. Every task is a
 full proof, by abc ``pdr`` (property-directed reachability) or by k-induction with ``smtbmc
-yices``; none is a bounded check. An internal register that a property names is read by
+yices``; none is a bounded check. One more task, ``bsn_async_fifo_cover_d4``, is a cover check
+(every cover statement must be reached, and the assertions hold along the trace), labelled as
+such by the runner, which takes each task's mode from the configuration ``sby`` resolves for it.
+An internal register that a property names is read by
 hierarchical reference.
 
 .. list-table:: Proofs of ``make formal``
@@ -432,27 +435,32 @@ hierarchical reference.
      - N 5
      - pdr
      - proved
-     - 1
+     - 2
    * - ``bsn_async_fifo_d4``
      - DEPTH 4, WIDTH 1, SYNC_STAGES 2
      - pdr, both clocks free
      - proved
-     - 40
+     - 53
    * - ``bsn_async_fifo_d8``
      - DEPTH 8, WIDTH 1, SYNC_STAGES 2
      - pdr, both clocks free
      - proved
-     - 160
+     - 150
+   * - ``bsn_async_fifo_cover_d4``
+     - DEPTH 4, WIDTH 1, SYNC_STAGES 2
+     - cover, smtbmc yices, depth 20
+     - reached
+     - 54
    * - ``bsn_credit_cnt_d1``
      - DEPTH 1
      - k-induction, depth 20
      - proved
-     - 0
+     - 1
    * - ``bsn_credit_cnt_d3``
      - DEPTH 3
      - k-induction, depth 20
      - proved
-     - 1
+     - 0
    * - ``bsn_credit_cnt_d4``
      - DEPTH 4
      - k-induction, depth 20
@@ -467,7 +475,7 @@ hierarchical reference.
      - DEPTH 4, WIDTH 4
      - pdr
      - proved
-     - 2
+     - 1
    * - ``bsn_qos_sat_cnt_c8i4``
      - CNT_W 8, INC_W 4
      - k-induction, depth 20
@@ -477,7 +485,7 @@ hierarchical reference.
      - CNT_W 32, INC_W 16 (byte counters)
      - k-induction, depth 20
      - proved
-     - 2
+     - 1
    * - ``bsn_qos_sat_cnt_c32i1``
      - CNT_W 32, INC_W 1 (stall counters)
      - k-induction, depth 20
@@ -487,7 +495,7 @@ hierarchical reference.
      - WIDTH 1
      - pdr
      - proved
-     - 1
+     - 0
    * - ``bsn_skid_buf_w4``
      - WIDTH 4
      - pdr
@@ -495,10 +503,11 @@ hierarchical reference.
      - 0
 
 The times are the run of ``taskset -c 0,1 env FORMAL_JOBS=2 make formal`` (two cores) on the
-shared 8-core machine while it carried other work (load average 22 to 25): 16 passed, 0 failed,
-3 minutes 12 seconds of wall time, almost all of it the two asynchronous FIFO proofs, which run
-side by side. ``bsn_arb_prio_n20`` took 14 s at the k-induction default depth of 20, 2 s at depth
-1. Not measured on an idle machine.
+shared 8-core machine while it carried other work (load average about 21): 17 passed, 0 failed,
+2 minutes 57 seconds of wall time (the runner's count: 177 s), almost all of it the three
+asynchronous FIFO tasks, two at a time. An earlier run without the cover task took 3 minutes 12
+seconds under a load of 22 to 25, with ``bsn_arb_prio_n20`` at 14 s (k-induction default depth
+20; 2 s at depth 1). Not measured on an idle machine.
 
 Properties and their twins
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -561,7 +570,8 @@ on every input change, as the cell has no clock)
   ``a_array_words``: the array words from the read pointer up are the reference queue's).
   "Full and empty never both" is not a property of this cell and is not asserted: both flags are
   conservative, so with a slow read clock the write side can see the FIFO full while the read
-  side still sees it empty.
+  side still sees it empty. The cover task reaches that state (full and empty registers both
+  high after both resets).
 
 Checks run in Verilator with the changed and new checkers: build ``common`` (``make build
 B=common``), tests ``fifo``, ``skid_buf``, ``async_fifo``, ``arb_prio``, ``arb_rr``,

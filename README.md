@@ -74,10 +74,10 @@ make lint test elab formal
   combinational loop, undriven or multiply driven net.
 - `make formal`: SymbiYosys full proofs (abc pdr or k-induction, no bounded-only task) of the
   common arbiters, FIFO, skid buffer, credit counter and asynchronous FIFO and of the QoS
-  saturating counter, 16 tasks; each property is also a concurrent assertion of the cell's bound
-  checker, run in the simulations. Measured: 16 proved, 3 minutes 12 seconds of wall time on two
-  cores (`taskset -c 0,1`, `FORMAL_JOBS=2`) of the shared machine under other load; the two
-  asynchronous FIFO proofs take nearly all of it.
+  saturating counter, 16 proofs and one cover check; each property is also a concurrent assertion
+  of the cell's bound checker, run in the simulations. Measured: 17 of 17 passed, 2 minutes 57
+  seconds of wall time on two cores (`taskset -c 0,1`, `FORMAL_JOBS=2`) of the shared machine
+  under other load; the asynchronous FIFO tasks take nearly all of it.
 
 How the run is spread over the machine:
 
