@@ -507,7 +507,8 @@ shared 8-core machine while it carried other work (load average about 21): 17 pa
 2 minutes 57 seconds of wall time (the runner's count: 177 s), almost all of it the three
 asynchronous FIFO tasks, two at a time. An earlier run without the cover task took 3 minutes 12
 seconds under a load of 22 to 25, with ``bsn_arb_prio_n20`` at 14 s (k-induction default depth
-20; 2 s at depth 1). Not measured on an idle machine.
+20; 2 s at depth 1). The 9 tasks of the arbiters, credit counter and FIFO alone, at depth 20,
+took 21 s of wall time on all 8 cores (9 proved). Not measured on an idle machine.
 
 Properties and their twins
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -521,17 +522,16 @@ stay small for the solver, track one word chosen freely by the solver (input ``t
 the number of words ahead of it, or its pointer; as the tracked word is arbitrary, this covers
 every word.
 
-``bsn_arb_prio`` (combinational; the checker's twins are deferred immediate assertions, evaluated
-on every input change, as the cell has no clock)
-  gnt one-hot or zero (``a_gnt_onehot0``); gnt within req (``a_gnt_subset``); a grant when any
-  request (``a_gnt_some``); gnt is the first request at or after the lowest set bit of prio,
-  wrapping, for every prio value (``a_gnt_first``). Before this change the proof assumed prio
-  one-hot or zero and the checker checked the search only for such prio; both now cover a prio
-  with several bits set, which the cell specifies.
+``bsn_arb_prio``
+  The cell has no clock, so the checker's twins are deferred immediate assertions, evaluated on
+  every input change. gnt one-hot or zero (``a_gnt_onehot0``); gnt within req
+  (``a_gnt_subset``); a grant when any request (``a_gnt_some``); gnt is the first request at or
+  after the lowest set bit of prio, wrapping, for every prio value (``a_gnt_first``), including a
+  prio with several bits set, whose search the cell specifies from the lowest set bit.
 ``bsn_arb_rr``
   one-hot or zero, subset, some, grant equal to a reference pointer's search (``a_gnt_onehot0``,
-  ``a_gnt_subset``, ``a_gnt_some``, ``a_gnt_ref``); pointer register one-hot (``a_ptr_onehot``,
-  new in the proof); a request held high loses fewer than N update cycles (``a_fair``).
+  ``a_gnt_subset``, ``a_gnt_some``, ``a_gnt_ref``); pointer register one-hot
+  (``a_ptr_onehot``); a request held high loses fewer than N update cycles (``a_fair``).
 ``bsn_credit_cnt``
   use: no dec at count 0, no inc at DEPTH without dec (``a_no_underflow``, ``a_no_overflow``);
   count equals DEPTH minus dec plus inc (``a_count_ref``), at most DEPTH (``a_count_range``),
@@ -540,29 +540,29 @@ on every input change, as the cell has no clock)
   use: no push while full without pop, no pop while empty (``a_no_overflow``,
   ``a_no_underflow``); count equals pushes minus pops (``a_count_ref``), at most DEPTH
   (``a_count_range``); full and empty flags (``a_full_flag``, ``a_empty_flag``); the tracked
-  entry is still held (lemma; twin ``a_queue_size``, new: the reference queue holds count words);
+  entry is still held (lemma; twin ``a_queue_size``: the reference queue holds count words);
   the pop that reaches the tracked entry returns it (``a_pop_data``).
-``bsn_skid_buf`` (new proof)
+``bsn_skid_buf``
   out_valid and out_data hold while stalled (``a_out_hold``); at most two words held
   (``a_occupancy``); in_ready low only with two words (``a_in_ready``); out_valid exactly when a
-  word is held (``a_out_valid``); words held equal out_valid plus not in_ready (``a_held``, new
-  in both); the tracked word at the head is on out_data (``a_out_data``). Together: no loss, no
-  duplication, order, and the valid/ready rules. The lemma that the tracked word is still held
-  is about the wrapper's own tracker and names no signal of the cell; the checker's queue holds
-  it by construction.
-``bsn_qos_sat_cnt`` (new proof and new checker, bound by ``bsn_qos_sat_cnt_bind.sv``)
+  word is held (``a_out_valid``); words held equal out_valid plus not in_ready (``a_held``); the
+  tracked word at the head is on out_data (``a_out_data``). Together: no loss, no duplication,
+  order, and the valid/ready rules. The lemma that the tracked word is still held is about the
+  wrapper's own tracker and names no signal of the cell; the checker's queue holds it by
+  construction.
+``bsn_qos_sat_cnt`` (checker bound by ``bsn_qos_sat_cnt_bind.sv``)
   count and flag equal a reference that adds one bit wider and limits at 2**CNT_W - 1, cleared
   by reset or clear (``a_cnt_ref``, ``a_sat_ref``); flag high exactly when the count is all ones
   (``a_sat_max``); without clear the count never falls (``a_no_fall``).
-``bsn_async_fifo`` (new proof; new checker assertions marked)
-  write pointer equals the words accepted (``a_wr_ptr_ref``, new); read pointer equals the words
-  delivered plus the output register's word (``a_rd_ptr_ref``, new); at most DEPTH words in the
+``bsn_async_fifo``
+  write pointer equals the words accepted (``a_wr_ptr_ref``); read pointer equals the words
+  delivered plus the output register's word (``a_rd_ptr_ref``); at most DEPTH words in the
   array (``a_count_range``); a write only with fewer than DEPTH (``a_no_write_full``); an array
   read only with a word (``a_no_read_empty``); each gray register is the gray code of its binary
-  pointer (``a_wr_gray_code``, ``a_rd_gray_code``, new) and changes by at most one bit per edge
+  pointer (``a_wr_gray_code``, ``a_rd_gray_code``) and changes by at most one bit per edge
   (``a_wr_gray``, ``a_rd_gray``); rd_valid and rd_data hold while stalled (``a_rd_hold``); the
   read of the tracked pointer puts the tracked word on rd_data until delivered (``a_rd_data``).
-  Lemmas, which let pdr close in minutes, each with a new twin: every synchronizer stage holds
+  Lemmas, which let pdr close in minutes, each with its twin: every synchronizer stage holds
   the gray code of a pointer that lags its source by at most DEPTH, more so further from the
   source (``a_wr_sync_lag``, ``a_rd_sync_lag``); with full low the write side sees fewer than
   DEPTH words (``a_wr_full_cons``); with empty low the read side sees a word
@@ -573,16 +573,28 @@ on every input change, as the cell has no clock)
   side still sees it empty. The cover task reaches that state (full and empty registers both
   high after both resets).
 
-Checks run in Verilator with the changed and new checkers: build ``common`` (``make build
-B=common``), tests ``fifo``, ``skid_buf``, ``async_fifo``, ``arb_prio``, ``arb_rr``,
-``credit_cnt``: 6 passed. A planted fault on a copy of the asynchronous FIFO (binary pointer in
-place of its gray code) stopped the ``async_fifo`` test with ``a_wr_gray``. Deliberate faults
-applied to copies of the cells, to see that the proofs fail, all failed their proof: skid buffer
-(3 faults), saturating counter (2, and 1 that cannot change behaviour: the flag register
-or-ing itself), asynchronous FIFO (3: one MSB inverted in the full compare, empty registered
-from the current instead of the next read pointer, the output register loaded from the next read
-address), priority arbiter (1, and 1 that cannot change behaviour), FIFO (1), round-robin
-arbiter (1).
+Checks run in Verilator with the changed and new checkers bound: ``make test LIST=common`` (build
+``common``: the common-cell unit tests) 9 passed, 0 failed; ``make test LIST=qos`` (builds
+``qos_128``, ``qos_32``, with the new saturating-counter checker on all four counters of each
+regulator) 23 passed, 0 failed; ``make test LIST=adapter`` (five adapter builds, three of them with
+asynchronous FIFOs) 45 passed, 0 failed. The other lists, among them the tops, were not run with
+these checkers (a ``top_edge`` build was stopped part way to free memory on the shared machine).
+
+Planted faults on copies (deliberate test faults, never in the product), to see that the twins fire
+in simulation: the asynchronous FIFO with its binary pointer in place of the gray code stopped the
+``common`` ``async_fifo`` test with ``a_wr_gray``; the saturating counter wrapping instead of
+saturating (``cnt_q <= sum``) failed ``a_cnt_ref``, ``a_sat_max`` and ``a_no_fall`` of both byte
+counters in the ``qos_128`` ``saturation`` test (and the regulator checker's ``a_cnt_no_decrease``).
+
+Deliberate faults applied to copies of the cells, to see that the proofs fail: skid buffer, 3 of 3
+failed their proof; saturating counter, 2 of 2 (the carry-in of the saturation test removed:
+undecided at 32 bits, where the counterexample is deeper than the base case, and a counterexample at
+8 bits; clear ignored), and one more that cannot change behaviour (the flag register set from the
+saturation test alone: once saturated, the test stays true); asynchronous FIFO, 3 of 3 (one MSB
+inverted in the full compare, empty registered from the current instead of the next read pointer,
+the output register loaded from the next read address); priority arbiter, 1 of 1, and one that
+cannot change behaviour; FIFO, 1 of 1 (read pointer without wrap), and one that the use assumption
+excludes (a pop while empty no longer ignored); round-robin arbiter, 1 of 1.
 
 Limits
 ~~~~~~
