@@ -508,7 +508,10 @@ shared 8-core machine while it carried other work (load average about 21): 17 pa
 asynchronous FIFO tasks, two at a time. An earlier run without the cover task took 3 minutes 12
 seconds under a load of 22 to 25, with ``bsn_arb_prio_n20`` at 14 s (k-induction default depth
 20; 2 s at depth 1). The 9 tasks of the arbiters, credit counter and FIFO alone, at depth 20,
-took 21 s of wall time on all 8 cores (9 proved). Not measured on an idle machine.
+took 21 s of wall time on all 8 cores (9 proved). A later plain ``make formal`` on all 8 cores,
+under a load average of 26 to 27, took 3 minutes 26 seconds (17 passed; ``bsn_async_fifo_d4``
+88 s, ``bsn_async_fifo_d8`` 160 s): the times vary with the machine's load. Not measured on an
+idle machine.
 
 Properties and their twins
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -76,8 +76,10 @@ make lint test elab formal
   common arbiters, FIFO, skid buffer, credit counter and asynchronous FIFO and of the QoS
   saturating counter, 16 proofs and one cover check; each property is also a concurrent assertion
   of the cell's bound checker, run in the simulations. Measured: 17 of 17 passed, 2 minutes 57
-  seconds of wall time on two cores (`taskset -c 0,1`, `FORMAL_JOBS=2`) of the shared machine
-  under other load; the asynchronous FIFO tasks take nearly all of it.
+  seconds of wall time on two cores (`taskset -c 0,1`, `FORMAL_JOBS=2`) of the shared 8-core
+  machine under other load (load average about 21), and 3 minutes 26 seconds on all its cores
+  under heavier load (about 26); the asynchronous FIFO tasks take nearly all of it. Not measured
+  on an idle machine.
 
 How the run is spread over the machine:
 
