@@ -17,9 +17,15 @@ SV_FILES    = $(shell git ls-files -co --exclude-standard -- '*.sv' '*.svh')
 SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) \
               -CFLAGS "-O1" --output-split 20000
+# Line and branch coverage of the RTL, only in the coverage builds (COV=1, under build/cov/): the
+# testbench, agents, checkers and models are left out (dv/coverage/scope.vlt); excluded RTL
+# regions carry their reasons (dv/coverage/exclusions.vlt).
+COV_FLAGS  := --coverage-line dv/coverage/scope.vlt dv/coverage/exclusions.vlt
+BUILD_DIR   = build$(if $(COV),/cov)
 
 .PHONY: regs-check sw-check synth
 .PHONY: all lint lint-verilator lint-slang format-check format test build elab formal clean
+.PHONY: coverage coverage-report
 
 all: lint test elab
 
@@ -56,15 +62,29 @@ format-check:
 format:
 	@$(VERIBLE) --flagfile=lint/verible-format.flags --inplace $(SV_FILES)
 
-# make build B=<build>: one Verilator simulation build from dv/builds/<build>.f
+# make build B=<build> [COV=1]: one Verilator simulation build from dv/builds/<build>.f, in
+# build/<build>, or with coverage in build/cov/<build>
 build:
 	@test -n "$(B)" || { echo "usage: make build B=<build>"; exit 2; }
-	@mkdir -p build/$(B)
-	$(VERILATOR) $(SIM_FLAGS) -f dv/builds/$(B).f --Mdir build/$(B) -o sim
+	@mkdir -p $(BUILD_DIR)/$(B)
+	$(VERILATOR) $(SIM_FLAGS) $(if $(COV),$(COV_FLAGS)) -f dv/builds/$(B).f --Mdir $(BUILD_DIR)/$(B) \
+	  -o sim
 
 # make test [LIST=<area>]: every test of every list, or of one list
 test:
 	@bash dv/scripts/run_tests.sh $(LIST)
+
+# make coverage [LIST=<area>]: every test of every list (or of one list) on the coverage builds,
+# each writing its own data file, then the report; fails when a test or the report fails.
+coverage:
+	@rc=0; COV=1 bash dv/scripts/run_tests.sh $(LIST) || rc=1; \
+	  $(MAKE) -s coverage-report || rc=1; exit $$rc
+
+# make coverage-report: merge the data files of the last make coverage run, annotate the sources,
+# print line and branch coverage per RTL file and unit folder; fails below 90 percent.
+coverage-report:
+	@python3 dv/scripts/coverage_report.py build/cov/logs/coverage_files.list build/cov/report \
+	  dv/coverage/exclusions.vlt
 
 # Each top elaborates in parallel.
 elab:

@@ -7,6 +7,9 @@
 # the tests of a build start, in parallel, as soon as that build is done.
 # A list line may give its own seed as +verilator+seed+<n>; otherwise the seed is 1. A test's
 # own seed plusarg +seed=<n> also names the log, so several seeds of one test keep apart logs.
+# With COV=1 (make coverage) the builds are the coverage builds under build/cov/, and every test
+# writes its own coverage data file beside its log (overriding a file its list line names);
+# build/cov/logs/coverage_files.list names the data files of the run.
 # Usage: run_tests.sh [LIST...]   (list names under dv/tests/lists/, default: all)
 # Environment overrides: JOBS (cores), BUILD_PAR, BUILD_JOBS, LARGE_PAR, LARGE_JOBS, TEST_JOBS,
 # TEST_TIMEOUT (seconds per test).
@@ -50,7 +53,9 @@ fi
 for f in "${lists[@]}"; do
   [ -f "$f" ] || { echo "missing test list: $f"; exit 2; }
 done
-logs=build/logs
+cov=${COV:-}
+sim_root=build${cov:+/cov}
+logs=$sim_root/logs
 mkdir -p "$logs"
 # This run's test table and results, apart from any other run in the same tree.
 run=$(mktemp -d "$logs/run.XXXXXX") || exit 2
@@ -58,7 +63,7 @@ trap 'rm -rf "$run"' EXIT
 # One numbered line per test: <n> <build> <test> [plusargs]
 sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "${lists[@]}" | awk '{print NR, $0}' > "$run/tests.txt"
 [ -s "$run/tests.txt" ] || { echo "no tests selected"; exit 2; }
-export logs run timeout_s build_jobs large_jobs large_re
+export logs run timeout_s build_jobs large_jobs large_re cov sim_root
 echo "run_tests: $(wc -l < "$run/tests.txt") tests; $build_par builds at a time" \
   "($large_par of 16 routers), $build_jobs compile jobs each ($large_jobs for 16 routers);" \
   "$test_par tests at a time;" \
@@ -71,7 +76,7 @@ build_group() {
     t0=$SECONDS
     j=$build_jobs
     if [[ $b =~ $large_re ]]; then j=$large_jobs; fi
-    if make -s build B="$b" JOBS="$j" > "$logs/build_$b.log" 2>&1; then
+    if make -s build B="$b" JOBS="$j" ${cov:+COV=1} > "$logs/build_$b.log" 2>&1; then
       echo ok > "$run/build_$b"
       echo "built $b in $((SECONDS - t0)) s" >&2
     else
@@ -93,10 +98,17 @@ run_one() {
   [ -n "$seed" ] || args="+verilator+seed+1 $args"
   log="$logs/${b}__${t}${tag}.log"
   echo "$log" > "$run/log_$n"
+  if [ -n "$cov" ]; then
+    # The last coverage file plusarg wins; a stale file is removed so a test that writes none
+    # leaves none.
+    echo "${log%.log}.dat" > "$run/dat_$n"
+    args="$args +verilator+coverage+file+${log%.log}.dat"
+    rm -f "${log%.log}.dat"
+  fi
   echo fail > "$run/test_$n"
   [ -n "$t" ] && [ "$(cat "$run/build_$b" 2>/dev/null)" = ok ] || return 0
   # shellcheck disable=SC2086
-  timeout "$timeout_s" "build/$b/sim" +test="$t" +verilator+rand+reset+2 $args > "$log" 2>&1
+  timeout "$timeout_s" "$sim_root/$b/sim" +test="$t" +verilator+rand+reset+2 $args > "$log" 2>&1
   if [ $? -eq 0 ] && [ "$(grep -c '^TEST PASSED' "$log")" -eq 1 ] \
     && ! grep -q -e '^TEST FAILED' -e '%Error' -e '%Fatal' -e 'Assertion failed' "$log"; then
     echo ok > "$run/test_$n"
@@ -140,6 +152,11 @@ while read -r n b t args; do
   fi
   grep -h '^MEASURE' "$log" 2>/dev/null | sed 's/^/      /'
 done < "$run/tests.txt"
+if [ -n "$cov" ]; then
+  while read -r n b t _; do
+    echo "$b ${t:-unparsed} $(cat "$run/dat_$n" 2>/dev/null || echo none)"
+  done < "$run/tests.txt" > "$logs/coverage_files.list"
+fi
 echo "known failures run: $kfail failed, $kpass passed"
 echo "$pass passed, $fail failed"
 [ $fail -eq 0 ]
