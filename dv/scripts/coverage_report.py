@@ -1,13 +1,15 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from the Verilator data files of the last make test.
+"""Line and branch coverage of the RTL from the data files of the last make coverage run.
 
 Reads the list of data files that dv/scripts/run_tests.sh wrote (one line per test:
 <build> <test> <data file>), merges them with verilator_coverage --write, writes the lcov file
 (--write-info) and the annotated sources (--annotate), and prints a table per RTL file and per
-unit folder. Lines are the lcov DA records of rtl/ files (a source line is hit when a line or
-branch point that spans it counted at least once); branches are the data file's points of type
-"branch" in rtl/ files (each arm of an if, a case item, each side of a ?:), one per source
-position and arm, counted over every instance of every build. Fails when a data file is
+unit folder. Lines are the lcov DA records that verilator_coverage writes for rtl/ files (each
+source line that a line or branch point spans; hit when its count is above zero). Branches are
+the decision arms among the data file's points in rtl/ files: type "branch" (the then and else
+arm of an if, the else counted also when not written, the two sides of a ?:) and the type
+"line" points of an else-if chain's first arm ("elsif") and of each case item ("case"); one per
+source position and arm, counted over every instance of every build. Fails when a data file is
 missing, a tool fails, a line of its output cannot be parsed, a unit folder has no data, an
 exclusion has no reason or no longer matches its source line, or the total of lines or branches
 is below the minimum.
@@ -23,8 +25,9 @@ import sys
 # Unit folders every full run must report; a missing one means its tests did not run.
 UNITS = ["rtl/adapter", "rtl/common", "rtl/ni", "rtl/qos", "rtl/regs", "rtl/router", "rtl/top"]
 BRANCH_TYPE = "branch"
+BRANCH_LINE_ARMS = ("elsif", "case")
 LINE_TYPES = ("line", "branch")
-MINIMUM = 90.0  # the specification's line and branch coverage
+MINIMUM = 90.0  # required line and branch coverage, percent
 
 
 def fail(msg):
@@ -128,7 +131,8 @@ def parse_dat(path):
                 other[keys["t"]] += 1
                 continue
             key = (keys["f"], int(keys["l"]), int(keys.get("n", 0)), keys["o"])
-            points[key][0] = keys["t"]
+            is_branch = keys["t"] == BRANCH_TYPE or keys["o"] in BRANCH_LINE_ARMS
+            points[key][0] = BRANCH_TYPE if is_branch else keys["t"]
             points[key][1] += int(match.group(2))
     return points, other
 
