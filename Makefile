@@ -19,8 +19,10 @@ SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               -CFLAGS "-O1" --output-split 20000
 # Line and branch coverage of the RTL, only in the coverage builds (COV=1, under build/cov/): the
 # testbench, agents, checkers and models are left out (dv/coverage/scope.vlt); excluded RTL
-# regions carry their reasons (dv/coverage/exclusions.vlt).
-COV_FLAGS  := --coverage-line dv/coverage/scope.vlt dv/coverage/exclusions.vlt
+# regions carry their reasons (dv/coverage/exclusions.vlt). The registration of every coverage
+# point is one function per model; split into pieces of 2000 statements it compiles in minutes.
+COV_FLAGS  := --coverage-line --output-split-cfuncs 2000 dv/coverage/scope.vlt \
+              dv/coverage/exclusions.vlt
 BUILD_DIR   = build$(if $(COV),/cov)
 
 .PHONY: regs-check sw-check synth
