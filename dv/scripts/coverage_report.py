@@ -124,6 +124,11 @@ def parse_dat(path):
                 keys[name] = value
             if not {"f", "l", "t", "o"} <= keys.keys():
                 fail(f"{path}:{num}: point without file, line, type or comment")
+            if keys["t"] == "user":
+                # Covergroup bins of the test plan's cover points: reported, not counted here.
+                other["user"] += 1
+                other["user hit"] += int(match.group(2)) > 0
+                continue
             if not keys["f"].startswith("rtl/"):
                 other["outside rtl/"] += 1
                 continue
@@ -225,9 +230,12 @@ def main(argv):
     print(f"coverage: {len(exclusions)} excluded regions (reasons in {excl_path})")
     for src, first, last, reason in exclusions:
         print(f"  {src}:{first}-{last}: {reason}")
-    if other:
+    if other["user"]:
+        print(f"coverage: covergroup bins (type user, not part of the line and branch figures): "
+              f"{other.pop('user hit')} of {other.pop('user')} hit")
+    if any(other.values()):
         print("coverage: points not counted: "
-              + ", ".join(f"{n} {t}" for t, n in sorted(other.items())))
+              + ", ".join(f"{n} {t}" for t, n in sorted(other.items()) if n))
     with open(os.path.join(out_dir, "missed_branches.txt"), "w", encoding="utf-8") as fh:
         for src in sorted(missed_branches):
             fh.write(f"{src}: {' '.join(missed_branches[src])}\n")
