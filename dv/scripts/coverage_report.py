@@ -27,6 +27,7 @@ UNITS = ["rtl/adapter", "rtl/common", "rtl/ni", "rtl/qos", "rtl/regs", "rtl/rout
 BRANCH_TYPE = "branch"
 BRANCH_LINE_ARMS = ("elsif", "case")
 LINE_TYPES = ("line", "branch")
+COVERGROUP_TYPES = ("covergroup", "user")
 MINIMUM = 90.0  # required line and branch coverage, percent
 
 
@@ -122,12 +123,12 @@ def parse_dat(path):
                 if not sep:
                     fail(f"{path}:{num}: unparsed field {field[:60]!r}")
                 keys[name] = value
-            if not {"f", "l", "t", "o"} <= keys.keys():
-                fail(f"{path}:{num}: point without file, line, type or comment")
-            if keys["t"] == "user":
+            if not {"f", "l", "t"} <= keys.keys():
+                fail(f"{path}:{num}: point without file, line or type")
+            if keys["t"] in COVERGROUP_TYPES:
                 # Covergroup bins of the test plan's cover points: reported, not counted here.
-                other["user"] += 1
-                other["user hit"] += int(match.group(2)) > 0
+                other["bins"] += 1
+                other["bins hit"] += int(match.group(2)) > 0
                 continue
             if not keys["f"].startswith("rtl/"):
                 other["outside rtl/"] += 1
@@ -135,6 +136,8 @@ def parse_dat(path):
             if keys["t"] not in LINE_TYPES:
                 other[keys["t"]] += 1
                 continue
+            if "o" not in keys:
+                fail(f"{path}:{num}: line or branch point without comment")
             key = (keys["f"], int(keys["l"]), int(keys.get("n", 0)), keys["o"])
             is_branch = keys["t"] == BRANCH_TYPE or keys["o"] in BRANCH_LINE_ARMS
             points[key][0] = BRANCH_TYPE if is_branch else keys["t"]
@@ -230,9 +233,9 @@ def main(argv):
     print(f"coverage: {len(exclusions)} excluded regions (reasons in {excl_path})")
     for src, first, last, reason in exclusions:
         print(f"  {src}:{first}-{last}: {reason}")
-    if other["user"]:
-        print(f"coverage: covergroup bins (type user, not part of the line and branch figures): "
-              f"{other.pop('user hit')} of {other.pop('user')} hit")
+    if other["bins"]:
+        print(f"coverage: covergroup bins (merged over all builds, not part of the line and "
+              f"branch figures): {other.pop('bins hit')} of {other.pop('bins')} hit")
     if any(other.values()):
         print("coverage: points not counted: "
               + ", ".join(f"{n} {t}" for t, n in sorted(other.items()) if n))
