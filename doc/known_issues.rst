@@ -41,11 +41,22 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* Sign-off flows not run: coverage closure (90 percent lines and branches), formal beyond the
-  common cells, the mutant table, ``make pnr`` of edge-pair and gate-level simulation.
+* Sign-off flows not run: formal beyond the common cells, the mutant table, ``make pnr`` of
+  edge-pair and gate-level simulation.
+* Code coverage not run in full: ``make coverage`` has not run on the server-mesh builds
+  (``top_server``, ``top_server_sync``, ``mesh_server``; the ``top_server`` coverage build was
+  stopped when the shared machine ran out of memory), on ``mesh_edge`` or on the lists
+  ``router_smoke``, ``qos_smoke``, ``adapter_smoke`` and ``ram_asap7``. Over the unit lists and
+  the edge-pair top tests that ran: lines 97.1 percent, branches 94.4 percent
+  (``make coverage-report``); ``make coverage`` is not in the CI run.
 
 Weaknesses found by tests, probes or review
 -------------------------------------------
+
+* Code coverage: Verilator 5.052 does not count an if or case arm of a function that ends in
+  ``return``, so such arms (in the adapter's ``lane_wrap_mask``, the initiator NI's
+  ``hdr_flit``) count as missed though they run. Coverage in every ``make test`` build would
+  add 18 to 29 percent to the tests' run time, so it has its own builds under ``build/cov/``.
 
 * Width and clock adapter: the asynchronous upsizer's response tracker (19 entries) covers the
   round trip through both crossings and the fastest NI; with network latency added, single-beat

@@ -354,6 +354,139 @@ unless the list gives one, every list line as the list states it:
 * ``top_server_sync zero_load_latency``: 41 cycles (at most 45), in the clean-clone run of
   ``make lint test elab`` that followed.
 
+Code coverage
+-------------
+
+Flow
+~~~~
+
+``make coverage`` runs every test of every list, as ``make test`` does (same runner, same seeds
+and plusargs, same known failures), on a second set of simulation builds under
+``build/cov/<build>``, made by ``make build B=<build> COV=1``. These builds add ``COV_FLAGS``:
+Verilator's ``--coverage-line``, the configuration files ``dv/coverage/scope.vlt`` (every file
+under ``dv/`` is left out, so only ``rtl/`` is instrumented: no testbench, agent, checker or
+model) and ``dv/coverage/exclusions.vlt``, and ``--output-split-cfuncs 2000`` (without it the
+one generated function that registers every coverage point of a top compiles for more than half
+an hour). ``make coverage LIST=<name>`` runs one list.
+
+Every test writes its own data file beside its log, ``build/cov/logs/<build>__<test>.dat`` (with
+the seed suffix of its log where the list gives one; this file wins over a coverage file the list
+line names), removed before the test starts; the runner lists the files of the run in
+``build/cov/logs/coverage_files.list``. ``make coverage-report`` (which ``make coverage`` runs
+after the tests) merges them with ``verilator_coverage --write`` into
+``build/cov/report/merged.dat``, writes the lcov file ``merged.info`` (``--write-info``), the
+annotated sources ``annotated/`` (``--annotate``, ``--annotate-min 1``) and the missed branches
+``missed_branches.txt``, and prints a table of lines and branches per RTL file and per unit
+folder (``dv/scripts/coverage_report.py``). It fails when a test of the run left no data file,
+when two tests name one file, when ``verilator_coverage`` fails, when a line of its data or lcov
+output cannot be parsed, when a unit folder (``rtl/adapter``, ``common``, ``ni``, ``qos``,
+``regs``, ``router``, ``top``) has no data, when an exclusion has no reason or its first line no
+longer holds the text it names, or when the total of lines or of branches is below 90 percent.
+``make coverage`` also fails when a test fails that is not a listed known failure.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Lines
+  The ``rtl/`` source lines to which ``verilator_coverage --write-info`` attributes a coverage
+  point (its DA records): the statements of ``always_comb``, ``always_ff`` and ``initial``
+  blocks and of functions, and the lines of if, case and ``?:`` arms. Continuous assignments
+  without ``?:``, declarations and generate structure carry no point and are not counted. A
+  line is hit when its count is above zero.
+Branches
+  The decision arms: every point of type ``branch`` in the data file (the then and the else arm
+  of each if, the else counted also where none is written, and the two sides of each ``?:``,
+  also in continuous assignments), and the points of type ``line`` that Verilator gives the
+  first arm of an if / else-if chain (comment ``elsif``) and each case item, ``default``
+  included (comment ``case``). One branch per source position and arm.
+Merging
+  Counts are summed over every instance of a module, every parameter variant and every build:
+  a line or branch is covered when any test of either configuration or of a unit testbench ran
+  it.
+Cover points
+  The covergroup bins (type ``user``, top builds only) are counted by the report in one line,
+  merged over all builds, and are not part of the line and branch figures; the test plan's cover
+  points are counted per build in the results above (``make test``).
+
+Cost of coverage in the builds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Measured on the shared 8-core machine under load from other builds, each pair built at the same
+time with a two-job compile, without and with the coverage flags:
+
+=========================================  ===========  ===========  ==========
+Build                                      without      with         change
+=========================================  ===========  ===========  ==========
+``router``, without function splitting     522 s        908 s        +74 %
+``top_edge``, without function splitting   1,204 s      stopped at   over +180 %
+                                                        3,400 s
+``rob``, with ``--output-split-cfuncs``    298 s        311 s        +4 %
+=========================================  ===========  ===========  ==========
+
+Run time, user CPU seconds of one test on the same pair of builds: ``router random_all`` 1.93
+and 2.38 (+23 %), ``rob random_ooo`` 5.91 and 6.98 (+18 %), ``rob r_backpressure`` 14.82 and
+19.05 (+29 %). The ``top_edge`` coverage build without splitting spent over 36 minutes in the
+C++ compile of the one function that registers the coverage points. The added run time, 18 to 29
+percent, is above the 15 percent that would let every ``make test`` build carry coverage, so
+coverage has its own build set under ``build/cov/`` and ``make test`` is unchanged. Not
+measured: a 16-router build with and without coverage (at most one such build may run at a time
+here); the ``top_server`` coverage build, at a three-job compile, held 9.8 GB when it was
+stopped after 49 minutes, still compiling, as the machine ran out of memory.
+
+Results
+~~~~~~~
+
+Measured on this branch, not yet in one full run: ``make coverage-report`` over the data files
+of 176 tests, run on the coverage builds by the coverage runner (``COV=1``): every test of the
+lists ``router``, ``rob``, ``tgt_ni_smoke``, ``ini_ni_smoke``, ``regblock``, ``qos``,
+``adapter``, ``cong_mon``, ``common`` and ``rob_smoke`` (162 tests, all passed), and the 14
+``top_edge`` tests of ``top.list`` and ``top_random.list`` (all passed but ``rob_adaptive``, a
+listed known failure; the four ``rand_rw`` seeds were started by hand with the list's plusargs
+on the same build). The exclusion file was empty when these builds were made, so the
+configuration check below is still counted:
+
+==================  ========  ===============  ========  ===============
+Unit folder         lines     hit              branches  hit
+==================  ========  ===============  ========  ===============
+``rtl/adapter``     236       232 (98.3 %)     82        76 (92.7 %)
+``rtl/common``      158       158 (100 %)      67        67 (100 %)
+``rtl/ni``          921       920 (99.9 %)     340       339 (99.7 %)
+``rtl/qos``         123       123 (100 %)      54        53 (98.1 %)
+``rtl/regs``        300       300 (100 %)      153       153 (100 %)
+``rtl/router``      379       377 (99.5 %)     168       166 (98.8 %)
+``rtl/tech/asap7``  27        14 (51.9 %)      12        8 (66.7 %)
+``rtl/top``         44        0 (0 %)          37        0 (0 %)
+total               2,188     2,124 (97.1 %)   913       862 (94.4 %)
+==================  ========  ===============  ========  ===============
+
+Both totals are above 90 percent (the report passed). The covergroup bins of these runs, merged
+over the builds: 232 of 256.
+
+Not covered, by unit:
+
+* ``rtl/top``: only ``bsn_cfg_check`` has points there (the other top files hold no procedural
+  code); its constant functions run only during elaboration, so all 44 lines and 37 branches
+  count zero. They are now excluded (``dv/coverage/exclusions.vlt``); the exclusion takes effect
+  with the next coverage builds.
+* ``rtl/tech/asap7``: the ASAP7 RAM wrapper's paths of the list ``ram_asap7``, which was not run.
+* Verilator 5.052 does not count an if or case arm of a function that ends in ``return``
+  (checked on a small module: an arm taken 11 times counted 0): ``bsn_axi_upsizer``
+  ``lane_wrap_mask`` (three case items, 3 lines), ``bsn_axi_downsizer`` ``lane_wrap_mask`` (1
+  arm), ``bsn_ini_inject`` ``hdr_flit`` (1 arm), ``bsn_sa_out_arb`` ``rotate_up`` (1 arm, the
+  one-port case, which no instance has either). These are left counted as misses.
+* Parameter-constant arms, not reachable in any built instance: ``bsn_axi_burst_split`` line 89
+  (the implicit else of ``PartLsb < PageW``).
+* Reachable, not reached: ``bsn_axi_burst_split`` line 239 (the length update before the last part
+  of a burst split into three or more parts), ``bsn_qos_urg`` line 31 (the wait counter at its saturation value, 65,535 agent
+  cycles of one held request), ``bsn_sa_in_arb`` line 111 (a lifted first-stage grant that the
+  second stage did not use).
+
+Not run: the server-mesh builds (``top_server``, ``top_server_sync``, ``mesh_server``): the
+``top_server`` coverage build was stopped after 49 minutes, still compiling, when the shared
+machine ran out of memory; ``mesh_edge`` and the lists ``router_smoke``, ``qos_smoke``,
+``adapter_smoke`` and ``ram_asap7`` (stopped for time and memory). No directed test was added for
+the reachable misses. The exclusion of the configuration check is not yet in a measured build.
+
 Known weaknesses
 ----------------
 
