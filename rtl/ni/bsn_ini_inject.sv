@@ -8,7 +8,8 @@
 // a round-robin arbiter picks the read queue head or the current write part (once its first W
 // beat is present); mid-packet only that packet continues. Each cycle the link arbiter picks one
 // VC that has a flit ready and a credit, VC 1 (high class) first; after LINK_HI_RUN VC 1 flits
-// in a row while VC 0 waits, VC 0 goes. The flit is loaded into the output register.
+// in a row while VC 0 waits, VC 0 goes (bsn_arb_2class). The flit is loaded into the output
+// register.
 // Unmapped write parts drain their W beats without network traffic and pulse lerr_valid with
 // their slot in the cycle after their last beat.
 // Latency: a header pushed at edge t is on the link from edge t+1; a W beat accepted at edge t
@@ -65,7 +66,6 @@ module bsn_ini_inject #(
   localparam int unsigned WFifoDepth = 2;
   // VC 1 flits sent in a row while VC 0 also requests before VC 0 is sent (starvation bound).
   localparam int unsigned LinkHiRun = 4;
-  localparam int unsigned HiRunW = $clog2(LinkHiRun + 1);
   // AW accepted and WLAST not yet accepted: at most the two requests of the AW input FIFO
   // plus one per reorder slot.
   localparam int unsigned WPendW = $clog2(ROB_ENTRIES + 3) + 1;
@@ -307,35 +307,27 @@ module bsn_ini_inject #(
     );
   end
 
-  // Link arbiter: one flit per cycle among the VCs with a flit and a credit, VC 1 first. The
-  // guard flag is a register, so the priority is two gates on the requests. A VC that requests
-  // keeps requesting until it is sent (its flit and credit stay), so VC 0 waits at most
-  // LinkHiRun cycles.
-  logic [HiRunW-1:0] hi_run_q;
-  logic [HiRunW-1:0] hi_run_d;
-  logic              lo_turn_q;
-  logic              both_req;
+  // Link arbiter: one flit per cycle among the VCs with a flit and a credit, VC 1 first; after
+  // LinkHiRun cycles in a row in which both request and VC 1 is sent, VC 0 goes. The guard flag
+  // is a register, so the priority is two gates on the requests. A VC that requests keeps
+  // requesting until it is sent (its flit and credit stay), so VC 0 waits at most LinkHiRun
+  // cycles.
+  logic unused_lo_turn;
 
-  assign both_req    = link_req[0] && link_req[1];
-  assign link_gnt[1] = link_req[1] && !(link_req[0] && lo_turn_q);
-  assign link_gnt[0] = link_req[0] && !link_gnt[1];
-
-  always_comb begin
-    hi_run_d = '0;
-    if (both_req && link_gnt[1]) begin
-      hi_run_d = hi_run_q + HiRunW'(1);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      hi_run_q  <= '0;
-      lo_turn_q <= 1'b0;
-    end else begin
-      hi_run_q  <= hi_run_d;
-      lo_turn_q <= (hi_run_d == HiRunW'(LinkHiRun));
-    end
-  end
+  bsn_arb_2class #(
+      .RUN           (LinkHiRun),
+      .LO_IDLE_CLEARS(1'b1)
+  ) u_link_arb (
+      .clk    (clk),
+      .rst    (rst),
+      .req_lo (link_req[0]),
+      .req_hi (link_req[1]),
+      .lo_end (1'b1),
+      .hi_end (1'b1),
+      .gnt_lo (link_gnt[0]),
+      .gnt_hi (link_gnt[1]),
+      .lo_turn(unused_lo_turn)
+  );
 
   assign vc_send = link_gnt;
 

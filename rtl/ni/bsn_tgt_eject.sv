@@ -5,9 +5,9 @@
 // per-VC register and the packet is decided on the second): it is accepted only when the tracker
 // has an entry of its class, its AR or AW skid buffer has room, and for a write the write data
 // buffer has len + 1 free beats; then the rest of it (the W beats) drains as it arrives. Packets
-// of a reserved type are consumed and dropped. Class selection: VC 1 wins a tie, except that
-// after HI_BURST high-class packets have passed a waiting low-class candidate, VC 0 wins every
-// tie until the tail of its packet leaves.
+// of a reserved type are consumed and dropped. Class selection (bsn_arb_2class): VC 1 wins a
+// tie, except that after HI_BURST high-class packets have passed a waiting low-class candidate,
+// VC 0 wins every tie until the tail of its packet leaves.
 // Latency: a flit on net_in is in its FIFO in the next cycle; the acceptance (acc_valid) of a
 // header is combinational from the FIFO head in that cycle. The credit of a flit that leaves a
 // FIFO is on net_in.crd_valid in the next cycle (a register); at most one credit per cycle.
@@ -65,11 +65,11 @@ module bsn_tgt_eject
   } ej_flit_t;
 
   // Per-VC FIFO heads and decoded header
-  ej_flit_t                                         head         [NumReqVcs];
+  ej_flit_t                                         head           [NumReqVcs];
   logic     [NumReqVcs-1:0]                         empty;
   logic     [NumReqVcs-1:0]                         push;
   logic     [NumReqVcs-1:0]                         gnt;
-  req_hdr_t                                         hdr          [NumReqVcs];
+  req_hdr_t                                         hdr            [NumReqVcs];
   logic     [NumReqVcs-1:0]                         is_rd;
   logic     [NumReqVcs-1:0]                         is_wr;
   // Per-VC candidates: W beat of an accepted packet, first header flit, acceptable header
@@ -77,17 +77,14 @@ module bsn_tgt_eject
   logic     [NumReqVcs-1:0]                         first_cand;
   logic     [NumReqVcs-1:0]                         hdr_cand;
   logic     [NumReqVcs-1:0]                         cand;
-  logic     [NumReqVcs-1:0]                         tail_pop;
+  logic     [NumReqVcs-1:0]                         pkt_end;
   // Per-VC packet state
   logic     [NumReqVcs-1:0]                         in_pkt_q;
   logic     [NumReqVcs-1:0]                         in_pkt_d;
   logic     [NumReqVcs-1:0]                         drop_q;
   logic     [NumReqVcs-1:0]                         drop_d;
-  // Starvation guard
-  logic     [ HI_CNT_W-1:0]                         hi_cnt_q;
-  logic     [ HI_CNT_W-1:0]                         hi_cnt_d;
-  logic                                             lo_prio_q;
-  logic                                             lo_prio_d;
+  // Starvation guard: the low class's turn (unused here, the grants carry it)
+  logic                                             unused_lo_turn;
   // Credit return register
   logic                                             crd_valid_q;
   vc_t                                              crd_vc_q;
@@ -190,7 +187,8 @@ module bsn_tgt_eject
     assign hdr_cand[v]  = hdr_avail && res_ok;
     assign body_cand[v] = in_pkt_q[v] && !empty[v];
     assign cand[v]      = body_cand[v] || first_cand[v] || hdr_cand[v];
-    assign tail_pop[v]  = gnt[v] && !first_cand[v] && flit_is_tail(head[v].ftype);
+    // The packet ends if this VC is granted: its tail at the FIFO head, not a first header flit.
+    assign pkt_end[v]   = !first_cand[v] && flit_is_tail(head[v].ftype);
 
     // Packet state: a decided header opens the packet unless it is also the tail (a read);
     // the tail of the packet closes it.
@@ -217,38 +215,25 @@ module bsn_tgt_eject
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Class selection: one flit per cycle; VC 1 wins a tie unless the guard favours VC 0.
+  // Class selection: one flit per cycle; VC 1 wins a tie unless the guard favours VC 0. The guard
+  // counts high-class packets whose tail leaves while VC 0 is a candidate that loses; after
+  // HI_BURST of them VC 0 wins every tie until its packet's tail leaves. A cycle in which VC 0 is
+  // no candidate (its packet waits for a resource or a flit) neither counts nor clears.
   // ---------------------------------------------------------------------------------------------
-  assign gnt[VcHi] = cand[VcHi] && !(cand[VcLo] && lo_prio_q);
-  assign gnt[VcLo] = cand[VcLo] && !gnt[VcHi];
-
-  // Starvation guard: counts high-class packets that end while VC 0 is a losing candidate.
-  // While lo_prio_q is set VC 1 wins only when VC 0 has no candidate, so the count stays.
-  always_comb begin
-    hi_cnt_d  = hi_cnt_q;
-    lo_prio_d = lo_prio_q;
-    if (tail_pop[VcLo]) begin
-      hi_cnt_d  = '0;
-      lo_prio_d = 1'b0;
-    end else if (tail_pop[VcHi] && cand[VcLo]) begin
-      if (hi_cnt_q == HI_CNT_W'(HI_BURST - 1)) begin
-        hi_cnt_d  = '0;
-        lo_prio_d = 1'b1;
-      end else begin
-        hi_cnt_d = hi_cnt_q + HI_CNT_W'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      hi_cnt_q  <= '0;
-      lo_prio_q <= 1'b0;
-    end else begin
-      hi_cnt_q  <= hi_cnt_d;
-      lo_prio_q <= lo_prio_d;
-    end
-  end
+  bsn_arb_2class #(
+      .RUN           (HI_BURST),
+      .LO_IDLE_CLEARS(1'b0)
+  ) u_class_arb (
+      .clk    (clk),
+      .rst    (rst),
+      .req_lo (cand[VcLo]),
+      .req_hi (cand[VcHi]),
+      .lo_end (pkt_end[VcLo]),
+      .hi_end (pkt_end[VcHi]),
+      .gnt_lo (gnt[VcLo]),
+      .gnt_hi (gnt[VcHi]),
+      .lo_turn(unused_lo_turn)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Credit return: one credit for the flit that left a FIFO, from a register.

@@ -8,7 +8,6 @@ package bsn_tgt_pkg;
 
   // High-class packets that may pass a waiting low-class packet before one low-class packet goes.
   localparam int unsigned HI_BURST = 4;
-  localparam int unsigned HI_CNT_W = $clog2(HI_BURST + 1);
 
   // Write data buffer: two packets of the largest size, a power of two so that its pointers
   // wrap without a compare.

@@ -6,7 +6,7 @@
 // with no open packet first sends the header (beat offset = beats of that read already
 // returned, from the tracker). B: looked up by BID in the tracker (oldest write of that AWID)
 // into a one-flit response register. Output: when R and B both can send, the higher QoS level
-// goes (equal levels alternate), the lower after HI_BURST losses in a row. A new packet takes the
+// goes (equal levels alternate), the lower after HI_BURST losses in a row (bsn_arb_2class). A new packet takes the
 // response VC other than the last new packet's when that one is free (credit, no open packet),
 // else the same VC; body and tail flits follow their packet's VC. Credits per response VC.
 // Latency: R handshake in cycle t, header in the output register at the end of t+1, on net_out
@@ -112,9 +112,12 @@ module bsn_tgt_rsp
   logic                                both_can;
   logic                                b_higher;
   logic                                r_higher;
-  logic       [          HI_CNT_W-1:0] rank_cnt_q;
-  logic       [          HI_CNT_W-1:0] rank_cnt_d;
-  logic                                lo_turn_q;
+  logic                                lvl_differ;
+  logic                                rank_req_lo;
+  logic                                rank_req_hi;
+  logic                                rank_gnt_lo;
+  logic                                rank_gnt_hi;
+  logic                                unused_lo_turn;
   // Output arbitration and register
   logic                                gnt_r;
   logic                                gnt_b;
@@ -231,43 +234,41 @@ module bsn_tgt_rsp
                                              crd_esc_avail) : new_vc_ok);
 
   // R against B: the higher QoS level goes; equal levels alternate. The lower level goes after
-  // HI_BURST cycles in a row in which it could go and lost (lo_turn_q, a register).
+  // HI_BURST cycles in a row in which it could go and lost: the ranking arbiter sees the two as
+  // low and high class only while their levels differ, so a cycle of equal levels, like one in
+  // which the lower cannot go, breaks the run.
   assign r_qos = hold_valid_q ? open_qos_q : r_info.qos;
   assign both_can = r_can && b_can;
   assign b_higher = (b_qos_q > r_qos);
   assign r_higher = (r_qos > b_qos_q);
+  assign lvl_differ = b_higher || r_higher;
+  assign rank_req_hi = lvl_differ && (b_higher ? b_can : r_can);
+  assign rank_req_lo = lvl_differ && (b_higher ? r_can : b_can);
+
+  bsn_arb_2class #(
+      .RUN           (HI_BURST),
+      .LO_IDLE_CLEARS(1'b1)
+  ) u_rank_arb (
+      .clk    (clk),
+      .rst    (rst),
+      .req_lo (rank_req_lo),
+      .req_hi (rank_req_hi),
+      .lo_end (1'b1),
+      .hi_end (1'b1),
+      .gnt_lo (rank_gnt_lo),
+      .gnt_hi (rank_gnt_hi),
+      .lo_turn(unused_lo_turn)
+  );
 
   always_comb begin
-    gnt_b = b_can;
-    if (both_can) begin
-      if (b_higher) begin
-        gnt_b = !lo_turn_q;
-      end else if (r_higher) begin
-        gnt_b = lo_turn_q;
-      end else begin
-        gnt_b = prio_b_q;
-      end
+    if (lvl_differ) begin
+      gnt_b = b_higher ? rank_gnt_hi : rank_gnt_lo;
+    end else begin
+      gnt_b = b_can && (!both_can || prio_b_q);
     end
   end
 
   assign gnt_r = r_can && !gnt_b;
-
-  always_comb begin
-    rank_cnt_d = '0;
-    if (both_can && ((b_higher && gnt_b) || (r_higher && gnt_r))) begin
-      rank_cnt_d = rank_cnt_q + HI_CNT_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      rank_cnt_q <= '0;
-      lo_turn_q  <= 1'b0;
-    end else begin
-      rank_cnt_q <= rank_cnt_d;
-      lo_turn_q  <= (rank_cnt_d == HI_CNT_W'(HI_BURST));
-    end
-  end
 
   always_comb begin
     prio_b_d = prio_b_q;
