@@ -91,7 +91,6 @@ module bsn_router
   logic       [  NUM_VCS-1:0] ovc_free   [NUM_PORTS];
   logic       [   CountW-1:0] adp_crd    [NUM_PORTS];
   logic       [NUM_PORTS-1:0] adp_avail;
-  cong_t                      cong_port  [NUM_PORTS];
   logic       [  NUM_VCS-1:0] ovc_alloc  [NUM_PORTS];
   logic       [  NUM_VCS-1:0] crd_avail  [NUM_PORTS];
   logic       [NUM_PORTS-1:0] out_gnt    [NUM_PORTS];
@@ -121,9 +120,20 @@ module bsn_router
   // Adaptive VC of every output port for the route selectors: free and with a credit, from the
   // output units' registers (an absent port is never free).
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_adp
-    assign adp_avail[o]  = ovc_free[o][VC_RSP_ADAPTIVE] && (adp_crd[o] != '0);
-    assign cong_value[o] = cong_port[o];
+    assign adp_avail[o] = ovc_free[o][VC_RSP_ADAPTIVE] && (adp_crd[o] != '0);
   end
+
+  // The output units drive the packed cong_value port; the input units take the same values as
+  // an unpacked array, element by element (no logic).
+  typedef cong_t cong_ports_t[NUM_PORTS];
+
+  function automatic cong_ports_t cong_unpacked(input cong_t [NUM_PORTS-1:0] packed_value);
+    cong_ports_t result;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      result[i] = packed_value[i];
+    end
+    return result;
+  endfunction
 
   // -------------------------------------------------------------------------------------------
   // Input units
@@ -165,7 +175,7 @@ module bsn_router
           .in_link    (in_link[p]),
           .adp_avail  (adp_avail),
           .adp_crd    (adp_crd),
-          .cong_value (cong_port),
+          .cong_value (cong_unpacked(cong_value)),
           .va_req     (u_va_req),
           .sa_ready   (u_sa_ready),
           .req_port   (u_req_port),
@@ -278,7 +288,7 @@ module bsn_router
           .out_link  (out_link[o]),
           .ts        (ts_q),
           .cong_base (cong_base),
-          .cong_value(cong_port[o]),
+          .cong_value(cong_value[o]),
           .va_alloc  (ovc_alloc[o]),
           .ovc_free  (ovc_free[o]),
           .sa_gnt    (out_gnt[o]),
@@ -303,7 +313,7 @@ module bsn_router
       assign ovc_free[o]       = '0;
       assign crd_avail[o]      = '0;
       assign adp_crd[o]        = '0;
-      assign cong_port[o]      = '0;
+      assign cong_value[o]     = '0;
       assign out_link[o].valid = 1'b0;
       assign out_link[o].ftype = FLIT_BODY;
       assign out_link[o].vc    = '0;
