@@ -19,3 +19,8 @@ bind bsn_arb_prio bsn_arb_prio_chk #(.N(N)) u_chk (.*);
 bind bsn_arb_rr bsn_arb_rr_chk #(.N(N)) u_chk (.*);
 
 bind bsn_credit_cnt bsn_credit_cnt_chk #(.DEPTH(DEPTH)) u_chk (.*);
+
+bind bsn_arb_2class bsn_arb_2class_chk #(
+    .RUN           (RUN),
+    .LO_IDLE_CLEARS(LO_IDLE_CLEARS)
+) u_chk (.*);
