@@ -169,6 +169,38 @@ example a grant masked downstream); the pointer then stays. With ``update`` high
 in which requests are present, a request held high is granted within N arbitrations (proved,
 see below).
 
+bsn_arb_2class
+--------------
+Two-class priority arbiter with a run-length starvation guard: the high class first, the low
+class after ``RUN`` high-class units that it lost. Parameters ``RUN`` (>= 1) and
+``LO_IDLE_CLEARS`` (0 or 1). Ports: ``clk, rst``; ``req_lo``, ``req_hi`` (requests);
+``lo_end``, ``hi_end`` (the granted unit of that class ends in this cycle: the tail of a packet,
+or tied high where a unit is one grant); ``gnt_lo``, ``gnt_hi`` (at most one, only to a
+requester, one whenever either requests); ``lo_turn`` (the low class's turn, a register).
+
+Behaviour. A *lost unit* is a cycle in which the low class requests, the high class is granted
+and ``hi_end`` is high. A run count starts at 0 after reset; each lost unit adds one, and the
+``RUN``-th sets the low class's turn. While the turn is set, a requesting low class wins; when
+it does not request, the high class is granted as usual (and nothing is lost). A *restart*
+clears the count and the turn: a cycle in which the low class is granted with ``lo_end`` high,
+and with ``LO_IDLE_CLEARS`` = 1 also every cycle in which the low class does not request, so that
+only lost units in a row count. With ``LO_IDLE_CLEARS`` = 0 the count and the turn hold over
+cycles in which the low class does not request. So a low class that requests is passed by at most
+``RUN`` high-class units before it is granted; with units of one cycle (``lo_end`` = ``hi_end``
+= 1) and ``LO_IDLE_CLEARS`` = 1, a request held high is granted within ``RUN + 1`` cycles.
+
+Microarchitecture. ``gnt_hi = req_hi && !(req_lo && lo_turn_q)``, ``gnt_lo = req_lo &&
+!gnt_hi``: two gates on the requests after the turn register. The count register runs from 0 to
+``RUN - 1`` (``$clog2(RUN)`` bits); the lost unit that finds it at ``RUN - 1`` clears it and sets
+the turn register, so the turn costs no compare in the grant path. During the turn no unit can be
+lost by a requesting low class, so the count stays at 0 until the restart.
+
+Uses: the class selection of the target NI's ejection (``RUN`` = ``HI_BURST``, units are
+packets, ``LO_IDLE_CLEARS`` = 0), the QoS ranking of R against B in the target NI's response
+packetizer (``RUN`` = ``HI_BURST``, units are cycles, ``LO_IDLE_CLEARS`` = 1, low and high class
+= the lower and higher QoS level while the levels differ) and the link arbiter of the initiator
+NI (``RUN`` = ``LINK_HI_RUN``, units are flits, ``LO_IDLE_CLEARS`` = 1).
+
 bsn_credit_cnt
 --------------
 Credit counter for one downstream buffer. Parameter ``DEPTH`` (>= 1, the reset and maximum
@@ -262,23 +294,23 @@ What was run on the common cells (all at the date of this page):
   7 (credit counter). The ASAP7 wrappers with the ``dv/tech`` macro models are clean at the sizes
   of the table above. Each parameter check was seen to stop elaboration with its message in
   slang; Verilator stops too, in some cases on a width error first.
-* Bound checkers (``dv/assert/bsn_<cell>_chk.sv``, bound by ``dv/assert/bsn_common_bind.sv``,
-  file list ``dv/assert/bsn_common_chk.f``): concurrent assertions for ``bsn_fifo``,
-  ``bsn_skid_buf``, ``bsn_async_fifo``, ``bsn_hs_sync``, ``bsn_arb_rr`` and ``bsn_credit_cnt``;
+* Bound checkers (``dv/assert/bsn_<cell>_chk.sv``, bound by ``dv/assert/bsn_common_bind.sv``, file
+  list ``dv/assert/bsn_common_chk.f``): concurrent assertions for ``bsn_fifo``, ``bsn_skid_buf``,
+  ``bsn_async_fifo``, ``bsn_hs_sync``, ``bsn_arb_rr``, ``bsn_arb_2class`` and ``bsn_credit_cnt``;
   deferred immediate assertions for the combinational ``bsn_arb_prio``. They repeat the formal
-  properties below and add the cross-domain ones: for the asynchronous FIFO no write accepted
-  with ``DEPTH`` words in the array, no array read when empty, read side stable while stalled,
-  gray pointers changing by at most one bit, and words read in order and unchanged (reference
-  queue filled on ``wr_clk``, emptied on ``rd_clk``); for the handshake synchronizer source
-  data held while the request is high, one word in flight, ``dst_valid`` a one-cycle pulse,
-  ``dst_data`` changing only with it and equal to the accepted word. Clocked checks start at
-  the first reset and are off while reset is high. A random Verilator run of the two FIFOs,
-  the skid buffer, the handshake synchronizer, both arbiters and the credit counter with the
-  checkers bound raised no assertion; each checker was seen to fire on a planted fault of
-  its cell (wrong read pointer, skid register bypassed, full compare with one MSB inverted,
-  binary instead of gray pointer, level instead of edge detection, pointer not rotated, stale
-  ``avail``). That run is not a committed test: the unit tests of the cells are written
-  separately from this page.
+  properties below and add the cross-domain ones: for the asynchronous FIFO no write accepted with
+  ``DEPTH`` words in the array, no array read when empty, read side stable while stalled, gray
+  pointers changing by at most one bit, and words read in order and unchanged (reference queue
+  filled on ``wr_clk``, emptied on ``rd_clk``); for the handshake synchronizer source data held
+  while the request is high, one word in flight, ``dst_valid`` a one-cycle pulse, ``dst_data``
+  changing only with it and equal to the accepted word. Clocked checks start at the first reset and
+  are off while reset is high. A random Verilator run of the two FIFOs, the skid buffer, the
+  handshake synchronizer, the arbiters ``bsn_arb_prio`` and ``bsn_arb_rr`` and the credit counter
+  with the checkers bound raised no assertion; each checker was seen to fire on a planted fault of
+  its cell (wrong read pointer, skid register bypassed, full compare with one MSB inverted, binary
+  instead of gray pointer, level instead of edge detection, pointer not rotated, stale ``avail``).
+  That run is not a committed test: the unit tests of the cells are written separately from this
+  page.
 * Formal (``make formal``, which runs ``dv/scripts/run_formal.sh`` over ``dv/formal/*/*.sby``;
   SymbiYosys with ``read_slang``; each wrapper assumes reset in the first cycle and legal use
   of the cell). All are full proofs (prove mode), none bounded; the run takes about 20 s:
@@ -305,12 +337,25 @@ What was run on the common cells (all at the date of this page):
   bsn_credit_cnt    DEPTH = 1,     smtbmc yices    ``count`` equals ``DEPTH`` minus ``dec``
                     3, 4           (k-induction)   plus ``inc``, ``count`` within 0..DEPTH,
                                                    ``avail == (count != 0)``
+  bsn_arb_2class    RUN = 1, 4     abc pdr         at most one grant, only to a requester, one
+                    (hold); 3, 4                   whenever either requests; ``lo_turn`` equal
+                    (idle)                         to a reference run count kept in the wrapper
+                                                   (at ``RUN``), ``gnt_hi`` as specified from
+                                                   it; the run never passes ``RUN``; bound: the
+                                                   low class, requesting, loses at most ``RUN``
+                                                   high-class units before its grant (hold:
+                                                   ``LO_IDLE_CLEARS`` = 0, idle: 1)
   ================  =============  ==============  =============================================
 
   Planted faults (search not wrapping, priority mask shifted, pointer not rotated, pointer not
   moved after a grant at position 0, read pointer swapped for the write pointer, wrong wrap
   compare, full from the current count, stale ``avail``, inc counted alone) each made the proof
-  fail.
+  fail. For ``bsn_arb_2class`` (at ``RUN`` = 4, on a copy of the cell): the turn ignored in the
+  high-class grant and the turn set one unit early each made the proof fail at both
+  ``LO_IDLE_CLEARS`` settings; the turn never set and the restart without ``lo_end`` made it fail
+  at ``LO_IDLE_CLEARS`` = 0 (the only setting run for them); a lost unit counted without a
+  low-class request failed at ``LO_IDLE_CLEARS`` = 0 and is equivalent at 1 (a cycle without a
+  low-class request restarts the run there).
 
 Not proved or not run:
 

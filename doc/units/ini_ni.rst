@@ -256,14 +256,16 @@ guard for VC 0. A VC *requests* the link in a cycle when it has a flit ready and
 * Both request: VC 1 is sent, unless VC 1 has been sent in each of the last ``LINK_HI_RUN`` = 4
   cycles in which both requested without a VC 0 flit in between; then VC 0 is sent.
 
-Exactly: a counter ``c`` (0 to 4), reset to 0. In a cycle in which both VCs request, VC 0 is
-sent if ``c`` = 4 and ``c`` becomes 0, else VC 1 is sent and ``c`` becomes ``c + 1``. In every
-other cycle ``c`` becomes 0. A VC that requests keeps requesting until its flit is sent (its flit
-and its credit stay), so the bound is: a VC 0 flit that is ready with a credit is sent within 5
-cycles, at most 4 VC 1 flits passing it. With both VCs backlogged the link repeats 4 VC 1 flits
-then 1 VC 0 flit, so the normal class keeps one fifth of the link. The rank is by class (VC),
-not by the level within a class: a level-3 request pinned to VC 0 by its ID goes as normal
-class.
+Exactly: a count ``c`` (0 to 4), reset to 0. In a cycle in which both VCs request, VC 0 is sent if
+``c`` = 4 and ``c`` becomes 0, else VC 1 is sent and ``c`` becomes ``c + 1``. In every other cycle
+``c`` becomes 0. The arbiter is the common cell ``bsn_arb_2class`` (``RUN`` = ``LINK_HI_RUN``,
+``LO_IDLE_CLEARS`` = 1, a unit is one flit; low class VC 0, high class VC 1): it holds ``c`` as a
+count register of 0 to 3 and a turn register set in place of ``c`` = 4. A VC that requests keeps
+requesting until its flit is sent (its flit and its credit stay), so the bound is: a VC 0 flit that
+is ready with a credit is sent within 5 cycles, at most 4 VC 1 flits passing it. With both VCs
+backlogged the link repeats 4 VC 1 flits then 1 VC 0 flit, so the normal class keeps one fifth of
+the link. The rank is by class (VC), not by the level within a class: a level-3 request pinned to VC
+0 by its ID goes as normal class.
 
 Packet header
 -------------

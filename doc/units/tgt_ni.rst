@@ -102,7 +102,10 @@ packet leaves, so one low-class packet goes, and the count restarts. The count a
 whenever a low-class tail leaves. A low-class packet waiting for a resource (tracker entry, cap,
 write buffer) is not a candidate and neither blocks the high class nor builds up the count. With
 this rule a low-class packet, once accepted, always drains: a high-class stream can hold it back
-for at most ``HI_BURST`` high-class packets.
+for at most ``HI_BURST`` high-class packets. The selection is the common cell ``bsn_arb_2class``
+(``RUN`` = ``HI_BURST``, ``LO_IDLE_CLEARS`` = 0; requests = the two VCs' candidates; a unit ends
+when the granted flit is a tail, not a first header flit): its count and turn register are the
+guard, and the grants are two gates on the candidates after the turn register.
 
 Request tracker (bsn_tgt_trk)
 -----------------------------
@@ -229,13 +232,16 @@ only take the other VC (when that one is free).
 Output arbitration. When the R packetizer and the B register both have a flit that can go in a
 cycle, they are ranked by QoS level, the ``qos`` of their response headers (the open R packet's
 level for its body and tail flits): the flit of the higher level is sent; at equal levels they
-alternate as before. Starvation guard: a counter of consecutive cycles in which both can go,
-their levels differ and the higher-level flit is sent; when it reaches ``HI_BURST`` = 4, the
-lower-level flit is sent in the next such cycle and the counter restarts; it also restarts in
-every other cycle (the lower one sent, or not both can go, or equal levels). A flit that can go
-keeps that state until it is sent, unless its VC runs out of credits, so a lower-level response
-flit waits at most 4 higher-level flits. The selected flit is written into the output register
-that drives ``net_out``, and its credit is taken in the same cycle.
+alternate as before. Starvation guard: a counter of consecutive cycles in which both can go, their
+levels differ and the higher-level flit is sent; when it reaches ``HI_BURST`` = 4, the lower-level
+flit is sent in the next such cycle and the counter restarts; it also restarts in every other cycle
+(the lower one sent, or not both can go, or equal levels). A flit that can go keeps that state until
+it is sent, unless its VC runs out of credits, so a lower-level response flit waits at most 4
+higher-level flits. The ranking is the common cell ``bsn_arb_2class`` (``RUN`` = ``HI_BURST``,
+``LO_IDLE_CLEARS`` = 1, a unit is one cycle) with the lower-level flit as its low class and the
+higher-level one as its high class while the levels differ; at equal levels it sees no request (its
+run restarts) and the alternation register decides. The selected flit is written into the output
+register that drives ``net_out``, and its credit is taken in the same cycle.
 
 The R packetizer takes the R beats in the subordinate's order: it has one open packet and one
 held beat, so a high-class read never waits behind a low-class read except behind the beat order
