@@ -310,7 +310,10 @@ What was run on the common cells (all at the date of this page):
   its cell (wrong read pointer, skid register bypassed, full compare with one MSB inverted, binary
   instead of gray pointer, level instead of edge detection, pointer not rotated, stale ``avail``).
   That run is not a committed test: the unit tests of the cells are written separately from this
-  page.
+  page. The ``bsn_arb_2class`` checker is bound in every build that reads
+  ``dv/assert/bsn_common_chk.f``; it raised no assertion in ``make test`` of the lists
+  ``tgt_ni_smoke``, ``ini_ni_smoke``, ``rob_smoke``, ``router`` and ``router_smoke`` (seed 1). The
+  common-cell unit testbench has no test of ``bsn_arb_2class`` yet.
 * Formal (``make formal``, which runs ``dv/scripts/run_formal.sh`` over ``dv/formal/*/*.sby``;
   SymbiYosys with ``read_slang``; each wrapper assumes reset in the first cycle and legal use
   of the cell). All are full proofs (prove mode), none bounded; the run takes about 20 s:
