@@ -4,6 +4,7 @@
 +incdir+dv/tb/qos
 dv/tb/qos/bsn_qos_tb_if.sv
 dv/tb/qos/bsn_qos_tb_pkg.sv
+dv/tb/common/bsn_tb_clk_pair.sv
 dv/tb/qos/bsn_qos_tb.sv
 --timescale 1ps/1ps
 --top-module bsn_qos_tb

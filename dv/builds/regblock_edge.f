@@ -6,6 +6,7 @@
 +incdir+dv/tb/regblock
 dv/tb/regblock/bsn_regblock_tb_if.sv
 dv/tb/regblock/bsn_regblock_tb_pkg.sv
+dv/tb/common/bsn_tb_clk_pair.sv
 dv/tb/regblock/bsn_regblock_tb.sv
 --timescale 1ps/1ps
 --top-module bsn_regblock_tb

@@ -133,25 +133,18 @@ module bsn_qos_tb #(
   assign dn_dut.rlast   = dn_tb.rlast;
   assign dn_dut.rvalid  = dn_tb.rvalid;
 
-  // Clocks, started by the test once it has chosen the periods.
-  initial begin : p_agent_clk
-    tb_if.agent_clk = 1'b0;
-    wait (tb_if.clk_run);
-    forever begin
-      #(tb_if.agent_half_ps);
-      tb_if.agent_clk = ~tb_if.agent_clk;
-    end
-  end
-
-  initial begin : p_apb_clk
-    tb_if.apb_clk = 1'b0;
-    wait (tb_if.clk_run);
-    #(tb_if.apb_offset_ps);
-    forever begin
-      #(tb_if.apb_half_ps);
-      tb_if.apb_clk = ~tb_if.apb_clk;
-    end
-  end
+  // Clocks, started by the test once it has chosen the periods, and the watchdog on agent_clk.
+  bsn_tb_clk_pair #(
+      .WATCHDOG_CYCLES(WatchdogCycles),
+      .CLK_A_NAME     ("agent_clk")
+  ) u_clk (
+      .run        (tb_if.clk_run),
+      .a_half_ps  (tb_if.agent_half_ps),
+      .b_half_ps  (tb_if.apb_half_ps),
+      .b_offset_ps(tb_if.apb_offset_ps),
+      .clk_a      (tb_if.agent_clk),
+      .clk_b      (tb_if.apb_clk)
+  );
 
   initial begin : p_test
     bsn_qos_tb_env  env;
@@ -231,22 +224,6 @@ module bsn_qos_tb #(
     endcase
     test.run();
     $finish;
-  end
-
-  // Watchdog: a hung test fails.
-  initial begin : p_watchdog
-    longint unsigned cycles;
-    cycles = 0;
-    wait (tb_if.clk_run);
-    forever begin
-      @(posedge tb_if.agent_clk);
-      cycles++;
-      if (cycles == WatchdogCycles) begin
-        $display("ERROR watchdog: test not finished after %0d agent_clk cycles", cycles);
-        $display("TEST FAILED");
-        $finish;
-      end
-    end
   end
 
 endmodule

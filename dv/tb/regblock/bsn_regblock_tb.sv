@@ -57,25 +57,18 @@ module bsn_regblock_tb #(
       .irq         (tb_if.irq)
   );
 
-  // Clocks, started by the test once it has chosen the periods.
-  initial begin : p_apb_clk
-    tb_if.apb_clk = 1'b0;
-    wait (tb_if.clk_run);
-    forever begin
-      #(tb_if.apb_half_ps);
-      tb_if.apb_clk = ~tb_if.apb_clk;
-    end
-  end
-
-  initial begin : p_noc_clk
-    tb_if.noc_clk = 1'b0;
-    wait (tb_if.clk_run);
-    #(tb_if.noc_offset_ps);
-    forever begin
-      #(tb_if.noc_half_ps);
-      tb_if.noc_clk = ~tb_if.noc_clk;
-    end
-  end
+  // Clocks, started by the test once it has chosen the periods, and the watchdog on apb_clk.
+  bsn_tb_clk_pair #(
+      .WATCHDOG_CYCLES(WatchdogCycles),
+      .CLK_A_NAME     ("apb_clk")
+  ) u_clk (
+      .run        (tb_if.clk_run),
+      .a_half_ps  (tb_if.apb_half_ps),
+      .b_half_ps  (tb_if.noc_half_ps),
+      .b_offset_ps(tb_if.noc_offset_ps),
+      .clk_a      (tb_if.apb_clk),
+      .clk_b      (tb_if.noc_clk)
+  );
 
   initial begin : p_test
     bsn_regblock_tb_cfg  cfg;
@@ -165,22 +158,6 @@ module bsn_regblock_tb #(
     endcase
     test.run();
     $finish;
-  end
-
-  // Watchdog: a hung test fails.
-  initial begin : p_watchdog
-    longint unsigned cycles;
-    cycles = 0;
-    wait (tb_if.clk_run);
-    forever begin
-      @(posedge tb_if.apb_clk);
-      cycles++;
-      if (cycles == WatchdogCycles) begin
-        $display("ERROR watchdog: test not finished after %0d apb_clk cycles", cycles);
-        $display("TEST FAILED");
-        $finish;
-      end
-    end
   end
 
 endmodule
