@@ -16,5 +16,9 @@ package bsn_top_env_pkg;
   `include "bsn_top_watchdog.sv"
   `include "bsn_qos_prog.sv"
   `include "bsn_top_split_mon.sv"
+  `include "bsn_lat_rec.sv"
+  typedef class bsn_lat_trace;
+  `include "bsn_lat_tap.sv"
+  `include "bsn_lat_trace.sv"
   `include "bsn_top_env.sv"
 endpackage

@@ -2,14 +2,17 @@
 // reads and writes of 2 to 16 full-width beats (all on that target's interleaved pages); the
 // last initiator (128-bit, QoS 15) is regulated over APB to 25 percent of the target port's
 // bandwidth (16 bytes per noc_clk cycle): rate in bytes per agent_clk cycle (8.8) from the
-// measured clock periods, depth two reads; TGT_LO_CAP 2. Phase 0, fabric idle: zero-load read
+// measured clock periods, depth two reads. TGT_LO_CAP 4 (+hs_locap=, +hs_wpct=, +hs_out= set the
+// cap, the batch write percentage and outstanding count). Phase 0, fabric idle: zero-load read
 // latency (AR handshake to first R beat). Phase 1, offer at the share: R bandwidth at least 90
 // percent of the share, mean read latency at most twice zero-load, every flit of the batch
 // initiators (requests and responses) waits in switch allocation less than the router
 // document's age bound (SA_AGE_BOUND + NUM_VCS * ports of its router; router probes). Phase 2,
 // offer twice the share: R bandwidth within the share plus the depth over the window and at
 // least 90 percent of it; the batch initiators take the rest of the saturated R channel. The
-// model checks every admission against the programmed bucket, and that every transaction of
+// target R channel must be busy on at least 0.80 of the cycles; the cycles in which R waits for
+// the target NI are printed. Every phase prints the HP reads' latency per unit (bsn_lat_trace).
+// The model checks every admission against the programmed bucket, and that every transaction of
 // every batch initiator completes. With regulate = 0 (hotspot_unreg) the regulator stays off,
 // the initiator offers twice its share in phase 1 and must take more than it (no phase 2).
 class bsn_test_hotspot extends bsn_top_test;
@@ -20,7 +23,9 @@ class bsn_test_hotspot extends bsn_top_test;
   localparam real BW_MIN = 0.90;  // of the share
   localparam real LAT_MAX = 2.0;  // times zero-load
   localparam int unsigned ZL_READS = 16;
-  localparam int unsigned LO_CAP = 2;  // TGT_LO_CAP: low-class requests at the subordinate
+  int unsigned lo_cap;  // TGT_LO_CAP: low-class requests at the subordinate
+  int unsigned wr_pct;  // batch writes, percent
+  int unsigned bat_out;  // outstanding transactions per batch initiator
   bit regulate = 1'b1;
   int unsigned hp;
   int unsigned warm_cyc;
@@ -34,19 +39,27 @@ class bsn_test_hotspot extends bsn_top_test;
   real ld_lat;
   real bw[3];  // HP R bandwidth per phase, bytes per ns
   real tgt_busy[3];  // target R beats per noc_clk cycle
+  real tgt_stall[3];  // cycles with an R beat at the target that the target NI does not take
   real batch_bw[3];
   bsn_top_traffic_seq batch[$];
   bsn_axi_txn hp_sent[3][$];
   int unsigned hp_phase;  // the phase whose offer runs; 0: none
   longint hp_beats;
   longint tgt_beats;
+  longint tgt_stall_cyc;
   longint batch_beats;
   bit counting;
+  bsn_lat_trace trace;
+  longint ph_from[3];  // AR window of each phase for the latency breakdown
+  longint ph_to[3];
 
   function new(bsn_top_env env, string name = "hotspot");
     super.new(name, env, 400);
     if (!$value$plusargs("hs_warm=%d", warm_cyc)) warm_cyc = 1500;
     if (!$value$plusargs("hs_win=%d", win_cyc)) win_cyc = 3000;
+    if (!$value$plusargs("hs_locap=%d", lo_cap)) lo_cap = 4;
+    if (!$value$plusargs("hs_wpct=%d", wr_pct)) wr_pct = 50;
+    if (!$value$plusargs("hs_out=%d", bat_out)) bat_out = 16;
   endfunction
 
   virtual function void configure();
@@ -66,6 +79,7 @@ class bsn_test_hotspot extends bsn_top_test;
     forever begin
       @(posedge env.noc_cif.clk);
       if (counting && env.tgt[TGT].mon.vif.rvalid && env.tgt[TGT].mon.vif.rready) tgt_beats++;
+      if (counting && env.tgt[TGT].mon.vif.rvalid && !env.tgt[TGT].mon.vif.rready) tgt_stall_cyc++;
     end
   endtask
 
@@ -115,6 +129,24 @@ class bsn_test_hotspot extends bsn_top_test;
     end
   endtask
 
+  // Latency breakdown of the HP reads, from the AXI monitors of the HP and target ports and the
+  // flit monitors of their two NIs.
+  function void start_trace();
+    int unsigned hp_node = cfg.ini_nodes[hp];
+    int unsigned tgt_node = cfg.tgt_nodes[TGT];
+    trace = new("lat_trace", hp, TGT, hp_node, cfg.mesh_x);
+    env.ini[hp].mon.add_listener(trace);
+    env.tgt[TGT].mon.add_listener(trace);
+    foreach (env.flit_mons[k]) begin
+      virtual bsn_tb_flit_if v = env.flit_mons[k].vif;
+      bsn_lat_tap            tap;
+      if (v.is_tgt ? (v.node != int'(tgt_node)) : (v.node != int'(hp_node))) continue;
+      tap = new(trace, v.is_tgt, v.is_out);
+      env.flit_mons[k].lmon.listeners.push_back(tap);
+    end
+    trace.enabled = 1'b1;
+  endfunction
+
   // Zero-load: one read at a time, fabric idle.
   task zero_load();
     bsn_top_traffic_seq s = env.traffic(hp, 0);
@@ -148,19 +180,21 @@ class bsn_test_hotspot extends bsn_top_test;
   // One measured window of win_cyc noc_clk cycles after warm_cyc of warm-up.
   task window(int unsigned ph, output longint t0, output longint t1);
     noc_cycles(warm_cyc);
-    hp_beats    = 0;
-    tgt_beats   = 0;
-    batch_beats = 0;
-    counting    = 1'b1;
-    t0          = $time;
+    hp_beats      = 0;
+    tgt_beats     = 0;
+    tgt_stall_cyc = 0;
+    batch_beats   = 0;
+    counting      = 1'b1;
+    t0            = $time;
     env.model.qos.open_window();
     noc_cycles(win_cyc);
     counting = 1'b0;
     t1       = $time;
     env.model.qos.close_window();
-    bw[ph]       = real'(hp_beats * 16) / (real'(t1 - t0) / 1000.0);
-    tgt_busy[ph] = real'(tgt_beats) / real'(win_cyc);
-    batch_bw[ph] = real'(batch_beats) / (real'(t1 - t0) / 1000.0);
+    bw[ph]        = real'(hp_beats * 16) / (real'(t1 - t0) / 1000.0);
+    tgt_busy[ph]  = real'(tgt_beats) / real'(win_cyc);
+    tgt_stall[ph] = real'(tgt_stall_cyc) / real'(win_cyc);
+    batch_bw[ph]  = real'(batch_beats) / (real'(t1 - t0) / 1000.0);
     bsn_tb_log::info(name, $sformatf(
                      "phase %0d: HP %0.3f B/ns (share %0.3f), batch %0.3f B/ns, target R %0.3f %s",
                      ph,
@@ -196,7 +230,7 @@ class bsn_test_hotspot extends bsn_top_test;
                          "%0d/256 B per agent cycle, depth %0d B", rate_fx, depth
                      )
                      ));
-    env.apb.write(bsn_regs_pkg::REG_TGT_LO_CAP, LO_CAP, e);
+    env.apb.write(bsn_regs_pkg::REG_TGT_LO_CAP, lo_cap, e);
     if (e) bsn_tb_log::error(name, "PSLVERR on TGT_LO_CAP");
     if (regulate) begin
       env.qos.program_set(hp, bsn_qos_prog::make_set(1, rate_fx, depth, 0, 0, 0, 0, 0));
@@ -205,7 +239,10 @@ class bsn_test_hotspot extends bsn_top_test;
     for (int unsigned i = 0; i < cfg.num_ini; i++)
       if (i != hp) rec.track_node[int'(cfg.ini_nodes[i])] = 1'b1;
     rec.enabled = 1'b1;
+    start_trace();
+    ph_from[0] = $time;
     zero_load();
+    ph_to[0] = $time;
     bsn_tb_log::info(name, $sformatf("phase 0: zero-load read latency %0.2f ns", zl_lat));
     fork
       count_hp();
@@ -225,8 +262,8 @@ class bsn_test_hotspot extends bsn_top_test;
       if (i == hp) continue;
       s                     = env.traffic(i, txns);
       s.tgts                = '{int'(TGT)};
-      s.write_pct           = 50;
-      s.max_out             = 16;
+      s.write_pct           = wr_pct;
+      s.max_out             = bat_out;
       s.gap_max             = 0;
       s.proto.qos_lo        = 4'd0;
       s.proto.qos_hi        = 4'd0;
@@ -257,13 +294,17 @@ class bsn_test_hotspot extends bsn_top_test;
       hp_offer(1, real'(RD_BYTES) / offer * 1000.0);
     join_none
     window(1, t0, t1);
-    ld_lat = mean_lat(1, t0, t1);
+    ph_from[1] = t0;
+    ph_to[1]   = t1;
+    ld_lat     = mean_lat(1, t0, t1);
     if (regulate) begin
       hp_phase = 2;
       fork
         hp_offer(2, real'(RD_BYTES) / (2.0 * share_bpns) * 1000.0);
       join_none
       window(2, t0, t1);
+      ph_from[2] = t0;
+      ph_to[2]   = t1;
     end
     hp_phase    = 0;
     rec.enabled = 1'b0;
@@ -277,6 +318,9 @@ class bsn_test_hotspot extends bsn_top_test;
     longint                              wmax;
     int unsigned                         bound;
     $display("MEASURE make test, top test %s: hp_zero_load_read_latency=%0.2f ns", name, zl_lat);
+    for (int ph = 0; ph <= (regulate ? 2 : 1); ph++)
+    if (trace.report(name, $sformatf("phase %0d HP", ph), ph_from[ph], ph_to[ph], noc_ps) == 0)
+      bsn_tb_log::error(name, $sformatf("latency breakdown: no complete HP read in phase %0d", ph));
     $display("MEASURE make test, top test %s: hp_loaded_read_latency=%0.2f ns (limit %0.2f)", name,
              ld_lat, LAT_MAX * zl_lat);
     $display("MEASURE make test, top test %s: hp_bw_phase1=%0.3f B/ns = %0.1f%% of share %0.3f",
@@ -284,6 +328,8 @@ class bsn_test_hotspot extends bsn_top_test;
     $display(
         "MEASURE make test, top test %s: target_r_busy_phase1=%0.3f, batch_bw_phase1=%0.3f B/ns",
         name, tgt_busy[1], batch_bw[1]);
+    $display("MEASURE make test, top test %s: target_r_stalled_phase1=%0.3f %s", name,
+             tgt_stall[1], "(R valid, not taken by the target NI)");
     if (!regulate) begin
       if (bw[1] <= 1.1 * share_bpns)
         bsn_tb_log::error(
@@ -297,6 +343,8 @@ class bsn_test_hotspot extends bsn_top_test;
     $display(
         "MEASURE make test, top test %s: target_r_busy_phase2=%0.3f, batch_bw_phase2=%0.3f B/ns",
         name, tgt_busy[2], batch_bw[2]);
+    $display("MEASURE make test, top test %s: target_r_stalled_phase2=%0.3f %s", name,
+             tgt_stall[2], "(R valid, not taken by the target NI)");
     if (bw[1] < BW_MIN * share_bpns)
       bsn_tb_log::error(name, $sformatf(
                         "phase 1: %0.3f B/ns, below %0.0f%% of the share %0.3f B/ns",
