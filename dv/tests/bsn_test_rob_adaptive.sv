@@ -2,14 +2,21 @@
 // One initiator (server-mesh: initiator 2 at (0,1), target 3 at (2,3); edge-pair: initiator 0
 // at (0,0), the target at (1,1)) issues same-ID 32-beat INCR reads and writes, each split by
 // its NI into two 16-beat packets, keeping ROB_ENTRIES - 2 reorder-buffer slots in use (two per
-// transaction). The responses have two minimal paths; the XY path is congested by a second
-// initiator whose long reads from the same target return along it (server-mesh: initiator 10
-// at (0,3); edge-pair: initiator 2 at (0,1)), and the subordinate answers in random order. The
-// router probes record every response's path and the NI monitors the arrival order of the
-// parts. Checked: the scoreboard and model check order per ID and every data byte; the run
-// must include, for reads and for writes, at least one split transaction whose two parts took
-// different paths and arrived reversed (counts reported), and the initiator must have had at
-// least ROB_ENTRIES - 4 slots' worth of transactions accepted at once.
+// transaction). The responses have two minimal paths; a second initiator's long reads from the
+// same target return along the XY path (server-mesh: initiator 10 at (0,3); edge-pair:
+// initiator 2 at (0,1)). At server-mesh a third initiator (6, at (0,2)) reads from target 2 at
+// (1,3), whose responses share the output W of router (1,3) with the XY path: the contention
+// there delays the responses on the XY path and raises the congestion value of port W at (2,3),
+// so adaptive responses take the other minimal port. The subordinate answers in random order
+// with a latency of up to LAT_MAX cycles, long enough that the two parts of one transaction are
+// often ready together and sent back to back. Knobs: +rob_lat=N (latency), +rob_mix=1 (reads
+// and writes alternate instead of a read phase and a write phase), +rob_cross=I and
+// +rob_cross_tgt=T (the crossing initiator and its target; -1: none). The router probes record
+// every response's path and the NI monitors the arrival order of the parts. Checked: the
+// scoreboard and model check order per ID and every data byte; the run must include, for reads
+// and for writes, at least one split transaction whose two parts took different paths and
+// arrived reversed (counts reported), and the initiator must have had at least
+// ROB_ENTRIES - 4 slots' worth of transactions accepted at once.
 class bsn_test_rob_adaptive extends bsn_top_test;
   int unsigned      ini;
   int unsigned      tgt;
@@ -25,6 +32,11 @@ class bsn_test_rob_adaptive extends bsn_top_test;
   int unsigned      n_no_path;
   bit               fg_done;
   string            kind         [2]  = '{"reads", "writes"};
+  localparam int unsigned LAT_MAX = 100;
+  int unsigned mix       = 0;
+  int unsigned lat       = LAT_MAX;
+  int          cross_ini = -1;
+  int unsigned cross_tgt = 0;
 
   function new(bsn_top_env env);
     super.new("rob_adaptive", env, 4);
@@ -32,24 +44,30 @@ class bsn_test_rob_adaptive extends bsn_top_test;
 
   virtual function void configure();
     if (cfg.num_ini > 3) begin
-      ini    = 2;
-      tgt    = 3;
-      bg_ini = 10;
+      ini       = 2;
+      tgt       = 3;
+      bg_ini    = 10;
+      cross_ini = 6;
+      cross_tgt = 2;
     end else begin
       ini    = 0;
       tgt    = 0;
       bg_ini = 2;
     end
+    void'($value$plusargs("rob_mix=%d", mix));
+    void'($value$plusargs("rob_lat=%d", lat));
+    void'($value$plusargs("rob_cross=%d", cross_ini));
+    void'($value$plusargs("rob_cross_tgt=%d", cross_tgt));
     env.set_all_timing_zero_wait();
     env.tgt[tgt].knobs.lat_min = 0;
-    env.tgt[tgt].knobs.lat_max = 30;
+    env.tgt[tgt].knobs.lat_max = lat;
     env.tgt[tgt].knobs.order   = SUB_ORDER_RANDOM;
   endfunction
 
-  // Background: long reads from the same target to the node on the XY path.
-  task background();
-    bsn_top_traffic_seq s = env.traffic(bg_ini, 0);
-    s.tgts             = '{int'(tgt)};
+  // Background: long reads of initiator bi from target bt.
+  task background(int unsigned bi, int unsigned bt);
+    bsn_top_traffic_seq s = env.traffic(bi, 0);
+    s.tgts             = '{int'(bt)};
     s.max_out          = 16;
     s.gap_max          = 0;
     s.write_pct        = 0;
@@ -93,8 +111,10 @@ class bsn_test_rob_adaptive extends bsn_top_test;
     for (int unsigned r = 0; r < txns; r++) begin
       for (int unsigned d = 0; d < 2; d++) begin
         for (int unsigned k = 0; k < 2 * n; k++) begin
-          bsn_axi_txn t = split_txn(d ? AXI_WR : AXI_RD, r * 4 * n + k);
-          bit         ok;
+          bsn_axi_txn t = split_txn(
+              ((mix ? k % 2 : d) != 0) ? AXI_WR : AXI_RD, r * 4 * n + (mix ? 2 * n * d : 0) + k
+          );
+          bit ok;
           s.wait_room();
           s.place(t, ok);
           if (ok) begin
@@ -121,8 +141,13 @@ class bsn_test_rob_adaptive extends bsn_top_test;
     rec.enabled = 1'b1;
     fg_done     = 1'b0;
     fork
-      background();
+      background(bg_ini, tgt);
     join_none
+    if (cross_ini >= 0) begin
+      fork
+        background(cross_ini, cross_tgt);
+      join_none
+    end
     foreground();
   endtask
 
