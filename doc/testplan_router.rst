@@ -211,17 +211,22 @@ Features, tests and cover points
    * - Minimal adaptive paths in the mesh; responses delivered once and intact whatever the path;
        no packet back on VC 3 after VC 2; cong_value of every router against the model
      - ``adaptive_hotspot`` (both mesh builds): hotspot node (1,0) with a stalling receiver;
-       the pair (0,0) to (1,1) must use both of its minimal paths
-     - source-destination pairs with more than one path, heads on non-XY ports (printed)
+       node (0,0) loads its port E with escape-VC traffic to the hotspot; once the congestion
+       model of router (0,0) shows E above N (required), the pair (0,0) to (1,1) sends one
+       adaptive packet at a time from an empty input VC and must use both of its minimal
+       paths, at least one packet through (0,1)
+     - source-destination pairs with more than one path, heads on non-XY ports (printed);
+       packets of the watched pair per path (``MEASURE``)
    * - Deadlock freedom of the response network with its escape VC (the race of every adaptive
        VC of a cycle of channel dependencies full at once)
      - ``deadlock_cycle`` (directed, both mesh builds: the four VC 3 buffers of one cycle
        around a 2 x 2 square full at the same time by probe, no VC 3 flit on them while full,
        drain after the release within 20000 cycles with the deadlock watchdog on);
-       ``deadlock_random`` (seeds 1 to 3, both mesh builds: random stalls of up to half the
-       ejections, every square probed)
+       ``deadlock_random`` (seeds 1 to 3, both mesh builds: stalls of up to half the
+       ejections, every third stall round holding two opposite corners of a random 2 x 2
+       square, the others random; every square probed)
      - cycles with a full VC 3 cycle and flits moved meanwhile per VC (printed; at least one
-       full cycle required)
+       full cycle required); stall rounds, and square rounds, with a full cycle (``MEASURE``)
 
 Definitions used by the measurements
 ------------------------------------
@@ -319,6 +324,27 @@ Run on the router RTL with the congestion monitor and the route selector (Verila
   ``deadlock_cycle`` (final version), ``deadlock_random`` seed 3 and ``credit_loop``, for lack of
   time. The top-level builds, which bind the same per-hop and selection checkers into every router,
   were not run.
+
+Stimulus that creates the conditions of ``adaptive_hotspot`` and ``deadlock_random``, run
+directly (``build/<build>/sim +test=<t> +verilator+seed+1 +verilator+rand+reset+2`` and the list's
+arguments) on the RTL of this page:
+
+* ``adaptive_hotspot`` now loads port E of router (0,0) first: node (0,0) sends its hotspot
+  packets on the escape VC, so its adaptive input VC stays empty, and the watched pair (0,0) to
+  (1,1) starts once the selection checker's congestion model of router (0,0) shows port E above
+  port N (required), one packet at a time after the one before has left the source. Build
+  ``mesh_edge``: passed; E 8 and N 0 in cycle 115, when the watched traffic started; of the 60
+  watched packets 13 went through (1,0) (XY) and 47 through (0,1), 49 of them sent while E was
+  above N; 405 adaptive heads, 51 on a non-XY port, 51 on the escape VC; 280 packets delivered.
+* ``deadlock_random`` now holds, in every third stall round, two opposite corners of a random
+  2 x 2 square (plus random further nodes, at most half of all), so that the traffic of the
+  other two corners to them and theirs to each other fill the VC 3 links of a cycle around the
+  square along XY paths. Build ``mesh_edge``, seeds 1, 2, 3 (the list's lines): passed; a full
+  VC 3 cycle in 1,788, 2 and 1,850 sampled square-cycles, in 4 of 5, 1 of 18 and 4 of 11 stall
+  rounds (2 of 2, 1 of 6 and 2 of 4 square rounds); no VC 3 flit moved on a full cycle; 600
+  packets delivered each. Also run, not in the list: seeds 4 to 8, all passed (529, 616, 1,407,
+  1,412 and 4 square-cycles full). Before the change, seed 1 ran 16 random stall rounds without
+  a full cycle and failed.
 
 Bench sensitivity, run by hand (not part of the project): the congestion monitor bench, on a
 behavioural stand-in monitor, caught a window of seven instead of eight and a saturation at 254
