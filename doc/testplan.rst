@@ -198,9 +198,10 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
      - Reorder buffer under out-of-order returns with adaptive response routing: same-ID 32-beat
        reads and writes, each split into two 16-beat packets, ``ROB_ENTRIES - 2`` slots in use,
        from server-mesh initiator 2 to target 3 (edge-pair: initiator 0 to the target); a second
-       initiator's long reads from the same target congest the XY response path; random order at
-       the subordinate. The router probes give each response's path, the NI monitor its arrival
-       order
+       initiator's long reads from the same target load the XY response path; at server-mesh a
+       third initiator's reads from target 2 at (1,3) contend with that path at the output W of
+       router (1,3); random order and a latency of up to 100 cycles at the subordinate. The
+       router probes give each response's path, the NI monitor its arrival order
      - reads and writes whose two parts took different paths and arrived reversed (required, at
        least one each; counts reported); nearly full reorder buffer
    * - ``qos_reprogram``
@@ -353,6 +354,38 @@ unless the list gives one, every list line as the list states it:
   writes, 17 on two paths, none reversed; edge-pair none both. Known failure (stimulus).
 * ``top_server_sync zero_load_latency``: 41 cycles (at most 45), in the clean-clone run of
   ``make lint test elab`` that followed.
+
+Stimulus of rob_adaptive
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The subordinate now answers with a latency of up to 100 cycles (was 30), so that the two parts
+of a transaction are often ready together and leave the target back to back on the two response
+VCs; at server-mesh a third initiator (6, at (0,2)) reads from target 2 at (1,3), whose
+responses contend with the XY response path at the output W of router (1,3), to raise the
+congestion value of port W at (2,3) and delay the responses on the XY path. Knobs ``+rob_lat``,
+``+rob_mix`` and ``+rob_cross`` / ``+rob_cross_tgt`` change these. The edge-pair list line runs
+24 rounds (was 6). Run directly (``build/top_edge/sim +test=rob_adaptive +txns=24
++verilator+rand+reset+2``), on a build of the test's previous revision with ``+rob_lat=100``,
+which gives the same stimulus at edge-pair (no crossing initiator, reads then writes):
+
+* seed 1: 144 split reads, 14 on two paths, 36 reversed, 3 both; 144 split writes, 22 on two
+  paths, none reversed;
+* seed 2: reads 11 on two paths, 43 reversed, 1 both; writes 14 on two paths, none reversed;
+* seed 3: reads 8 on two paths, 32 reversed, 1 both; writes 17 on two paths, none reversed.
+
+The test still fails at edge-pair (listed): no split write arrives reversed. Also run on that
+build, seed 1 and ``+txns=6`` or ``+txns=24``: the subordinate answering newest first in
+batches of two, reads and writes alternating, writes in half of the background, initiator 1
+reading from the target as well; none gave a reversed split write (none of 576 in the four runs
+at ``+txns=24``).
+Reason: the target NI gives the writes of one source and stream one AWID, so the subordinate
+returns the two B responses of a split write in order; each is one flit, their two minimal paths
+at 2 x 2 are of equal length and meet only at the local output of router (0,0), and no other
+traffic there delays the first. A reversed split write at edge-pair needs the first B delayed
+in the network, which the edge-pair response network (one target, initiators that always sink)
+does not do. Not run: ``top_server rob_adaptive`` with the new stimulus (the 16-router build
+did not fit in the time and memory available), so its figures above are those of the old
+stimulus.
 
 Known weaknesses
 ----------------
