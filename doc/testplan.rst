@@ -364,28 +364,26 @@ VCs; at server-mesh a third initiator (6, at (0,2)) reads from target 2 at (1,3)
 responses contend with the XY response path at the output W of router (1,3), to raise the
 congestion value of port W at (2,3) and delay the responses on the XY path. Knobs ``+rob_lat``,
 ``+rob_mix`` and ``+rob_cross`` / ``+rob_cross_tgt`` change these. The edge-pair list line runs
-24 rounds (was 6). Run directly (``build/top_edge/sim +test=rob_adaptive +txns=24
-+verilator+rand+reset+2``), on a build of the test's previous revision with ``+rob_lat=100``,
-which gives the same stimulus at edge-pair (no crossing initiator, reads then writes):
+24 rounds (was 6).
 
-* seed 1: 144 split reads, 14 on two paths, 36 reversed, 3 both; 144 split writes, 22 on two
-  paths, none reversed;
-* seed 2: reads 11 on two paths, 43 reversed, 1 both; writes 14 on two paths, none reversed;
-* seed 3: reads 8 on two paths, 32 reversed, 1 both; writes 17 on two paths, none reversed.
+Run on this branch: ``top_edge rob_adaptive`` as its list line states (``build/top_edge/sim
++test=rob_adaptive +verilator+seed+1 +verilator+rand+reset+2 +txns=24``): passed. 144 split
+reads, 11 on two paths, 39 reversed, 3 both on two paths and reversed (the first: part 1 via
+(1,0) before part 0 via (0,1)); 144 split writes, 19 on two paths, 1 reversed, 1 both (part 1
+via (0,1) before part 0 via (1,0)); at most 3 transactions (6 of 8 slots) accepted at once.
+The write condition is rare at edge-pair: the target NI gives the writes of one source and
+stream one AWID, so the subordinate returns the two B responses of a split write in order, and
+a reversal needs the network to delay the first B flit. On a build of the test's previous
+revision with the same edge-pair stimulus (``+rob_lat=100``, a different random sequence),
+seeds 1 to 3 gave 3, 1 and 1 reads both on two paths and reversed, but no reversed split write
+(0 of 432; 14 to 22 of 144 writes on two paths); other stimulus variants tried there (the
+subordinate answering newest first in batches of two, reads and writes alternating, writes in
+half of the background, initiator 1 reading as well) gave none either. So the test passes on
+its list seed with a margin of one split write; other seeds may fail.
 
-The test still fails at edge-pair (listed): no split write arrives reversed. Also run on that
-build, seed 1 and ``+txns=6`` or ``+txns=24``: the subordinate answering newest first in
-batches of two, reads and writes alternating, writes in half of the background, initiator 1
-reading from the target as well; none gave a reversed split write (none of 576 in the four runs
-at ``+txns=24``).
-Reason: the target NI gives the writes of one source and stream one AWID, so the subordinate
-returns the two B responses of a split write in order; each is one flit, their two minimal paths
-at 2 x 2 are of equal length and meet only at the local output of router (0,0), and no other
-traffic there delays the first. A reversed split write at edge-pair needs the first B delayed
-in the network, which the edge-pair response network (one target, initiators that always sink)
-does not do. Not run: ``top_server rob_adaptive`` with the new stimulus (the 16-router build
-did not fit in the time and memory available), so its figures above are those of the old
-stimulus.
+Not run: ``top_server rob_adaptive`` with the new stimulus (the 16-router build did not fit in
+the time and memory available), so its figures above are those of the old stimulus and it
+stays a listed known failure.
 
 Known weaknesses
 ----------------
