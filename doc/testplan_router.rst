@@ -345,6 +345,21 @@ arguments) on the RTL of this page:
   packets delivered each. Also run, not in the list: seeds 4 to 8, all passed (529, 616, 1,407,
   1,412 and 4 square-cycles full). Before the change, seed 1 ran 16 random stall rounds without
   a full cycle and failed.
+* Build ``mesh_server``, every line of the mesh list run directly: ``adaptive_hotspot`` passed
+  (E 2 and N 0 in cycle 52, when the watched traffic started; 52 watched packets through (1,0),
+  8 through (0,1), 16 of 60 sent while E was above N). ``deadlock_random`` seeds 2 and 3 passed
+  (a full VC 3 cycle in 18,345 and 29,685 sampled square-cycles, in 26 of 58 and 33 of 63 stall
+  rounds). Seed 1 fails (listed): a full cycle in 27,066 square-cycles, 30 of 59 stall rounds,
+  no VC 3 flit moved on a full cycle, but the selection checker reports one adaptive head at
+  router (2,1) (input N, queued behind a tail, to (0,0), in at cycle 17,385, out at 17,460)
+  that left on port S while in every cycle of its window (17,445 to 17,457) VC 3 of both
+  productive ports was busy, where the specification selects the XY port W with escape
+  fallback. Not analysed yet whether the RTL or the checker is at fault; before the stimulus
+  change that seed passed. ``deadlock_cycle`` (drained 230 cycles after the release),
+  ``uniform_random``, ``hotspot_flits``, ``transpose``, ``reset_traffic``,
+  ``zero_load_latency`` (4.00 cycles per hop) and ``throughput`` (0.564 flits/node/cycle)
+  passed; ``credit_loop`` failed as listed (0.656 flits/cycle). On ``mesh_edge`` every line
+  passed but ``credit_loop`` (0.335 flits/cycle, listed).
 
 Bench sensitivity, run by hand (not part of the project): the congestion monitor bench, on a
 behavioural stand-in monitor, caught a window of seven instead of eight and a saturation at 254
