@@ -198,9 +198,10 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
      - Reorder buffer under out-of-order returns with adaptive response routing: same-ID 32-beat
        reads and writes, each split into two 16-beat packets, ``ROB_ENTRIES - 2`` slots in use,
        from server-mesh initiator 2 to target 3 (edge-pair: initiator 0 to the target); a second
-       initiator's long reads from the same target congest the XY response path; random order at
-       the subordinate. The router probes give each response's path, the NI monitor its arrival
-       order
+       initiator's long reads from the same target load the XY response path; at server-mesh a
+       third initiator's reads from target 2 at (1,3) contend with that path at the output W of
+       router (1,3); random order and a latency of up to 100 cycles at the subordinate. The
+       router probes give each response's path, the NI monitor its arrival order
      - reads and writes whose two parts took different paths and arrived reversed (required, at
        least one each; counts reported); nearly full reorder buffer
    * - ``qos_reprogram``
@@ -353,6 +354,36 @@ unless the list gives one, every list line as the list states it:
   writes, 17 on two paths, none reversed; edge-pair none both. Known failure (stimulus).
 * ``top_server_sync zero_load_latency``: 41 cycles (at most 45), in the clean-clone run of
   ``make lint test elab`` that followed.
+
+Stimulus of rob_adaptive
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The subordinate now answers with a latency of up to 100 cycles (was 30), so that the two parts
+of a transaction are often ready together and leave the target back to back on the two response
+VCs; at server-mesh a third initiator (6, at (0,2)) reads from target 2 at (1,3), whose
+responses contend with the XY response path at the output W of router (1,3), to raise the
+congestion value of port W at (2,3) and delay the responses on the XY path. Knobs ``+rob_lat``,
+``+rob_mix`` and ``+rob_cross`` / ``+rob_cross_tgt`` change these. The edge-pair list line runs
+24 rounds (was 6).
+
+Run on this branch: ``top_edge rob_adaptive`` as its list line states (``build/top_edge/sim
++test=rob_adaptive +verilator+seed+1 +verilator+rand+reset+2 +txns=24``): passed. 144 split
+reads, 11 on two paths, 39 reversed, 3 both on two paths and reversed (the first: part 1 via
+(1,0) before part 0 via (0,1)); 144 split writes, 19 on two paths, 1 reversed, 1 both (part 1
+via (0,1) before part 0 via (1,0)); at most 3 transactions (6 of 8 slots) accepted at once.
+The write condition is rare at edge-pair: the target NI gives the writes of one source and
+stream one AWID, so the subordinate returns the two B responses of a split write in order, and
+a reversal needs the network to delay the first B flit. On a build of the test's previous
+revision with the same edge-pair stimulus (``+rob_lat=100``, a different random sequence),
+seeds 1 to 3 gave 3, 1 and 1 reads both on two paths and reversed, but no reversed split write
+(0 of 432; 14 to 22 of 144 writes on two paths); other stimulus variants tried there (the
+subordinate answering newest first in batches of two, reads and writes alternating, writes in
+half of the background, initiator 1 reading as well) gave none either. So the test passes on
+its list seed with a margin of one split write; other seeds may fail.
+
+Not run: ``top_server rob_adaptive`` with the new stimulus (the 16-router build did not fit in
+the time and memory available), so its figures above are those of the old stimulus and it
+stays a listed known failure.
 
 Code coverage
 -------------
