@@ -18,7 +18,7 @@ SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) \
               -CFLAGS "-O1" --output-split 20000
 
-.PHONY: regs-check sw-check synth
+.PHONY: regs-check sw-check synth mutants
 .PHONY: all lint lint-verilator lint-slang format-check format test build elab formal clean
 
 all: lint test elab
@@ -79,6 +79,10 @@ elab-%:
 
 formal:
 	@bash dv/scripts/run_formal.sh
+
+# make mutants [IDS="M01 M02"]: the one-line faults of dv/mutants/mutants.tsv, each on a copy
+mutants:
+	@bash dv/scripts/run_mutants.sh $(IDS)
 
 # make synth: every distinct server-mesh unit synthesized for ASAP7 and timed at the slow corner
 synth:
