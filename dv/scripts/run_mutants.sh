@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # Mutation run: apply each one-line fault of dv/mutants/mutants.tsv to its own copy of the tracked
 # tree, build the row's simulation build there with the Makefile's flags and run the row's test.
-# Before the mutants, each build and test named in the table runs once on an unmutated copy and
-# must pass. Per mutant:
+# Each build and test named in the table also runs once on an unmutated copy and must pass.
+# Per mutant:
 #   KILLED    the test printed TEST FAILED, or an assertion, $error or $fatal stopped it;
 #   SURVIVED  the test printed exactly one TEST PASSED and nothing stopped it;
 #   INVALID   the table is stale (old text not exactly once on its line), the build failed, the
@@ -166,17 +166,22 @@ base_group() {
 }
 export -f wait_mem copy_tree build_in run_in base_one mutant_one base_group
 
-# Unmutated runs: one job per distinct build, its tests in turn.
+# One queue of jobs, at most two at a time: per build, first its unmutated run, then its mutants.
+# Builds go in the order of their first row in the table. The unmutated result is checked when
+# the results are reported, so a mutant may build while its unmutated run is still going.
 rm -rf "$work/base"
 mkdir -p "$work/base"
 while read -r id; do
   awk -F'\t' -v i="$id" '$1 == i {print $7 "\t" $8}' "$work/rows.tsv"
 done < "$work/ids.txt" | awk '!seen[$0]++' > "$work/base/pairs.tsv"
-awk -F'\t' '!seen[$1]++ {print $1}' "$work/base/pairs.tsv" \
-  | xargs -P "$par" -I{} bash -c 'base_group "$1"' _ {}
-
-# Mutants, at most two at a time.
-xargs -P "$par" -I{} bash -c 'mutant_one "$1"' _ {} < "$work/ids.txt"
+while read -r b; do
+  echo "base_group $b"
+  while read -r id; do
+    awk -F'\t' -v i="$id" -v b="$b" '$1 == i && $7 == b {print "mutant_one " i}' \
+      "$work/rows.tsv"
+  done < "$work/ids.txt"
+done < <(awk -F'\t' '!seen[$1]++ {print $1}' "$work/base/pairs.tsv") > "$work/jobs.txt"
+xargs -P "$par" -L 1 bash -c '"$1" "$2"' _ < "$work/jobs.txt"
 
 # Report
 killed=0; survived=0; equiv=0; waived=0; invalid=0; failures=0
