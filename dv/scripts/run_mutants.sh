@@ -15,6 +15,9 @@
 # Environment: MUT_PAR (mutants at a time, at most 2), MUT_JOBS (compile jobs per build, 2),
 # TEST_TIMEOUT (seconds per test, 900), BUILD_TIMEOUT (seconds per build, 3600).
 set -u
+# The whole run is one function, read in full before it starts, so an edit of this file
+# during a run does not change the run.
+main() {
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 2
 export TMPDIR=/tmp
@@ -51,6 +54,8 @@ for id in "${ids[@]}"; do
     || { echo "run_mutants: no row $id"; exit 2; }
 done
 printf '%s\n' "${ids[@]}" > "$work/ids.txt"
+# No result of an earlier run may stand for this one.
+for id in "${ids[@]}"; do rm -rf "${work:?}/$id"; done
 echo "$rows" > "$work/rows.tsv"
 
 # Substitution of one line: the old text must occur there exactly once.
@@ -240,3 +245,6 @@ if [ "$failures" -gt 0 ]; then
   exit 1
 fi
 echo "MUTANTS PASSED"
+}
+main "$@"
+exit $?
