@@ -27,10 +27,13 @@ par=${MUT_PAR:-2}
 export jobs=${MUT_JOBS:-2}
 export test_timeout=${TEST_TIMEOUT:-900}
 export build_timeout=${BUILD_TIMEOUT:-3600}
-# A build starts only with this much memory available (MB): 4 GB for the others on the machine
-# plus the peak of one build. 16-router builds need about 7 GB.
-export mem_small=6500
-export mem_large=11000
+# A build starts only when 4 GB stay free for the others on the machine beside its peak
+# (MB): the common-cell bench peaked at 0.3 GB, a router unit bench at 1.5 GB for Verilator
+# alone; other builds are taken at 2.5 GB, the 16-router builds at 7 GB.
+export mem_reserve=4000
+export mem_common=500
+export mem_small=2500
+export mem_large=7000
 export large_re='^(top_server|top_server_sync|mesh_server)$'
 export work=$root/build/mutants
 mkdir -p "$work"
@@ -91,7 +94,8 @@ copy_tree() {
 build_in() {
   local need=$mem_small
   [[ $2 =~ $large_re ]] && need=$mem_large
-  wait_mem "$need"
+  [ "$2" = common ] && need=$mem_common
+  wait_mem $((mem_reserve + need))
   timeout "$build_timeout" make -s -C "$1" build B="$2" JOBS="$jobs" > "$3" 2>&1
 }
 
