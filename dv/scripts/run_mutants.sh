@@ -225,7 +225,7 @@ while read -r id; do
           if [ ! -f "$proof" ]; then
             failures=$((failures + 1)); note="equivalence proof $proof missing"
           elif (cd "$root" && rm -rf "$work/eqy_$id" &&
-            timeout 3600 eqy -f "$proof" -d "$work/eqy_$id" > "$work/$id/eqy.log" 2>&1); then
+            timeout 3600 eqy -j 2 -f "$proof" -d "$work/eqy_$id" > "$work/$id/eqy.log" 2>&1); then
             equiv=$((equiv + 1)); note="proved equivalent ($proof)"
           else
             failures=$((failures + 1)); note="equivalence proof failed ($work/$id/eqy.log)"
