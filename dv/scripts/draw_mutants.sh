@@ -8,10 +8,13 @@
 # (reorder buffer), adapter, qos, regs, common.
 # Output: one line per candidate, "<unit> <rank> <file>:<line> <text>", each unit's candidates in
 # the order drawn by shuf from a fixed random source, so the same tree gives the same draw.
-# Usage: draw_mutants.sh [N]   (N: candidates printed per unit, default 12)
+# The first lines (starting with #) give each unit's candidate count and its share of TOTAL
+# mutants, in proportion to the candidates (largest remainder).
+# Usage: draw_mutants.sh [N [TOTAL]]   (N: candidates printed per unit, default 12; TOTAL: 30)
 set -eu
 cd "$(dirname "$0")/../.."
 n=${1:-12}
+total=${2:-30}
 unit_of() {
   case $1 in
     rtl/router/*) echo router ;;
@@ -63,8 +66,23 @@ candidates() {
       }
     }' "$1"
 }
-for u in router ni rob adapter qos regs common; do
+units="router ni rob adapter qos regs common"
+all=$(mktemp)
+trap 'rm -f "$all"' EXIT
+for u in $units; do
   for f in $(git ls-files 'rtl/*.sv'); do
-    [ "$(unit_of "$f")" = "$u" ] && candidates "$f"
-  done | shuf --random-source=<(yes 17) | head -n "$n" | awk -v u="$u" '{print u, NR, $0}'
+    [ "$(unit_of "$f")" = "$u" ] && candidates "$f" | sed "s/^/$u /"
+  done
+done > "$all"
+# Mutants per unit: TOTAL split in proportion to the candidate lines, by largest remainder.
+echo "# unit candidates mutants (of $total)"
+for u in $units; do echo "$u $(awk -v u="$u" '$1 == u' "$all" | wc -l)"; done \
+  | awk -v t="$total" '{u[NR] = $1; c[NR] = $2; s += $2}
+    END {for (i = 1; i <= NR; i++) {q[i] = int(t * c[i] / s); r[i] = t * c[i] / s - q[i]; n += q[i]}
+         for (; n < t; n++) {b = 0; for (i = 1; i <= NR; i++) if (!b || r[i] > r[b]) b = i
+                              q[b]++; r[b] = -1}
+         for (i = 1; i <= NR; i++) print "# " u[i], c[i], q[i]}'
+for u in $units; do
+  awk -v u="$u" '$1 == u {sub(/^[^ ]+ /, ""); print}' "$all" \
+    | shuf --random-source=<(yes 17) | head -n "$n" | awk -v u="$u" '{print u, NR, $0}'
 done
