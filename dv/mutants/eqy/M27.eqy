@@ -3,24 +3,20 @@
 # Gold: the product sources. Gate: the mutated copy that dv/scripts/run_mutants.sh leaves in
 # build/mutants/M27/tree. Run from the repository root:
 #   eqy -j 2 -f dv/mutants/eqy/M27.eqy -d build/mutants/eqy_M27
-# The register block's submodules are the same text on both sides and are compared as black
-# boxes; the register block is cut at its matched registers into combinational partitions,
-# each proved by SAT.
+# read_slang elaborates the wrapper into one flat module; eqy cuts it at the matched registers
+# into combinational partitions (about 4,800) and proves each with SAT.
 
 [gold]
 read_slang -f dv/mutants/eqy/M27_gold.f --top bsn_regblock_eqy_top
 hierarchy -top bsn_regblock_eqy_top
-blackbox bsn_qos_regs* bsn_err_log* bsn_cong_readout* bsn_sync_2ff* bsn_hs_sync* bsn_rst_sync*
 prep -top bsn_regblock_eqy_top
 memory_map
 
 [gate]
 read_slang -f dv/mutants/eqy/M27_gate.f --top bsn_regblock_eqy_top
 hierarchy -top bsn_regblock_eqy_top
-blackbox bsn_qos_regs* bsn_err_log* bsn_cong_readout* bsn_sync_2ff* bsn_hs_sync* bsn_rst_sync*
 prep -top bsn_regblock_eqy_top
 memory_map
-
 
 [strategy sat]
 use sat
