@@ -12,7 +12,9 @@
 # marked killed survived, a survivor is neither proved equivalent nor waived, or more than two
 # rows are waived.
 # Usage: run_mutants.sh [ID...]   (default: every row)
-# Environment: MUT_PAR (mutants at a time, at most 2), MUT_JOBS (compile jobs per build, 2),
+# Environment: MUT_REPORT=1 (no runs: report the results the last runs left in build/mutants;
+# a row without a result is NOT RUN and fails), MUT_PAR (mutants at a time, at most 2),
+# MUT_JOBS (compile jobs per build, 2),
 # TEST_TIMEOUT (seconds per test, 900), BUILD_TIMEOUT (seconds per build, 3600).
 set -u
 # The whole run is one function, read in full before it starts, so an edit of this file
@@ -57,8 +59,11 @@ for id in "${ids[@]}"; do
     || { echo "run_mutants: no row $id"; exit 2; }
 done
 printf '%s\n' "${ids[@]}" > "$work/ids.txt"
+report_only=${MUT_REPORT:-0}
 # No result of an earlier run may stand for this one.
-for id in "${ids[@]}"; do rm -rf "${work:?}/$id"; done
+if [ "$report_only" != 1 ]; then
+  for id in "${ids[@]}"; do rm -rf "${work:?}/$id"; done
+fi
 echo "$rows" > "$work/rows.tsv"
 
 # Substitution of one line: the old text must occur there exactly once.
@@ -175,6 +180,7 @@ base_group() {
 }
 export -f wait_mem copy_tree build_in run_in base_one mutant_one base_group
 
+if [ "$report_only" != 1 ]; then
 # One queue of jobs, at most two at a time: per build, first its unmutated run, then its mutants.
 # Builds go in the order of their first row in the table. The unmutated result is checked when
 # the results are reported, so a mutant may build while its unmutated run is still going.
@@ -191,6 +197,7 @@ while read -r b; do
   done < "$work/ids.txt"
 done < <(awk -F'\t' '!seen[$1]++ {print $1}' "$work/base/pairs.tsv") > "$work/jobs.txt"
 xargs -P "$par" -L 1 bash -c '"$1" "$2"' _ < "$work/jobs.txt"
+fi
 
 # Report
 killed=0; survived=0; equiv=0; waived=0; invalid=0; failures=0
@@ -200,6 +207,10 @@ while read -r id; do
   key=$(echo "${b}__${t}" | tr -c 'A-Za-z0-9_.=+\n-' '_')
   base=$(cat "$work/base/$key.res" 2>/dev/null || echo "INVALID:no unmutated result")
   res=$(cat "$work/$id/result" 2>/dev/null || echo "INVALID:no result")
+  if [ ! -f "$work/$id/result" ] && [ "$report_only" = 1 ]; then
+    base=PASSED
+    res="INVALID:NOT RUN"
+  fi
   note=""
   if [ "$base" != PASSED ]; then
     verdict=INVALID
