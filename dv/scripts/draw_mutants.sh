@@ -60,7 +60,11 @@ candidates() {
           if (stmt ~ /begin[[:space:]]*:[[:space:]]*g_/) continue
           if (j < FNR && line[j + 1] ~ /\$(error|fatal)/) continue
         }
-        if (s ~ /(<=|[^=!<>]=[^=]|^if[[:space:]]*\(|^[A-Za-z0-9_'"'"']+[[:space:]]*:[[:space:]]*[^[:space:]])/) {
+        # an assignment, a condition or a case item
+        asg = (s ~ /(<=|[^=!<>]=[^=])/)
+        cnd = (s ~ /^if[[:space:]]*\(/)
+        itm = (s ~ /^[A-Za-z0-9_'"'"']+[[:space:]]*:[[:space:]]*[^[:space:]]/)
+        if (asg || cnd || itm) {
           t = raw[i]; sub(/^[[:space:]]+/, "", t); print f ":" i " " t
         }
       }

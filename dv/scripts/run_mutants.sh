@@ -15,7 +15,8 @@
 # Environment: MUT_REPORT=1 (no runs: report the results the last runs left in build/mutants;
 # a row without a result is NOT RUN and fails), MUT_PAR (mutants at a time, at most 2),
 # MUT_JOBS (compile jobs per build, 2),
-# TEST_TIMEOUT (seconds per test, 900), BUILD_TIMEOUT (seconds per build, 3600).
+# TEST_TIMEOUT (seconds per test, 900), BUILD_TIMEOUT (seconds per build, 3600), EQY_TIMEOUT
+# (seconds per proof, 10800: the M27 proof took more than an hour on a loaded machine).
 set -u
 # The whole run is one function, read in full before it starts, so an edit of this file
 # during a run does not change the run.
@@ -29,6 +30,7 @@ par=${MUT_PAR:-2}
 export jobs=${MUT_JOBS:-2}
 export test_timeout=${TEST_TIMEOUT:-900}
 export build_timeout=${BUILD_TIMEOUT:-3600}
+export eqy_timeout=${EQY_TIMEOUT:-10800}
 # A build starts only when 4 GB stay free for the others on the machine beside its peak
 # (MB): the common-cell bench peaked at 0.3 GB, a router unit bench at 1.5 GB for Verilator
 # alone; other builds are taken at 2.5 GB, the 16-router builds at 7 GB.
@@ -236,7 +238,8 @@ while read -r id; do
           if [ ! -f "$proof" ]; then
             failures=$((failures + 1)); note="equivalence proof $proof missing"
           elif (cd "$root" && rm -rf "$work/eqy_$id" &&
-            timeout 3600 eqy -j 2 -f "$proof" -d "$work/eqy_$id" > "$work/$id/eqy.log" 2>&1); then
+            timeout "$eqy_timeout" eqy -j 2 -d "$work/eqy_$id" "$proof" \
+              > "$work/$id/eqy.log" 2>&1); then
             equiv=$((equiv + 1)); note="proved equivalent ($proof)"
           else
             failures=$((failures + 1)); note="equivalence proof failed ($work/$id/eqy.log)"
