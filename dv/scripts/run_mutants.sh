@@ -237,6 +237,8 @@ while read -r id; do
           proof=dv/mutants/eqy/$id.eqy
           if [ ! -f "$proof" ]; then
             failures=$((failures + 1)); note="equivalence proof $proof missing"
+          elif [ "$report_only" = 1 ]; then
+            failures=$((failures + 1)); note="report only: proof $proof not run"
           elif (cd "$root" && rm -rf "$work/eqy_$id" &&
             timeout "$eqy_timeout" eqy -j 2 -d "$work/eqy_$id" "$proof" \
               > "$work/$id/eqy.log" 2>&1); then
