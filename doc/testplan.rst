@@ -381,3 +381,112 @@ Known weaknesses
 - The server-mesh simulates 0.2 to 0.6 microseconds of ``noc_clk`` time per second with all checkers
   bound, so its tests in ``top.list`` run 1 to 10 transactions per initiator (``+txns=``); the
   random volume is in ``top_random.list``.
+
+Mutation testing
+----------------
+
+``make mutants`` (``dv/scripts/run_mutants.sh``) measures whether the tests find faults: 30
+one-line faults in the RTL, kept in ``dv/mutants/mutants.tsv``. These are deliberate test bugs:
+each is applied to its own copy of the tracked tree under ``build/mutants/<id>/``, never to the
+product and never behind a switch.
+
+How the lines were drawn
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+``dv/scripts/draw_mutants.sh`` lists the candidate lines of the hand-written RTL of the units
+router (``rtl/router/``), ni (initiator and target NI), rob (reorder buffer), adapter, qos, regs
+(without the generated register package) and common: assignments, conditions and case items;
+not comments, declarations, ports, port and parameter connections, loop headers, blank lines,
+elaboration checks, generate conditions on parameters or the lint sinks of unused signals.
+Interfaces, packages, tops and the technology wrappers are left out. Each unit's candidates are
+put in one random order by ``shuf --random-source=<(yes 17)`` (a fixed random source, so the
+draw repeats on the same tree), and the 30 mutants are shared among the units in proportion to
+their candidate lines (largest remainder). The draw was taken on the tree of commit ``cf022d8``
+with::
+
+   bash dv/scripts/draw_mutants.sh 60
+
+which printed (candidates, mutants): router 483, 6; ni 655, 8; rob 335, 4; adapter 427, 5;
+qos 179, 2; regs 304, 3; common 160, 2. Half of each unit's share is control logic (state,
+handshakes, arbitration, credits, counters, conditions) and half datapath (data, addresses, IDs,
+fields, stored indices); with odd shares the adapter takes three control lines and the register
+block one, so that 15 lines are control and 15 datapath. The lines were taken in draw order,
+skipping a line only when its class (control or datapath) already had its share in that unit.
+Ranks taken: router 1 to 6; ni 1 to 6, 9 and 12; rob 1, 2, 12 and 15; adapter 1 to 5; qos 1
+and 3; regs 1 to 3; common 1 and 35 (ranks 2 to 34 of common are all control: pointers,
+counters, flags). The line numbers refer to that tree; a change of a drawn line makes the run
+fail as stale until the table is redrawn or corrected.
+
+The table
+^^^^^^^^^
+
+One row per mutant, tab-separated: id, file, line, class, old text (an exact substring of that
+line), new text (the fault: an inverted or changed condition, an off-by-one, a wrong index, a
+swapped operand, a dropped term, a wrong signal, a wrong reset value), the build from
+``dv/builds/`` (the smallest that holds the line: a unit bench, or an edge-pair build before a
+server-mesh one), the test with its plusargs, the status (``killed``, ``equivalent`` or
+``waived``) and a reason for the last two. For each row the run copies the tracked files
+(``git ls-files``), checks that the line holds the old text exactly once (else the row is
+invalid: the table is stale), substitutes, builds with the Makefile's simulation flags
+(``make build B=<build> JOBS=2``) and runs the test with ``+verilator+seed+1
++verilator+rand+reset+2``. Each build and test of the table also runs on an unmutated copy and
+must pass. A mutant is killed when the test prints ``TEST FAILED`` or an assertion, ``$error`` or
+``$fatal`` stops it; it survives when the test prints exactly one ``TEST PASSED``. A build error,
+a crash, a missing ``TEST`` line or a wall-clock time-out is not a kill: the row is invalid and
+the run fails. A row marked ``equivalent`` names its proof ``dv/mutants/eqy/<id>.eqy``, which the
+run executes (``eqy -j 2``) and requires to pass. The run exits non-zero if a row is invalid, a
+row marked killed survives, a survivor has neither a passing proof nor a waiver, or more than
+two rows are waived. At most two builds run at a time, each with two compile jobs, and a build
+starts only when 4 GB stay free beside its expected peak. ``make mutants IDS="M01 M02"`` runs
+some rows.
+
+Results as run
+^^^^^^^^^^^^^^
+
+Run on this branch with ``make mutants IDS=...`` in two parts on the tree of the draw, the
+machine shared with other builds (the builds waited up to an hour for free memory), then
+reported together with ``MUT_REPORT=1 bash dv/scripts/run_mutants.sh`` (report only: no runs).
+The unmutated runs passed: ``common`` ``async_fifo`` and ``fifo``; ``regblock_edge``
+``access``, ``cong`` and ``qos_snap``; ``qos_32`` ``commit`` and ``bucket``; ``rob_smoke_ep``
+``smoke_random``; ``tgt_ni_smoke`` ``smoke_basic`` and ``smoke_random``. Of the 30 rows 16 were
+run: 14 killed, 1 survived, 1 invalid; 14 were not run. The closing line of the report:
+``30 mutants: 14 killed, 1 survived (0 proved equivalent, 0 waived), 15 invalid`` (the 14 rows
+not run count as invalid, and a report-only run does not run proofs), so ``make mutants`` does
+not pass yet.
+
+* Killed (14): M24 (``qos_32 commit``: after reset an empty commit is applied at once; the
+  model sees AxQOS 15 where 10 was due and a disabled regulator holding a request), M25
+  (``qos_32 bucket``, the regulator checker's token range assertion), M26 (``regblock_edge
+  qos_snap``, the register checker: a CLEAR write did not raise ``clear_valid``), M28
+  (``regblock_edge cong``: 73 CONG_VALUE read-backs with the wrong port field), M29 (``common
+  async_fifo``, read-data assertion of the asynchronous FIFO checker), M30 (``common fifo``,
+  pop-data assertion of the FIFO checker), M15, M16 and M18 (``rob_smoke_ep smoke_random``, the
+  reorder buffer checker: a wrong read retirement, a B without a transaction, a beat not
+  expected), M08 (``tgt_ni_smoke smoke_basic``: the bench's watchdog, 200,000 cycles), M09 (the
+  target NI checker: a response header for no request), M10 (a read beat beyond the burst),
+  M13 (AW fields differ from the request header) and M14 (a read beat returned twice), the last
+  four with ``tgt_ni_smoke smoke_random``.
+* Survived (1), proved equivalent: M27, the QoS read-data OR of the register block started from
+  block 0's read data instead of zero. Block 0's data is then ORed in twice, and ``x | x = x``,
+  so the read data never differ; the row is marked ``equivalent``. The proof
+  ``dv/mutants/eqy/M27.eqy`` (gold the product sources, gate the mutated copy, through the
+  flat-port wrapper ``bsn_regblock_eqy_top``) was run directly with ``eqy -j 2 -d
+  build/mutants/eqy_M27_check dv/mutants/eqy/M27.eqy``: the first invocation was stopped by its
+  one-hour limit after 5,966 of the 7,526 partitions, all proved; ``eqy -c`` (continue) proved
+  the rest and ended ``Successfully proved designs equivalent``, ``DONE (PASS, rc=0)``. It has
+  not yet run inside ``make mutants``, whose proof limit is now three hours.
+* Invalid (1): M17 (``rob_smoke_ep smoke_random``, the RAM entry's slot-end flag taken from
+  RLAST): the test printed nothing in the 900-second wall-clock limit, so it is not a kill.
+  The bench's watchdog is 400,000 cycles, which at the speed of the unmutated run (about 0.8
+  microseconds of simulated time per second) is close to 900 seconds; a run with
+  ``TEST_TIMEOUT=2400`` would show whether the watchdog stops it.
+* Not run (14): M01 (``mesh_edge``), M02, M05, M06 (``router_smoke_ep``), M03 (``cong_mon``),
+  M04 (``router_edge``), M07, M11, M12 (``ini_ni_smoke``), M19, M20 (``adapter_128_128_async``),
+  M21 (``adapter_64_64_sync``), M22, M23 (``adapter_128_64_sync``): their status ``killed`` in
+  the table is the expectation, not a result. Rows that may survive, a guess checked neither by
+  a run nor by a full reading of their tests: M02 (every input port favours output 0 after
+  reset, which changes the cooperation priority but perhaps no delivered flit), M12 (the QoS
+  class taken from AxQOS bit 2) and M21 (BVALID waits for BREADY). None is waived.
+
+No new test was needed for the rows run, so none was added and ``dv/tests/known_failures.list``
+is unchanged. The default ``make test`` is not changed by this work.

@@ -72,6 +72,10 @@ make lint test elab
   initial state; prints `N passed, N failed`. `make test LIST=<name>` runs one list.
 - `make elab`: Yosys (`read_slang`) elaborates each shipped top and fails on any latch,
   combinational loop, undriven or multiply driven net.
+- `make mutants [IDS="M01 M02"]`: the one-line RTL faults of `dv/mutants/mutants.tsv`, each on
+  its own copy of the tree, against the test named in its row (`doc/testplan.rst`, Mutation
+  testing). Not part of CI. Run on 16 of the 30 rows: 14 killed, 1 survivor proved equivalent
+  with eqy (run on its own, not yet inside `make mutants`), 1 invalid (a time-out); 14 not run.
 
 How the run is spread over the machine:
 
