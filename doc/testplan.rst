@@ -391,7 +391,7 @@ each is applied to its own copy of the tracked tree under ``build/mutants/<id>/`
 product and never behind a switch.
 
 How the lines were drawn
-^^^^^^^^^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``dv/scripts/draw_mutants.sh`` lists the candidate lines of the hand-written RTL of the units
 router (``rtl/router/``), ni (initiator and target NI), rob (reorder buffer), adapter, qos, regs
@@ -418,7 +418,7 @@ counters, flags). The line numbers refer to that tree; a change of a drawn line 
 fail as stale until the table is redrawn or corrected.
 
 The table
-^^^^^^^^^
+~~~~~~~~~
 
 One row per mutant, tab-separated: id, file, line, class, old text (an exact substring of that
 line), new text (the fault: an inverted or changed condition, an off-by-one, a wrong index, a
@@ -441,7 +441,7 @@ starts only when 4 GB stay free beside its expected peak. ``make mutants IDS="M0
 some rows.
 
 Results as run
-^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~
 
 Run on this branch with ``make mutants IDS=...`` in two parts on the tree of the draw, the
 machine shared with other builds (the builds waited up to an hour for free memory), then
