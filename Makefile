@@ -25,7 +25,7 @@ COV_FLAGS  := --coverage-line --output-split-cfuncs 2000 dv/coverage/scope.vlt \
               dv/coverage/exclusions.vlt
 BUILD_DIR   = build$(if $(COV),/cov)
 
-.PHONY: regs-check sw-check synth
+.PHONY: regs-check sw-check synth mutants
 .PHONY: all lint lint-verilator lint-slang format-check format test build elab formal clean
 .PHONY: coverage coverage-report
 
@@ -101,6 +101,10 @@ elab-%:
 
 formal:
 	@bash dv/scripts/run_formal.sh
+
+# make mutants [IDS="M01 M02"]: the one-line faults of dv/mutants/mutants.tsv, each on a copy
+mutants:
+	@bash dv/scripts/run_mutants.sh $(IDS)
 
 # make synth: every distinct server-mesh unit synthesized for ASAP7 and timed at the slow corner
 synth:

@@ -80,6 +80,10 @@ make lint test elab formal
   machine under other load (load average about 21), and 3 minutes 26 seconds on all its cores
   under heavier load (about 26); the asynchronous FIFO tasks take nearly all of it. Not measured
   on an idle machine.
+- `make mutants [IDS="M01 M02"]`: the one-line RTL faults of `dv/mutants/mutants.tsv`, each on
+  its own copy of the tree, against the test named in its row (`doc/testplan.rst`, Mutation
+  testing). Not part of CI. Run on 16 of the 30 rows: 14 killed, 1 survivor proved equivalent
+  with eqy (run on its own, not yet inside `make mutants`), 1 invalid (a time-out); 14 not run.
 
 How the run is spread over the machine:
 
