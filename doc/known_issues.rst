@@ -16,33 +16,48 @@ Failing tests and missed targets
   has because successive packets take different response VCs. The threshold is kept unchanged.
 * ``mesh_edge credit_loop``: the same loop at edge-pair, 0.335 flits per cycle against the
   threshold of 0.4 (``VC_DEPTH / 6`` = 2/6).
-* ``top_server hotspot``: the 11 batch initiators keep the target's R channel 0.556 busy, below
-  the test's saturation floor of 0.80, so the hotspot condition is not fully reached (the test
-  caps low-class requests at the subordinate at ``TGT_LO_CAP`` 2). The customer's figures pass in
-  the same run (``make test``, top test ``hotspot``): the regulated initiator receives 98.9
-  percent of its 25 percent share (target 90), 100.1 percent when it offers twice its share; its
-  mean read latency is 126.6 ns against a limit of twice zero-load, 219.3 ns; the batch
-  initiators' longest switch-allocation wait is 3 cycles against the bound of 36.
-* ``top_server rob_adaptive`` and ``top_edge rob_adaptive``: with adaptive routing on, the parts
-  of a split read took different paths and arrived reversed in 2 of 62 split reads at
-  server-mesh, and no split write did (17 of 62 took two paths, none reversed); none at
-  edge-pair. The congestion that the test builds on one minimal path is too weak; the model
-  found no order or data error in any run.
-* ``mesh_server adaptive_hotspot``: the watched pair (0,0) to (1,1) took only its XY path (60
-  packets); every selection and congestion value that the selection checker compared was
-  correct. The stimulus is too weak at 4 x 4.
-* ``mesh_edge deadlock_random``: on seed 1 the random stimulus never filled a cycle of adaptive
-  VC 3 links, so the test cannot show the escape drain (seeds 2 and 3 fill one and drain;
-  ``mesh_edge deadlock_cycle`` fills it by construction and drains in 276 cycles).
-* ``make synth`` margins are thin before placement: router +119 ps, initiator NI with its reorder
-  buffer +26 ps (after a restructuring of the reorder buffer from -744 ps); no placement, clock
-  tree, routing, fast corner or hold check has been run.
+* ``top_server hotspot`` (missed after two attempts): the test's saturation floor, the target's
+  R channel busy on at least 0.80 of the cycles, is not reached; best 0.643 (phase 1, at
+  ``TGT_LO_CAP`` 4; ``make test``, top test ``hotspot``). The limit is the response path out of
+  the target NI: it keeps one response packet open at a time, so R beats leave on one response
+  VC at a time, and one VC carries at most ``VC_DEPTH / 6`` = 4/6 flits per cycle on the 6-cycle
+  credit loop (``mesh_server credit_loop`` above), less the header flit of each packet. Evidence
+  (runs with ``+hs_locap``): R busy 0.556, 0.598, 0.643 and 0.626 at caps 2, 3, 4 and 6, and 0.642
+  with no cap, when the subordinate's R waits for the target NI on 0.358 of the cycles; so the
+  target is saturated at the rate the fabric takes from it, and the floor needs the credit loop
+  shortened or two response packets open at once. At cap 4 the customer's figures pass: the
+  regulated initiator receives 99.3 percent of its 25 percent share (target 90), 100.3 percent
+  when it offers twice its share; its mean read latency is 167.6 ns against twice zero-load,
+  219.3 ns; the batch initiators' longest switch-allocation wait is 3 cycles against the bound
+  of 36. Also at cap 4, phase 2's check that the batch initiators take the rest of the target's
+  R (at least 95 percent of target R less the regulated initiator's) misses: 3.313 B/ns of about
+  3.53 (it passes at caps 2 and 3); not analysed.
+* ``top_server rob_adaptive``: before the present stimulus, 2 of 62 split reads and none of 62
+  split writes took two paths and arrived reversed; the present stimulus (longer subordinate
+  latency, crossing reads that contend with the XY response path) has not yet run at
+  server-mesh. ``top_edge rob_adaptive`` passes with it on its list seed, with a margin of one
+  reversed split write (other seeds may fail).
+* ``mesh_server deadlock_random``, seed 1 (the list's first line), since its stimulus holds two
+  opposite corners of a square every third stall round: the selection checker reports one VC 3
+  head at router (2,1), from input N, queued behind a tail, to (0,0), that left on port S while
+  VC 3 of both productive ports was busy in every cycle of its decision window, where the
+  specification selects the XY port W with escape fallback. Whether the route selector or the
+  checker is wrong has not been settled (seeds 2 and 3 pass); no data or order error was found.
+* ``make synth`` margins are thin before placement: router +151.9 ps, initiator NI with its
+  reorder buffer +54.3 ps.
 
 Features not yet built
 ----------------------
 
-* Sign-off flows not run: formal beyond the common cells, the mutant table, ``make pnr`` of
-  edge-pair and gate-level simulation.
+* Mutation testing incomplete: ``make mutants`` has run 16 of the 30 rows of
+  ``dv/mutants/mutants.tsv`` (14 killed, 1 proved equivalent by eqy outside the runner, 1 invalid
+  by a wall-clock time-out); 14 rows (router, mesh, congestion monitor, initiator NI and adapter
+  builds) have not run, and three rows' line numbers predate the two-class arbiter cell, so
+  ``make mutants`` does not pass yet. It is not in the CI run.
+* Formal: the proofs cover the common cells and the QoS saturating counter (``make formal``,
+  in CI); the target NI's class arbiter inside ``bsn_tgt_eject`` has no proof of its own (its
+  priority cell ``bsn_arb_2class`` has).
+* PNR_PLACEHOLDER
 * Code coverage not run in full: ``make coverage`` has not run on the server-mesh builds
   (``top_server``, ``top_server_sync``, ``mesh_server``; the ``top_server`` coverage build was
   stopped when the shared machine ran out of memory), on ``mesh_edge`` or on the lists

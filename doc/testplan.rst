@@ -215,10 +215,15 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
      - Server-mesh: 11 batch initiators at QoS 0 saturate target 0 with reads and writes; the
        QoS 15 initiator 11 regulated to 25 percent of the port (rate from the measured clock
        periods, 8.8); zero-load phase, phase at its share, phase at twice its share;
-       ``TGT_LO_CAP`` 2
+       ``TGT_LO_CAP`` 4 (``+hs_locap``, ``+hs_wpct``, ``+hs_out`` change the cap, the batch
+       write percentage and outstanding count)
      - measured: bandwidth (at least 90 percent of the share), mean read latency (at most twice
        zero-load), batch flits' switch-allocation wait (below the age bound), bandwidth at twice
-       the offer (within the share and the depth), target R saturation
+       the offer (within the share and the depth), target R saturation (R busy, and R waiting
+       for the target NI); per phase, the regulated initiator's read latency by unit
+       (``bsn_lat_trace``: ingress, request network, target NI request path, subordinate, target
+       NI response path, response network, egress), from the AXI monitors and the NI flit
+       monitors
    * - ``hotspot_unreg``
      - As ``hotspot`` with the regulator off, offering twice the share
      - the initiator takes more than 110 percent of its share
@@ -341,15 +346,26 @@ unless the list gives one, every list line as the list states it:
   ``zero_load_rw``, ``same_id_reversed``, ``decerr_read``, ``decerr_write``, ``slverr``,
   ``reset_traffic``, ``narrow_split``, ``interleaved_r``, ``read_stream`` (R busy 100.0 percent),
   ``qos_reprogram``, ``hotspot_unreg`` and ``rand_rw`` on seeds 1 to 4.
-* ``hotspot``: the regulated initiator's R bandwidth is 2.473 B/ns, 98.9 percent of its share of
-  2.500 B/ns (phase 1, offering the share) and 100.1 percent (phase 2, offering twice the
-  share); its mean read latency 126.57 ns loaded against 109.64 ns zero-load (limit 219.29 ns);
-  the batch initiators' longest switch-allocation wait 3 cycles, no flit over its router's bound
-  (36 interior). It fails on its own precondition: the target's R channel is busy 0.556 (phase 1)
-  and 0.548 (phase 2) beats per cycle, below the test's saturation floor of 0.80, with
-  ``TGT_LO_CAP`` 2; the batch initiators take 2.925 and 2.847 B/ns. 21 us simulated in 124 s.
-* ``hotspot_unreg``: with the regulator off, the high-priority initiator takes 5.010 B/ns,
-  200.4 percent of its share (it must take more than its share), target R busy 0.664.
+* ``hotspot`` (``TGT_LO_CAP`` 4): the regulated initiator's R bandwidth is 2.483 B/ns, 99.3
+  percent of its share of 2.500 B/ns (phase 1), 100.3 percent offering twice the share (phase
+  2); its mean read latency 167.56 ns loaded against 109.64 ns zero-load (limit 219.29 ns); the
+  batch initiators' longest switch-allocation wait 3 cycles, no flit over its router's bound.
+  It fails on the target's R saturation floor of 0.80: R busy 0.643 and 0.622 (phases 1 and 2),
+  R waiting for the target NI 0.337 and 0.320; and on phase 2's batch-rest check (3.313 B/ns).
+  Latency by unit, zero-load / phase 1, in noc_clk cycles: ingress 7.4 / 7.5, request network
+  23.0 / 23.5, target NI request path 2.0 / 2.0, subordinate 1.0 / 32.6, target NI response path
+  2.0 / 3.9, response network 23.0 / 24.4, egress 10.2 / 10.5: the load adds its latency at the
+  subordinate, where the regulated initiator's reads queue behind the low-class reads that the
+  cap admits (the test's subordinate answers in order), and a little where R waits for the
+  response link. Cap sweep on the same seed (``+hs_locap``): caps 2, 3, 4, 6 and none give R busy
+  0.556, 0.598, 0.643, 0.626 and 0.642 and mean read latency 126.6, 139.5, 167.6, 193.1 and
+  670.3 ns (the subordinate segment 571 ns with no cap); with 25 percent batch writes at cap 2,
+  R 0.618. So R stops rising at about 0.64, the rate at which the response path takes R from
+  the target (one open response packet on one VC, the 6-cycle credit loop); known issue.
+  These runs used a build with Verilator's ``-fno-inline`` (the same design).
+* ``hotspot_unreg`` (``TGT_LO_CAP`` 4): with the regulator off, the high-priority initiator takes
+  4.973 B/ns, 198.9 percent of its share (it must take more than its share), target R busy 0.660,
+  its mean read latency 333.6 ns.
 * ``rob_adaptive``: server-mesh 62 split reads, 8 on two paths, 28 reversed, 2 both; 62 split
   writes, 17 on two paths, none reversed; edge-pair none both. Known failure (stimulus).
 * ``top_server_sync zero_load_latency``: 41 cycles (at most 45), in the clean-clone run of

@@ -114,9 +114,14 @@ seconds of wall time (192 CPU-minutes): 229 tests, 222 passed and 0 failed; 7 li
 failures failed, and 6 listed ones passed (4 of them, the server-mesh deadlock tests, were then
 taken off the list). The test stage chose 4 builds at a time, 2 of them 16-router ones.
 Its longest path is the 16-router builds: `mesh_server` 12 minutes, `top_server` 18 minutes and
-`top_server_sync` 19 minutes at a four-job compile, most of it the C++ compile of the class-based
-testbench; the server-mesh top tests then take about 2 to 2.5 minutes each. Not measured on two
-cores.
+`top_server_sync` 19 minutes at a four-job compile, most of it the C++ compile of the flattened
+design: Verilator inlines every module, and each of the 16 routers has its own coordinates as
+parameters, so a `top_server` build is about 610 MB of C++, of which the testbench classes are
+2.4 MB; the server-mesh top tests then take about 2 to 2.5 minutes each. Not measured on two
+cores. Tried and not adopted: Verilator's `-fno-inline` cuts that C++ to 264 MB, but on a loaded
+machine a `top_server` build still took 39 CPU-minutes against 49 without it, and the tests ran
+slower: `top_server hotspot` 165 against 101 CPU-seconds, `top_edge reset_traffic` 10.7 against
+7.0, so the run as a whole would not be shorter.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, SymbiYosys, GNU make, g++,
 Python 3.
@@ -138,16 +143,16 @@ Server-mesh unless stated; each figure names the make target and test that measu
 | worst low-QoS wait in switch allocation under a high-QoS flood | bound 36 cycles | 17 cycles | `make test`, router `age_bound` |
 | zero-load AXI read, AR to first R, three hops, synchronous NI | <= 45 cycles | 41 cycles | `make test`, top_server_sync `zero_load_latency` |
 | one 128-bit initiator streaming 16-beat reads: R busy | >= 95 % of agent_clk cycles | 100.0 % | `make test`, top_server `read_stream` |
-| hotspot: regulated high-priority initiator's bandwidth | >= 90 % of its 25 % share | 98.9 % (100.1 % offering twice the share) | `make test`, top_server `hotspot` (known issue: the batch load reaches 0.556 of the target's R channel, below the test's saturation floor) |
-| hotspot: its mean read latency | <= 2 x zero-load (219.3 ns) | 126.6 ns | `make test`, top_server `hotspot` |
+| hotspot: regulated high-priority initiator's bandwidth | >= 90 % of its 25 % share | 99.3 % (100.3 % offering twice the share) | `make test`, top_server `hotspot` (known issue: the target's R channel reaches 0.643 busy, the response path's limit, below the test's saturation floor of 0.80) |
+| hotspot: its mean read latency | <= 2 x zero-load (219.3 ns) | 167.6 ns, of which 52.1 ns at the subordinate behind at most 4 low-class reads (`TGT_LO_CAP` 4) | `make test`, top_server `hotspot` |
 | hotspot: batch initiators' longest switch-allocation wait | < 36 cycles | 3 cycles | `make test`, top_server `hotspot` |
-| hotspot without regulation: high-priority initiator's take | > its share | 200.4 % of its share | `make test`, top_server `hotspot_unreg` |
+| hotspot without regulation: high-priority initiator's take | > its share | 198.9 % of its share | `make test`, top_server `hotspot_unreg` |
 | reorder buffer, response head flit to first R beat | <= 3 cycles | 3 cycles | `make test`, rob `latency` |
 | initiator NI, AR accepted to head flit | <= 2 cycles | 2 cycles | `make test`, ini_ni_smoke |
 | target NI, head flit to AR valid / first R beat to head flit | <= 2 / <= 2 cycles | 2 / 2 cycles | `make test`, tgt_ni_smoke `smoke_latency` |
 | QoS regulator, added cycles: disabled / enabled | 0 / <= 1 agent cycle | 0 / 1 | `make test`, qos `latency` |
 | congestion monitor: credit return to value / base change to value | 3 / 1 cycles (specification) | 3 / 1 | `make test`, cong_mon `directed` |
-| slow-corner setup slack at 1.6 ns, before placement | >= 0 | router +119 ps, initiator NI with reorder buffer +26 ps, target NI +585 ps, adapters +913 ps, QoS regulator +588 ps, register block +836 ps | `make synth` |
+| slow-corner setup slack at 1.6 ns, before placement | >= 0 | router +152 ps, initiator NI with reorder buffer +54 ps, target NI +547 ps, adapters +913 ps, QoS regulator +588 ps, register block +836 ps | `make synth` |
 
 `doc/known_issues.rst` lists every failing test, missed target, feature not yet built and weakness
 found.
