@@ -1,0 +1,30 @@
+# OpenROAD flow settings for the layout of the edge-pair top, bsn_edge_pair_top (2 x 2 mesh,
+# 64-bit flits, 3 initiators, 1 target), laid out whole. syn/pnr.sh passes REPO (the repository
+# root), VERILOG_FILES (files.f expanded, with the ASAP7 RAM wrappers) and NUM_CORES.
+export PLATFORM            = asap7
+export DESIGN_NAME         = bsn_edge_pair_top
+export DESIGN_NICKNAME     = bsn_edge_pair
+
+export SDC_FILE            = $(REPO)/syn/pnr/edge_pair/bsn_edge_pair.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+# Arrays over 4,096 bits (reorder buffer data, target write-data buffer) map to the platform's
+# 1R1W register-file macros through the ASAP7 RAM wrapper.
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef \
+                             $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                             $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO    = 2 2
+export ADDER_MAP_FILE      =
+
+# Floorplan: core sized from the synthesized area; placement density below the default leaves
+# the router room to route the wide link buses.
+export CORE_UTILIZATION    = 45
+export PLACE_DENSITY       = 0.60

@@ -1,0 +1,1 @@
+-f rtl/bsn_edge_pair.f
