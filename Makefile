@@ -18,7 +18,7 @@ SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) \
               -CFLAGS "-O1" --output-split 20000
 
-.PHONY: regs-check sw-check synth
+.PHONY: regs-check sw-check synth pnr pnr-gate
 .PHONY: all lint lint-verilator lint-slang format-check format test build elab formal clean
 
 all: lint test elab
@@ -83,6 +83,17 @@ formal:
 # make synth: every distinct server-mesh unit synthesized for ASAP7 and timed at the slow corner
 synth:
 	@bash syn/synth.sh
+
+# make pnr [UNITS=...]: layout of the edge-pair units with the OpenROAD flow (one at a time),
+# checked for routing, DRC and setup and hold slack at both corners, then the gate-level reset
+# check of the synthesized edge-pair netlist in Icarus (make pnr-gate alone); outside the CI run.
+UNITS ?= qos regblock router adapter tgt_ni ini_ni
+pnr:
+	@status=0; bash syn/pnr.sh $(UNITS) || status=1; bash syn/pnr_gate.sh || status=1; \
+	  exit $$status
+
+pnr-gate:
+	@bash syn/pnr_gate.sh
 
 clean:
 	rm -rf build

@@ -7,10 +7,12 @@
 # fast (BC) corners, DRC violations, routed nets, run time.
 # A unit folder syn/pnr/<unit>/ holds config.mk, files.f (rtl/bsn_common.f is read as
 # rtl/bsn_common_asap7.f, the technology RAM wrappers) and its SDC. Work folder:
-# build/pnr/<unit>. Usage: syn/pnr.sh [unit ...] (default: edge_pair, the whole top). Units run
+# build/pnr/<unit>. Usage: syn/pnr.sh [unit ...] (default: every edge-pair unit). Units run
 # one at a time. PNR_CORES (default 2) is the flow's thread count. After synthesis, a unit's
 # layout waits while less than PNR_MIN_MEM_MB (default 10240) MB of memory is available, for at
-# most PNR_MEM_WAIT_MIN (default 60) minutes, and then fails.
+# most PNR_MEM_WAIT_MIN (default 60) minutes, and then fails. PNR_STEP=synth stops after
+# synthesis and prints each unit's cell count and area; PNR_RESUME=1 keeps the work folder, so
+# the flow goes on from the steps already done.
 # Exit status 1 if a flow step fails, a report is missing or unparsed, a net is unrouted, the
 # router reports a DRC violation, a port has no delay or a slack is negative.
 set -uo pipefail
@@ -22,10 +24,16 @@ done
 export TMPDIR=/tmp
 
 units=("$@")
-[ ${#units[@]} -gt 0 ] || units=(edge_pair)
+[ ${#units[@]} -gt 0 ] || units=(qos regblock router adapter tgt_ni ini_ni)
 cores=${PNR_CORES:-2}
 min_mem=${PNR_MIN_MEM_MB:-10240}
 mem_wait=${PNR_MEM_WAIT_MIN:-60}
+step=${PNR_STEP:-finish}
+resume=${PNR_RESUME:-0}
+if [ "$step" != finish ] && [ "$step" != synth ]; then
+  echo "pnr: PNR_STEP must be finish or synth"
+  exit 1
+fi
 
 # Expand a .f file list (lines "-f <list>" nest) into absolute paths, with the ASAP7 common cells;
 # a file named by two lists is read once.
@@ -61,14 +69,22 @@ run_unit() {
     echo "no syn/pnr/$unit/config.mk or syn/pnr/$unit/files.f"
     return 1
   fi
-  rm -rf "$work"
+  [ "$resume" = 1 ] || rm -rf "$work"
   mkdir -p "$work"
   files=$(expand_list "$root/syn/pnr/$unit/files.f" | awk '!seen[$0]++' | tr '\n' ' ')
   local flow=(make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$cfg" WORK_HOME="$work"
               REPO="$root" VERILOG_FILES="$files" NUM_CORES="$cores")
   start=$(date +%s)
   # Synthesis needs little memory; the layout steps wait for enough of it.
-  "${flow[@]}" synth > "$work/flow.log" 2>&1 || { echo "flow failed: $work/flow.log"; return 1; }
+  "${flow[@]}" synth >> "$work/flow.log" 2>&1 || { echo "flow failed: $work/flow.log"; return 1; }
+  if [ "$step" = synth ]; then
+    nick=$("${flow[@]}" -s print-DESIGN_NICKNAME | sed -n 's/^DESIGN_NICKNAME[:=]* *//p')
+    awk '/^ *[0-9]+ +[0-9.E+-]+ +cells$/ {c = $1} /Chip area/ {a = $NF}
+         END {print "cells", c; print "area", a; exit (c == "" || a == "")}' \
+      "$work/reports/asap7/$nick/base/synth_stat.txt" > "$work/synth_summary.txt" ||
+      { echo "no cell count or area after synthesis"; return 1; }
+    return 0
+  fi
   waited=0
   while avail=$(free -m | awk '/^Mem:/ {print $7}'); [ "${avail:-0}" -lt "$min_mem" ]; do
     if [ "$waited" -ge "$mem_wait" ]; then
@@ -108,6 +124,21 @@ run_unit() {
 
 mkdir -p "$root/build/pnr"
 status=0
+# Synthesis only: the cell count and area of each unit, to choose between a whole layout and a
+# layout unit by unit.
+if [ "$step" = synth ]; then
+  for unit in "${units[@]}"; do
+    if run_unit "$unit" > "$root/build/pnr/$unit.status" 2>&1; then
+      printf '%-10s %8s cells %10s um2\n' "$unit" \
+        "$(field "$root/build/pnr/$unit/synth_summary.txt" cells)" \
+        "$(field "$root/build/pnr/$unit/synth_summary.txt" area)"
+    else
+      printf '%-10s FAILED: %s\n' "$unit" "$(head -1 "$root/build/pnr/$unit.status")"
+      status=1
+    fi
+  done
+  exit "$status"
+fi
 for unit in "${units[@]}"; do
   echo "pnr: $unit"
   if ! run_unit "$unit" > "$root/build/pnr/$unit.status" 2>&1; then

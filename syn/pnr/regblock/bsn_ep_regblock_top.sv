@@ -1,0 +1,105 @@
+// bsn_ep_regblock_top: flat-port wrapper of the edge-pair bsn_regblock for its layout.
+// Function: brings every signal of the register block's APB4 port (apb_clk) out to flat ports,
+// with its noc_clk-side ports (decode-error events of every initiator NI, the target NIs'
+// low-class cap, the congestion base and every router port's congestion value), the flattened
+// QoS regulator interfaces (apb_clk) and its interrupt. Parameters: edge-pair
+// (bsn_cfg_edge_pair_pkg): 3 initiators, 1 target, 2 x 2 mesh, 64-bit flits, configuration
+// identifier 1.
+// Latency: that of bsn_regblock. Handshakes: APB4 setup and access phases.
+module bsn_ep_regblock_top
+  import bsn_pkg::*;
+  import bsn_cfg_edge_pair_pkg::*;
+  import bsn_qos_pkg::qos_cfg_t;
+  import bsn_qos_pkg::qos_snap_t;
+#(
+    parameter int unsigned APB_ADDR_W = 12,
+    parameter int unsigned APB_DATA_W = 32
+) (
+    // APB4 port (apb_clk domain): clock and synchronous reset
+    input  logic                                             apb_clk,
+    input  logic                                             apb_rst,
+    // APB4 port: requests
+    input  logic                                             psel,
+    input  logic                                             penable,
+    input  logic                                             pwrite,
+    input  logic          [   APB_ADDR_W-1:0]                paddr,
+    input  logic          [   APB_DATA_W-1:0]                pwdata,
+    input  logic          [ APB_DATA_W/8-1:0]                pstrb,
+    input  logic          [              2:0]                pprot,
+    // APB4 port: responses
+    output logic          [   APB_DATA_W-1:0]                prdata,
+    output logic                                             pready,
+    output logic                                             pslverr,
+    // noc_clk domain: clock and synchronous reset
+    input  logic                                             noc_clk,
+    input  logic                                             noc_rst,
+    // noc_clk domain: decode-error events of the initiator NIs, low-class cap to the target NIs
+    input  logic          [      NUM_INI-1:0]                decerr_valid,
+    input  decerr_event_t [      NUM_INI-1:0]                decerr_info,
+    output logic          [              7:0]                tgt_lo_cap,
+    // noc_clk domain: congestion base to the routers, congestion value of every router port
+    output cong_t                                            cong_base,
+    input  cong_t         [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0] cong_value,
+    // QoS regulators (apb_clk domain), one per initiator: settings, commit, clear, snapshots
+    output qos_cfg_t      [      NUM_INI-1:0]                qos_cfg,
+    output logic          [      NUM_INI-1:0]                qos_commit_valid,
+    input  logic          [      NUM_INI-1:0]                qos_commit_ready,
+    output logic          [      NUM_INI-1:0]                qos_clear_valid,
+    input  logic          [      NUM_INI-1:0]                qos_clear_ready,
+    input  logic          [      NUM_INI-1:0]                qos_snap_valid,
+    input  qos_snap_t     [      NUM_INI-1:0]                qos_snap,
+    // Interrupt (apb_clk domain, level)
+    output logic                                             irq
+);
+
+  bsn_apb_if #(
+      .ADDR_W(APB_ADDR_W),
+      .DATA_W(APB_DATA_W)
+  ) apb ();
+
+  assign apb.psel    = psel;
+  assign apb.penable = penable;
+  assign apb.pwrite  = pwrite;
+  assign apb.paddr   = paddr;
+  assign apb.pwdata  = pwdata;
+  assign apb.pstrb   = pstrb;
+  assign apb.pprot   = pprot;
+  assign prdata      = apb.prdata;
+  assign pready      = apb.pready;
+  assign pslverr     = apb.pslverr;
+
+  bsn_qos_cfg_if qos[NUM_INI] ();
+
+  for (genvar i = 0; i < NUM_INI; i++) begin : g_qos
+    assign qos_cfg[i]          = qos[i].cfg;
+    assign qos_commit_valid[i] = qos[i].commit_valid;
+    assign qos[i].commit_ready = qos_commit_ready[i];
+    assign qos_clear_valid[i]  = qos[i].clear_valid;
+    assign qos[i].clear_ready  = qos_clear_ready[i];
+    assign qos[i].snap_valid   = qos_snap_valid[i];
+    assign qos[i].snap         = qos_snap[i];
+  end
+
+  bsn_regblock #(
+      .NUM_INI  (NUM_INI),
+      .NUM_TGT  (NUM_TGT),
+      .MESH_X   (MESH_X),
+      .MESH_Y   (MESH_Y),
+      .FLIT_W   (FLIT_W),
+      .CONFIG_ID(1)
+  ) u_regblock (
+      .apb_clk     (apb_clk),
+      .apb_rst     (apb_rst),
+      .apb         (apb),
+      .noc_clk     (noc_clk),
+      .noc_rst     (noc_rst),
+      .decerr_valid(decerr_valid),
+      .decerr_info (decerr_info),
+      .tgt_lo_cap  (tgt_lo_cap),
+      .cong_base   (cong_base),
+      .cong_value  (cong_value),
+      .qos         (qos),
+      .irq         (irq)
+  );
+
+endmodule
