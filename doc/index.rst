@@ -15,6 +15,7 @@ Basalt-NoC documentation
    units/qos_regulator
    registers
    integration
+   layout
    testplan
    testplan_router
    testplan_regblock

@@ -20,7 +20,9 @@ if {![file exists $::env(SPEF)]} {
   puts "pnr_check: no parasitics $::env(SPEF)"
   exit 1
 }
-read_spef $::env(SPEF)
+# One extraction (the platform's RC rules) annotates both corners.
+read_spef -corner WC $::env(SPEF)
+read_spef -corner BC $::env(SPEF)
 set_propagated_clock [all_clocks]
 
 set summary [open $::env(SUMMARY) w]
@@ -144,7 +146,22 @@ if {[llength $clocks] > 1} {
   foreach clk $clocks {
     set min_period [expr {min($min_period, [get_property $clk period])}]
   }
-  unset_clock_groups -asynchronous -all
+  # The groups are named in the SDC (the flow writes them back with their names).
+  set groups {}
+  set sdc [open $::env(SDC_FILE)]
+  foreach line [split [read $sdc] "\n"] {
+    if {[regexp {^\s*set_clock_groups\s.*-name\s+(\S+)} $line -> group]} {
+      lappend groups $group
+    }
+  }
+  close $sdc
+  if {[llength $groups] == 0} {
+    puts "pnr_check: several clocks and no named set_clock_groups in $::env(SDC_FILE)"
+    exit 1
+  }
+  foreach group $groups {
+    unset_clock_groups -asynchronous -name $group
+  }
   foreach from $clocks {
     foreach to $clocks {
       if {$from ne $to} {

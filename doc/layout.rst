@@ -1,0 +1,107 @@
+Layout of edge-pair (make pnr)
+==============================
+
+``make pnr`` takes the smallest shipped configuration, edge-pair, through the stock OpenROAD flow
+scripts (``FLOW_HOME``, platform asap7) from synthesis to the final routed database, checks each
+layout from the flow's own results, and then runs a gate-level reset check of the synthesized
+edge-pair netlist in Icarus. It is not part of the CI run (``make lint test elab``).
+
+Whole top or unit by unit
+-------------------------
+
+The whole top, ``bsn_edge_pair_top`` (``syn/pnr/edge_pair/``), synthesizes with the flow
+settings of ``make synth`` (slang front end, ASAP7 slow corner, mapping delay target 1.6 ns) to
+189,280 cells and 28,975 um2, 24 of them ``fakeregfile_32x46`` macros (the reorder buffers'
+data). That is past the 40,000 cells up to which the specification lays the configuration out
+whole, so ``make pnr`` lays it out unit by unit, each distinct unit once, at edge-pair parameters,
+from one ``config.mk``, file list and SDC per unit in ``syn/pnr/<unit>/``:
+
+==========  ========================================================  ==========================
+Unit        What stands for the edge-pair instances                   Synthesized cells
+==========  ========================================================  ==========================
+router      ``bsn_router`` (0, 0), 64-bit flits, 2-flit VCs. The      19,391 (x 4 in the top)
+            four routers differ only in which two mesh ports face a
+            neighbour.
+ini_ni      ``bsn_ini_ni`` of initiator 0 with its 8-entry reorder    13,727, 8 macros (x 3)
+            buffer. The three differ only in node and index; their
+            AXI side is at the flit width, after the adapter.
+tgt_ni      ``bsn_tgt_ni`` at node (1, 1).                            20,443
+adapter     ``bsn_axi_adapter`` of initiator 2: 32-bit AXI on         20,250
+            agent_clk (2.5 ns) upsized to 64 bits on noc_clk,
+            asynchronous FIFOs on all five channels.
+qos         ``bsn_qos_regulator`` at 128 bits on a 1.6 ns clock (the  6,289 (x 3)
+            synchronous initiators' clock), apb_clk 10 ns.
+regblock    ``bsn_regblock`` at edge-pair (3 initiators, 1 target,    9,367
+            2 x 2 mesh, configuration identifier 1).
+==========  ========================================================  ==========================
+
+Cell counts: ``PNR_STEP=synth syn/pnr.sh <unit>`` (and ``edge_pair`` for the whole top), the
+flow's synthesis statistics. Not laid out: the adapters of the two synchronous initiators, the
+64-bit one (a bypass, no logic of its own) and the 128-bit one (a synchronous downsizer to 64
+bits, no crossing); the wrapper of ``make synth`` fixes the asynchronous form, and no wrapper for
+the synchronous form has been written.
+
+Constraints
+-----------
+
+Clocks at the specification's frequencies: noc_clk 1.6 ns, agent_clk 2.5 ns, apb_clk 10 ns.
+Every port has an input or output delay of 20 percent of the period of its domain's clock: the
+other side of each unit port is a register of the neighbouring unit (or of the SoC), so 20
+percent leaves the wire and that neighbour a share of the cycle; each SDC states this. The reset
+inputs come from the register of the domain's reset synchronizer and are timed like any other
+input (no false path, unlike the pre-placement SDCs of ``make synth``). Between clocks, the SDCs
+make the clocks asynchronous groups, with the reason: every crossing path runs through the
+project's crossing cells (gray-pointer asynchronous FIFOs, handshake bundle synchronizers, reset
+synchronizers). ``syn/pnr_check.tcl`` then checks those same paths for setup at the slow corner
+against a maximum delay of one period of the fastest clock. No other exception is used.
+
+Flow settings (``syn/pnr/<unit>/config.mk``): as ``make synth``, plus ``CORE_UTILIZATION`` 50 and
+``PLACE_DENSITY`` 0.60; ``CORNERS = WC BC``; the register-file macros' LEF and liberty where a
+unit holds arrays over 4,096 bits.
+
+What make pnr checks
+--------------------
+
+For each unit, ``syn/pnr.sh`` runs ``make -C $FLOW_HOME DESIGN_CONFIG=... finish`` (work folder
+``build/pnr/<unit>``, ``NUM_CORES`` = ``PNR_CORES``, default 2; one unit at a time; after
+synthesis the layout waits until 10 GB of memory is available). ``syn/pnr_check.tcl`` then reads
+the flow's final database (``6_final.odb``), its SDC and its extracted parasitics
+(``6_final.spef``, OpenRCX) with the slow (WC) and fast (BC) liberty corners and reports:
+
+* cells (without fill, tap and end cells), area, utilization of the core;
+* signal and clock nets with two or more pins, and those without routing; OpenROAD's
+  ``design_is_routed``;
+* ports without an input or output delay;
+* worst and total negative setup and hold slack at WC and at BC, with the worst paths;
+* the worst setup slack of the clock crossings against one noc_clk period (WC).
+
+The DRC count is the number of violations in the detailed router's final report
+(``5_route_drc.rpt``). A unit passes when every slack is at least 0, no net is unrouted, the DRC
+count is 0 and every port has a delay. A flow failure, a missing report or an unparsed figure
+fails the unit. ``make pnr`` prints one table and exits 1 when any unit fails.
+
+Gate-level reset check
+----------------------
+
+``syn/pnr_gate.sh`` (``make pnr-gate``, also run by ``make pnr``) simulates the synthesized
+netlist of the whole edge-pair top in Icarus with the platform's RVT standard-cell models and
+``empty.v``, read where they lie in ``FLOW_HOME``, and the project's model of the register-file
+macro (``dv/tech/fakeregfile_32x46.sv``), from an unknown state (every flop and macro word X).
+The test (``dv/tb/gate_edge/bsn_gate_edge_tb.sv``, ``gate_edge_reset``) runs the three clocks,
+holds every reset low for 16 apb_clk cycles with all inputs idle, releases them together and
+checks for 200 noc_clk cycles that every control output is known (VALID and READY of every AXI
+channel, PREADY, PSLVERR, irq), that every VALID output is low, and that RLAST and WLAST are
+known whenever their VALID is high.
+
+Result (``make pnr-gate``): TEST PASSED. RLAST of the three initiator ports and WLAST of the
+target port are X while their VALID is low after reset: the flag travels with the data, whose
+registers carry no reset, and AXI samples LAST only with VALID.
+
+Not run: a top-level test on the synthesized netlist. The top-level tests are class-based
+Verilator tests; they have not been run on a netlist (Icarus does not run the class-based
+environment, and no Verilator build of the netlist has been made).
+
+Results
+-------
+
+RESULTS_PLACEHOLDER
