@@ -87,7 +87,7 @@ synth:
 # make pnr [UNITS=...]: layout of the edge-pair units with the OpenROAD flow (one at a time),
 # checked for routing, DRC and setup and hold slack at both corners, then the gate-level reset
 # check of the synthesized edge-pair netlist in Icarus (make pnr-gate alone); outside the CI run.
-UNITS ?= qos regblock router adapter tgt_ni ini_ni
+UNITS ?= qos regblock router adapter adapter_sync tgt_ni ini_ni
 pnr:
 	@status=0; bash syn/pnr.sh $(UNITS) || status=1; bash syn/pnr_gate.sh || status=1; \
 	  exit $$status

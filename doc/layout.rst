@@ -29,6 +29,9 @@ tgt_ni      ``bsn_tgt_ni`` at node (1, 1).                            20,443
 adapter     ``bsn_axi_adapter`` of initiator 2: 32-bit AXI on         20,250
             agent_clk (2.5 ns) upsized to 64 bits on noc_clk,
             asynchronous FIFOs on all five channels.
+adapter_    ``bsn_axi_adapter`` of initiator 1: 128-bit AXI           11,738
+sync        downsized to 64 bits, both sides on noc_clk (no
+            crossing).
 qos         ``bsn_qos_regulator`` at 128 bits on a 1.6 ns clock (the  6,289 (x 3)
             synchronous initiators' clock), apb_clk 10 ns.
 regblock    ``bsn_regblock`` at edge-pair (3 initiators, 1 target,    9,367
@@ -36,10 +39,8 @@ regblock    ``bsn_regblock`` at edge-pair (3 initiators, 1 target,    9,367
 ==========  ========================================================  ==========================
 
 Cell counts: ``PNR_STEP=synth syn/pnr.sh <unit>`` (and ``edge_pair`` for the whole top), the
-flow's synthesis statistics. Not laid out: the adapters of the two synchronous initiators, the
-64-bit one (a bypass, no logic of its own) and the 128-bit one (a synchronous downsizer to 64
-bits, no crossing); the wrapper of ``make synth`` fixes the asynchronous form, and no wrapper for
-the synchronous form has been written.
+flow's synthesis statistics. The adapter of the 64-bit synchronous initiator (no width or clock
+conversion) has no logic of its own and is not a unit here.
 
 Constraints
 -----------

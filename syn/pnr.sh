@@ -24,7 +24,7 @@ done
 export TMPDIR=/tmp
 
 units=("$@")
-[ ${#units[@]} -gt 0 ] || units=(qos regblock router adapter tgt_ni ini_ni)
+[ ${#units[@]} -gt 0 ] || units=(qos regblock router adapter adapter_sync tgt_ni ini_ni)
 cores=${PNR_CORES:-2}
 min_mem=${PNR_MIN_MEM_MB:-10240}
 mem_wait=${PNR_MEM_WAIT_MIN:-60}
