@@ -16,27 +16,27 @@ data). That is past the 40,000 cells up to which the specification lays the conf
 whole, so ``make pnr`` lays it out unit by unit, each distinct unit once, at edge-pair parameters,
 from one ``config.mk``, file list and SDC per unit in ``syn/pnr/<unit>/``:
 
-==========  ========================================================  ==========================
-Unit        What stands for the edge-pair instances                   Synthesized cells
-==========  ========================================================  ==========================
-router      ``bsn_router`` (0, 0), 64-bit flits, 2-flit VCs. The      19,391 (x 4 in the top)
-            four routers differ only in which two mesh ports face a
-            neighbour.
-ini_ni      ``bsn_ini_ni`` of initiator 0 with its 8-entry reorder    13,727, 8 macros (x 3)
-            buffer. The three differ only in node and index; their
-            AXI side is at the flit width, after the adapter.
-tgt_ni      ``bsn_tgt_ni`` at node (1, 1).                            20,443
-adapter     ``bsn_axi_adapter`` of initiator 2: 32-bit AXI on         20,250
-            agent_clk (2.5 ns) upsized to 64 bits on noc_clk,
-            asynchronous FIFOs on all five channels.
-adapter_    ``bsn_axi_adapter`` of initiator 1: 128-bit AXI           11,738
-sync        downsized to 64 bits, both sides on noc_clk (no
-            crossing).
-qos         ``bsn_qos_regulator`` at 128 bits on a 1.6 ns clock (the  6,289 (x 3)
-            synchronous initiators' clock), apb_clk 10 ns.
-regblock    ``bsn_regblock`` at edge-pair (3 initiators, 1 target,    9,367
-            2 x 2 mesh, configuration identifier 1).
-==========  ========================================================  ==========================
+============  ========================================================  ==========================
+Unit          What stands for the edge-pair instances                   Synthesized cells
+============  ========================================================  ==========================
+router        ``bsn_router`` (0, 0), 64-bit flits, 2-flit VCs. The      19,391 (x 4 in the top)
+              four routers differ only in which two mesh ports face a
+              neighbour.
+ini_ni        ``bsn_ini_ni`` of initiator 0 with its 8-entry reorder    13,727, 8 macros (x 3)
+              buffer. The three differ only in node and index; their
+              AXI side is at the flit width, after the adapter.
+tgt_ni        ``bsn_tgt_ni`` at node (1, 1).                            20,443
+adapter       ``bsn_axi_adapter`` of initiator 2: 32-bit AXI on         20,250
+              agent_clk (2.5 ns) upsized to 64 bits on noc_clk,
+              asynchronous FIFOs on all five channels.
+adapter_sync  ``bsn_axi_adapter`` of initiator 1: 128-bit AXI           11,738
+              downsized to 64 bits, both sides on noc_clk (no
+              crossing).
+qos           ``bsn_qos_regulator`` at 128 bits on a 1.6 ns clock (the  6,289 (x 3)
+              synchronous initiators' clock), apb_clk 10 ns.
+regblock      ``bsn_regblock`` at edge-pair (3 initiators, 1 target,    9,367
+              2 x 2 mesh, configuration identifier 1).
+============  ========================================================  ==========================
 
 Cell counts: ``PNR_STEP=synth syn/pnr.sh <unit>`` (and ``edge_pair`` for the whole top), the
 flow's synthesis statistics. The adapter of the 64-bit synchronous initiator (no width or clock
