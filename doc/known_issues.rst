@@ -34,6 +34,11 @@ Failing tests and missed targets
 * ``mesh_edge deadlock_random``: on seed 1 the random stimulus never filled a cycle of adaptive
   VC 3 links, so the test cannot show the escape drain (seeds 2 and 3 fill one and drain;
   ``mesh_edge deadlock_cycle`` fills it by construction and drains in 276 cycles).
+* ``make pnr`` (edge-pair, unit by unit): no unit has passed. qos reached global routing with
+  worst setup slack +351 ps and hold +49 ps (the flow's global-route metrics, slow corner) and
+  its detailed routing did not finish in the run; regblock, router, adapter, adapter_sync,
+  tgt_ni and ini_ni were synthesized but not laid out. The machine was shared, under 10 GB of
+  free memory for most of the run; see the layout document.
 * ``make synth`` margins are thin before placement: router +119 ps, initiator NI with its reorder
   buffer +26 ps (after a restructuring of the reorder buffer from -744 ps); no placement, clock
   tree, routing, fast corner or hold check has been run.
@@ -42,7 +47,8 @@ Features not yet built
 ----------------------
 
 * Sign-off flows not run: coverage closure (90 percent lines and branches), formal beyond the
-  common cells, the mutant table, ``make pnr`` of edge-pair and gate-level simulation.
+  common cells, the mutant table; a top-level test on the synthesized edge-pair netlist (only
+  the gate-level reset check from X, ``make pnr-gate``, has run).
 
 Weaknesses found by tests, probes or review
 -------------------------------------------
@@ -90,8 +96,9 @@ Weaknesses found by tests, probes or review
   noc_clk 625 MHz).
 * Clock crossings: metastability is not modelled in simulation and no CDC tool is run; the
   crossings use only the common cells.
-* Verilator is two-state: the testbenches' X checks have no effect there; the gate-level run
-  from X in Icarus is not done.
+* Verilator is two-state: the testbenches' X checks have no effect there. The gate-level run
+  from X in Icarus (``make pnr-gate``) checks reset only, with idle inputs; after reset RLAST of
+  the initiator ports and WLAST of the target port are X while their VALID is low.
 * CI time: ``bash .ci/run`` (``make lint test elab``) took 35 minutes 40 seconds on a clean clone
   on an idle 8-core machine, against the ten-minute aim; the 16-router simulation builds (12 to
   19 minutes each at a four-job compile, mostly the class-based testbench's C++) are the longest

@@ -105,4 +105,26 @@ environment, and no Verilator build of the netlist has been made).
 Results
 -------
 
-RESULTS_PLACEHOLDER
+Run of make pnr in this release (``syn/pnr.sh qos regblock router adapter tgt_ni ini_ni``,
+``PNR_CORES`` 2, on a shared 8-core machine with a load average near 30 and, for most of the
+run, under 10 GB and at times under 200 MB of free memory):
+
+* Every unit was synthesized (cell counts above).
+* qos: the layout waited 20 minutes for memory, then ran through floorplan, placement, clock tree
+  and global routing. The flow's own metrics after global routing (``5_1_grt.json``, slow corner,
+  global-route parasitics): 6,350 cells, 902 um2, 51 percent utilization, worst setup slack
+  +351 ps, worst hold slack +49 ps, no setup or hold violation left to repair, no slew or
+  capacitance violation. Detailed routing had not finished by the end of the run (80 percent of
+  its first pass after 22 minutes, 482 open violations in that pass), so no final database,
+  DRC count, routed-net count or two-corner slack from ``syn/pnr_check.tcl`` exists for it.
+* regblock, router, adapter, adapter_sync, tgt_ni, ini_ni: not laid out (the run ended first).
+
+So no unit has yet passed ``make pnr``; ``doc/known_issues.rst`` lists this. The checker
+(``syn/pnr_check.tcl``) was tried on synthesized databases only (router and qos, without
+parasitics): its timing, cell, net and port-delay figures were read, and a port left without an
+input delay was reported as such.
+
+Pre-placement figures of the same check on the synthesized router (ideal clocks, no wires):
+19,391 cells, 2,697 um2, worst setup slack +328 ps at the slow corner and +933 ps at the fast
+corner, worst hold slack +97 ps and +48 ps. For qos: setup +588 ps (slow) and +916 ps (fast),
+hold +99 ps and +45 ps, clock crossings +1,422 ps against one 1.6 ns period.
