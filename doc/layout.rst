@@ -126,5 +126,4 @@ input delay was reported as such.
 
 Pre-placement figures of the same check on the synthesized router (ideal clocks, no wires):
 19,391 cells, 2,697 um2, worst setup slack +328 ps at the slow corner and +933 ps at the fast
-corner, worst hold slack +97 ps and +48 ps. For qos: setup +588 ps (slow) and +916 ps (fast),
-hold +99 ps and +45 ps, clock crossings +1,422 ps against one 1.6 ns period.
+corner, worst hold slack +97 ps and +48 ps.
