@@ -76,8 +76,9 @@ the flow's final database (``6_final.odb``), its SDC and its extracted parasitic
 * worst and total negative setup and hold slack at WC and at BC, with the worst paths;
 * the worst setup slack of the clock crossings against one noc_clk period (WC).
 
-The DRC count is the number of violations in the detailed router's final report
-(``5_route_drc.rpt``). A unit passes when every slack is at least 0, no net is unrouted, the DRC
+The DRC count is the detailed router's own count (metric ``detailedroute__route__drc_errors``
+of ``5_2_route.json``), or the number of violations listed in its final report
+(``5_route_drc.rpt``) where that is larger. A unit passes when every slack is at least 0, no net is unrouted, the DRC
 count is 0 and every port has a delay. A flow failure, a missing report or an unparsed figure
 fails the unit. ``make pnr`` prints one table and exits 1 when any unit fails.
 

@@ -2,7 +2,7 @@
 # make pnr: layout of the smallest shipped configuration (edge-pair) with the stock OpenROAD flow
 # scripts in FLOW_HOME, platform asap7, from synthesis to the final database; then a check of
 # each layout from the flow's own results (syn/pnr_check.tcl on the final database with its
-# extracted parasitics, and the detailed router's DRC report) and one table: cells, area,
+# extracted parasitics, and the detailed router's DRC count) and one table: cells, area,
 # utilization, worst and total negative setup slack and worst hold slack at the slow (WC) and
 # fast (BC) corners, DRC violations, routed nets, run time.
 # A unit folder syn/pnr/<unit>/ holds config.mk, files.f (rtl/bsn_common.f is read as
@@ -18,7 +18,7 @@
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow scripts (flow folder)}"
-for tool in yosys openroad make; do
+for tool in yosys openroad make python3; do
   command -v "$tool" > /dev/null || { echo "pnr: $tool not found"; exit 1; }
 done
 export TMPDIR=/tmp
@@ -64,7 +64,7 @@ run_unit() {
   local unit=$1
   local cfg="$root/syn/pnr/$unit/config.mk"
   local work="$root/build/pnr/$unit"
-  local files nick wc_libs bc_libs base avail waited start drc_rpt drc
+  local files nick wc_libs bc_libs base avail waited start drc_json drc_rpt drc_listed drc
   if [ ! -f "$cfg" ] || [ ! -f "$root/syn/pnr/$unit/files.f" ]; then
     echo "no syn/pnr/$unit/config.mk or syn/pnr/$unit/files.f"
     return 1
@@ -111,13 +111,17 @@ run_unit() {
     echo "check failed: $work/check.log"
     return 1
   fi
-  # DRC violations: the detailed router's final report lists one "violation type" per violation.
+  # DRC violations: the detailed router's metric (5_2_route.json), and its final report, which
+  # lists one "violation type" per violation where it was written; the larger count stands.
+  drc_json="$work/logs/asap7/$nick/base/5_2_route.json"
   drc_rpt="$work/reports/asap7/$nick/base/5_route_drc.rpt"
-  if [ ! -f "$drc_rpt" ]; then
-    echo "no detailed-route DRC report $drc_rpt"
-    return 1
+  drc=$(python3 -c 'import json, sys
+print(int(json.load(open(sys.argv[1]))["detailedroute__route__drc_errors"]))' "$drc_json") ||
+    { echo "no DRC count in $drc_json"; return 1; }
+  if [ -f "$drc_rpt" ]; then
+    drc_listed=$(grep -c 'violation type' "$drc_rpt")
+    [ "$drc_listed" -le "$drc" ] || drc=$drc_listed
   fi
-  drc=$(grep -c 'violation type' "$drc_rpt")
   echo "drc $drc" >> "$work/summary.txt"
   cat "$work/run_time.txt" >> "$work/summary.txt"
 }
