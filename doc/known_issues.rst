@@ -34,11 +34,11 @@ Failing tests and missed targets
 * ``mesh_edge deadlock_random``: on seed 1 the random stimulus never filled a cycle of adaptive
   VC 3 links, so the test cannot show the escape drain (seeds 2 and 3 fill one and drain;
   ``mesh_edge deadlock_cycle`` fills it by construction and drains in 276 cycles).
-* ``make pnr`` (edge-pair, unit by unit): no unit has passed. qos reached global routing with
-  worst setup slack +351 ps and hold +49 ps (the flow's global-route metrics, slow corner) and
-  its detailed routing did not finish in the run; regblock, router, adapter, adapter_sync,
-  tgt_ni and ini_ni were synthesized but not laid out. The machine was shared, under 10 GB of
-  free memory for most of the run; see the layout document.
+* ``make pnr`` (edge-pair, unit by unit): only qos has been laid out, and passes (setup +391.8
+  ps and hold +99.5 ps at WC, +871.6 ps and +47.7 ps at BC, DRC 0, every net routed). regblock,
+  router, adapter, adapter_sync, tgt_ni and ini_ni were synthesized but not laid out (best
+  figure: the router's pre-placement slack, +328 ps setup at WC); the machine was shared and
+  under 10 GB of free memory for most of the run; see the layout document.
 * ``make synth`` margins are thin before placement: router +119 ps, initiator NI with its reorder
   buffer +26 ps (after a restructuring of the reorder buffer from -744 ps); no placement, clock
   tree, routing, fast corner or hold check has been run.

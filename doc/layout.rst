@@ -76,11 +76,11 @@ the flow's final database (``6_final.odb``), its SDC and its extracted parasitic
 * worst and total negative setup and hold slack at WC and at BC, with the worst paths;
 * the worst setup slack of the clock crossings against one noc_clk period (WC).
 
-The DRC count is the detailed router's own count (metric ``detailedroute__route__drc_errors``
-of ``5_2_route.json``), or the number of violations listed in its final report
-(``5_route_drc.rpt``) where that is larger. A unit passes when every slack is at least 0, no net is unrouted, the DRC
-count is 0 and every port has a delay. A flow failure, a missing report or an unparsed figure
-fails the unit. ``make pnr`` prints one table and exits 1 when any unit fails.
+The DRC count is the detailed router's own count (metric ``detailedroute__route__drc_errors`` of
+``5_2_route.json``), or the number of violations listed in its final report (``5_route_drc.rpt``)
+where that is larger. A unit passes when every slack is at least 0, no net is unrouted, the DRC
+count is 0 and every port has a delay. A flow failure, a missing report or an unparsed figure fails
+the unit. ``make pnr`` prints one table and exits 1 when any unit fails.
 
 Gate-level reset check
 ----------------------
@@ -106,24 +106,30 @@ environment, and no Verilator build of the netlist has been made).
 Results
 -------
 
-Run of make pnr in this release (``syn/pnr.sh qos regblock router adapter tgt_ni ini_ni``,
-``PNR_CORES`` 2, on a shared 8-core machine with a load average near 30 and, for most of the
-run, under 10 GB and at times under 200 MB of free memory):
+Runs of ``syn/pnr.sh`` in this release (``PNR_CORES`` 2, on a shared 8-core machine with a load
+average near 30 and, for most of the time, under 10 GB and at times under 200 MB of free
+memory):
 
 * Every unit was synthesized (cell counts above).
-* qos: the layout waited 20 minutes for memory, then ran through floorplan, placement, clock tree
-  and global routing. The flow's own metrics after global routing (``5_1_grt.json``, slow corner,
-  global-route parasitics): 6,350 cells, 902 um2, 51 percent utilization, worst setup slack
-  +351 ps, worst hold slack +49 ps, no setup or hold violation left to repair, no slew or
-  capacitance violation. Detailed routing had not finished by the end of the run (80 percent of
-  its first pass after 22 minutes, 482 open violations in that pass), so no final database,
-  DRC count, routed-net count or two-corner slack from ``syn/pnr_check.tcl`` exists for it.
-* regblock, router, adapter, adapter_sync, tgt_ni, ini_ni: not laid out (the run ended first).
+* qos: PASS. The first run waited 20 minutes for memory, then went through floorplan, placement,
+  clock tree and global routing (worst setup slack +351 ps and hold +49 ps in the flow's
+  global-route metrics); it was stopped in detailed routing when free memory fell under 100 MB.
+  ``PNR_RESUME=1 syn/pnr.sh qos`` then resumed it from detailed routing (34 minutes; the router
+  ended with 0 violations) to the final database, and the check printed:
 
-So no unit has yet passed ``make pnr``; ``doc/known_issues.rst`` lists this. The checker
-(``syn/pnr_check.tcl``) was tried on synthesized databases only (router and qos, without
-parasitics): its timing, cell, net and port-delay figures were read, and a port left without an
-input delay was reported as such.
+  ========  ==========  ===========  ======  ==========  ==========  ==========  ==========
+  Unit      Cells       Area (um2)   Util.   Setup WC    Hold WC     Setup BC    Hold BC
+  ========  ==========  ===========  ======  ==========  ==========  ==========  ==========
+  qos       5,959       890.9        50.1 %  +391.8 ps   +99.5 ps    +871.6 ps   +47.7 ps
+  ========  ==========  ===========  ======  ==========  ==========  ==========  ==========
+
+  Total negative setup and hold slack 0 at both corners; clock crossings +1,371.5 ps against one
+  1.6 ns period (WC); DRC violations 0; 6,453 nets, 0 unrouted; every port with a delay. Run
+  time of the resumed run 36 minutes (the first run's floorplan to global routing not counted).
+* regblock, router, adapter, adapter_sync, tgt_ni, ini_ni: not laid out; the run ended at the
+  deadline, after the memory waits and the slow detailed routing above.
+
+So one unit of seven has passed ``make pnr``; ``doc/known_issues.rst`` lists the rest.
 
 Pre-placement figures of the same check on the synthesized router (ideal clocks, no wires):
 19,391 cells, 2,697 um2, worst setup slack +328 ps at the slow corner and +933 ps at the fast
