@@ -25,7 +25,7 @@ COV_FLAGS  := --coverage-line --output-split-cfuncs 2000 dv/coverage/scope.vlt \
               dv/coverage/exclusions.vlt
 BUILD_DIR   = build$(if $(COV),/cov)
 
-.PHONY: regs-check sw-check synth mutants
+.PHONY: regs-check sw-check synth mutants pnr pnr-gate
 .PHONY: all lint lint-verilator lint-slang format-check format test build elab formal clean
 .PHONY: coverage coverage-report
 
@@ -109,6 +109,17 @@ mutants:
 # make synth: every distinct server-mesh unit synthesized for ASAP7 and timed at the slow corner
 synth:
 	@bash syn/synth.sh
+
+# make pnr [UNITS=...]: layout of the edge-pair units with the OpenROAD flow (one at a time),
+# checked for routing, DRC and setup and hold slack at both corners, then the gate-level reset
+# check of the synthesized edge-pair netlist in Icarus (make pnr-gate alone); outside the CI run.
+UNITS ?= qos regblock router adapter adapter_sync tgt_ni ini_ni
+pnr:
+	@status=0; bash syn/pnr.sh $(UNITS) || status=1; bash syn/pnr_gate.sh || status=1; \
+	  exit $$status
+
+pnr-gate:
+	@bash syn/pnr_gate.sh
 
 clean:
 	rm -rf build

@@ -43,6 +43,11 @@ Failing tests and missed targets
   VC 3 of both productive ports was busy in every cycle of its decision window, where the
   specification selects the XY port W with escape fallback. Whether the route selector or the
   checker is wrong has not been settled (seeds 2 and 3 pass); no data or order error was found.
+* ``make pnr`` (edge-pair, unit by unit): only qos has been laid out, and passes (setup +391.8
+  ps and hold +99.5 ps at WC, +871.6 ps and +47.7 ps at BC, DRC 0, every net routed). regblock,
+  router, adapter, adapter_sync, tgt_ni and ini_ni were synthesized but not laid out (best
+  figure: the router's pre-placement slack, +328 ps setup at WC); the machine was shared and
+  under 10 GB of free memory for most of the run; see the layout document.
 * ``make synth`` margins are thin before placement: router +151.9 ps, initiator NI with its
   reorder buffer +54.3 ps.
 
@@ -52,12 +57,12 @@ Features not yet built
 * Mutation testing incomplete: ``make mutants`` has run 16 of the 30 rows of
   ``dv/mutants/mutants.tsv`` (14 killed, 1 proved equivalent by eqy outside the runner, 1 invalid
   by a wall-clock time-out); 14 rows (router, mesh, congestion monitor, initiator NI and adapter
-  builds) have not run, and three rows' line numbers predate the two-class arbiter cell, so
-  ``make mutants`` does not pass yet. It is not in the CI run.
+  builds) have not run, so ``make mutants`` does not pass yet. It is not in the CI run.
 * Formal: the proofs cover the common cells and the QoS saturating counter (``make formal``,
   in CI); the target NI's class arbiter inside ``bsn_tgt_eject`` has no proof of its own (its
   priority cell ``bsn_arb_2class`` has).
-* PNR_PLACEHOLDER
+* A top-level traffic test on the synthesized edge-pair netlist has not run; only the
+  gate-level reset check from X (``make pnr-gate``) has, and passes.
 * Code coverage not run in full: ``make coverage`` has not run on the server-mesh builds
   (``top_server``, ``top_server_sync``, ``mesh_server``; the ``top_server`` coverage build was
   stopped when the shared machine ran out of memory), on ``mesh_edge`` or on the lists
@@ -116,8 +121,9 @@ Weaknesses found by tests, probes or review
   noc_clk 625 MHz).
 * Clock crossings: metastability is not modelled in simulation and no CDC tool is run; the
   crossings use only the common cells.
-* Verilator is two-state: the testbenches' X checks have no effect there; the gate-level run
-  from X in Icarus is not done.
+* Verilator is two-state: the testbenches' X checks have no effect there. The gate-level run
+  from X in Icarus (``make pnr-gate``) checks reset only, with idle inputs; after reset RLAST of
+  the initiator ports and WLAST of the target port are X while their VALID is low.
 * CI time: ``bash .ci/run`` (``make lint test elab``) took 35 minutes 40 seconds on a clean clone
   on an idle 8-core machine, against the ten-minute aim; the 16-router simulation builds (12 to
   19 minutes each at a four-job compile, mostly the class-based testbench's C++) are the longest
