@@ -84,6 +84,15 @@ make lint test elab formal
   its own copy of the tree, against the test named in its row (`doc/testplan.rst`, Mutation
   testing). Not part of CI. Run on 16 of the 30 rows: 14 killed, 1 survivor proved equivalent
   with eqy (run on its own, not yet inside `make mutants`), 1 invalid (a time-out); 14 not run.
+- `make coverage [LIST=<name>]`: line and branch coverage of the RTL on coverage builds under
+  `build/cov/` (one data file per test, merged and reported per file and unit folder; fails
+  below 90 percent). Not part of CI. Run on the unit lists and the edge-pair top tests only:
+  lines 97.1 percent, branches 94.4 percent; not on the server-mesh builds.
+- `make pnr [UNITS=...]` and `make pnr-gate`: the OpenROAD flow on edge-pair, unit by unit (the
+  whole top synthesizes to 189,280 cells), checking routing, DRC and setup and hold slack at both
+  corners (`doc/layout.rst`), and a gate-level reset check of the synthesized edge-pair netlist
+  from X in Icarus. Not part of CI. Run: qos laid out and passing (setup +391.8 ps, hold +47.7
+  ps at worst); the other six units not yet laid out; the gate-level reset check passes.
 
 How the run is spread over the machine:
 
