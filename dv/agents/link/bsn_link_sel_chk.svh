@@ -391,7 +391,9 @@ class bsn_link_sel_chk;
       sp.sure_from  = t - 1;
       sp.stop       = NEVER;
       spans[q].push_back(sp);
-      if (spans[q].size() > 16) void'(spans[q].pop_front());
+      // Keep every allocation record that can still cover a cycle a pending check may look at
+      // (checks are put off up to CHECK_TIMEOUT; the cycle history is kept HIST_KEEP cycles).
+      while (spans[q][0].stop < t - HIST_KEEP) void'(spans[q].pop_front());
     end
     cur_out[q][f.vc] = int'(id);
     heads[id].left   = 1'b1;
