@@ -38,11 +38,14 @@ Failing tests and missed targets
   server-mesh. ``top_edge rob_adaptive`` passes with it on its list seed, with a margin of one
   reversed split write (other seeds may fail).
 * ``mesh_server deadlock_random``, seed 1 (the list's first line), since its stimulus holds two
-  opposite corners of a square every third stall round: the selection checker reports one VC 3
-  head at router (2,1), from input N, queued behind a tail, to (0,0), that left on port S while
-  VC 3 of both productive ports was busy in every cycle of its decision window, where the
-  specification selects the XY port W with escape fallback. Whether the route selector or the
-  checker is wrong has not been settled (seeds 2 and 3 pass); no data or order error was found.
+  opposite corners of a square every third stall round: the selection checker reported one VC 3
+  head at router (2,1) that left on port S where it required W. Analysis of that run showed a
+  checker fault: the checker kept only the last 16 VC 3 allocation records per output port while
+  a check may be put off for up to 4,000 cycles, so it lost the record that W's VC 3 was busy in
+  the head's window; the route selector had followed the specification (S was the only port
+  with a free adaptive VC). The checker now keeps every record that a put-off check can still
+  read; with that change applied to a copy of the failing build, seed 1 passed. The test stays
+  listed until a full run of the changed checker has passed it.
 * ``make pnr`` (edge-pair, unit by unit): only qos has been laid out, and passes (setup +391.8
   ps and hold +99.5 ps at WC, +871.6 ps and +47.7 ps at BC, DRC 0, every net routed). regblock,
   router, adapter, adapter_sync, tgt_ni and ini_ni were synthesized but not laid out (best
@@ -54,10 +57,13 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* Mutation testing incomplete: ``make mutants`` has run 16 of the 30 rows of
-  ``dv/mutants/mutants.tsv`` (14 killed, 1 proved equivalent by eqy outside the runner, 1 invalid
-  by a wall-clock time-out); 14 rows (router, mesh, congestion monitor, initiator NI and adapter
-  builds) have not run, so ``make mutants`` does not pass yet. It is not in the CI run.
+* Mutation testing incomplete: ``make mutants`` has run 21 of the 30 rows of
+  ``dv/mutants/mutants.tsv``: 18 killed, 1 proved equivalent by eqy (M27, run outside the
+  runner), 1 invalid by a wall-clock time-out (M17), and 1 survivor, M02 (``bsn_sw_alloc``: every
+  input port favours output port 0 after reset, so the cooperation priority never separates the
+  input ports): no test checks the rotation of the favoured output ports that the router
+  document specifies, so this survivor needs a new check; it has none yet. 9 rows (M04, M07,
+  M11, M12, M19 to M23) have not run, so ``make mutants`` does not pass. It is not in the CI run.
 * Formal: the proofs cover the common cells and the QoS saturating counter (``make formal``,
   in CI); the target NI's class arbiter inside ``bsn_tgt_eject`` has no proof of its own (its
   priority cell ``bsn_arb_2class`` has).

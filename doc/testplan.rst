@@ -906,3 +906,12 @@ not pass yet.
 
 No new test was needed for the rows run, so none was added and ``dv/tests/known_failures.list``
 is unchanged. The default ``make test`` is not changed by this work.
+
+A later run of rows not yet run (``make mutants IDS=...``, one at a time, with
+``TEST_TIMEOUT=2400``; stopped before it finished when the machine ran out of memory): M01
+killed (``mesh_edge uniform_random``: the scoreboard found corrupted flits), M03 killed
+(``cong_mon``: ``bsn_cong_mon_chk`` ``a_sum``), M05 killed (``router_smoke_ep smoke``: a flit of
+an unknown packet), M06 killed (``router_smoke_ep smoke``: the watchdog, a packet never
+delivered), M02 survived (``router_smoke_ep smoke`` passes with every input port favouring
+output port 0 after reset: no test checks the cooperation-priority rotation; listed as a known
+issue, with no new test yet). M04, M07, M11, M12, M17 (rerun) and M19 to M23 did not run.

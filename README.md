@@ -82,8 +82,9 @@ make lint test elab formal
   on an idle machine.
 - `make mutants [IDS="M01 M02"]`: the one-line RTL faults of `dv/mutants/mutants.tsv`, each on
   its own copy of the tree, against the test named in its row (`doc/testplan.rst`, Mutation
-  testing). Not part of CI. Run on 16 of the 30 rows: 14 killed, 1 survivor proved equivalent
-  with eqy (run on its own, not yet inside `make mutants`), 1 invalid (a time-out); 14 not run.
+  testing). Not part of CI. Run on 21 of the 30 rows: 18 killed, 1 survivor proved equivalent
+  with eqy (run on its own, not yet inside `make mutants`), 1 invalid (a time-out), 1 survivor
+  without a test yet (M02, a known issue); 9 not run.
 - `make coverage [LIST=<name>]`: line and branch coverage of the RTL on coverage builds under
   `build/cov/` (one data file per test, merged and reported per file and unit folder; fails
   below 90 percent). Not part of CI. Run on the unit lists and the edge-pair top tests only:
