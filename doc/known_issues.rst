@@ -32,20 +32,6 @@ Failing tests and missed targets
   of 36. Also at cap 4, phase 2's check that the batch initiators take the rest of the target's
   R (at least 95 percent of target R less the regulated initiator's) misses: 3.313 B/ns of about
   3.53 (it passes at caps 2 and 3); not analysed.
-* ``top_server rob_adaptive``: before the present stimulus, 2 of 62 split reads and none of 62
-  split writes took two paths and arrived reversed; the present stimulus (longer subordinate
-  latency, crossing reads that contend with the XY response path) has not yet run at
-  server-mesh. ``top_edge rob_adaptive`` passes with it on its list seed, with a margin of one
-  reversed split write (other seeds may fail).
-* ``mesh_server deadlock_random``, seed 1 (the list's first line), since its stimulus holds two
-  opposite corners of a square every third stall round: the selection checker reported one VC 3
-  head at router (2,1) that left on port S where it required W. Analysis of that run showed a
-  checker fault: the checker kept only the last 16 VC 3 allocation records per output port while
-  a check may be put off for up to 4,000 cycles, so it lost the record that W's VC 3 was busy in
-  the head's window; the route selector had followed the specification (S was the only port
-  with a free adaptive VC). The checker now keeps every record that a put-off check can still
-  read; with that change applied to a copy of the failing build, seed 1 passed. The test stays
-  listed until a full run of the changed checker has passed it.
 * ``make pnr`` (edge-pair, unit by unit): only qos has been laid out, and passes (setup +391.8
   ps and hold +99.5 ps at WC, +871.6 ps and +47.7 ps at BC, DRC 0, every net routed). regblock,
   router, adapter, adapter_sync, tgt_ni and ini_ni were synthesized but not laid out (best

@@ -397,9 +397,10 @@ subordinate answering newest first in batches of two, reads and writes alternati
 half of the background, initiator 1 reading as well) gave none either. So the test passes on
 its list seed with a margin of one split write; other seeds may fail.
 
-Not run: ``top_server rob_adaptive`` with the new stimulus (the 16-router build did not fit in
-the time and memory available), so its figures above are those of the old stimulus and it
-stays a listed known failure.
+``top_server rob_adaptive`` with the new stimulus, in the clean-clone run of ``.ci/run``:
+passed; reads 62 split, 32 on two paths, 22 reversed, 10 both on two paths and reversed;
+writes 62 split, 40 on two paths, 3 reversed, 1 both. ``mesh_server deadlock_random`` passed
+seeds 1 to 3 in the same run, with the selection checker's record-keeping fault mended.
 
 Code coverage
 -------------

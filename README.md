@@ -118,11 +118,12 @@ How the run is spread over the machine:
 - A list line may carry its own `+verilator+seed+<n>`; otherwise the seed is 1.
   `dv/tests/lists/top_random.list` runs the top-level random test on four seeds.
 
-CI time. The requirements aim at ten minutes; the run is above it. Measured: `bash .ci/run` on a
-clean clone with an empty HOME, on an 8-core, 24 GB machine otherwise idle, took 35 minutes 40
-seconds of wall time (192 CPU-minutes): 229 tests, 222 passed and 0 failed; 7 listed known
-failures failed, and 6 listed ones passed (4 of them, the server-mesh deadlock tests, were then
-taken off the list). The test stage chose 4 builds at a time, 2 of them 16-router ones.
+CI time. The requirements aim at ten minutes; the run is above it. Measured: `bash .ci/run`
+(`make lint test elab formal`) on a clean clone with an empty HOME, on an 8-core, 24 GB machine
+otherwise idle, took 41 minutes 44 seconds of wall time: 229 tests, 226 passed and 0 failed; 3
+listed known failures failed, and 4 listed runs passed (`top_server rob_adaptive` and the three
+seeds of `mesh_server deadlock_random`, then taken off the list); `make formal` 21 of 21 proofs
+in 170 s. The test stage chose 4 builds at a time, 2 of them 16-router ones.
 Its longest path is the 16-router builds: `mesh_server` 12 minutes, `top_server` 18 minutes and
 `top_server_sync` 19 minutes at a four-job compile, most of it the C++ compile of the flattened
 design: Verilator inlines every module, and each of the 16 routers has its own coordinates as
