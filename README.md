@@ -124,8 +124,8 @@ otherwise idle, took 41 minutes 44 seconds of wall time: 229 tests, 226 passed a
 listed known failures failed, and 4 listed runs passed (`top_server rob_adaptive` and the three
 seeds of `mesh_server deadlock_random`, then taken off the list); `make formal` 21 of 21 proofs
 in 170 s. The test stage chose 4 builds at a time, 2 of them 16-router ones.
-Its longest path is the 16-router builds: `mesh_server` 12 minutes, `top_server` 18 minutes and
-`top_server_sync` 19 minutes at a four-job compile, most of it the C++ compile of the flattened
+Its longest path is the 16-router builds: `mesh_server` 13 minutes, `top_server` 25 minutes and
+`top_server_sync` 21 minutes at a four-job compile, most of it the C++ compile of the flattened
 design: Verilator inlines every module, and each of the 16 routers has its own coordinates as
 parameters, so a `top_server` build is about 610 MB of C++, of which the testbench classes are
 2.4 MB; the server-mesh top tests then take about 2 to 2.5 minutes each. Not measured on two
