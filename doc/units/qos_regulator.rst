@@ -59,13 +59,38 @@ Request size
   ``bytes = (AxLEN + 1) << AxSIZE`` at the agent side (``bsn_qos_pkg::axi_req_bytes``).
 
 Token bucket (per direction, when bucket_en)
-  Tokens are held in bytes with 8 fractional bits, signed. Every agent_clk cycle the rate is
-  added and the sum is limited to ``depth``. A request of ``bytes`` is admitted when the tokens
-  are at least ``min(bytes, depth)``; admission subtracts ``bytes`` (the tokens may go negative
-  for a request larger than the depth, never below ``depth - 4096``). Over any interval of
-  ``T`` agent cycles a direction therefore admits at most ``depth + rate * T`` bytes when no
-  request exceeds the depth, and at most one request more otherwise. After reset and at every
-  applied commit the bucket is full (tokens = depth of the set that applies).
+  Tokens are held in bytes with 8 fractional bits, signed. ``K(t)`` is the token count of agent
+  cycle ``t``: it holds the rate of every cycle before ``t`` and the charge of every address
+  handshake on ``dn`` before ``t``. From one cycle to the next
+
+  ::
+
+      K(t+1) = min(K(t) + rate, depth) - a(t)
+
+  where ``a(t)`` is the bytes of the address handshake on ``dn`` in cycle ``t`` (0 without one).
+  A request at ``up`` in cycle ``t`` is admitted in cycle ``t`` when ``K(t) >= min(bytes,
+  depth)``, ``bytes`` being the request's own size in that cycle (from its AxLEN and AxSIZE on
+  ``up``). The handshake of cycle ``t - 1`` is already charged in ``K(t)``, so a request that
+  follows a handshake in the next cycle is compared against the tokens less the request before
+  it, and a direction admits one request per agent cycle while the tokens cover each request.
+  An admitted request that waits on ``dn`` for AxREADY is charged at its handshake; no other
+  request of its direction is admitted meanwhile, and the tokens only grow, so it stays covered.
+  For a request larger than the depth the compare needs a full bucket (``K(t) = depth``), and
+  its charge takes the tokens below zero, never below ``depth - 4096``.
+
+  Bound: over any interval of ``T`` agent cycles under one set, a direction's address handshakes
+  on ``dn`` carry at most
+
+  ::
+
+      depth + rate * T + max(0, B - depth)      bytes
+
+  with ``B`` the largest request charged (at most 4096 bytes: an AXI burst does not cross a 4 KB
+  boundary). The extra term is zero when no request exceeds the depth: then the bound is
+  ``depth + rate * T`` exactly. (From the update, ``a(t) <= K(t) - K(t+1) + rate``; summed over
+  the interval, with ``K <= depth`` at its start and ``K >= min(0, depth - B)`` at its end.)
+  After reset and at every applied commit the bucket is full (``K = depth`` of the set that
+  applies).
 
 Outstanding limit (per direction, when max_outst is non-zero)
   A count of transactions from the address handshake on ``dn`` to the last R beat (RLAST
@@ -92,10 +117,18 @@ Urgency escalation (when urg_bound is non-zero)
 
 Added latency
   A disabled regulator (every field of the applied set zero) passes AR and AW combinationally:
-  no added cycle. An enabled regulator adds at most one agent_clk cycle to an admitted request
-  (AR to ``dn`` one cycle after AR on ``up`` at the latest when tokens and limits allow). The
+  no added cycle. An enabled regulator admits a request in the first cycle in which its
+  admission terms hold (tokens as above, outstanding limit, no pending commit); it adds no cycle
+  of its own: a request whose terms hold when it arrives on ``up`` is on ``dn`` in that cycle.
+  The specification's allowance for an enabled regulator is at most one agent_clk cycle. The
   zero-load read latency and the read-stream targets hold with a regulator enabled at a rate
   above the stream's need.
+
+Throughput
+  Each address channel passes one request per agent cycle (back to back, with ``dn`` AxREADY
+  high) whenever the admission terms hold for each request in its own cycle; with a bucket
+  enabled that is whenever ``K(t)`` covers the request of cycle ``t``, whether the bucket is
+  full or not.
 
 Counters (agent domain, saturating at ``2**32 - 1``)
   ``rd_bytes``, ``wr_bytes``: bytes of requests at their address handshake on ``dn`` (whether or
@@ -140,9 +173,10 @@ Structure
 Module                   Count     Function
 =======================  ========  ==============================================================
 ``bsn_qos_regulator``    1         top: wiring, W/B/R pass-through, AR/AW payload pass-through
-``bsn_qos_gate``         2         admission gate of AR and of AW, AxQOS rewrite, candidate
-                                   register, raised-request flag, registered handshake bytes
-``bsn_qos_bucket``       2         token bucket of a direction
+``bsn_qos_gate``         2         admission gate of AR and of AW, AxQOS rewrite,
+                                   raised-request flag, registered handshake bytes
+``bsn_qos_bucket``       2         token bucket of a direction and its compare against the
+                                   request at ``up``
 ``bsn_qos_outst``        2         outstanding-transaction count of a direction and its limit
 ``bsn_qos_urg``          2         urgency timer of a direction (wait count, escalated flag)
 ``bsn_qos_counters``     1         byte and stall counters, flags, clear epoch, escalation count
@@ -153,12 +187,13 @@ Module                   Count     Function
                                    snapshot to apb_clk
 =======================  ========  ==============================================================
 
-Every admission term is a register or a compare of registers; nothing from ``up`` or ``dn``
-enters the decision except ``AxVALID`` and ``AxREADY`` themselves, so the address channels carry
-exactly two combinational gates each::
+Every admission term but one is a register or a compare of registers; the token compare also
+takes AxLEN and AxSIZE of the request at ``up`` (below). Nothing from ``dn`` enters the decision
+except ``AxREADY`` itself, so each address channel carries two combinational gates after
+``open``::
 
     dn.AxVALID = up.AxVALID && open        up.AxREADY = dn.AxREADY && open
-    open       = raised_q || (!pending && outst_ok && (tok_full || (cand_valid_q && tok_ge_cand)))
+    open       = raised_q || (!pending && outst_ok && (tok_full || tok_ge_req))
 
 The AR/AW payload passes as wires; AxQOS passes through one 3:1 multiplexer whose selects are
 registers (escalated flag, ``ovr_en`` of the applied set). W, B and R are wires.
@@ -171,23 +206,20 @@ raised whatever happens to the admission terms meanwhile (a commit arriving is t
 that can withdraw an admission; tokens only grow and the count only falls while a request
 waits), so ``dn`` never sees a VALID dropped or a payload changed before its handshake.
 
-Candidate register: every cycle in which a request is at ``up`` and not handshaked, the gate
-stores its byte count ``(AxLEN + 1) << AxSIZE`` in ``cand_bytes_q`` and sets ``cand_valid_q``.
-AXI keeps the request stable until its handshake, so from the second cycle on the register
-describes the request at ``up`` and the token compare ``tokens >= bytes`` is register to register.
+Every term is evaluated in the cycle itself for the request at ``up`` in that cycle:
 
-* Bucket disabled, or bucket full (``tokens = depth``, which covers ``min(bytes, depth)`` for any
-  request): the decision needs no size; the request passes in the cycle it arrives. The all-zero
-  set is this case, as is a stream whose rate keeps the bucket full: no added cycle.
-* Bucket enabled and not full: the request is evaluated from the cycle after it arrives (its
-  candidate cycle) and passes in that cycle when the tokens cover it: one added cycle, the
-  specification's bound.
-* Outstanding limit and pending commit: register terms, no added cycle.
+* Bucket disabled, or bucket full and settled (``tok_full``: no charge outstanding and
+  ``tokens = depth``, which covers ``min(bytes, depth)`` for any request): no size needed. The
+  all-zero set is this case.
+* Bucket enabled and not full: ``tok_ge_req``, the token compare below, against the request's
+  bytes from its AxLEN and AxSIZE on ``up`` in the same cycle.
+* Outstanding limit and pending commit: register terms.
 
-Throughput: a direction whose bucket is enabled and below full admits at most one request every
-two cycles (each request needs its candidate cycle, and the cycle after a handshake settles the
-token subtraction, below). Otherwise the address channels run one request per cycle. A 128-bit
-port's 16-beat bursts need one request in 16 cycles.
+No term needs a cycle of its own, so a request whose terms hold passes in the cycle it arrives
+(no added cycle), and one request per cycle passes while the terms hold for each (after a
+handshake in cycle ``t``, the request of cycle ``t + 1`` is compared against the tokens less the
+bytes of the handshake of cycle ``t``). A 128-bit port's 16-beat bursts need one request in 16
+cycles; a stream of single beats at full rate needs one per cycle.
 
 Token bucket arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -196,21 +228,44 @@ Tokens are a signed 26-bit register ``tok_q``: 8 fractional bits (the rate's), 1
 (depth up to 65535 plus one rate step, down to ``-32768`` for the largest request that the byte
 count can express, a 256-beat burst of 128 bytes). The address handshake's bytes are registered
 in the gate (``hs_q``, ``hs_bytes_q``); the bucket subtracts them one cycle later, so no input
-port feeds the adder. With ``T`` the true token count of the specification and ``s`` the bytes of
-the previous cycle's handshake, ``tok_q = T + s`` and the update
-``T' = min(T + rate, depth) - admitted`` becomes
+port feeds the adder. With ``K`` the token count of the specification and ``s`` the bytes of
+the previous cycle's handshake (0 without one, or without ``bucket_en``), ``tok_q = K + s`` and
+the update ``K' = min(K + rate, depth) - a`` becomes
 
 ::
 
     tok_q' = min(tok_q + rate - s, depth)       (depth on apply: the bucket is full)
 
 one three-operand add with, side by side, the sign of the same sum less the depth as the clamp
-select. ``full_q`` records that the clamp was taken (``tok_q = depth``). The admission terms are
-only trusted while ``s`` is zero: ``tok_full = !bucket_en || (full_q && !hs_q)``, and
-``tok_ge_cand`` is used only with ``cand_valid_q``, which is never set in the cycle after a
-handshake (the request at ``up`` is then a new one). The admitted bytes therefore obey the
-specification's bound exactly: over ``T`` cycles at most ``depth + rate * T`` bytes, plus one
-request when a request exceeds the depth. Without ``bucket_en`` nothing is charged.
+select. ``full_q`` records that the clamp was taken (``tok_q = depth``); the bucket is full
+(``K = depth``) when also no charge is outstanding: ``tok_full = !bucket_en || (full_q &&
+!hs_q)``. Without ``bucket_en`` nothing is charged.
+
+Token compare (``tok_ge_req``), in the cycle of the request, for the request at ``up``:
+
+1. Whole tokens less the request in flight, from registers only: ``k = floor(tok_q) - s``, a
+   19-bit signed subtraction of the integer part of ``tok_q`` and the registered handshake
+   bytes (the fractional bits do not take part: ``s`` and the request's bytes are whole bytes,
+   so ``K >= bytes`` exactly when ``floor(K) >= bytes``, and ``floor(K) = k``).
+2. Against ``bytes = (AxLEN + 1) << AxSIZE`` without forming ``bytes``: for an integer
+   ``k >= 0``, ``k >= (AxLEN + 1) * 2**z`` exactly when ``(k >> z) > AxLEN``. For each of the
+   eight sizes ``z`` the bucket compares ``k[z+7:z]`` with AxLEN (8 bits) and ORs the bits of
+   ``k`` above ``z + 7`` (``k >> z`` at least 256); AxSIZE then selects one of the eight
+   results; a negative ``k`` gives 0.
+
+``tok_ge_req`` therefore is ``K >= bytes``; with ``K <= depth`` always, ``tok_full ||
+tok_ge_req`` is ``K >= min(bytes, depth)``, the specification's rule (a request larger than the
+depth passes only with ``tok_full``). The admitted bytes obey the specification's bound exactly:
+over ``T`` cycles at most ``depth + rate * T`` bytes, plus ``B - depth`` when a request of
+``B > depth`` bytes was charged.
+
+Timing of the compare: step 1 starts at flops and ends before AxLEN is needed; AxLEN and AxSIZE
+enter at step 2 (an 8-bit compare, an 8:1 select, then ``open``), so the longest path from
+``up`` is AxLEN through the compare and the gate to ``dn.AxVALID`` or ``up.AxREADY``, and the
+longest internal path is ``tok_q`` through the subtraction, the compare and ``open`` into the
+raised flag and the urgency and stall state. With a bucket enabled, ``dn.AxVALID`` and
+``up.AxREADY`` therefore depend combinationally on ``up`` AxLEN and AxSIZE (AXI allows both: a
+VALID does not depend on its READY, and a READY may depend on the payload).
 
 Outstanding count and urgency timer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -221,8 +276,7 @@ increment and a decrement in one cycle cancel. ``outst_ok`` compares the registe
 ``max_outst`` (8-bit compare). The count runs past 255 without a limit and is kept across commits.
 
 The urgency timer (16 bits per direction) counts the cycles in which the request at ``up`` is
-held (``up.AxVALID`` high, ``dn.AxVALID`` low: by tokens, limit, pending commit or, for a bucket
-below full, its candidate cycle) and clears at the handshake. The cycle whose count reaches
+held (``up.AxVALID`` high, ``dn.AxVALID`` low: by tokens, limit or pending commit) and clears at the handshake. The cycle whose count reaches
 ``urg_bound`` sets the escalated flag and gives one event; from the next cycle the request
 carries ``urg_qos``. The flag only changes while the request is held, so the AxQOS of a raised
 request is stable. A set with ``urg_bound = 0`` drops the escalation of a request at once.
@@ -262,8 +316,8 @@ Sizes
 ~~~~~
 
 Agent domain: applied set 112, pending set 112, command destination word 114, snapshot source
-word 148, counters 4 x 32 + 4 flags, tokens 2 x 26 + 2 full flags, candidate and handshake
-bytes 4 x 16, outstanding counts 2 x 10, wait counts 2 x 16, write-burst count 10, epochs and
+word 148, counters 4 x 32 + 4 flags, tokens 2 x 26 + 2 full flags, handshake
+bytes 2 x 16, outstanding counts 2 x 10, wait counts 2 x 16, write-burst count 10, epochs and
 event count 16, plus single control flops and the synchronizer flops. apb_clk domain: command
 source word 114, snapshot destination word 148.
 
@@ -294,10 +348,9 @@ These points go beyond the specification text above or settle what it leaves ope
 * Token range: the lower bound is ``min(0, depth - 4096)`` bytes for requests of at most 4 KB
   (an AXI burst does not cross a 4 KB boundary): with a depth above 4096 the tokens can reach 0,
   which is below ``depth - 4096``. The checker checks ``[min(0, depth - 4096), depth]``.
-* Held cycles: the candidate cycle of a request that needs the token compare (bucket enabled and
-  below full) is a cycle in which the request is at ``up`` and not passed; it counts in
-  ``rd_stall``/``wr_stall`` and in the urgency wait, like every cycle with ``up.AxVALID`` high
-  and ``dn.AxVALID`` low.
+* Held cycles: every cycle with ``up.AxVALID`` high and ``dn.AxVALID`` low counts in
+  ``rd_stall``/``wr_stall`` and in the urgency wait; the regulator adds no cycle of its own, so
+  these are the cycles in which tokens, the limit or a pending commit hold the request.
 * ``cfg.snap`` is unknown until the first ``snap_valid`` after reset (the register block keeps
   its own copy from ``snap_valid`` on).
 
@@ -357,7 +410,10 @@ bucket, so the depth adds to the bytes); ``qos_latency`` 0 added cycles disabled
 bucket, 1 with the bucket below full.
 
 Fourteen faults planted one at a time on a copy of the RTL (never in the product) and run
-against the six tests; each was caught (first test and report):
+against the six tests; each was caught (first test and report). They were run on the admission
+logic that took the token compare from a registered request size one cycle after the request
+arrived (a candidate register, now removed), and have not been run again on the compare against
+the request at ``up`` described above:
 
 ==================================================  =========================================
 Fault                                               Caught by
