@@ -73,6 +73,9 @@ package bsn_qos_pkg;
 
   // Bytes of an AXI request: (AxLEN + 1) << AxSIZE, up to 256 x 128 bytes.
   localparam int unsigned QOS_REQ_BYTES_W = 16;
+  // AxLEN and AxSIZE widths (AXI4)
+  localparam int unsigned QOS_AXLEN_W = 8;
+  localparam int unsigned QOS_AXSIZE_W = 3;
 
   function automatic logic [QOS_REQ_BYTES_W-1:0] axi_req_bytes(logic [7:0] len, logic [2:0] size);
     return QOS_REQ_BYTES_W'({8'b0, len} + 16'd1) << size;

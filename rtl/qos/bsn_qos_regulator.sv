@@ -5,9 +5,10 @@
 // held past the bound) or the override; byte and stall counters with saturation flags. The
 // setting set arrives from apb_clk with a commit and is applied at a quiet point; status
 // snapshots return to apb_clk. W, B and R pass unchanged, combinationally.
-// Latency: AR and AW pass combinationally (no added cycle) when the direction's bucket is
-// disabled or full; a request that needs the token compare leaves one cycle after it arrives at
-// the earliest. The all-zero (reset) set admits every request with no added cycle.
+// Latency: AR and AW pass combinationally (no added cycle) whenever the admission terms hold;
+// the token compare takes the request's AxLEN and AxSIZE in its own cycle, so an address
+// channel passes one request per cycle while the tokens cover each. The all-zero (reset) set
+// admits every request.
 // Handshakes: AXI4 valid/ready on up and dn; on dn a raised AxVALID stays high with a stable
 // payload until AxREADY. The cfg port follows bsn_qos_cfg_if (apb_clk).
 // Structure: bsn_qos_gate (x2, AR and AW), bsn_qos_bucket (x2), bsn_qos_outst (x2),
@@ -70,12 +71,12 @@ module bsn_qos_regulator
 
   // Per-direction state, indexed by QOS_DIR_RD / QOS_DIR_WR.
   logic         [                1:0] tok_full;
-  logic         [                1:0] tok_ge_cand;
+  logic         [                1:0] tok_ge_req;
+  logic         [    QOS_AXLEN_W-1:0] req_len      [2];
+  logic         [   QOS_AXSIZE_W-1:0] req_size     [2];
   logic         [                1:0] outst_ok;
   logic         [                1:0] escalated;
   logic         [                1:0] urg_event;
-  logic         [                1:0] cand_valid;
-  logic         [QOS_REQ_BYTES_W-1:0] cand_bytes   [2];
   logic         [                1:0] dn_hs;
   logic         [                1:0] held;
   logic         [                1:0] raised;
@@ -95,102 +96,104 @@ module bsn_qos_regulator
   // Address channels: admission gates; the payload passes with AxQOS rewritten
   // ---------------------------------------------------------------------------------------------
   bsn_qos_gate u_ar_gate (
-      .clk        (agent_clk),
-      .rst        (agent_rst),
-      .up_valid   (up.arvalid),
-      .up_ready   (up.arready),
-      .up_len     (up.arlen),
-      .up_size    (up.arsize),
-      .up_qos     (up.arqos),
-      .dn_valid   (dn.arvalid),
-      .dn_ready   (dn.arready),
-      .dn_qos     (dn.arqos),
-      .tok_full   (tok_full[QOS_DIR_RD]),
-      .tok_ge_cand(tok_ge_cand[QOS_DIR_RD]),
-      .outst_ok   (outst_ok[QOS_DIR_RD]),
-      .pending    (pending),
-      .ovr_en     (act.rd.ovr_en),
-      .ovr_qos    (act.rd.ovr_qos),
-      .escalated  (escalated[QOS_DIR_RD]),
-      .urg_qos    (act.urg_qos),
-      .cand_valid (cand_valid[QOS_DIR_RD]),
-      .cand_bytes (cand_bytes[QOS_DIR_RD]),
-      .dn_hs      (dn_hs[QOS_DIR_RD]),
-      .held       (held[QOS_DIR_RD]),
-      .raised     (raised[QOS_DIR_RD]),
-      .hs_q       (hs_q[QOS_DIR_RD]),
-      .hs_bytes_q (hs_bytes_q[QOS_DIR_RD])
+      .clk       (agent_clk),
+      .rst       (agent_rst),
+      .up_valid  (up.arvalid),
+      .up_ready  (up.arready),
+      .up_len    (up.arlen),
+      .up_size   (up.arsize),
+      .up_qos    (up.arqos),
+      .dn_valid  (dn.arvalid),
+      .dn_ready  (dn.arready),
+      .dn_qos    (dn.arqos),
+      .tok_full  (tok_full[QOS_DIR_RD]),
+      .tok_ge_req(tok_ge_req[QOS_DIR_RD]),
+      .outst_ok  (outst_ok[QOS_DIR_RD]),
+      .pending   (pending),
+      .ovr_en    (act.rd.ovr_en),
+      .ovr_qos   (act.rd.ovr_qos),
+      .escalated (escalated[QOS_DIR_RD]),
+      .urg_qos   (act.urg_qos),
+      .dn_hs     (dn_hs[QOS_DIR_RD]),
+      .held      (held[QOS_DIR_RD]),
+      .raised    (raised[QOS_DIR_RD]),
+      .hs_q      (hs_q[QOS_DIR_RD]),
+      .hs_bytes_q(hs_bytes_q[QOS_DIR_RD])
   );
 
   bsn_qos_gate u_aw_gate (
-      .clk        (agent_clk),
-      .rst        (agent_rst),
-      .up_valid   (up.awvalid),
-      .up_ready   (up.awready),
-      .up_len     (up.awlen),
-      .up_size    (up.awsize),
-      .up_qos     (up.awqos),
-      .dn_valid   (dn.awvalid),
-      .dn_ready   (dn.awready),
-      .dn_qos     (dn.awqos),
-      .tok_full   (tok_full[QOS_DIR_WR]),
-      .tok_ge_cand(tok_ge_cand[QOS_DIR_WR]),
-      .outst_ok   (outst_ok[QOS_DIR_WR]),
-      .pending    (pending),
-      .ovr_en     (act.wr.ovr_en),
-      .ovr_qos    (act.wr.ovr_qos),
-      .escalated  (escalated[QOS_DIR_WR]),
-      .urg_qos    (act.urg_qos),
-      .cand_valid (cand_valid[QOS_DIR_WR]),
-      .cand_bytes (cand_bytes[QOS_DIR_WR]),
-      .dn_hs      (dn_hs[QOS_DIR_WR]),
-      .held       (held[QOS_DIR_WR]),
-      .raised     (raised[QOS_DIR_WR]),
-      .hs_q       (hs_q[QOS_DIR_WR]),
-      .hs_bytes_q (hs_bytes_q[QOS_DIR_WR])
+      .clk       (agent_clk),
+      .rst       (agent_rst),
+      .up_valid  (up.awvalid),
+      .up_ready  (up.awready),
+      .up_len    (up.awlen),
+      .up_size   (up.awsize),
+      .up_qos    (up.awqos),
+      .dn_valid  (dn.awvalid),
+      .dn_ready  (dn.awready),
+      .dn_qos    (dn.awqos),
+      .tok_full  (tok_full[QOS_DIR_WR]),
+      .tok_ge_req(tok_ge_req[QOS_DIR_WR]),
+      .outst_ok  (outst_ok[QOS_DIR_WR]),
+      .pending   (pending),
+      .ovr_en    (act.wr.ovr_en),
+      .ovr_qos   (act.wr.ovr_qos),
+      .escalated (escalated[QOS_DIR_WR]),
+      .urg_qos   (act.urg_qos),
+      .dn_hs     (dn_hs[QOS_DIR_WR]),
+      .held      (held[QOS_DIR_WR]),
+      .raised    (raised[QOS_DIR_WR]),
+      .hs_q      (hs_q[QOS_DIR_WR]),
+      .hs_bytes_q(hs_bytes_q[QOS_DIR_WR])
   );
 
   // Read address payload (AxQOS from the gate)
-  assign dn.arid             = up.arid;
-  assign dn.araddr           = up.araddr;
-  assign dn.arlen            = up.arlen;
-  assign dn.arsize           = up.arsize;
-  assign dn.arburst          = up.arburst;
-  assign dn.arlock           = up.arlock;
-  assign dn.arcache          = up.arcache;
-  assign dn.arprot           = up.arprot;
+  assign dn.arid              = up.arid;
+  assign dn.araddr            = up.araddr;
+  assign dn.arlen             = up.arlen;
+  assign dn.arsize            = up.arsize;
+  assign dn.arburst           = up.arburst;
+  assign dn.arlock            = up.arlock;
+  assign dn.arcache           = up.arcache;
+  assign dn.arprot            = up.arprot;
   // Write address payload (AxQOS from the gate)
-  assign dn.awid             = up.awid;
-  assign dn.awaddr           = up.awaddr;
-  assign dn.awlen            = up.awlen;
-  assign dn.awsize           = up.awsize;
-  assign dn.awburst          = up.awburst;
-  assign dn.awlock           = up.awlock;
-  assign dn.awcache          = up.awcache;
-  assign dn.awprot           = up.awprot;
+  assign dn.awid              = up.awid;
+  assign dn.awaddr            = up.awaddr;
+  assign dn.awlen             = up.awlen;
+  assign dn.awsize            = up.awsize;
+  assign dn.awburst           = up.awburst;
+  assign dn.awlock            = up.awlock;
+  assign dn.awcache           = up.awcache;
+  assign dn.awprot            = up.awprot;
   // Write data, unchanged
-  assign dn.wdata            = up.wdata;
-  assign dn.wstrb            = up.wstrb;
-  assign dn.wlast            = up.wlast;
-  assign dn.wvalid           = up.wvalid;
-  assign up.wready           = dn.wready;
+  assign dn.wdata             = up.wdata;
+  assign dn.wstrb             = up.wstrb;
+  assign dn.wlast             = up.wlast;
+  assign dn.wvalid            = up.wvalid;
+  assign up.wready            = dn.wready;
   // Write response, unchanged
-  assign up.bid              = dn.bid;
-  assign up.bresp            = dn.bresp;
-  assign up.bvalid           = dn.bvalid;
-  assign dn.bready           = up.bready;
+  assign up.bid               = dn.bid;
+  assign up.bresp             = dn.bresp;
+  assign up.bvalid            = dn.bvalid;
+  assign dn.bready            = up.bready;
   // Read data, unchanged
-  assign up.rid              = dn.rid;
-  assign up.rdata            = dn.rdata;
-  assign up.rresp            = dn.rresp;
-  assign up.rlast            = dn.rlast;
-  assign up.rvalid           = dn.rvalid;
-  assign dn.rready           = up.rready;
+  assign up.rid               = dn.rid;
+  assign up.rdata             = dn.rdata;
+  assign up.rresp             = dn.rresp;
+  assign up.rlast             = dn.rlast;
+  assign up.rvalid            = dn.rvalid;
+  assign dn.rready            = up.rready;
+
+  // Size fields of the request at up, for the token compares.
+  assign req_len[QOS_DIR_RD]  = up.arlen;
+  assign req_size[QOS_DIR_RD] = up.arsize;
+  assign req_len[QOS_DIR_WR]  = up.awlen;
+  assign req_size[QOS_DIR_WR] = up.awsize;
 
   // Transaction ends on up: the last R beat, the B handshake; the end of a W burst.
-  assign resp_hs[QOS_DIR_RD] = up.rvalid && up.rready && up.rlast;
-  assign resp_hs[QOS_DIR_WR] = up.bvalid && up.bready;
-  assign wlast_up_hs         = up.wvalid && up.wready && up.wlast;
+  assign resp_hs[QOS_DIR_RD]  = up.rvalid && up.rready && up.rlast;
+  assign resp_hs[QOS_DIR_WR]  = up.bvalid && up.bready;
+  assign wlast_up_hs          = up.wvalid && up.wready && up.wlast;
 
   // ---------------------------------------------------------------------------------------------
   // Per direction: token bucket, outstanding counter, urgency timer
@@ -208,9 +211,10 @@ module bsn_qos_regulator
         .apply_depth(pend_depth[d]),
         .hs_q       (hs_q[d]),
         .hs_bytes_q (hs_bytes_q[d]),
-        .cand_bytes (cand_bytes[d]),
+        .req_len    (req_len[d]),
+        .req_size   (req_size[d]),
         .tok_full   (tok_full[d]),
-        .tok_ge_cand(tok_ge_cand[d]),
+        .tok_ge_req (tok_ge_req[d]),
         .tok_q      (tok_q[d])
     );
 
@@ -299,10 +303,9 @@ module bsn_qos_regulator
       .cfg       (cfg)
   );
 
-  // Observed by the bound checker only: the candidate flags, token and outstanding registers,
-  // the write-burst count and the command strobe.
+  // Observed by the bound checker only: the token and outstanding registers, the write-burst
+  // count and the command strobe.
   logic unused_chk;
-  assign unused_chk = ^{cand_valid, cmd_valid, tok_q[0], tok_q[1], outst_cnt[0], outst_cnt[1],
-                        wr_open};
+  assign unused_chk = ^{cmd_valid, tok_q[0], tok_q[1], outst_cnt[0], outst_cnt[1], wr_open};
 
 endmodule
