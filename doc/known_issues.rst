@@ -94,8 +94,6 @@ Weaknesses found by tests, probes or review
   while an older read waits, passing reads are allocated at most one per two cycles.
 * Target NI: alternating the response VC between packets does not raise the rate of one 17-flit
   response packet, which stays on one VC at up to 4/6 flits per cycle.
-* QoS regulator: a direction whose bucket is enabled and not full admits at most one request
-  every two agent cycles (the admission compare is taken from a registered request size).
 * QoS regulator: the specification does not say whether the cycles a request waited before a
   commit applied count toward the new set's urgency bound; the unit model accepts either.
 * QoS regulator: stall-counter saturation (2**32 cycles) is not simulated; byte-counter

@@ -407,7 +407,10 @@ Run: ``make test LIST=qos_smoke``: 6 passed, 0 failed (seed 1); the six tests al
 hand on seeds 2 and 3. Measured (``make test``, ``qos_smoke``): ``qos_rate`` read 8.098 bytes per
 cycle at rate 8.000 and write 4.023 at rate 4.000 (over a window that starts with a full
 bucket, so the depth adds to the bytes); ``qos_latency`` 0 added cycles disabled, 0 with a full
-bucket, 1 with the bucket below full.
+bucket, 0 with the bucket below full. With the token compare against the request at ``up``:
+``make test LIST="qos qos_smoke"``, 29 passed, 0 failed (seed 1), the existing tests unchanged;
+the unit model's bucket bound held in every test. A test of one admission per cycle with the
+bucket below full is not in these lists yet.
 
 Fourteen faults planted one at a time on a copy of the RTL (never in the product) and run
 against the six tests; each was caught (first test and report). They were run on the admission
@@ -453,14 +456,20 @@ resets excluded before placement, the two clocks asynchronous groups whose cross
 ==================================  ===============================================================
 Figure                              Result
 ==================================  ===============================================================
-cells                               6305 (1105 flip-flops)
-area                                894.3 um2 (flip-flops 402.8 um2)
-agent_clk worst setup slack         +588.3 ps, 20 cells: applied ``bucket_en`` to the write
-                                    bucket's token register (three-operand add and clamp)
+cells                               6953
+area                                957.1 um2
+agent_clk worst setup slack         +395.5 ps, 19 cells: applied ``bucket_en`` of the read
+                                    direction through the token compare (19-bit subtraction,
+                                    8-bit compare, size select) and the gate to ``dn_arvalid``
+                                    (output, 320 ps output delay)
 apb_clk worst setup slack           +7796.5 ps (``clear_valid`` into the command source word)
 agent_clk to apb_clk crossing       +1422.0 ps (snapshot word into its destination register)
 apb_clk to agent_clk crossing       +1422.0 ps (command word into its destination register)
 ==================================  ===============================================================
+
+Before the token compare took the request at ``up`` (candidate register design): 6305 cells
+(1105 flip-flops), 894.3 um2, +588.3 ps on the write bucket's token register. The flip-flop
+count and the other paths below were not read again from the new netlist.
 
 Other paths read from the same netlist with OpenSTA (by hand, same constraints): ``up.arvalid``
 to ``dn.arvalid`` 397.2 ps of the 1280 ps left by the output delay (+882.8 ps);
