@@ -222,6 +222,13 @@ converter drives comes from a register (``bsn_skid_buf`` stages), and every read
 depends on registers only, so no combinational path runs from one port to the other; the
 upsizer's B channel, which passes as wires, is the exception.
 
+RLAST toward the agent is a control output and is known from reset on: the upsizer, the
+downsizer and the asynchronous R FIFO drive it as their output register's flag ANDed with their
+``rvalid`` (a flop, reset low), because the output registers carry data and no reset. The
+synchronous crossing (``SYNC = 1``) and a port without a converter pass the RLAST of the side
+below unchanged; the NI's reorder buffer drives that one the same way. RID, RDATA and RRESP are
+data and are not defined while RVALID is low.
+
 A downsizer converts on ``agent_clk``: it issues at most one NI beat per ``agent_clk`` cycle.
 With ``SYNC = 1`` (the shipped use) that is one NI beat per cycle; an asynchronous downsizer
 with a slower ``agent_clk`` cannot fill the NI port.

@@ -224,7 +224,10 @@ R release
   in a later cycle.
 - R output queue: ``bsn_fifo`` of 4 entries ``{RDATA, RRESP, RID, RLAST, slot-end, slot,
   stream}``; ``rvalid`` = queue not empty and the R outputs are the oldest entry, so they are
-  stable while ``rvalid`` and not ``rready``. Space is counted with a credit counter of 4,
+  stable while ``rvalid`` and not ``rready``. ``rlast`` is the oldest entry's flag ANDed with
+  ``rvalid``: the queue entries carry no reset, and RLAST, a control output, is known (low) from
+  reset on, whatever the entries hold. ``rid``, ``rdata`` and ``rresp`` are data and are not
+  defined while ``rvalid`` is low. Space is counted with a credit counter of 4,
   decremented at each release decision and incremented at each R handshake, so a RAM read never
   finds the queue full; with ``rready`` high the queue sustains one beat per cycle.
 - Local read DECERR slot: its beats are released through the RAM path with ``rdata`` = 0 and

@@ -438,7 +438,8 @@ module bsn_axi_upsizer #(
   assign agent.rid    = r_out.id;
   assign agent.rdata  = r_out.data;
   assign agent.rresp  = r_out.resp;
-  assign agent.rlast  = r_out.last;
+  // RLAST gated with RVALID: the output register carries no reset, RLAST is known from reset.
+  assign agent.rlast  = r_out.last && agent.rvalid;
 
   // ---------------------------------------------------------------------------------------------
   // B: unchanged

@@ -356,7 +356,9 @@ module bsn_rob_rel_r
   assign rid    = head_entry.id;
   assign rdata  = head_entry.data;
   assign rresp  = head_entry.resp;
-  assign rlast  = head_entry.last;
+  // RLAST is a control output: gated with rvalid so that it is known from reset on (the queue
+  // entries carry no reset). The entry is selected by flops, so the gate ends the path.
+  assign rlast  = head_entry.last && !q_empty;
   assign rvalid = !q_empty;
 
   // ---------------------------------------------------------------------------------------------

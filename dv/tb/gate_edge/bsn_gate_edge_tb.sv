@@ -5,12 +5,11 @@
 // low for RESET_CYCLES apb_clk cycles (the integration guide asks for at least 8 cycles of the
 // slowest clock) with every input valid, select and ready low, releases the resets together and
 // then checks, on every noc_clk edge of CHECK_CYCLES noc_clk cycles, that every control output
-// is known: AXI VALID and READY of all initiator and target channels, PREADY, PSLVERR and irq.
-// As the AXI and APB protocols require of an idle subordinate and manager after reset, every
-// VALID output must also be low. RLAST and WLAST are checked to be known in every cycle whose
-// VALID is high (AXI samples LAST only with VALID; the flag travels with the data, whose
-// registers carry no reset, so it may be unknown while VALID is low). Prints TEST PASSED, or
-// TEST FAILED with the first failing output and time.
+// is known: AXI VALID and READY of all initiator and target channels, RLAST of the initiator
+// ports, PREADY, PSLVERR and irq. As the AXI and APB protocols require of an idle subordinate and
+// manager after reset, every VALID output must also be low. WLAST of the target port is checked
+// to be known in every cycle whose VALID is high (AXI samples LAST only with VALID). Prints TEST
+// PASSED, or TEST FAILED with the first failing output and time.
 // Latency: resets leave the design two cycles of each clock after release (bsn_rst_sync).
 // Handshakes: none (all inputs idle).
 `timescale 1ps / 1ps
@@ -178,12 +177,13 @@ module bsn_gate_edge_tb;
   );
 
   // Every control output, and the VALID outputs alone.
-  wire [22:0] control = {
+  wire [25:0] control = {
     ini_awready,
     ini_wready,
     ini_bvalid,
     ini_arready,
     ini_rvalid,
+    ini_rlast,
     tgt_awvalid,
     tgt_wvalid,
     tgt_bready,
@@ -194,8 +194,8 @@ module bsn_gate_edge_tb;
     irq
   };
   wire [8:0] valids = {ini_bvalid, ini_rvalid, tgt_awvalid, tgt_wvalid, tgt_arvalid};
-  // LAST flags where their VALID is high, zero elsewhere (an unknown VALID is caught above).
-  wire [3:0] lasts_sampled = {ini_rlast & ini_rvalid, tgt_wlast & tgt_wvalid};
+  // WLAST where its VALID is high, zero elsewhere (an unknown VALID is caught above).
+  wire lasts_sampled = tgt_wlast & tgt_wvalid;
 
   integer failures = 0;
 
@@ -217,7 +217,7 @@ module bsn_gate_edge_tb;
         failures = failures + 1;
       end else if (^lasts_sampled === 1'bx) begin
         if (failures == 0) begin
-          $display("TEST FAILED: LAST unknown with VALID high at %0t ps: %b", $time, lasts_sampled);
+          $display("TEST FAILED: WLAST unknown with VALID high at %0t ps", $time);
         end
         failures = failures + 1;
       end else if (valids !== 9'd0) begin
