@@ -16,6 +16,25 @@ Failing tests and missed targets
   has because successive packets take different response VCs. The threshold is kept unchanged.
 * ``mesh_edge credit_loop``: the same loop at edge-pair, 0.335 flits per cycle against the
   threshold of 0.4 (``VC_DEPTH / 6`` = 2/6).
+* Credit loop of 5 cycles (missed after two attempts): two structures in which the switch
+  allocator uses a credit in its arrival cycle (credit-waiting requests as the lowest class of
+  both arbiter stages, their grant standing only with the credit of their output VC arriving on
+  the link in that cycle) met 1.6 ns but not the router's required margin of +80 ps before
+  placement: best +62.3 ps (the returning credit masking the grants after the second stage; worst
+  path into the credit return register of input port L), and +42.3 ps with the credit applied at
+  the inputs of the second stage (worst path into a speculative first-stage pointer), against
+  +151.9 ps for the 6-cycle loop (``bash syn/synth.sh router``). The 6-cycle loop is kept. The
+  first structure passed the router list's ``router`` build tests (10 of 10, ``credit_race``
+  included); the mesh tests did not run on it.
+* Credit loop, per-packet cycle (found by reasoning, not measured in the RTL): a head queued
+  behind the tail of the previous packet on the same VC requests VA only in the cycle after the
+  tail's read, so a credit-limited stream of 17-flit packets on one VC loses about one cycle per
+  packet. A cycle-count model of one VC's credit tokens with that loss gives exactly today's
+  figures (0.656 at 4 flits and 0.335 at 2 flits on the 6-cycle loop); on a 5-cycle loop the same
+  model gives 0.776 and 0.402, so ``mesh_server credit_loop`` (threshold 0.8, whose ideal span is
+  exactly at the threshold) needs that cycle as well: the head behind a tail would have to request
+  VA in the tail's read cycle, with the output VC free for VA in its tail's switch-traversal
+  cycle.
 * ``top_server hotspot`` (missed after two attempts): the test's saturation floor, the target's
   R channel busy on at least 0.80 of the cycles, is not reached; best 0.643 (phase 1, at
   ``TGT_LO_CAP`` 4; ``make test``, top test ``hotspot``). The limit is the response path out of
