@@ -32,6 +32,14 @@ Failing tests and missed targets
   of 36. Also at cap 4, phase 2's check that the batch initiators take the rest of the target's
   R (at least 95 percent of target R less the regulated initiator's) misses: 3.313 B/ns of about
   3.53 (it passes at caps 2 and 3); not analysed.
+* ``tgt_ni_smoke rsp_stream``, ``rsp_interleave``, ``rsp_stream_loop6`` and
+  ``rsp_interleave_loop6`` (``make test LIST=tgt_ni_smoke``): the target NI document's response
+  throughput targets (``RREADY`` high on at least 0.90 of the cycles for 16-beat reads streamed
+  back to back and for two ARIDs interleaved beat by beat, one packet per read) are not met by
+  the response path that keeps one packet open at a time. Measured: stream 0.941 at server-mesh
+  (passes) and 0.640 at edge-pair with the bench's 3-cycle credit loop; stream on the routers'
+  6-cycle loop 0.640 at server-mesh; interleaved 0.500 with 2,560 two-flit packets for 160
+  reads, on both loops. The floor is the specification's and stays unchanged.
 * ``make pnr`` (edge-pair, unit by unit): only qos has been laid out, and passes (setup +391.8
   ps and hold +99.5 ps at WC, +871.6 ps and +47.7 ps at BC, DRC 0, every net routed). regblock,
   router, adapter, adapter_sync, tgt_ni and ini_ni were synthesized but not laid out (best

@@ -383,6 +383,37 @@ packet on the link; the 128-bit write figure is bounded by the header flit of ea
 low-class header is incomplete (its second flit not yet in the 2-flit VC buffer) as a
 high-class packet ends; that packet does not count for the guard, as specified above.
 
+Response bandwidth tests. Four more tests of the same bench (list ``tgt_ni_smoke``) check the
+response throughput targets, written from this page and the architecture's target NI section,
+not from the RTL; both configurations run in each. A zero-wait subordinate (ARREADY high, RVALID
+high whenever a read is active, the next read's first beat right after the previous RLAST)
+answers 160 16-beat reads; the bench measures ``RREADY`` over the cycles from the first beat of
+read 17 to the RLAST of read 144 (whole reads after the first ones), requires RVALID high on
+every one of them (else the figure is not a measurement and the test fails), and requires
+``RREADY`` high on at least 0.90 of them. Independently of the design it expects every read
+back as exactly one packet: a header with ``beat_ofs`` 0, then 16 beats with the data of their
+addresses and the tail flit on the last, 17 flits counted per packet; header fields and data are
+checked as in the other tests.
+
+======================  =========================================================================
+Test                    Stimulus
+======================  =========================================================================
+rsp_stream              reads in issue order; each credit returned in the next cycle (a credit
+                        loop of 3 cycles: flit on the link to the next flit on its credit)
+rsp_interleave          the subordinate takes the two oldest active reads and alternates their
+                        beats one by one until both end (at least 90 percent RID changes
+                        required)
+rsp_stream_loop6        as rsp_stream on the routers' 6-cycle credit loop
+rsp_interleave_loop6    as rsp_interleave on the 6-cycle loop
+======================  =========================================================================
+
+The 0.90 floor applies where the loop is at most 2 x ``VC_DEPTH`` cycles, as the targets state:
+both configurations on the 3-cycle loop, server-mesh only on the 6-cycle loop (edge-pair prints
+its figure and checks data and framing). Run with ``make test LIST=tgt_ni_smoke`` on the RTL
+that keeps one response packet open at a time: all four fail (known failures), ``RREADY``
+0.941 at server-mesh and 0.640 at edge-pair for ``rsp_stream``, 0.640 at server-mesh for
+``rsp_stream_loop6``, 0.500 with 2,560 two-flit packets for 160 reads in both interleaved tests.
+
 Also run by hand, not by a make target: Verilator line coverage (``--coverage-line``) over the
 ten tests hits every line of ``bsn_tgt_eject``, ``bsn_tgt_trk``, ``bsn_tgt_wdb`` and
 ``bsn_tgt_rsp``, though the drop of reserved packet types is not exercised functionally (the

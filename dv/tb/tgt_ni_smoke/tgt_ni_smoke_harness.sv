@@ -8,6 +8,9 @@
 // against the request from the specification (destination, route, tag, stream, QoS, beat
 // offset, data, response code), B order per ordering stream, and returns credits after a random
 // delay. It also checks the low-class cap at the AXI port and measures latency and throughput.
+// Response bandwidth tests (rsp_stream, rsp_interleave and their _loop6 forms): RREADY over a
+// window after warm-up, and every read answered by exactly one response packet (header, beats
+// from offset 0, tail), checked against the specification, not against the design.
 module tgt_ni_smoke_harness
   import bsn_pkg::*;
   import tgt_ni_smoke_pkg::*;
@@ -78,6 +81,7 @@ module tgt_ni_smoke_harness
   string       test;
   int unsigned num_reqs;
   int unsigned rd_pct;
+  int unsigned min_len;
   int unsigned max_len;
   int unsigned idle_pct;
   int unsigned ar_rdy_pct;
@@ -95,34 +99,44 @@ module tgt_ni_smoke_harness
   bit          cap_dynamic;
   int unsigned cap_value;
   bit          interleave;
+  bit          pair_ilv;  // the subordinate interleaves two reads beat by beat
   bit          measure_lat;
   bit          measure_tput;
   bit          measure_guard;
+  bit          measure_rsp_bw;  // RREADY window and one response packet per read
+  // Response credit loop of the bench: cycles from a response flit on the link to the next flit
+  // on its credit, when the NI sends at once. 3 with no added delay (the credit is returned in
+  // the next cycle); a loop of n adds n - 3 cycles to every credit (the routers' loop is 6).
+  int unsigned rsp_loop;
 
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "smoke_basic";
-    num_reqs      = 40;
-    rd_pct        = 50;
-    max_len       = 3;
-    idle_pct      = 0;
-    ar_rdy_pct    = 100;
-    aw_rdy_pct    = 100;
-    w_rdy_pct     = 100;
-    r_gap_pct     = 0;
-    b_gap_pct     = 0;
-    crd_delay_max = 0;
-    err_pct       = 20;
-    hi_pct        = 50;
-    hi_pct_2nd    = 0;
-    max_out       = 48;
-    src_nodes     = 0;
-    streams       = 4;
-    cap_dynamic   = 1'b0;
-    cap_value     = 0;
-    interleave    = 1'b0;
-    measure_lat   = 1'b0;
-    measure_tput  = 1'b0;
-    measure_guard = 1'b0;
+    num_reqs       = 40;
+    rd_pct         = 50;
+    min_len        = 0;
+    max_len        = 3;
+    idle_pct       = 0;
+    ar_rdy_pct     = 100;
+    aw_rdy_pct     = 100;
+    w_rdy_pct      = 100;
+    r_gap_pct      = 0;
+    b_gap_pct      = 0;
+    crd_delay_max  = 0;
+    err_pct        = 20;
+    hi_pct         = 50;
+    hi_pct_2nd     = 0;
+    max_out        = 48;
+    src_nodes      = 0;
+    streams        = 4;
+    cap_dynamic    = 1'b0;
+    cap_value      = 0;
+    interleave     = 1'b0;
+    pair_ilv       = 1'b0;
+    measure_lat    = 1'b0;
+    measure_tput   = 1'b0;
+    measure_guard  = 1'b0;
+    measure_rsp_bw = 1'b0;
+    rsp_loop       = 3;
     case (test)
       "smoke_basic": ;
       "smoke_random": begin
@@ -210,6 +224,32 @@ module tgt_ni_smoke_harness
         ar_rdy_pct    = 30;
         max_out       = 200;
         measure_guard = 1'b1;
+      end
+      "rsp_stream", "rsp_stream_loop6": begin
+        // A zero-wait subordinate streams 16-beat read bursts back to back; the network side
+        // takes every flit and returns each credit in the next cycle (rsp_stream) or on the
+        // routers' 6-cycle loop (rsp_stream_loop6).
+        if (test == "rsp_stream_loop6") rsp_loop = 6;
+        num_reqs       = 160;
+        rd_pct         = 100;
+        min_len        = 15;
+        max_len        = 15;
+        err_pct        = 0;
+        max_out        = 64;
+        measure_rsp_bw = 1'b1;
+      end
+      "rsp_interleave", "rsp_interleave_loop6": begin
+        // As rsp_stream and rsp_stream_loop6, with the subordinate interleaving two ARIDs beat
+        // by beat.
+        if (test == "rsp_interleave_loop6") rsp_loop = 6;
+        num_reqs       = 160;
+        rd_pct         = 100;
+        min_len        = 15;
+        max_len        = 15;
+        err_pct        = 0;
+        max_out        = 64;
+        pair_ilv       = 1'b1;
+        measure_rsp_bw = 1'b1;
       end
       default: begin
         $display("%s: unknown test %s", NAME, test);
@@ -361,7 +401,7 @@ module tgt_ni_smoke_harness
     // The latency test sends one read, then one write.
     if (measure_lat) write = (generated == 1);
     r = new();
-    r.randomize_req(generated, write, high, sx, sy, t, st, max_len, FLIT_W, err_pct);
+    r.randomize_req(generated, write, high, sx, sy, t, st, min_len, max_len, FLIT_W, err_pct);
     reqs[int'(r.id)]           = r;
     by_addr[r.addr]            = int'(r.id);
     by_tag[tag_key(sx, sy, t)] = int'(r.id);
@@ -453,22 +493,40 @@ module tgt_ni_smoke_harness
     bit          hi;
   } rd_state_t;
 
-  rd_state_t   rd_act      [int];  // by ARID
-  int          rd_ids      [$];
-  int          r_cur;
-  bit          r_pend;
+  // Response bandwidth window (measure_rsp_bw): the cycles from the first beat of read
+  // BwWarmReads + 1 to the RLAST of the read BwWarmReads before the last, in the subordinate's
+  // order (whole reads, after the first ones), each counted with RREADY, RVALID, the R handshake
+  // and a response flit on the link.
+  localparam int unsigned BwWarmReads = 16;
+  localparam real RreadyMin = 0.90;  // the specification's floor (the header bounds it at 16/17)
+
+  rd_state_t rd_act[int];  // by ARID
+  int rd_ids[$];
+  int r_cur;
+  bit r_pend;
   int unsigned lo_at_sub;
   int unsigned ar_hi_cnt;
-  bit          ar_class_seq[$];  // class of each AR in issue order (1 = high)
+  bit ar_class_seq[$];  // class of each AR in issue order (1 = high)
   int unsigned ar_lo_cnt;
-  longint      t_first_ar;
-  longint      t_r_hs;
-  int          lat_ar;
-  int          lat_aw;
-  int          lat_r;
-  int          lat_b;
-  int          lat_w;
-  longint      t_b_hs;
+  longint t_first_ar;
+  longint t_r_hs;
+  int lat_ar;
+  int lat_aw;
+  int lat_r;
+  int lat_b;
+  int lat_w;
+  longint t_b_hs;
+  int pair_id[2];  // pair_ilv: the two reads interleaved
+  bit pair_turn;
+  int unsigned sub_rd_done;  // reads whose RLAST the NI took
+  int unsigned r_hs_beats;  // R handshakes
+  int unsigned r_id_changes;  // RID differs from the beat before
+  int r_last_rid;
+  longint bw_cyc;
+  longint bw_rready;
+  longint bw_rvalid;
+  longint bw_beats;
+  longint bw_flits;
 
   initial begin
     lat_ar = -1;
@@ -495,22 +553,65 @@ module tgt_ni_smoke_harness
     if (a != r.addr) fail("address mismatch");
   endtask
 
+  // pair_ilv: the subordinate answers reads two at a time: once the two oldest active reads are
+  // both there, it alternates their beats one by one until both are done. The last read of the
+  // test goes alone when no second one will come. Returns 0 when no beat can go.
+  function automatic bit pair_pick();
+    if (!rd_act.exists(pair_id[0]) && !rd_act.exists(pair_id[1])) begin
+      if (rd_ids.size() >= 2) begin
+        pair_id[0] = rd_ids[0];
+        pair_id[1] = rd_ids[1];
+      end else if (generated == num_reqs && outstanding == 1) begin
+        pair_id[0] = rd_ids[0];
+        pair_id[1] = -1;
+      end else begin
+        return 1'b0;
+      end
+      pair_turn = 1'b0;
+    end
+    if (!rd_act.exists(pair_id[pair_turn])) pair_turn = !pair_turn;
+    r_cur     = pair_id[pair_turn];
+    pair_turn = !pair_turn;
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     tgt_ni_req r;
     rd_state_t s;
     int        pick;
     int        idx  [$];
+    bit        go;
     if (rst) begin
       axi.arready <= 1'b0;
       axi.rvalid  <= 1'b0;
-      r_pend    = 1'b0;
-      r_cur     = -1;
-      lo_at_sub = 0;
-      ar_hi_cnt = 0;
-      ar_lo_cnt = 0;
+      pair_id      = '{-1, -1};
+      pair_turn    = 1'b0;
+      sub_rd_done  = 0;
+      r_hs_beats   = 0;
+      r_id_changes = 0;
+      r_last_rid   = -1;
+      bw_cyc       = 0;
+      bw_rready    = 0;
+      bw_rvalid    = 0;
+      bw_beats     = 0;
+      bw_flits     = 0;
+      r_pend       = 1'b0;
+      r_cur        = -1;
+      lo_at_sub    = 0;
+      ar_hi_cnt    = 0;
+      ar_lo_cnt    = 0;
       rd_act.delete();
       rd_ids.delete();
     end else begin
+      // The cycle that has just ended, before its RLAST handshake is counted.
+      if (measure_rsp_bw && sub_rd_done >= BwWarmReads && sub_rd_done + BwWarmReads < num_reqs)
+      begin
+        bw_cyc++;
+        if (axi.rready) bw_rready++;
+        if (axi.rvalid) bw_rvalid++;
+        if (axi.rvalid && axi.rready) bw_beats++;
+        if (rsp_link.valid) bw_flits++;
+      end
       // AR handshake of the previous cycle
       if (axi.arvalid && axi.arready) begin
         if (!by_addr.exists(axi.araddr)) begin
@@ -544,8 +645,12 @@ module tgt_ni_smoke_harness
         r_pend = 1'b0;
         s      = rd_act[r_cur];
         if (measure_lat && lat_r < 0) t_r_hs = $time - Period;
+        if (r_hs_beats != 0 && r_cur != r_last_rid) r_id_changes++;
+        r_last_rid = r_cur;
+        r_hs_beats++;
         s.beat++;
         if (s.beat > s.len) begin
+          sub_rd_done++;
           rd_act.delete(r_cur);
           idx = rd_ids.find_first_index(x) with (x == r_cur);
           rd_ids.delete(idx[0]);
@@ -555,11 +660,17 @@ module tgt_ni_smoke_harness
         end
       end
       // Next R beat: continue the current burst, or with interleaving any active read.
+      go = 1'b0;
       if (!r_pend && rd_ids.size() != 0 && $urandom_range(99) >= r_gap_pct) begin
-        if (interleave || !rd_act.exists(r_cur)) begin
+        go = 1'b1;
+        if (pair_ilv) begin
+          go = pair_pick();
+        end else if (interleave || !rd_act.exists(r_cur)) begin
           pick  = interleave ? $urandom_range(rd_ids.size() - 1) : 0;
           r_cur = rd_ids[pick];
         end
+      end
+      if (go) begin
         s      = rd_act[r_cur];
         r_pend = 1'b1;
         axi.rvalid <= 1'b1;
@@ -690,13 +801,17 @@ module tgt_ni_smoke_harness
   // ---------------------------------------------------------------------------------------------
   // Response checker and credit return
   // ---------------------------------------------------------------------------------------------
-  bit          rx_open      [4];
-  int          rx_req       [4];
-  int unsigned rx_beat      [4];
-  int unsigned rx_pkt_beats [4];
-  int unsigned out_cnt      [4];
-  longint      crd_due      [$];
-  int          crd_vc_q     [$];
+  bit          rx_open                                   [4];
+  int          rx_req                                    [4];
+  int unsigned rx_beat                                   [4];
+  int unsigned rx_pkt_beats                              [4];
+  int unsigned rx_flits                                  [4];  // flits of the open packet
+  int unsigned rx_ofs                                    [4];  // its header's beat offset
+  int unsigned rx_open_max;  // most packets open at once
+  int unsigned rd_pkts;  // read packets completed
+  int unsigned out_cnt                                   [4];
+  longint      crd_due                                   [$];
+  int          crd_vc_q                                  [$];
   int unsigned rsp_flits;
   int unsigned r_data_flits;
   longint      t_first_rsp;
@@ -717,6 +832,37 @@ module tgt_ni_smoke_harness
     reqs.delete(int'(r.id));
     completed++;
     outstanding--;
+  endfunction
+
+  // measure_rsp_bw: every read of at most MAX_PKT_BEATS beats comes back as one packet, also
+  // when the subordinate interleaves two IDs: a header with beat offset 0, then its len + 1
+  // beats, the tail flit on the last (len + 2 flits). Called at the packet's tail. The first
+  // eight wrong packets are printed, all are counted as errors.
+  int unsigned pkt_errs;
+  initial pkt_errs = 0;
+
+  function automatic void check_one_packet(tgt_ni_req r, int vc);
+    if (rx_ofs[vc] != 0 || rx_pkt_beats[vc] != r.len + 1 || rx_flits[vc] != r.len + 2) begin
+      pkt_errs++;
+      if (pkt_errs > 8) begin
+        errors++;
+        return;
+      end
+      fail($sformatf(
+           {
+             "read %0d of %0d beats: response packet on VC %0d of %0d flits, %0d beats from ",
+             "offset %0d; expected one packet of %0d flits, %0d beats from offset 0"
+           },
+           r.id,
+           r.len + 1,
+           vc,
+           rx_flits[vc],
+           rx_pkt_beats[vc],
+           rx_ofs[vc],
+           r.len + 2,
+           r.len + 1
+           ));
+    end
   endfunction
 
   task automatic check_rsp_hdr(rsp_hdr_t h, tgt_ni_req r);
@@ -745,13 +891,15 @@ module tgt_ni_smoke_harness
       crd_vc_q.delete();
       rsp_flits    = 0;
       r_data_flits = 0;
+      rx_open_max  = 0;
+      rd_pkts      = 0;
     end else begin
       if (rsp_link.valid) begin
         vc = int'(rsp_link.vc);
         if (vc < 2) fail("response on a request VC");
         if (out_cnt[vc] >= VC_DEPTH) fail($sformatf("flit on VC %0d without a credit", vc));
         out_cnt[vc]++;
-        crd_due.push_back(cycle + longint'($urandom_range(crd_delay_max)));
+        crd_due.push_back(cycle + longint'(rsp_loop - 3) + longint'($urandom_range(crd_delay_max)));
         crd_vc_q.push_back(vc);
         if (rsp_flits == 0) t_first_rsp = $time;
         t_last_rsp = $time;
@@ -789,6 +937,8 @@ module tgt_ni_smoke_harness
               rx_req[vc]       = int'(r.id);
               rx_beat[vc]      = h.beat_ofs;
               rx_pkt_beats[vc] = 0;
+              rx_flits[vc]     = 1;
+              rx_ofs[vc]       = h.beat_ofs;
             end
           end
         end else begin
@@ -808,13 +958,22 @@ module tgt_ni_smoke_harness
             r.beats_seen[rx_beat[vc]] = 1'b1;
             rx_beat[vc]++;
             rx_pkt_beats[vc]++;
+            rx_flits[vc]++;
             r_data_flits++;
             if (flit_is_tail(rsp_link.ftype)) begin
               rx_open[vc] = 1'b0;
+              rd_pkts++;
+              if (measure_rsp_bw) check_one_packet(r, vc);
               if (r.beats_seen == 16'((32'h1 << (r.len + 1)) - 1)) complete(r);
             end
           end
         end
+      end
+      if (rsp_link.valid) begin
+        int unsigned n_open;
+        n_open = 0;
+        for (int i = 2; i < 4; i++) n_open += rx_open[i];
+        if (n_open > rx_open_max) rx_open_max = n_open;
       end
       // Credit return: at most one per cycle, after its random delay.
       if (crd_due.size() != 0 && crd_due[0] <= cycle) begin
@@ -902,6 +1061,43 @@ module tgt_ni_smoke_harness
     if (measure_tput && rd_pct == 0) begin
       $display("MEASURE %s writes: W beats per cycle=%0.3f (%0d beats)", NAME,
                real'(w_beats) * Period / real'(w_last - w_first + Period), w_beats);
+    end
+    if (measure_rsp_bw) begin
+      real rdy;
+      rdy = (bw_cyc == 0) ? 0.0 : real'(bw_rready) / real'(bw_cyc);
+      $display(
+          "MEASURE %s %s: RREADY high on %0.3f of %0d cycles, credit loop %0d (floor %0.2f, %s)",
+          NAME, test, rdy, bw_cyc, rsp_loop, RreadyMin, "bound 16/17 = 0.941");
+      $display("MEASURE %s %s: R beats per cycle %0.3f, response flits per cycle %0.3f", NAME,
+               test, (bw_cyc == 0) ? 0.0 : real'(bw_beats) / real'(bw_cyc),
+               (bw_cyc == 0) ? 0.0 : real'(bw_flits) / real'(bw_cyc));
+      $display("MEASURE %s %s: %0d read response packets for %0d reads, at most %0d open at once",
+               NAME, test, rd_pkts, completed, rx_open_max);
+      $display("MEASURE %s %s: %0d R beats, %0d RID changes between consecutive beats", NAME, test,
+               r_hs_beats, r_id_changes);
+      if (pkt_errs != 0) $display("%s: %0d response packets of the wrong shape", NAME, pkt_errs);
+      // The measurement holds only while the subordinate always offers a beat.
+      if (bw_cyc < 1000) fail($sformatf("bandwidth window of %0d cycles too short", bw_cyc));
+      if (bw_rvalid != bw_cyc) begin
+        fail($sformatf("subordinate offered R on %0d of %0d window cycles", bw_rvalid, bw_cyc));
+      end
+      // The specification's target holds while each response VC's credit loop is at most
+      // 2 x VC_DEPTH cycles; on a longer loop it states no floor (the network bounds R).
+      if (rsp_loop <= 2 * VC_DEPTH) begin
+        if (rdy < RreadyMin) begin
+          fail($sformatf("RREADY high on %0.3f of the cycles, below %0.2f", rdy, RreadyMin));
+        end
+      end else begin
+        $display("%s %s: credit loop %0d cycles above 2 x VC_DEPTH = %0d: no RREADY floor", NAME,
+                 test, rsp_loop, 2 * VC_DEPTH);
+      end
+      if (rd_pkts != completed) begin
+        fail($sformatf("%0d read response packets for %0d reads", rd_pkts, completed));
+      end
+      // The stimulus: in pair_ilv every beat but the last of each pair changes RID.
+      if (pair_ilv && r_id_changes * 10 < r_hs_beats * 9) begin
+        fail("the subordinate did not interleave the two reads beat by beat");
+      end
     end
     if (measure_guard) begin
       string seq;

@@ -48,10 +48,11 @@ package tgt_ni_smoke_pkg;
     longint              t_w0;  // time of the first W beat flit on the link
 
     // Draws the transaction. The address is unique per request (id in bits [31:12]), the
-    // burst stays within its 4 KB page, and bits [33:32] pick the response window.
+    // burst stays within its 4 KB page, and bits [33:32] pick the response window. AxLEN is
+    // drawn from min_len to max_len.
     function void randomize_req(int unsigned req_id, bit write, bit high, coord_t sx, coord_t sy,
-                                logic [5:0] t, logic [3:0] st, int unsigned max_len,
-                                int unsigned flit_w, int unsigned err_pct);
+                                logic [5:0] t, logic [3:0] st, int unsigned min_len,
+                                int unsigned max_len, int unsigned flit_w, int unsigned err_pct);
       int unsigned bytes;
       int unsigned beats_in_page;
       int unsigned ofs;
@@ -64,7 +65,7 @@ package tgt_ni_smoke_pkg;
       stream        = st;
       qos           = high ? 2'(2 + $urandom_range(1)) : 2'($urandom_range(1));
       axqos         = {qos, 2'($urandom_range(3))};
-      len           = $urandom_range(max_len);
+      len           = (min_len == 0) ? $urandom_range(max_len) : $urandom_range(max_len, min_len);
       bytes         = flit_w / 8;
       size          = 3'($clog2(bytes));
       burst         = BURST_INCR;
