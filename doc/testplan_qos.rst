@@ -38,10 +38,12 @@ Model and scoreboard (``bsn_qos_tb_model``)
   cycles in which ``dn`` still held the previous request without READY. Checks: every request
   on ``dn`` is the oldest on ``up`` with every field but AxQOS unchanged; W, R and B equal on
   both ports in the same cycle; a disabled set admits with no wait, a set the test marks as never
-  limiting with at most one; an upper bound of the tokens (8 fractional bits) gains the rate each
-  cycle up to the depth and loses the bytes of each admission, and an admission needs
-  ``min(bytes, depth)`` of it; the bound is reset to the depth when the set in force becomes
-  known (reset, and when the snapshots show a commit applied); the outstanding count (``dn``
+  limiting with at most one; an upper bound of the specification's token count ``K`` (8
+  fractional bits) follows the specification's update ``K(t+1) = min(K(t) + rate, depth) -
+  a(t)``, ``a(t)`` the bytes of the address handshake on ``dn`` in cycle ``t``, and an admission
+  in cycle ``t`` needs ``K(t) >= min(bytes, depth)``; the bound is reset to the depth when the set
+  in force becomes known (reset, and when the snapshots show a commit applied), so it is never
+  below the true count and follows it exactly from a full bucket; the outstanding count (``dn``
   address handshake to RLAST or B on ``up``) never above the limit; AxQOS ``urg_qos`` when the
   wait reached ``urg_bound``, else ``ovr_qos`` with ``ovr_en``, else the initiator's.
   Commits: from ``commit_valid`` until the snapshots show the set applied a request may be
@@ -60,7 +62,7 @@ Clocks and reset
   12,000,000 ``agent_clk`` cycles fails a hung test.
 Builds and list
   ``dv/builds/qos_128.f`` (``DATA_W`` 128) and ``dv/builds/qos_32.f`` (``DATA_W`` 32), both with
-  ``ID_W`` 8 and ``ADDR_W`` 40. List ``dv/tests/lists/qos.list``: twelve tests on ``qos_128``,
+  ``ID_W`` 8 and ``ADDR_W`` 40. List ``dv/tests/lists/qos.list``: thirteen tests on ``qos_128``,
   the same without ``saturation`` on ``qos_32``. Run with ``make test LIST=qos``; one test:
   ``build/qos_128/sim +test=<test> +verilator+seed+1 +verilator+rand+reset+2``.
 
@@ -89,8 +91,9 @@ The model's checks run in every test; the table names the tests that aim at each
      - ``bucket``: four cases per direction (rates 0.0206 to 0.4 of the port's bytes per cycle,
        integer and fractional, depths 8 to 65535, requests up to 16 beats, some above the depth),
        1.5 times the rate offered, 20,000 cycles measured: every admission against the token
-       bound; admitted bytes at most ``depth + rate * T`` plus one request, at least 90 percent
-       of ``rate * T``
+       bound; the bytes of the ``dn`` address handshakes over the ``T`` cycles at most the
+       specification's ``depth + rate * T + max(0, B - depth)`` (``B`` the largest request
+       handshaken in the window), at least 90 percent of ``rate * T``
      - bytes per cycle measured per case
    * - Depth: burst allowance, requests above the depth
      - ``depth``: after an idle time that fills the bucket, eight requests that fill the depth
@@ -136,6 +139,14 @@ The model's checks run in every test; the table names the tests that aim at each
        them with a commit in flight; after each, the all-zero set (no wait, AxQOS unchanged),
        counters from zero, epochs zero, and a new commit applies
      -
+   * - Throughput: one admission per agent cycle whenever the tokens cover each request, full
+       bucket or not
+     - ``full_rate``: single-beat requests of the port's width offered back to back on AR and
+       AW, zero-wait subordinate, buckets at one request per cycle with depths of two and four
+       requests, then two requests per cycle with a depth of 64; over a window of 400 cycles
+       each direction must admit 400 requests, each with no wait, and stay within
+       ``depth + rate * T``
+     - admissions per cycle per direction measured
    * - Everything together
      - ``random``: twelve rounds of random sets (bucket on or off, rates, depths, limits,
        overrides, bounds, or all zero) committed at random times under random traffic with heavy
@@ -182,7 +193,16 @@ counters       pass     pass
 saturation     pass     (none)  both byte counters ``ffffffff``, flags ``0011``
 reset_traffic  pass     pass
 random         pass     pass
+full_rate      fail     fail    known failure: 0.500 admissions per cycle (below)
 =============  =======  ======  ===========================================================
+
+With ``full_rate`` added and the model's token bound and the ``bucket`` window bound changed to
+the specification's update and bound above (``make test LIST=qos JOBS=3``, seed 1, on the
+regulator that takes its token compare from a registered request size): 25 tests, the 23
+above pass again, with the figures below (the ``bucket`` bytes are now counted at the ``dn``
+address handshake, not at admission: one figure moved by 0.001); ``full_rate`` fails on both builds (listed in
+``dv/tests/known_failures.list``): in each of its three cases each direction admits 200 requests
+in 400 cycles, one every two cycles, against one per cycle.
 
 Measured figures (``make test LIST=qos``, ``MEASURE`` lines, build ``qos_128``; ``qos_32``
 gives the same fractions of its 4-byte port):
@@ -195,7 +215,7 @@ Figure                                                                  Measured
 ``bucket``: read, rate 4.0 B/cycle, depth 256                           3.999 B/cycle
 ``bucket``: write, rate 2.0, depth 1024                                 2.003 B/cycle
 ``bucket``: read, rate 1.602, depth 64                                  1.589 B/cycle
-``bucket``: write, rate 4.801, depth 4096                               4.796 B/cycle
+``bucket``: write, rate 4.801, depth 4096                               4.797 B/cycle
 ``bucket``: read, rate 0.328, depth 16 (requests above the depth)       0.321 B/cycle
 ``bucket``: write, rate 0.801, depth 8 (requests above the depth)       0.782 B/cycle
 ``bucket``: read, rate 6.398, depth 65535 (bucket not emptied)          6.042 B/cycle

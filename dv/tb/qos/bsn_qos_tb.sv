@@ -216,6 +216,11 @@ module bsn_qos_tb #(
         t    = new(env);
         test = t;
       end
+      "full_rate": begin
+        bsn_qos_tb_test_full_rate t;
+        t    = new(env);
+        test = t;
+      end
       default: begin
         $display("ERROR unknown or missing +test=%s", name);
         $display("TEST FAILED");

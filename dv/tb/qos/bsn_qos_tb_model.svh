@@ -7,10 +7,11 @@
 //   of cycles at up before that, not counting cycles in which dn still holds the previous
 //   request without READY; a disabled set admits with no wait, a set the test marks prompt with
 //   at most one;
-// - token bucket: an upper bound of the tokens (bytes, 8 fractional bits) gets the rate each
-//   cycle up to the depth and loses a request's bytes at its admission; an admission needs
-//   min(bytes, depth) of it. The bound is set to the depth whenever the set in force is first
-//   known (after reset and when the snapshots show a commit applied), when the bucket is full;
+// - token bucket: an upper bound of the specification's token count K (bytes, 8 fractional
+//   bits), updated as K(t+1) = min(K(t) + rate, depth) - a(t), a(t) the bytes of the address
+//   handshake on dn in cycle t; an admission in cycle t needs K(t) >= min(bytes, depth). The
+//   bound is set to the depth whenever the set in force is first known (after reset and when
+//   the snapshots show a commit applied), when the bucket is full;
 // - outstanding count from the dn address handshake to the RLAST / B handshake on up, never
 //   above the limit; AxQOS: urg_qos when the wait reached urg_bound, else ovr_qos with ovr_en,
 //   else the initiator's;
@@ -32,7 +33,9 @@ class bsn_qos_tb_model;
   protected bit up_busy[2];
   protected bit dn_busy[2];
   protected obs_t up_q[2][$];
-  protected longint tokens[2];  // upper bound, 1/256 bytes
+  protected longint tokens[2];  // upper bound of K, 1/256 bytes
+  protected longint hs_charge[2];  // bytes of this cycle's dn address handshake, 1/256 bytes
+  int unsigned hs_big[2];  // largest request at a dn address handshake since clear_hs_big()
   int unsigned outst[2];
   int unsigned outst_max[2];  // highest outstanding count seen
   longint adm_bytes[2];  // bytes admitted (at admission) since reset
@@ -84,6 +87,8 @@ class bsn_qos_tb_model;
       dn_busy[d] = 1'b0;
       up_q[d].delete();
       tokens[d]       = 0;
+      hs_charge[d]    = 0;
+      hs_big[d]       = 0;
       outst[d]        = 0;
       outst_max[d]    = 0;
       adm_bytes[d]    = 0;
@@ -103,6 +108,11 @@ class bsn_qos_tb_model;
     was_window   = 1'b0;
     win_new_seen = 1'b0;
     win_multi    = 1'b0;
+  endfunction
+
+  function void clear_hs_big();
+    hs_big[0] = 0;
+    hs_big[1] = 0;
   endfunction
 
   function void clear_begin();
@@ -200,11 +210,13 @@ class bsn_qos_tb_model;
     for (int d = 0; d < 2; d++) begin
       qos_dir_cfg_t c;
       c = dir_cfg(s_old, d);
+      // The admission of this cycle is checked against K(t), then K(t+1) is formed.
+      dir_step(d, win, s_old, s_new);
       if (!win) begin
         tokens[d] += c.rate;
         if (tokens[d] > (longint'(c.depth) << 8)) tokens[d] = longint'(c.depth) << 8;
+        if (c.bucket_en) tokens[d] -= hs_charge[d];
       end
-      dir_step(d, win, s_old, s_new);
     end
     pass_checks();
   endfunction
@@ -242,7 +254,8 @@ class bsn_qos_tb_model;
         admit(d, o, dreq, win, s_old, s_new);
       end
     end
-    // Address handshake on dn: outstanding count, bytes.
+    // Address handshake on dn: outstanding count, bytes, the bucket's charge.
+    hs_charge[d] = 0;
     if (dv === 1'b1 && dr === 1'b1) begin
       int unsigned lim;
       dreq = sample_req(dn, d);
@@ -253,6 +266,8 @@ class bsn_qos_tb_model;
         tb_error($sformatf("%s outstanding count %0d above the limit %0d", dname(d), outst[d], lim),
                  "outst");
       bytes_tot[d] += req_bytes(dreq);
+      hs_charge[d] = longint'(req_bytes(dreq)) << 8;
+      if (req_bytes(dreq) > hs_big[d]) hs_big[d] = req_bytes(dreq);
     end
     dn_busy[d] = (dv === 1'b1) && (dr !== 1'b1);
     // Held cycles of the request waiting at up (not when dn still holds the previous one).
@@ -344,7 +359,6 @@ class bsn_qos_tb_model;
                    real'(tokens[d]) / 256.0,
                    c.depth
                    ), "bucket");
-        tokens[d] -= longint'(by) << 8;
       end
       if (s_old == '0 && w != 0)
         tb_error($sformatf("disabled regulator held a %s request %0d cycles", dname(d), w),

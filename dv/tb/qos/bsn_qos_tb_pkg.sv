@@ -129,4 +129,5 @@ package bsn_qos_tb_pkg;
   `include "bsn_qos_tb_test_saturation.svh"
   `include "bsn_qos_tb_test_reset_traffic.svh"
   `include "bsn_qos_tb_test_random.svh"
+  `include "bsn_qos_tb_test_full_rate.svh"
 endpackage

@@ -1,9 +1,9 @@
 // bsn_qos_tb_test_bucket: token-bucket arithmetic over long runs. For several rates (integer and
 // fractional, as fractions of the port's bytes per cycle) and depths, with more offered than the
 // rate (full-width beats) and random backpressure: every admission is checked against the
-// model's token bound, and over each measured interval T the admitted bytes stay within
-// depth + rate * T (plus one request when a request exceeds the depth) and at or above 90 percent
-// of rate * T.
+// model's token bound, and over each measured interval of T cycles the bytes of the address
+// handshakes on dn stay within the specification's bound depth + rate * T + max(0, B - depth),
+// B the largest request handshaken in the interval, and at or above 90 percent of rate * T.
 class bsn_qos_tb_test_bucket extends bsn_qos_tb_test;
   int unsigned cycles = 20000;
 
@@ -41,18 +41,22 @@ class bsn_qos_tb_test_bucket extends bsn_qos_tb_test;
                longint'(1.5 * rate[1] * (cycles + 2000) / avg) + 8);
     join_none
     env.wait_agent(1000);
+    // cyc, the byte totals and the largest request are read and cleared in one step, so they
+    // describe the same cycles whether the model has sampled this edge or not.
     t0 = env.model.cyc;
-    for (int d = 0; d < 2; d++) b0[d] = env.model.adm_bytes[d];
+    for (int d = 0; d < 2; d++) b0[d] = env.model.bytes_tot[d];
+    env.model.clear_hs_big();
     env.wait_agent(cycles);
     n = env.model.cyc - t0;
     for (int d = 0; d < 2; d++) begin
       real got;
       real hi;
       real lo;
-      b1[d] = env.model.adm_bytes[d] - b0[d];
+      b1[d] = env.model.bytes_tot[d] - b0[d];
       got   = real'(b1[d]);
-      hi    = depth[d] + rate[d] * n + (lmax + 1) * env.bus_bytes;
-      lo    = 0.9 * rate[d] * n;
+      hi    = depth[d] + rate[d] * n;
+      if (env.model.hs_big[d] > depth[d]) hi += real'(env.model.hs_big[d] - depth[d]);
+      lo = 0.9 * rate[d] * n;
       measure($sformatf(
               "%s rate %0.3f depth %0d: %0.3f bytes per cycle over %0d cycles",
               (d == 0) ? "read" : "write",
@@ -63,12 +67,14 @@ class bsn_qos_tb_test_bucket extends bsn_qos_tb_test;
               ));
       if (got > hi)
         tb_error($sformatf(
-                 "%0d bytes admitted in %0d cycles, above depth + rate * T = %0.1f", b1[d], n, hi));
+                 "%0d bytes in %0d cycles, above depth + rate * T + max(0, B - depth) = %0.1f",
+                 b1[d],
+                 n,
+                 hi
+                 ));
       if (got < lo)
-        tb_error(
-            $sformatf(
-            "%0d bytes admitted in %0d cycles, below 90 percent of rate * T = %0.1f", b1[d], n, lo
-            ));
+        tb_error($sformatf(
+                 "%0d bytes in %0d cycles, below 90 percent of rate * T = %0.1f", b1[d], n, lo));
     end
     env.stop_feed();
     // Drain at full speed before the next case.
