@@ -101,12 +101,13 @@ Regulated bandwidth
   completion (last R beat, B) and every WLAST time per initiator, the agent_clk period measured
   from the clock, and every set a test commits (bucket enable, rate 8.8, depth and outstanding
   limit per direction) with the time of the commit's APB write. At the end it checks, from the
-  regulator document alone, every run of consecutive admissions of a direction under one set:
-  its bytes are at most ``depth + rate * T`` (``T`` the agent cycles from its first to its last
-  admission plus one, plus one cycle for the handshake seen at the port; plus one request when
-  a request of the run exceeds the depth), computed in one pass per run with the running
-  minimum of the bytes before each start less the rate times its cycle; and no request was
-  admitted with ``max_outst`` transactions of its direction outstanding. A commit takes effect
+  regulator document alone, every interval of consecutive admissions of a direction under one
+  set (admissions are the address handshakes at the port, which are the regulator's handshakes
+  on ``dn`` in the same agent cycle): its bytes are at most the specification's
+  ``depth + rate * T + max(0, B - depth)`` (``T`` the agent cycles from its first to its last
+  admission, both counted; ``B`` its largest request), every interval of a run against its own
+  largest request; and no request was admitted with ``max_outst`` transactions of its direction
+  outstanding. A commit takes effect
   at a quiet point after its APB write: the check looks for the earliest split of the
   admissions, after the write and after the WLAST of every write admitted before it, such that
   the old set holds for every admission before it and the new one (with a full bucket) for every

@@ -4,10 +4,11 @@
 // that a test opens and closes, and keeps every admission, completion (last R beat, B) and
 // WLAST time. The tests record each programmed set (rate 8.8, depth, outstanding limit, with
 // the time its commit was written over APB) and the agent_clk period. check() then checks, from
-// the regulator specification alone: over any run of admissions of a direction under one set,
-// bytes <= depth + rate * T (T agent cycles of the run, plus one cycle for the offset between
-// the handshakes seen here and the regulator's own; plus one request when a request exceeds
-// the depth), and fewer than max_outst transactions outstanding at every admission. A commit
+// the regulator specification alone: over any run of admissions of a direction under one set
+// (address handshakes at the port, which are the regulator's handshakes on dn in the same agent
+// cycle), bytes <= depth + rate * T + max(0, B - depth) (T the agent cycles from the run's first
+// handshake to its last, both counted; B its largest request), and fewer than max_outst
+// transactions outstanding at every admission. A commit
 // takes effect at a quiet point after its write: the earliest split of the admissions at which
 // no write burst is open and that both the old set (before) and the new one (after, with a full
 // bucket) satisfy; no such split is an error.
@@ -146,24 +147,17 @@ class bsn_qos_acct;
   endfunction
 
   // Admissions [lo, hi) of ini under set s: token bucket and outstanding limit. Returns the
-  // first violation as text, or "" when the run satisfies s.
+  // first violation as text, or "" when the run satisfies s. The bucket bound is checked on
+  // every interval from admission j to admission k of a direction: its bytes at most
+  // max(depth, B) + rate * T, which is depth + rate * T + max(0, B - depth), with T the agent
+  // cycles from j to k, both counted, and B the largest request of the interval.
   function string check_run(int unsigned ini, int unsigned lo, int unsigned hi, qos_set_t s);
     for (int d = 0; d < 2; d++) begin
-      real    r = real'(s.rate_fx[d]) / 256.0;
-      real    dep = real'(s.depth[d]);
-      real    big = 0.0;
-      real    sum = 0.0;  // bytes of direction d admitted in [lo, k]
-      real    mn = 0.0;  // min over run starts so far of (bytes before it - r * start)
-      bit     first = 1'b1;
-      longint t0 = 0;
-      if (s.en[d]) begin
-        for (int unsigned k = lo; k < hi; k++)
-        if (adm[ini][k].wr == d[0] && real'(adm[ini][k].nbytes) > dep)
-          big = (real'(adm[ini][k].nbytes) > big) ? real'(adm[ini][k].nbytes) : big;
-      end
+      real         r = real'(s.rate_fx[d]) / 256.0;
+      real         dep = real'(s.depth[d]);
+      int unsigned idx                             [$];  // admissions of direction d in [lo, hi)
       for (int unsigned k = lo; k < hi; k++) begin
         adm_t a = adm[ini][k];
-        real  c;
         if (a.wr != d[0]) continue;
         if (s.max_outst[d] != 0 && a.out_before >= s.max_outst[d])
           return $sformatf(
@@ -173,23 +167,34 @@ class bsn_qos_acct;
               a.out_before,
               s.max_outst[d]
           );
-        if (!s.en[d]) continue;
-        if (first) t0 = a.t;
-        c = cycles(ini, t0, a.t);
-        // A run may start at this admission.
-        if (first || sum - r * c < mn) mn = sum - r * c;
-        first = 1'b0;
-        sum += real'(a.nbytes);
-        // Worst run ending here: (sum - r * c) - mn <= depth + 2 * rate (+ one large request).
-        if (sum - r * c - mn > dep + 2.0 * r + big + 1e-6)
-          return $sformatf(
-              "%s bytes %0.1f above depth %0d + rate %0.4f x T in a run ending at %0t",
-              d ? "write" : "read",
-              sum - r * c - mn - dep - 2.0 * r - big,
-              s.depth[d],
-              r,
-              a.t
-          );
+        idx.push_back(k);
+      end
+      if (!s.en[d]) continue;
+      foreach (idx[kk]) begin
+        adm_t ak = adm[ini][idx[kk]];
+        real  sum = 0.0;
+        real  big = 0.0;
+        for (int jj = kk; jj >= 0; jj--) begin
+          adm_t aj = adm[ini][idx[jj]];
+          real  t_cyc = cycles(ini, aj.t, ak.t) + 1.0;
+          real  lim;
+          sum += real'(aj.nbytes);
+          if (real'(aj.nbytes) > big) big = real'(aj.nbytes);
+          lim = ((big > dep) ? big : dep) + r * t_cyc;
+          if (sum > lim + 1e-6)
+            return $sformatf(
+                "%s bytes %0.1f in %0.0f cycles from %0t to %0t, above %s = %0.1f",
+                d ? "write" : "read",
+                sum,
+                t_cyc,
+                aj.t,
+                ak.t,
+                $sformatf(
+                    "depth %0d + rate %0.4f x T + max(0, B %0.0f - depth)", s.depth[d], r, big
+                ),
+                lim
+            );
+        end
       end
     end
     n_runs_checked++;
