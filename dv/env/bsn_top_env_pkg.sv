@@ -20,5 +20,6 @@ package bsn_top_env_pkg;
   typedef class bsn_lat_trace;
   `include "bsn_lat_tap.sv"
   `include "bsn_lat_trace.sv"
+  `include "bsn_rsp_dst_count.sv"
   `include "bsn_top_env.sv"
 endpackage

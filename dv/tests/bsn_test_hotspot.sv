@@ -41,6 +41,10 @@ class bsn_test_hotspot extends bsn_top_test;
   real tgt_busy[3];  // target R beats per noc_clk cycle
   real tgt_stall[3];  // cycles with an R beat at the target that the target NI does not take
   real batch_bw[3];
+  real ini_bw[3][int unsigned];  // R bytes per ns at each initiator's port
+  real ini_tgt_bw[3][int unsigned];  // target R beats sent to each initiator, x16 bytes, per ns
+  longint ini_bytes[int unsigned];
+  bsn_rsp_dst_count rsp_count;  // target R beats by destination, from the target NI's link
   bsn_top_traffic_seq batch[$];
   bsn_axi_txn hp_sent[3][$];
   int unsigned hp_phase;  // the phase whose offer runs; 0: none
@@ -86,8 +90,10 @@ class bsn_test_hotspot extends bsn_top_test;
   task count_batch(int unsigned i);
     forever begin
       @(posedge env.ini_cif[i].clk);
-      if (counting && env.ini[i].mon.vif.rvalid && env.ini[i].mon.vif.rready)
+      if (counting && env.ini[i].mon.vif.rvalid && env.ini[i].mon.vif.rready) begin
         batch_beats += cfg.ini_bus_bytes(i);
+        ini_bytes[i] += cfg.ini_bus_bytes(i);
+      end
     end
   endtask
 
@@ -137,9 +143,12 @@ class bsn_test_hotspot extends bsn_top_test;
     trace = new("lat_trace", hp, TGT, hp_node, cfg.mesh_x);
     env.ini[hp].mon.add_listener(trace);
     env.tgt[TGT].mon.add_listener(trace);
+    rsp_count = new(cfg.mesh_x);
     foreach (env.flit_mons[k]) begin
       virtual bsn_tb_flit_if v = env.flit_mons[k].vif;
       bsn_lat_tap            tap;
+      if (v.is_tgt && v.is_out && v.node == int'(tgt_node))
+        env.flit_mons[k].lmon.listeners.push_back(rsp_count);
       if (v.is_tgt ? (v.node != int'(tgt_node)) : (v.node != int'(hp_node))) continue;
       tap = new(trace, v.is_tgt, v.is_out);
       env.flit_mons[k].lmon.listeners.push_back(tap);
@@ -184,17 +193,26 @@ class bsn_test_hotspot extends bsn_top_test;
     tgt_beats     = 0;
     tgt_stall_cyc = 0;
     batch_beats   = 0;
-    counting      = 1'b1;
-    t0            = $time;
+    for (int unsigned i = 0; i < cfg.num_ini; i++) ini_bytes[i] = 0;
+    rsp_count.clear();
+    rsp_count.enabled = 1'b1;
+    counting          = 1'b1;
+    t0                = $time;
     env.model.qos.open_window();
     noc_cycles(win_cyc);
-    counting = 1'b0;
-    t1       = $time;
+    counting          = 1'b0;
+    rsp_count.enabled = 1'b0;
+    t1                = $time;
     env.model.qos.close_window();
     bw[ph]        = real'(hp_beats * 16) / (real'(t1 - t0) / 1000.0);
     tgt_busy[ph]  = real'(tgt_beats) / real'(win_cyc);
     tgt_stall[ph] = real'(tgt_stall_cyc) / real'(win_cyc);
     batch_bw[ph]  = real'(batch_beats) / (real'(t1 - t0) / 1000.0);
+    for (int unsigned i = 0; i < cfg.num_ini; i++) begin
+      ini_bw[ph][i] = real'((i == hp) ? hp_beats * 16 : ini_bytes[i]) / (real'(t1 - t0) / 1000.0);
+      ini_tgt_bw[ph][i] = real'(rsp_count.beats_of(cfg.ini_nodes[i])) * PORT_BYTES /
+          (real'(t1 - t0) / 1000.0);
+    end
     bsn_tb_log::info(name, $sformatf(
                      "phase %0d: HP %0.3f B/ns (share %0.3f), batch %0.3f B/ns, target R %0.3f %s",
                      ph,
@@ -312,6 +330,24 @@ class bsn_test_hotspot extends bsn_top_test;
     while (running != 0) noc_cycles(1);
   endtask
 
+  // Per initiator in phase ph: R bytes at its port, and the R beats the target sent to its node
+  // at 16 bytes each (the target's bus width); with the sums over the batch initiators.
+  function void print_per_ini(int unsigned ph);
+    real at_port = 0.0;
+    real at_tgt = 0.0;
+    for (int unsigned i = 0; i < cfg.num_ini; i++) begin
+      $display("MEASURE make test, top test %s: phase %0d initiator %0d (%0d-bit, node %0d): %s",
+               name, ph, i, 8 * cfg.ini_bus_bytes(i), cfg.ini_nodes[i],
+               $sformatf("R %0.3f B/ns at its port, target R beats to it x 16 B = %0.3f B/ns",
+                         ini_bw[ph][i], ini_tgt_bw[ph][i]));
+      if (i == hp) continue;
+      at_port += ini_bw[ph][i];
+      at_tgt += ini_tgt_bw[ph][i];
+    end
+    $display("MEASURE make test, top test %s: phase %0d batch: %0.3f B/ns at their ports, %s",
+             name, ph, at_port, $sformatf("target R beats to them x 16 B = %0.3f B/ns", at_tgt));
+  endfunction
+
   virtual function void check();
     bsn_tb_router_pkg::bsn_tb_router_rec rec = bsn_tb_router_pkg::bsn_tb_router_rec::get();
     int                                  p;
@@ -330,6 +366,7 @@ class bsn_test_hotspot extends bsn_top_test;
         name, tgt_busy[1], batch_bw[1]);
     $display("MEASURE make test, top test %s: target_r_stalled_phase1=%0.3f %s", name,
              tgt_stall[1], "(R valid, not taken by the target NI)");
+    print_per_ini(1);
     if (!regulate) begin
       if (bw[1] <= 1.1 * share_bpns)
         bsn_tb_log::error(
@@ -345,6 +382,7 @@ class bsn_test_hotspot extends bsn_top_test;
         name, tgt_busy[2], batch_bw[2]);
     $display("MEASURE make test, top test %s: target_r_stalled_phase2=%0.3f %s", name,
              tgt_stall[2], "(R valid, not taken by the target NI)");
+    print_per_ini(2);
     if (bw[1] < BW_MIN * share_bpns)
       bsn_tb_log::error(name, $sformatf(
                         "phase 1: %0.3f B/ns, below %0.0f%% of the share %0.3f B/ns",
