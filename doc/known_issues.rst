@@ -31,7 +31,11 @@ Failing tests and missed targets
   219.3 ns; the batch initiators' longest switch-allocation wait is 3 cycles against the bound
   of 36. Also at cap 4, phase 2's check that the batch initiators take the rest of the target's
   R (at least 95 percent of target R less the regulated initiator's) misses: 3.313 B/ns of about
-  3.53 (it passes at caps 2 and 3); not analysed.
+  3.53 (it passes at caps 2 and 3). Analysed (test plan, hotspot phase 2): the check counts 16
+  bytes per target R beat, but the two 64-bit initiators' beats carry 12.41 bytes on average by
+  the adapter's packing rules (narrow non-modifiable bursts, partly used windows); with that the
+  expected figure is 3.344 B/ns and 3.313 is 0.991 of it, so no target bandwidth is left unused.
+  The check itself has not been corrected yet.
 * ``tgt_ni_smoke rsp_stream``, ``rsp_interleave``, ``rsp_stream_loop6`` and
   ``rsp_interleave_loop6`` (``make test LIST=tgt_ni_smoke``): the target NI document's response
   throughput targets (``RREADY`` high on at least 0.90 of the cycles for 16-beat reads streamed

@@ -364,6 +364,28 @@ unless the list gives one, every list line as the list states it:
   R 0.618. So R stops rising at about 0.64, the rate at which the response path takes R from
   the target (one open response packet on one VC, the 6-cycle credit loop); known issue.
   These runs used a build with Verilator's ``-fno-inline`` (the same design).
+* ``hotspot`` phase 2, batch-rest check (analysed). The check expects the batch initiators to
+  receive at least 95 percent of ``target R busy x 16 B`` less the regulated initiator's bytes,
+  so it counts every target R beat as 16 bytes. By the adapter document that holds only for the
+  128-bit initiators' bursts (full size, aligned: ``narrow_pct`` and ``unaligned_pct`` 0). The
+  two 64-bit initiators (0 and 1, nodes 0 and 3) reach the 128-bit target through the upsizer: a
+  non-modifiable INCR burst (``AxCACHE[1]`` = 0, one draw in five of the stimulus) passes
+  unchanged, one 8-byte transfer per target beat; a modifiable one is packed, ``len_ni + 1``
+  target beats for the 16-byte windows its bytes touch. For the stimulus (2 to 16 beats, start
+  8-byte aligned at random) a read carries 72 bytes on average in 0.2 x 9 + 0.8 x 5.0 = 5.8
+  target beats: 12.41 bytes per beat, 0.776 of 16. The expected figure is therefore
+  ``16 B x (beats to the 128-bit batch initiators) + 12.41 B x (beats to the 64-bit ones)``.
+  Measured on the RTL of this tree (``top_server`` ``hotspot`` as ``make test`` runs it, seed 1
+  and random initial state, run directly from ``build/top_server/sim``; the per-initiator lines
+  count the target NI's R data flits by destination): every 128-bit batch initiator receives its
+  target beats x 16 B within 0.02 B/ns; the 64-bit initiators receive 0.763 and 0.736 of theirs
+  (0.937 of 1.227 and 0.287 of 0.390 B/ns in phase 2), as the adapter rule gives; they take 1.617
+  of the 3.707 B/ns of batch target beats (x 16 B), being on the target's row. Phase 2: expected
+  2.090 + 0.776 x 1.617 = 3.344 B/ns, measured 3.313 (0.991 of it), so the batch initiators take
+  the rest of the target's R: the miss is the check's expected figure, not unused target
+  bandwidth. The check in the test still counts 16 bytes per beat; it has not been changed
+  (known issue). The same run repeats the figures above: R busy 0.643 / 0.622, share 99.3 /
+  100.3 percent, mean read latency 167.56 ns (limit 219.29), switch-allocation wait 3 cycles.
 * ``hotspot_unreg`` (``TGT_LO_CAP`` 4): with the regulator off, the high-priority initiator takes
   4.973 B/ns, 198.9 percent of its share (it must take more than its share), target R busy 0.660,
   its mean read latency 333.6 ns.
