@@ -34,7 +34,7 @@ Failing tests and missed targets
   3.53 (it passes at caps 2 and 3). Analysed (test plan, hotspot phase 2): the check counts 16
   bytes per target R beat, but the two 64-bit initiators' beats carry 12.41 bytes on average by
   the adapter's packing rules (narrow non-modifiable bursts, partly used windows); with that the
-  expected figure is 3.344 B/ns and 3.313 is 0.991 of it, so no target bandwidth is left unused.
+  expected figure is 3.345 B/ns and 3.313 is 0.990 of it, so no target bandwidth is left unused.
   The check itself has not been corrected yet.
 * ``tgt_ni_smoke rsp_stream``, ``rsp_interleave``, ``rsp_stream_loop6`` and
   ``rsp_interleave_loop6`` (``make test LIST=tgt_ni_smoke``): the target NI document's response

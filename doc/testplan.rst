@@ -381,7 +381,7 @@ unless the list gives one, every list line as the list states it:
   target beats x 16 B within 0.02 B/ns; the 64-bit initiators receive 0.763 and 0.736 of theirs
   (0.937 of 1.227 and 0.287 of 0.390 B/ns in phase 2), as the adapter rule gives; they take 1.617
   of the 3.707 B/ns of batch target beats (x 16 B), being on the target's row. Phase 2: expected
-  2.090 + 0.776 x 1.617 = 3.344 B/ns, measured 3.313 (0.991 of it), so the batch initiators take
+  2.090 + 0.776 x 1.617 = 3.345 B/ns, measured 3.313 (0.990 of it), so the batch initiators take
   the rest of the target's R: the miss is the check's expected figure, not unused target
   bandwidth. The check in the test still counts 16 bytes per beat; it has not been changed
   (known issue). The same run repeats the figures above: R busy 0.643 / 0.622, share 99.3 /
