@@ -50,7 +50,23 @@ Failing tests and missed targets
   219.3 ns; the batch initiators' longest switch-allocation wait is 3 cycles against the bound
   of 36. Also at cap 4, phase 2's check that the batch initiators take the rest of the target's
   R (at least 95 percent of target R less the regulated initiator's) misses: 3.313 B/ns of about
-  3.53 (it passes at caps 2 and 3); not analysed.
+  3.53 (it passes at caps 2 and 3). Analysed (test plan, hotspot phase 2): the check counts 16
+  bytes per target R beat, but the two 64-bit initiators' beats carry 12.41 bytes on average by
+  the adapter's packing rules (narrow non-modifiable bursts, partly used windows); with that the
+  expected figure is 3.345 B/ns and 3.313 is 0.990 of it, so no target bandwidth is left unused.
+  The check itself has not been corrected yet.
+* ``tgt_ni_smoke rsp_stream``, ``rsp_interleave``, ``rsp_stream_loop6`` and
+  ``rsp_interleave_loop6`` (``make test LIST=tgt_ni_smoke``): the target NI document's response
+  throughput targets (``RREADY`` high on at least 0.90 of the cycles for 16-beat reads streamed
+  back to back and for two ARIDs interleaved beat by beat, one packet per read) are not met by
+  the response path that keeps one packet open at a time. Measured: stream 0.941 at server-mesh
+  (passes) and 0.640 at edge-pair with the bench's 3-cycle credit loop; stream on the routers'
+  6-cycle loop 0.640 at server-mesh; interleaved 0.500 with 2,560 two-flit packets for 160
+  reads, on both loops. The floor is the specification's and stays unchanged.
+* ``qos_128 full_rate`` and ``qos_32 full_rate`` (``make test LIST=qos``): the regulator
+  document's throughput rule (one admission per agent cycle while the tokens cover each
+  request) is not met by the admission that takes its token compare from a registered request
+  size: 0.500 admissions per cycle with the bucket enabled and below full.
 * ``make pnr`` (edge-pair, unit by unit): only qos has been laid out, and passes (setup +391.8
   ps and hold +99.5 ps at WC, +871.6 ps and +47.7 ps at BC, DRC 0, every net routed). regblock,
   router, adapter, adapter_sync, tgt_ni and ini_ni were synthesized but not laid out (best
