@@ -37,6 +37,11 @@ Failing tests and missed targets
   router, adapter, adapter_sync, tgt_ni and ini_ni were synthesized but not laid out (best
   figure: the router's pre-placement slack, +328 ps setup at WC); the machine was shared and
   under 10 GB of free memory for most of the run; see the layout document.
+* ``make pnr-gate``, ``gate_edge_reset``: after reset from X the synthesized edge-pair netlist
+  (Icarus) drives RLAST of the three initiator ports and WLAST of the target port unknown (X)
+  while their VALID is low; the check requires every control output known in every cycle, LAST
+  included, so it fails. The flags leave data registers that carry no reset (the reorder buffer's
+  R output, the target NI's W path).
 * ``make synth`` margins are thin before placement: router +151.9 ps, initiator NI with its
   reorder buffer +54.3 ps.
 
@@ -114,8 +119,7 @@ Weaknesses found by tests, probes or review
 * Clock crossings: metastability is not modelled in simulation and no CDC tool is run; the
   crossings use only the common cells.
 * Verilator is two-state: the testbenches' X checks have no effect there. The gate-level run
-  from X in Icarus (``make pnr-gate``) checks reset only, with idle inputs; after reset RLAST of
-  the initiator ports and WLAST of the target port are X while their VALID is low.
+  from X in Icarus (``make pnr-gate``, ``gate_edge_reset``) checks reset only, with idle inputs.
 * CI time: ``bash .ci/run`` (``make lint test elab``) took 35 minutes 40 seconds on a clean clone
   on an idle 8-core machine, against the ten-minute aim; the 16-router simulation builds (12 to
   19 minutes each at a four-job compile, mostly the class-based testbench's C++) are the longest

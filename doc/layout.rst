@@ -11,7 +11,8 @@ Whole top or unit by unit
 
 The whole top, ``bsn_edge_pair_top`` (``syn/pnr/edge_pair/``), synthesizes with the flow
 settings of ``make synth`` (slang front end, ASAP7 slow corner, mapping delay target 1.6 ns) to
-189,280 cells and 28,975 um2, 24 of them ``fakeregfile_32x46`` macros (the reorder buffers'
+188,685 cells and 28,889 um2 (``PNR_STEP=synth syn/pnr.sh edge_pair`` on this release's RTL;
+189,280 cells on an earlier one), 24 of them ``fakeregfile_32x46`` macros (the reorder buffers'
 data). That is past the 40,000 cells up to which the specification lays the configuration out
 whole, so ``make pnr`` lays it out unit by unit, each distinct unit once, at edge-pair parameters,
 from one ``config.mk``, file list and SDC per unit in ``syn/pnr/<unit>/``:
@@ -92,12 +93,14 @@ macro (``dv/tech/fakeregfile_32x46.sv``), from an unknown state (every flop and 
 The test (``dv/tb/gate_edge/bsn_gate_edge_tb.sv``, ``gate_edge_reset``) runs the three clocks,
 holds every reset low for 16 apb_clk cycles with all inputs idle, releases them together and
 checks for 200 noc_clk cycles that every control output is known (VALID and READY of every AXI
-channel, PREADY, PSLVERR, irq), that every VALID output is low, and that RLAST and WLAST are
-known whenever their VALID is high.
+channel, RLAST of the initiator ports and WLAST of the target port in every cycle, whatever
+their VALID, PREADY, PSLVERR, irq) and that every VALID output is low.
 
-Result (``make pnr-gate``): TEST PASSED. RLAST of the three initiator ports and WLAST of the
-target port are X while their VALID is low after reset: the flag travels with the data, whose
-registers carry no reset, and AXI samples LAST only with VALID.
+Result (the Icarus steps of ``make pnr-gate`` on the netlist synthesized from this release's
+RTL, 188,685 cells, 24 ``fakeregfile_32x46`` macros): TEST FAILED. RLAST of the three initiator
+ports and WLAST of the target port are X in all 200 checked cycles (VALID low); every other
+control output is known and every VALID low. Icarus compile 269 s, run 429 s on the shared machine (load average near 50).
+An earlier version of the check, which looked at LAST only while its VALID was high, passed.
 
 Not run: a top-level test on the synthesized netlist. The top-level tests are class-based
 Verilator tests; they have not been run on a netlist (Icarus does not run the class-based

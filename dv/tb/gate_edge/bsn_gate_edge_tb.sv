@@ -5,12 +5,11 @@
 // low for RESET_CYCLES apb_clk cycles (the integration guide asks for at least 8 cycles of the
 // slowest clock) with every input valid, select and ready low, releases the resets together and
 // then checks, on every noc_clk edge of CHECK_CYCLES noc_clk cycles, that every control output
-// is known: AXI VALID and READY of all initiator and target channels, PREADY, PSLVERR and irq.
-// As the AXI and APB protocols require of an idle subordinate and manager after reset, every
-// VALID output must also be low. RLAST and WLAST are checked to be known in every cycle whose
-// VALID is high (AXI samples LAST only with VALID; the flag travels with the data, whose
-// registers carry no reset, so it may be unknown while VALID is low). Prints TEST PASSED, or
-// TEST FAILED with the first failing output and time.
+// is known: VALID and READY of every AXI channel of the initiator and target ports, RLAST of the
+// initiator ports and WLAST of the target port (in every cycle, VALID high or low: they are
+// control outputs), PREADY, PSLVERR and irq. As the AXI and APB protocols require of an idle
+// subordinate and manager after reset, every VALID output must also be low. Prints TEST PASSED,
+// or TEST FAILED with the first failing check, its time and the outputs by name.
 // Latency: resets leave the design two cycles of each clock after release (bsn_rst_sync).
 // Handshakes: none (all inputs idle).
 `timescale 1ps / 1ps
@@ -178,14 +177,17 @@ module bsn_gate_edge_tb;
   );
 
   // Every control output, and the VALID outputs alone.
-  wire [22:0] control = {
+  localparam int CONTROL_W = 27;
+  wire [CONTROL_W-1:0] control = {
     ini_awready,
     ini_wready,
     ini_bvalid,
     ini_arready,
     ini_rvalid,
+    ini_rlast,
     tgt_awvalid,
     tgt_wvalid,
+    tgt_wlast,
     tgt_bready,
     tgt_arvalid,
     tgt_rready,
@@ -194,10 +196,18 @@ module bsn_gate_edge_tb;
     irq
   };
   wire [8:0] valids = {ini_bvalid, ini_rvalid, tgt_awvalid, tgt_wvalid, tgt_arvalid};
-  // LAST flags where their VALID is high, zero elsewhere (an unknown VALID is caught above).
-  wire [3:0] lasts_sampled = {ini_rlast & ini_rvalid, tgt_wlast & tgt_wvalid};
 
   integer failures = 0;
+
+  task automatic show_outputs();
+    $display("  ini_awready %b ini_wready %b ini_bvalid %b ini_arready %b", ini_awready,
+             ini_wready, ini_bvalid, ini_arready);
+    $display("  ini_rvalid %b ini_rlast %b", ini_rvalid, ini_rlast);
+    $display(
+        "  tgt_awvalid %b tgt_wvalid %b tgt_wlast %b tgt_bready %b tgt_arvalid %b tgt_rready %b",
+        tgt_awvalid, tgt_wvalid, tgt_wlast, tgt_bready, tgt_arvalid, tgt_rready);
+    $display("  pready %b pslverr %b irq %b", pready, pslverr, irq);
+  endtask
 
   initial begin
     repeat (RESET_CYCLES) @(posedge apb_clk);
@@ -212,27 +222,24 @@ module bsn_gate_edge_tb;
       @(negedge noc_clk);
       if (^control === 1'bx) begin
         if (failures == 0) begin
-          $display("TEST FAILED: control output unknown at %0t ps: %b", $time, control);
-        end
-        failures = failures + 1;
-      end else if (^lasts_sampled === 1'bx) begin
-        if (failures == 0) begin
-          $display("TEST FAILED: LAST unknown with VALID high at %0t ps: %b", $time, lasts_sampled);
+          $display("TEST FAILED: control output unknown at %0t ps:", $time);
+          show_outputs();
         end
         failures = failures + 1;
       end else if (valids !== 9'd0) begin
         if (failures == 0) begin
-          $display("TEST FAILED: a VALID output is high after reset at %0t ps: %b", $time, valids);
+          $display("TEST FAILED: a VALID output is high after reset at %0t ps:", $time);
+          show_outputs();
         end
         failures = failures + 1;
       end
     end
     if (failures == 0) begin
-      $display("MEASURE make pnr gate_edge_reset: %0d noc_clk cycles checked, control %b",
+      $display("MEASURE make pnr-gate gate_edge_reset: %0d noc_clk cycles checked, control %b",
                CHECK_CYCLES, control);
-      $display("MEASURE make pnr gate_edge_reset: RLAST %b WLAST %b (VALID low)", ini_rlast,
-               tgt_wlast);
       $display("TEST PASSED");
+    end else begin
+      $display("INFO gate_edge_reset: %0d of %0d noc_clk cycles failed", failures, CHECK_CYCLES);
     end
     $finish;
   end
