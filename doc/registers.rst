@@ -140,9 +140,9 @@ blocks; ``sw/bsn_driver.c`` is a small driver:
 * ``bsn_init``: identification check, low-class cap, log clear, every interrupt status bit
   cleared, and (on request) the decode-error and both regulator interrupts enabled;
   ``bsn_num_ini`` reads ``CFG0.NUM_INI``.
-* ``bsn_qos_program``: writes a whole setting set (``QOS_CTRL`` to ``QOS_URG``), writes
-  ``COMMIT`` and polls ``PENDING`` until the regulator has applied it; ``bsn_qos_shadow_read``
-  reads the shadow set back.
+* ``bsn_qos_program``: polls ``PENDING`` until an earlier commit has applied, writes a whole
+  setting set (``QOS_CTRL`` to ``QOS_URG``), writes ``COMMIT`` and polls ``PENDING`` until the
+  regulator has applied it; ``bsn_qos_shadow_read`` reads the shadow set back.
 * ``bsn_qos_counters_read`` and ``bsn_qos_counters_clear`` (writes ``CLEAR``, polls
   ``CLEAR_PENDING``).
 * ``bsn_cong_base_set`` and ``bsn_cong_read`` (writes ``CONG_SEL``, polls ``CONG_VALUE`` until
@@ -153,8 +153,10 @@ blocks; ``sw/bsn_driver.c`` is a small driver:
   event between the two writes sets both again and is not lost).
 
 Every poll stops after a caller-given number of reads and returns ``BSN_ERR_TIMEOUT``; an index
-beyond ``NUM_INI`` (or a node or port outside the mesh) returns ``BSN_ERR_ARG``. ``make lint``
-compiles the driver as C99 with warnings as errors; it is not run against the RTL.
+beyond ``NUM_INI`` (or a node or port outside the mesh) returns ``BSN_ERR_ARG``. The driver
+reaches the block only through the caller's bus access hook (integration guide, Register
+driver). ``make lint`` compiles the driver as C99 with warnings as errors; the top-level test
+``sw_driver`` (edge-pair) runs it against the RTL (test plan).
 
 Synthesis results (make synth)
 ------------------------------

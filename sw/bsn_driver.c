@@ -64,6 +64,13 @@ int bsn_qos_program(const struct bsn_dev *dev, unsigned ini, const struct bsn_qo
     if (ini >= bsn_num_ini(dev)) {
         return BSN_ERR_ARG;
     }
+    /* A commit written earlier may still be pending, not yet handed to the regulator; it is
+     * handed over with the shadow set as it is then. Wait until it has applied, so that the
+     * earlier set takes effect on its own before the shadow registers change. */
+    if (poll_clear(dev, BSN_REG_QOS_COMMIT(ini), BSN_QOS_COMMIT_PENDING_MASK, max_polls) !=
+        BSN_OK) {
+        return BSN_ERR_TIMEOUT;
+    }
     ctrl = BSN_PUT(cfg->rd_en != 0, BSN_QOS_CTRL_RD_EN) |
            BSN_PUT(cfg->wr_en != 0, BSN_QOS_CTRL_WR_EN) |
            BSN_PUT(cfg->rd_ovr_en != 0, BSN_QOS_CTRL_RD_OVR_EN) |

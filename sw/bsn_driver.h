@@ -12,10 +12,22 @@
 
 #include "bsn_regs.h"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Bus access hook. Every register access of the driver is one call of read32 or write32 with
+ * addr = base + the register's offset (word aligned, below base + 0x1000); the driver makes no
+ * other access to the block. Each call must complete its access before it returns (read32
+ * returns the register's value), in program order: the driver relies on a write having reached
+ * the block before its next access. An accessor may block for as long as its bus needs (a
+ * simulation harness runs one APB transfer per call); the driver keeps no state between calls
+ * beyond what the caller passes, so its functions may be called from any thread, one at a time
+ * per block. The header may be included from C++. */
 struct bsn_dev {
-    uintptr_t base;
-    uint32_t (*read32)(uintptr_t addr);
-    void (*write32)(uintptr_t addr, uint32_t value);
+    uintptr_t base;                                 /* address of the register block */
+    uint32_t (*read32)(uintptr_t addr);             /* one 32-bit read */
+    void (*write32)(uintptr_t addr, uint32_t value); /* one 32-bit write */
 };
 
 struct bsn_err_log {
@@ -71,8 +83,9 @@ int bsn_init(const struct bsn_dev *dev, unsigned lo_cap, int enable_irq);
 /* Number of initiators (CFG0.NUM_INI), the regulator indices 0 .. n-1. */
 unsigned bsn_num_ini(const struct bsn_dev *dev);
 
-/* Writes the whole setting set of regulator ini to its shadow registers, commits it and polls
- * QOS_COMMIT.PENDING until the regulator has applied it at a quiet point. */
+/* Polls QOS_COMMIT.PENDING of regulator ini until an earlier commit has applied, writes the
+ * whole setting set to its shadow registers, commits it and polls PENDING again until the
+ * regulator has applied it at a quiet point; each wait reads at most max_polls times. */
 int bsn_qos_program(const struct bsn_dev *dev, unsigned ini, const struct bsn_qos_cfg *cfg,
                     unsigned max_polls);
 /* Reads back the shadow setting set of regulator ini. */
@@ -99,5 +112,9 @@ void bsn_err_log_clear(const struct bsn_dev *dev);
  * set in *qos (may be NULL). Returns the IRQ_STATUS bits that were set on entry. */
 uint32_t bsn_irq_service(const struct bsn_dev *dev, struct bsn_err_log *log,
                          struct bsn_qos_events *qos);
+
+#ifdef __cplusplus
+}
+#endif
 
 #endif /* BSN_DRIVER_H */
