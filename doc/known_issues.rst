@@ -110,7 +110,11 @@ Weaknesses found by tests, probes or review
 * Register map: the generated constant ``QOS_URG_BOUND_W`` of ``bsn_regs_pkg`` has the name of a
   ``bsn_qos_pkg`` constant; a module that wildcard-imports both and uses it does not compile
   (the RTL imports such items by name).
-* Driver: compiled only (``make sw-check``), never run against the RTL.
+* Driver: run against the RTL by one top-level test (``sw_driver``, edge-pair only; the 16-router
+  builds do not compile it in). The simulation compiles it with Verilator's C++ compiler, not as
+  C99 (``make sw-check`` does that). Not called there: regulator AxQOS override and urgency
+  escalation (the reference model requires the target's AxQOS to equal the initiator's, so it
+  cannot check either), and a poll that times out.
 * Reorder buffer at edge-pair: the data RAM is 128 x 66 bits (data and RRESP), which the ASAP7
   wrapper maps onto two 128 x 64 register-file macros where the architecture counts one.
 * Register block: an error that reaches the noc_clk log before a clear has crossed from

@@ -211,6 +211,19 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        limits, disabled; each commit applied (``QOS_COMMIT``) before the next
      - commits while a write burst is open and while reads are outstanding (required); the model
        finds each commit's quiet point; byte counters equal the model's
+   * - ``sw_driver``
+     - Edge-pair only (build ``top_edge``): the register driver of ``sw/`` called through DPI-C,
+       each of its accesses one APB transfer of the agent: ``bsn_init`` with interrupts,
+       ``bsn_num_ini``, out-of-range arguments, ``bsn_qos_program`` of a read bucket (1 byte per
+       cycle, 64 bytes deep) on the asynchronous 32-bit initiator, ``bsn_qos_shadow_read``,
+       counter reads and clears around two back-to-back 64-byte reads and random traffic on
+       every initiator, a decode error served by ``bsn_irq_service``, another read and cleared
+       with ``bsn_err_log_read`` and ``bsn_err_log_clear``, ``bsn_cong_read``
+     - the driver's writes against the register map's encoding of the set and the integration
+       guide's programming sequence; the model checks every admission against the set; byte
+       counters equal the model's, stall counters zero where nothing is held, ``QOS_RD_STALL``
+       of the read pair against the bucket's refill time (64 agent cycles, -2 / +3); the logged
+       address, ID, initiator and direction; ``irq`` raised and cleared
    * - ``hotspot``
      - Server-mesh: 11 batch initiators at QoS 0 saturate target 0 with reads and writes; the
        QoS 15 initiator 11 regulated to 25 percent of the port (rate from the measured clock
@@ -257,6 +270,16 @@ take 2 to 8 minutes each.
      - 97.2 % of ``agent_clk`` cycles over 200 reads (3200 beats in 3291 cycles; every idle
        stretch is one cycle)
      - at least 95 %
+
+``sw_driver`` (``top_edge``, seed 1, random initial state, run on its own from the build's
+binary, not through ``make test``): TEST PASSED; 107 driver register accesses; ``QOS_RD_STALL``
+64 agent cycles after the two 64-byte reads at 1 byte per cycle and 64 bytes of depth (expected
+64, window 62 to 67); every regulator's byte counters equal to the model's after the random
+traffic (the regulated initiator 2 read 884 and wrote 1,152 bytes, and its read stall counter
+read 659); the decode-error logs, ``irq`` and the counter clear as specified; 10 s of wall
+time. The first run, on the driver before it waited for an earlier pending commit, failed with
+one error: no read of ``QOS_COMMIT`` with ``PENDING`` clear before the setting writes (the
+integration guide's step 1).
 
 Functional coverage of the list (covergroup bins hit, merged over the tests of a build):
 server-mesh 230 of 232, edge-pair 150 of 160. Not hit: backpressure on the target B channel

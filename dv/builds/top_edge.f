@@ -1,6 +1,7 @@
 --timescale 1ps/1ps
 --coverage-user
 --no-sched-zero-delay
++define+BSN_SW_DRIVER
 -f rtl/bsn_edge_pair.f
 -f dv/assert/bsn_common_chk.f
 -f dv/assert/bsn_adapter_chk.f
@@ -16,4 +17,6 @@
 dv/tb/common/bsn_tb_ni_link_probe.sv
 dv/tb/common/bsn_tb_ni_probe_bind.sv
 dv/tb/top_edge/bsn_tb_top_edge.sv
+sw/bsn_driver.c
+dv/env/bsn_sw_dpi.c
 --top-module bsn_tb_top_edge

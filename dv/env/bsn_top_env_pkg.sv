@@ -1,5 +1,6 @@
 // bsn_top_env_pkg: the top-level environment: scoreboard, coverage, flit monitors, traffic
-// sequence, watchdog and the environment class. The flit monitors reuse the link agents
+// sequence, watchdog and the environment class, and in a build with the register driver
+// (BSN_SW_DRIVER) its DPI-C bridge. The flit monitors reuse the link agents
 // (bsn_link_pkg).
 package bsn_top_env_pkg;
   import bsn_tb_common_pkg::*;
@@ -21,4 +22,8 @@ package bsn_top_env_pkg;
   `include "bsn_lat_tap.sv"
   `include "bsn_lat_trace.sv"
   `include "bsn_top_env.sv"
+  // The register driver's bridge needs the driver's C files in the build (dv/builds/top_edge.f).
+`ifdef BSN_SW_DRIVER
+  `include "bsn_sw_bridge.sv"
+`endif
 endpackage

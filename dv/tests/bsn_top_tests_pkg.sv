@@ -1,4 +1,5 @@
-// bsn_top_tests_pkg: the top-level tests and the selection of one by name (+test=<name>).
+// bsn_top_tests_pkg: the top-level tests and the selection of one by name (+test=<name>). The
+// driver test (sw_driver) is built only with the register driver's C files (BSN_SW_DRIVER).
 package bsn_top_tests_pkg;
   import bsn_tb_common_pkg::*;
   import bsn_axi_agent_pkg::*;
@@ -22,6 +23,9 @@ package bsn_top_tests_pkg;
   `include "bsn_test_hotspot_unreg.sv"
   `include "bsn_test_qos_reprogram.sv"
   `include "bsn_test_rob_adaptive.sv"
+`ifdef BSN_SW_DRIVER
+  `include "bsn_test_sw_driver.sv"
+`endif
 
   // The test named name, or null.
   function automatic bsn_top_test create_test(string name, bsn_top_env env);
@@ -86,6 +90,12 @@ package bsn_top_tests_pkg;
         bsn_test_rob_adaptive t = new(env);
         return t;
       end
+`ifdef BSN_SW_DRIVER
+"sw_driver": begin
+        bsn_test_sw_driver t = new(env);
+        return t;
+      end
+`endif
       default: return null;
     endcase
   endfunction
