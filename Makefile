@@ -111,8 +111,9 @@ synth:
 	@bash syn/synth.sh
 
 # make pnr [UNITS=...]: layout of the edge-pair units with the OpenROAD flow (one at a time),
-# checked for routing, DRC and setup and hold slack at both corners, then the gate-level reset
-# check of the synthesized edge-pair netlist in Icarus (make pnr-gate alone); outside the CI run.
+# checked for routing, DRC and setup and hold slack at both corners, then the gate-level checks
+# of the synthesized edge-pair netlist (make pnr-gate alone): the reset check from X in Icarus and
+# a top-level traffic test in Verilator; outside the CI run.
 UNITS ?= qos regblock router adapter adapter_sync tgt_ni ini_ni
 pnr:
 	@status=0; bash syn/pnr.sh $(UNITS) || status=1; bash syn/pnr_gate.sh || status=1; \

@@ -58,8 +58,10 @@ Features not yet built
 * Formal: the proofs cover the common cells and the QoS saturating counter (``make formal``,
   in CI); the target NI's class arbiter inside ``bsn_tgt_eject`` has no proof of its own (its
   priority cell ``bsn_arb_2class`` has).
-* A top-level traffic test on the synthesized edge-pair netlist has not run; only the
-  gate-level reset check from X (``make pnr-gate``) has, and passes.
+* A top-level traffic test on the synthesized edge-pair netlist (``make pnr-gate``,
+  ``gate_top_edge``: ``rand_rw`` in Verilator with the netlist in place of the RTL top) has not
+  completed: its one build ran 39 minutes in Verilator's front end (4.7 GB resident at most, on
+  the shared machine) without reaching the C++ compile, and was stopped; the test has not run.
 * Code coverage not run in full: ``make coverage`` has not run on the server-mesh builds
   (``top_server``, ``top_server_sync``, ``mesh_server``; the ``top_server`` coverage build was
   stopped when the shared machine ran out of memory), on ``mesh_edge`` or on the lists

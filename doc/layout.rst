@@ -83,28 +83,48 @@ where that is larger. A unit passes when every slack is at least 0, no net is un
 count is 0 and every port has a delay. A flow failure, a missing report or an unparsed figure fails
 the unit. ``make pnr`` prints one table and exits 1 when any unit fails.
 
-Gate-level reset check
-----------------------
+Gate-level checks
+-----------------
 
-``syn/pnr_gate.sh`` (``make pnr-gate``, also run by ``make pnr``) simulates the synthesized
-netlist of the whole edge-pair top in Icarus with the platform's RVT standard-cell models and
-``empty.v``, read where they lie in ``FLOW_HOME``, and the project's model of the register-file
-macro (``dv/tech/fakeregfile_32x46.sv``), from an unknown state (every flop and macro word X).
-The test (``dv/tb/gate_edge/bsn_gate_edge_tb.sv``, ``gate_edge_reset``) runs the three clocks,
-holds every reset low for 16 apb_clk cycles with all inputs idle, releases them together and
-checks for 200 noc_clk cycles that every control output is known (VALID and READY of every AXI
-channel, RLAST of the initiator ports and WLAST of the target port in every cycle, whatever
-their VALID, PREADY, PSLVERR, irq) and that every VALID output is low.
+``syn/pnr_gate.sh`` (``make pnr-gate``, also run by ``make pnr``) takes the synthesized netlist of
+the whole edge-pair top (``build/pnr/edge_pair``; synthesized again with ``PNR_STEP=synth
+syn/pnr.sh edge_pair`` when it is missing or older than a file of ``rtl/`` or
+``syn/pnr/edge_pair/``), the platform's RVT standard-cell models and ``empty.v``, read where they
+lie in ``FLOW_HOME``, and the project's model of each register-file macro the netlist holds
+(``dv/tech/fakeregfile_32x46.sv``). It runs two checks and prints one PASS or FAIL line for
+each; a synthesis or build failure fails.
 
-Result (the Icarus steps of ``make pnr-gate`` on the netlist synthesized from this release's
-RTL, 188,685 cells, 24 ``fakeregfile_32x46`` macros): TEST FAILED. RLAST of the three initiator
-ports and WLAST of the target port are X in all 200 checked cycles (VALID low); every other
-control output is known and every VALID low. Icarus compile 269 s, run 429 s on the shared machine (load average near 50).
-An earlier version of the check, which looked at LAST only while its VALID was high, passed.
+``gate_edge_reset`` (Icarus, from X). ``dv/tb/gate_edge/bsn_gate_edge_tb.sv`` starts from an
+unknown state (every flop and macro word X), runs the three clocks, holds every reset low for 16
+apb_clk cycles with all inputs idle, releases them together and checks for 200 noc_clk cycles
+that every control output is known (VALID and READY of every AXI channel, RLAST of the initiator
+ports and WLAST of the target port in every cycle, whatever their VALID, PREADY, PSLVERR, irq)
+and that every VALID output is low.
 
-Not run: a top-level test on the synthesized netlist. The top-level tests are class-based
-Verilator tests; they have not been run on a netlist (Icarus does not run the class-based
-environment, and no Verilator build of the netlist has been made).
+``gate_top_edge`` (Verilator, top-level traffic). The class-based top-level environment of
+``top_edge`` (harness ``dv/tb/top_edge/bsn_tb_top_edge.sv``, agents, reference model,
+scoreboard, tests) is built with the netlist in place of the RTL top (``dv/builds/gate_top_edge.f``:
+the bound checkers and probes of the RTL build are left out, as the netlist has no RTL
+hierarchy), from a random initial state (``--x-initial unique``, ``+verilator+rand+reset+2``),
+and runs one top-level test, by default ``rand_rw`` with 40 transactions per initiator on seed
+1 (``GATE_TEST``, ``GATE_TXNS``, ``GATE_SEED``): reads and writes of every burst kind through
+all three initiators, the asynchronous 32-bit one included, with backpressure, checked by the
+scoreboard and the model. The test's TEST PASSED decides the check.
+
+Results (on the netlist synthesized from this release's RTL: 188,685 cells, 28,889 um2, 24
+``fakeregfile_32x46`` macros; synthesis 37 minutes of wall time on the shared machine, load
+average near 35):
+
+* ``gate_edge_reset``, run with the Icarus steps of the script: TEST FAILED. RLAST of the three
+  initiator ports and WLAST of the target port are X in all 200 checked cycles (VALID low);
+  every other control output is known and every VALID low. Icarus compile 269 s, run 429 s
+  (load average near 50). An earlier version of the check, which looked at LAST only while its
+  VALID was high, passed.
+* ``gate_top_edge``: not completed. Its one build (Verilator 5.052, two compile jobs) ran 39
+  minutes in Verilator's front end, 38 CPU-minutes, up to 4.7 GB resident (the build's
+  processes sampled every 2 s), without writing its C++, and was stopped; neither the C++
+  compile nor the test ran. An earlier build stopped at once on a package missing from the file
+  list, since added.
 
 Results
 -------

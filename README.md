@@ -67,7 +67,8 @@ make lint test elab formal
 ```
 
 - `make lint`: Verilator `-Wall` and slang on each shipped top (waivers with reasons in
-  `lint/`), Verible format check, generated-register check, driver compile.
+  `lint/`), Verible format check, generated-register check, driver compile (the driver itself
+  runs against the RTL in the edge-pair top-level test `sw_driver`).
 - `make test`: every self-checking test of `dv/tests/lists/*.list` on fixed seeds, from random
   initial state; prints `N passed, N failed`. `make test LIST=<name>` runs one list.
 - `make elab`: Yosys (`read_slang`) elaborates each shipped top and fails on any latch,
@@ -90,10 +91,15 @@ make lint test elab formal
   below 90 percent). Not part of CI. Run on the unit lists and the edge-pair top tests only:
   lines 97.1 percent, branches 94.4 percent; not on the server-mesh builds.
 - `make pnr [UNITS=...]` and `make pnr-gate`: the OpenROAD flow on edge-pair, unit by unit (the
-  whole top synthesizes to 189,280 cells), checking routing, DRC and setup and hold slack at both
-  corners (`doc/layout.rst`), and a gate-level reset check of the synthesized edge-pair netlist
-  from X in Icarus. Not part of CI. Run: qos laid out and passing (setup +391.8 ps, hold +47.7
-  ps at worst); the other six units not yet laid out; the gate-level reset check passes.
+  whole top synthesizes to 188,685 cells), checking routing, DRC and setup and hold slack at both
+  corners (`doc/layout.rst`). `make pnr-gate` (also the end of `make pnr`) checks the synthesized
+  netlist of the whole edge-pair top, synthesizing it when it is missing or stale: the reset
+  check from X in Icarus (`gate_edge_reset`: every control output known after reset, LAST
+  flags included) and a top-level traffic test in Verilator with the netlist in place of the
+  RTL top (`gate_top_edge`, `rand_rw` through all three initiators, random initial state); one
+  PASS or FAIL line each. Not part of CI. Run: qos laid out and passing (setup +391.8 ps, hold
+  +47.7 ps at worst); the other six units not yet laid out; `gate_edge_reset` fails (RLAST and
+  WLAST unknown after reset); `gate_top_edge` has not completed (its build did not finish).
 
 How the run is spread over the machine:
 
