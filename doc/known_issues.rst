@@ -72,6 +72,11 @@ Failing tests and missed targets
   router, adapter, adapter_sync, tgt_ni and ini_ni were synthesized but not laid out (best
   figure: the router's pre-placement slack, +328 ps setup at WC); the machine was shared and
   under 10 GB of free memory for most of the run; see the layout document.
+* ``make pnr-gate``, ``gate_edge_reset``: after reset from X the synthesized edge-pair netlist
+  (Icarus) drives RLAST of the three initiator ports and WLAST of the target port unknown (X)
+  while their VALID is low; the check requires every control output known in every cycle, LAST
+  included, so it fails. The flags leave data registers that carry no reset (the reorder buffer's
+  R output, the target NI's W path).
 * ``make synth`` margins are thin before placement: router +151.9 ps, initiator NI with its
   reorder buffer +54.3 ps.
 
@@ -88,8 +93,10 @@ Features not yet built
 * Formal: the proofs cover the common cells and the QoS saturating counter (``make formal``,
   in CI); the target NI's class arbiter inside ``bsn_tgt_eject`` has no proof of its own (its
   priority cell ``bsn_arb_2class`` has).
-* A top-level traffic test on the synthesized edge-pair netlist has not run; only the
-  gate-level reset check from X (``make pnr-gate``) has, and passes.
+* A top-level traffic test on the synthesized edge-pair netlist (``make pnr-gate``,
+  ``gate_top_edge``: ``rand_rw`` in Verilator with the netlist in place of the RTL top) has not
+  completed: its one build ran 39 minutes in Verilator's front end (4.7 GB resident at most, on
+  the shared machine) without reaching the C++ compile, and was stopped; the test has not run.
 * Code coverage not run in full: ``make coverage`` has not run on the server-mesh builds
   (``top_server``, ``top_server_sync``, ``mesh_server``; the ``top_server`` coverage build was
   stopped when the shared machine ran out of memory), on ``mesh_edge`` or on the lists
@@ -138,7 +145,11 @@ Weaknesses found by tests, probes or review
 * Register map: the generated constant ``QOS_URG_BOUND_W`` of ``bsn_regs_pkg`` has the name of a
   ``bsn_qos_pkg`` constant; a module that wildcard-imports both and uses it does not compile
   (the RTL imports such items by name).
-* Driver: compiled only (``make sw-check``), never run against the RTL.
+* Driver: run against the RTL by one top-level test (``sw_driver``, edge-pair only; the 16-router
+  builds do not compile it in). The simulation compiles it with Verilator's C++ compiler, not as
+  C99 (``make sw-check`` does that). Not called there: regulator AxQOS override and urgency
+  escalation (the reference model requires the target's AxQOS to equal the initiator's, so it
+  cannot check either), and a poll that times out.
 * Reorder buffer at edge-pair: the data RAM is 128 x 66 bits (data and RRESP), which the ASAP7
   wrapper maps onto two 128 x 64 register-file macros where the architecture counts one.
 * Register block: an error that reaches the noc_clk log before a clear has crossed from
@@ -147,8 +158,7 @@ Weaknesses found by tests, probes or review
 * Clock crossings: metastability is not modelled in simulation and no CDC tool is run; the
   crossings use only the common cells.
 * Verilator is two-state: the testbenches' X checks have no effect there. The gate-level run
-  from X in Icarus (``make pnr-gate``) checks reset only, with idle inputs; after reset RLAST of
-  the initiator ports and WLAST of the target port are X while their VALID is low.
+  from X in Icarus (``make pnr-gate``, ``gate_edge_reset``) checks reset only, with idle inputs.
 * CI time: ``bash .ci/run`` (``make lint test elab``) took 35 minutes 40 seconds on a clean clone
   on an idle 8-core machine, against the ten-minute aim; the 16-router simulation builds (12 to
   19 minutes each at a four-job compile, mostly the class-based testbench's C++) are the longest
