@@ -63,3 +63,9 @@ bind bsn_cong_mon bsn_cong_mon_chk #(
     .window_q        (window_q),
     .sum_q           (sum_q)
 );
+
+bind bsn_sw_alloc bsn_sw_alloc_chk u_chk (
+    .clk(clk),
+    .rst(rst),
+    .fav(fav_q)
+);
