@@ -74,6 +74,15 @@ Selection checker (``bsn_link_sel_chk``, one per router, kept by ``bsn_router_fl
   it left on must be one of the selections, and the decision is exact when there is only one.
   It counts decisions by congestion, by credits, by the XY tie-break and by escape fallback.
 
+Switch allocator checker (``dv/assert/bsn_sw_alloc_chk.sv``)
+  Bound into the switch allocator of every router by ``dv/assert/bsn_router_bind.sv`` (list
+  ``dv/assert/bsn_router_chk.f``), written from the router specification (section "Switch
+  allocator"): in every cycle the favoured output ports of the input ports are a permutation
+  (each one-hot, no two alike); in the cycle after a reset cycle input port i favours output
+  port i; in every other cycle input port i favours what input port i-1 favoured the cycle
+  before (order L, N, E, S, W, wrapping). The previous cycle is kept in the checker's own
+  registers, so the properties use neither ``|=>`` nor ``##1`` nor the unchecked operators.
+
 Congestion monitor bench (``dv/tb/cong_mon/``)
   ``bsn_cong_mon`` at ``VC_DEPTH`` 4 and 2 side by side, each driven by a ``bsn_cong_agent``
   (free-running timestamp cleared by reset, credit takes and returns, ``cong_base``) and checked
@@ -166,6 +175,18 @@ Features, tests and cover points
      - ``age_bound``: permanent level-3 flood into one output from the other inputs on VCs 1..3,
        level-0 packets from the remaining input; head and every flit measured
      - measured worst wait (printed with the bound)
+   * - Switch allocation, first stage: cooperation priority (after reset input port i favours
+       output port i; every cycle input port i takes the favoured output of input port i-1);
+       among the non-speculative requests of an input port the one for the favoured output
+       wins, the others round-robin with the pointer past the VC granted
+     - switch allocator checker (permutation, reset value, rotation) in every router of every
+       build; ``coop_priority`` (both router builds): for every pair of outputs of every input
+       port, VC 0 and VC 1 streams from that input alone, credits withheld and released in
+       rounds; a model of the specification (favoured output of cycle n after reset, pointer,
+       request status from the port traffic) predicts the stage-1 winner in every cycle in
+       which both VCs certainly request and is compared with the grant seen on the outputs
+     - decisions checked, decided by the favoured output, and won by it against the pointer
+       (printed per pair; at least 6 of the last per pair required)
    * - Absent edge ports: outputs constant zero, inputs ignored
      - link checker constant-zero checks (``router_edge``, every mesh router at the edge);
        router bench drives nothing on absent inputs

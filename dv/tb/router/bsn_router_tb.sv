@@ -153,6 +153,11 @@ module bsn_router_tb
         c = new(env);
         t = c;
       end
+      "coop_priority": begin
+        bsn_router_test_coop_priority c;
+        c = new(env);
+        t = c;
+      end
       default: begin
         tb_error($sformatf("unknown test %s", name));
         env.finish();

@@ -15,4 +15,5 @@ package bsn_router_tb_pkg;
   `include "bsn_router_test_adaptive_select.svh"
   `include "bsn_router_test_adaptive_escape.svh"
   `include "bsn_router_test_adaptive_random.svh"
+  `include "bsn_router_test_coop_priority.svh"
 endpackage
