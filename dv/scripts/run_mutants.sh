@@ -1,22 +1,31 @@
 #!/usr/bin/env bash
 # Mutation run: apply each one-line fault of dv/mutants/mutants.tsv to its own copy of the tracked
 # tree, build the row's simulation build there with the Makefile's flags and run the row's test.
-# Each build and test named in the table also runs once on an unmutated copy and must pass.
-# Per mutant:
-#   KILLED    the test printed TEST FAILED, or an assertion, $error or $fatal stopped it;
+# First every build named by the rows runs on an unmutated copy, with each of its tests, which
+# must pass; then the mutants run. Per mutant:
+#   KILLED    the test printed TEST FAILED, or an assertion, $error or $fatal stopped it (the
+#             benches' cycle watchdogs print TEST FAILED);
 #   SURVIVED  the test printed exactly one TEST PASSED and nothing stopped it;
 #   INVALID   the table is stale (old text not exactly once on its line), the build failed, the
-#             test timed out, crashed or printed no TEST line.
-# A row marked equivalent also runs its proof dv/mutants/eqy/<id>.eqy, which must pass.
-# Prints one line per mutant and a closing count; exits non-zero if any row is invalid, a row
-# marked killed survived, a survivor is neither proved equivalent nor waived, or more than two
-# rows are waived.
+#             test ran into the wall-clock limit, crashed or printed no TEST line.
+# A survivor with a proof dv/mutants/equiv/<id>.f is proved at once: the flattened top of that
+# file list from the product sources (gold) and from the mutated copy (gate), registers matched
+# by name, every matched signal proved by SAT (Yosys equiv_make, equiv_simple, equiv_induct,
+# equiv_status -assert); an undecided proof or one past PROOF_TIMEOUT fails. A survivor whose
+# note starts with "waiver:" is waived, at most two rows.
+# The status column is written from the run: the table with the new statuses goes to
+# build/mutants/mutants.tsv, and with MUT_UPDATE=1 into dv/mutants/mutants.tsv (rows not run keep
+# theirs). Prints one line per mutant, the counts and the run's wall and CPU time; exits non-zero
+# if a row is invalid, a survivor has neither a passing proof nor a waiver, or more than two rows
+# are waived.
+# C++ compiles go through ccache (Verilator's OBJCACHE; cache in build/ccache), so a mutant
+# compiles only the C++ units that its line changes; the C++ output is cut into MUT_GROUPS units.
 # Usage: run_mutants.sh [ID...]   (default: every row)
-# Environment: MUT_REPORT=1 (no runs: report the results the last runs left in build/mutants;
-# a row without a result is NOT RUN and fails), MUT_PAR (mutants at a time, at most 2),
-# MUT_JOBS (compile jobs per build, 2),
-# TEST_TIMEOUT (seconds per test, 900), BUILD_TIMEOUT (seconds per build, 3600), EQY_TIMEOUT
-# (seconds per proof, 10800: the M27 proof took more than an hour on a loaded machine).
+# Environment: MUT_PAR (mutants at a time, at most 2), MUT_JOBS (compile jobs per build, 2),
+# MUT_GROUPS (C++ units per build, 8), MUT_UPDATE, MUT_REPORT=1 (no runs: report what the last
+# runs left in build/mutants; a row without a result is "not run" and fails), MUT_CCACHE=0 (no
+# ccache), TEST_TIMEOUT (seconds per test, 1800), BUILD_TIMEOUT (seconds per build, 3600),
+# PROOF_TIMEOUT (seconds per proof, 600).
 set -u
 # The whole run is one function, read in full before it starts, so an edit of this file
 # during a run does not change the run.
@@ -28,9 +37,11 @@ table=dv/mutants/mutants.tsv
 par=${MUT_PAR:-2}
 [ "$par" -le 2 ] || par=2
 export jobs=${MUT_JOBS:-2}
-export test_timeout=${TEST_TIMEOUT:-900}
+export groups=${MUT_GROUPS:-8}
+export test_timeout=${TEST_TIMEOUT:-1800}
 export build_timeout=${BUILD_TIMEOUT:-3600}
-export eqy_timeout=${EQY_TIMEOUT:-10800}
+export proof_timeout=${PROOF_TIMEOUT:-600}
+report_only=${MUT_REPORT:-0}
 # A build starts only when 4 GB stay free for the others on the machine beside its peak
 # (MB): the common-cell bench peaked at 0.3 GB, a router unit bench at 1.5 GB for Verilator
 # alone; other builds are taken at 2.5 GB, the 16-router builds at 7 GB.
@@ -40,15 +51,32 @@ export mem_small=2500
 export mem_large=7000
 export large_re='^(top_server|top_server_sync|mesh_server)$'
 export work=$root/build/mutants
+export root
 mkdir -p "$work"
 [ -f "$table" ] || { echo "run_mutants: missing $table"; exit 2; }
+for tool in verilator yosys python3 timeout; do
+  command -v "$tool" > /dev/null || { echo "run_mutants: $tool not found"; exit 2; }
+done
+if [ "${MUT_CCACHE:-1}" != 0 ]; then
+  command -v ccache > /dev/null || {
+    echo "run_mutants: ccache not found (Debian package ccache; MUT_CCACHE=0 runs without it)"
+    exit 2
+  }
+  export OBJCACHE=ccache
+  export CCACHE_DIR=$root/build/ccache
+  export CCACHE_BASEDIR=$root
+  export CCACHE_NOHASHDIR=1
+  export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-4G}
+fi
 
-# Table rows without comments: id file line class old new build test status reason
-rows=$(grep -v '^#' "$table" | awk -F'\t' 'NF' )
+# Table rows without comments: id file line class old new build test status note
+rows=$(grep -v '^#' "$table" | awk -F'\t' 'NF')
 bad=$(echo "$rows" | awk -F'\t' '{e = 0; for (i = 1; i <= 9; i++) if ($i == "") e = 1}
+  $3 !~ /^[0-9]+$/ || $9 !~ /^(not run|killed|survived|equivalent|waived|invalid)$/ {e = 1}
   NF < 9 || NF > 10 || e {print "  " $1}')
 if [ -n "$bad" ]; then
-  echo "run_mutants: unparsed table rows (need 9 non-empty tab-separated fields and a reason):"
+  echo "run_mutants: unparsed table rows (need 9 non-empty tab-separated fields, a line"
+  echo "number, a status of: not run, killed, survived, equivalent, waived, invalid; a note):"
   echo "$bad"
   exit 2
 fi
@@ -61,7 +89,6 @@ for id in "${ids[@]}"; do
     || { echo "run_mutants: no row $id"; exit 2; }
 done
 printf '%s\n' "${ids[@]}" > "$work/ids.txt"
-report_only=${MUT_REPORT:-0}
 # No result of an earlier run may stand for this one.
 if [ "$report_only" != 1 ]; then
   for id in "${ids[@]}"; do rm -rf "${work:?}/$id"; done
@@ -98,12 +125,15 @@ copy_tree() {
 }
 
 # Build $2 in copy $1; log to $3. Returns non-zero on a build error or time-out.
+# --output-groups only sets how many C++ units the build compiles (for ccache); the simulation
+# flags are the Makefile's.
 build_in() {
   local need=$mem_small
   [[ $2 =~ $large_re ]] && need=$mem_large
   [ "$2" = common ] && need=$mem_common
   wait_mem $((mem_reserve + need))
-  timeout "$build_timeout" make -s -C "$1" build B="$2" JOBS="$jobs" > "$3" 2>&1
+  timeout "$build_timeout" make -s -C "$1" build B="$2" JOBS="$jobs" \
+    VERILATOR="verilator --output-groups $groups" > "$3" 2>&1
 }
 
 # Run test "$3" (name and plusargs) of build $2 in copy $1; log to $4. Prints the verdict:
@@ -111,6 +141,7 @@ build_in() {
 run_in() {
   local dir=$1 b=$2 t args rc
   read -r t args <<< "$3"
+  # shellcheck disable=SC2086
   (cd "$dir" && timeout "$test_timeout" "build/$b/sim" +test="$t" +verilator+seed+1 \
     +verilator+rand+reset+2 $args) > "$4" 2>&1
   rc=$?
@@ -119,7 +150,7 @@ run_in() {
   nfail=$(grep -c '^TEST FAILED' "$4")
   nerr=$(grep -c -e '%Error' -e '%Fatal' -e 'Assertion failed' "$4")
   if [ "$rc" -eq 124 ]; then
-    echo "INVALID:wall-clock time-out"
+    echo "INVALID:wall-clock limit of ${test_timeout} s"
   elif [ "$nfail" -gt 0 ]; then
     echo FAILED
   elif [ "$nerr" -gt 0 ] && { [ "$rc" -ne 0 ] || [ "$npass" -gt 0 ]; }; then
@@ -133,31 +164,62 @@ run_in() {
   fi
 }
 
-# Unmutated run of one "<build>\t<test>" pair: result to $work/base/<key>.res
-base_one() {
-  local b=$1 t=$2 key dir v
-  key=$(echo "${b}__${t}" | tr -c 'A-Za-z0-9_.=+\n-' '_')
-  dir=$work/base/$b
-  # One copy and build per build; the tests of one build run in turn in one job.
-  if [ ! -f "$dir/.built" ]; then
-    copy_tree "$dir"
-    if build_in "$dir" "$b" "$dir/build.log"; then
-      touch "$dir/.built"
-    else
-      echo "INVALID:unmutated build failed ($dir/build.log)" > "$work/base/$key.res"
-      return 0
-    fi
-  fi
-  v=$(run_in "$dir" "$b" "$t" "$work/base/$key.log")
-  echo "$v" > "$work/base/$key.res"
+# Equivalence proof of mutant $1 (copy in $2) from dv/mutants/equiv/$1.f; log to $3.
+prove_in() {
+  local id=$1 tree=$2 log=$3 list top d
+  list=dv/mutants/equiv/$id.f
+  top=$(awk '$1 == "#" && $2 == "top:" {print $3}' "$list")
+  [ -n "$top" ] || { echo "no '# top:' line in $list" > "$log"; return 1; }
+  d=$work/$id/proof
+  mkdir -p "$d"
+  grep -v '^#' "$list" | awk 'NF' | sed "s#^#$root/#" > "$d/gold.f"
+  grep -v '^#' "$list" | awk 'NF' | sed "s#^#$tree/#" > "$d/gate.f"
+  local side
+  for side in gold gate; do
+    printf '%s\n' "read_slang -f $d/$side.f --top $top" "hierarchy -top $top" "proc" \
+      "flatten" "memory_map" "opt_clean" "rename $top $side" "design -stash $side"
+  done > "$d/proof.ys"
+  printf '%s\n' "design -copy-from gold -as gold gold" "design -copy-from gate -as gate gate" \
+    "equiv_make gold gate equiv" "hierarchy -top equiv" "equiv_simple" "equiv_induct" \
+    "equiv_status -assert" >> "$d/proof.ys"
+  timeout "$proof_timeout" yosys -q -l "$log" "$d/proof.ys" > "$d/yosys.out" 2>&1
 }
 
-# Mutant $1: copy, substitute, build, run; verdict to $work/<id>/result
+# Unmutated runs of build $1: one copy and build, then each of its tests in turn.
+base_group() {
+  local b=$1 dir t key v
+  dir=$work/base/$b
+  copy_tree "$dir"
+  if build_in "$dir" "$b" "$dir/build.log"; then
+    touch "$dir/.built"
+  else
+    touch "$dir/.failed"
+  fi
+  awk -F'\t' -v b="$b" '$1 == b {print $2}' "$work/base/pairs.tsv" | while read -r t; do
+    key=$(echo "${b}__${t}" | tr -c 'A-Za-z0-9_.=+\n-' '_')
+    if [ -f "$dir/.built" ]; then
+      v=$(run_in "$dir" "$b" "$t" "$work/base/$key.log")
+    else
+      v="INVALID:unmutated build failed ($dir/build.log)"
+    fi
+    echo "$v" > "$work/base/$key.res"
+  done
+  # The unmutated build stays for reruns by hand; its copy of the sources is small.
+}
+
+# Mutant $1: copy, substitute, build, run, and prove a survivor that has a proof; verdict to
+# $work/<id>/result, times to $work/<id>/times.
 mutant_one() {
-  local id=$1 row file line class old new b t status reason dir v
+  local id=$1 row file line class old new b t status note dir v t0 t1 t2
   row=$(awk -F'\t' -v i="$id" '$1 == i' "$work/rows.tsv")
-  IFS=$'\t' read -r _ file line class old new b t status reason <<< "$row"
+  IFS=$'\t' read -r _ file line class old new b t status note <<< "$row"
   dir=$work/$id
+  mkdir -p "$dir"
+  t0=$(date +%s)
+  if [ -f "$work/base/$b/.failed" ]; then
+    echo "INVALID:unmutated build of $b failed" > "$dir/result"
+    return 0
+  fi
   copy_tree "$dir/tree"
   # The line must still hold the old text exactly once, or the table is stale.
   if ! python3 "$work/subst.py" "$dir/tree/$file" "$line" "$old" "$new"; then
@@ -169,97 +231,98 @@ mutant_one() {
     echo "INVALID:build failed or timed out ($dir/build.log)" > "$dir/result"
     return 0
   fi
+  t1=$(date +%s)
   v=$(run_in "$dir/tree" "$b" "$t" "$dir/test.log")
+  t2=$(date +%s)
+  echo "build $((t1 - t0)) s, test $((t2 - t1)) s" > "$dir/times"
   # The build output is large; the logs stay.
   rm -rf "$dir/tree/build/$b"
+  if [ "$v" = PASSED ] && [ -f "dv/mutants/equiv/$id.f" ]; then
+    if prove_in "$id" "$dir/tree" "$dir/proof.log"; then
+      v=EQUIVALENT
+    else
+      v="PROOF_FAILED:proof not decided equivalent ($dir/proof.log)"
+    fi
+    echo "proof $(($(date +%s) - t2)) s" >> "$dir/times"
+  fi
   echo "$v" > "$dir/result"
 }
-# The unmutated runs of one build, in turn.
-base_group() {
-  local b t
-  awk -F'\t' -v b="$1" '$1 == b {print $2}' "$work/base/pairs.tsv" \
-    | while read -r t; do base_one "$1" "$t"; done
-}
-export -f wait_mem copy_tree build_in run_in base_one mutant_one base_group
+export -f wait_mem copy_tree build_in run_in prove_in base_group mutant_one
 
 if [ "$report_only" != 1 ]; then
-# One queue of jobs, at most two at a time: per build, first its unmutated run, then its mutants.
-# Builds go in the order of their first row in the table. The unmutated result is checked when
-# the results are reported, so a mutant may build while its unmutated run is still going.
-rm -rf "$work/base"
-mkdir -p "$work/base"
-while read -r id; do
-  awk -F'\t' -v i="$id" '$1 == i {print $7 "\t" $8}' "$work/rows.tsv"
-done < "$work/ids.txt" | awk '!seen[$0]++' > "$work/base/pairs.tsv"
-while read -r b; do
-  echo "base_group $b"
+  rm -rf "$work/base"
+  mkdir -p "$work/base"
   while read -r id; do
-    awk -F'\t' -v i="$id" -v b="$b" '$1 == i && $7 == b {print "mutant_one " i}' \
-      "$work/rows.tsv"
-  done < "$work/ids.txt"
-done < <(awk -F'\t' '!seen[$1]++ {print $1}' "$work/base/pairs.tsv") > "$work/jobs.txt"
-xargs -P "$par" -L 1 bash -c '"$1" "$2"' _ < "$work/jobs.txt"
+    awk -F'\t' -v i="$id" '$1 == i {print $7 "\t" $8}' "$work/rows.tsv"
+  done < "$work/ids.txt" | awk '!seen[$0]++' > "$work/base/pairs.tsv"
+  # Phase 1: every unmutated build and its tests, two at a time; this also fills the C++ cache
+  # that the mutants of each build then use. Phase 2: the mutants, two at a time.
+  awk -F'\t' '!seen[$1]++ {print "base_group " $1}' "$work/base/pairs.tsv" \
+    | xargs -P "$par" -L 1 bash -c '"$1" "$2"' _
+  sed 's/^/mutant_one /' "$work/ids.txt" | xargs -P "$par" -L 1 bash -c '"$1" "$2"' _
 fi
 
-# Report
-killed=0; survived=0; equiv=0; waived=0; invalid=0; failures=0
+# Report, and the table with the statuses of this run.
+killed=0; survived=0; equiv=0; waived=0; invalid=0; notrun=0; failures=0
+: > "$work/status.tsv"
 while read -r id; do
   row=$(awk -F'\t' -v i="$id" '$1 == i' "$work/rows.tsv")
-  IFS=$'\t' read -r _ file line class old new b t status reason <<< "$row"
+  IFS=$'\t' read -r _ file line class old new b t status note <<< "$row"
   key=$(echo "${b}__${t}" | tr -c 'A-Za-z0-9_.=+\n-' '_')
   base=$(cat "$work/base/$key.res" 2>/dev/null || echo "INVALID:no unmutated result")
-  res=$(cat "$work/$id/result" 2>/dev/null || echo "INVALID:no result")
-  if [ ! -f "$work/$id/result" ] && [ "$report_only" = 1 ]; then
-    base=PASSED
-    res="INVALID:NOT RUN"
-  fi
-  note=""
-  if [ "$base" != PASSED ]; then
-    verdict=INVALID
-    note="unmutated test did not pass: ${base#INVALID:}"
-  elif [[ $res == INVALID:* ]]; then
-    verdict=INVALID
-    note=${res#INVALID:}
-  elif [ "$res" = FAILED ]; then
-    verdict=KILLED
+  res=$(cat "$work/$id/result" 2>/dev/null || echo "NOT RUN")
+  msg=""
+  if [ "$res" = "NOT RUN" ]; then
+    verdict="NOT RUN"; new_status="not run"; notrun=$((notrun + 1))
+    failures=$((failures + 1))
+  elif [ "$base" != PASSED ]; then
+    verdict=INVALID; new_status=invalid; invalid=$((invalid + 1))
+    msg="unmutated test did not pass: ${base#INVALID:}"
+    failures=$((failures + 1))
   else
-    verdict=SURVIVED
+    case $res in
+      FAILED) verdict=KILLED; new_status=killed; killed=$((killed + 1)) ;;
+      EQUIVALENT)
+        verdict=EQUIVALENT; new_status=equivalent; equiv=$((equiv + 1))
+        msg="survived; proved equivalent (dv/mutants/equiv/$id.f)" ;;
+      PASSED)
+        if [[ $note == waiver:* ]]; then
+          verdict=WAIVED; new_status=waived; waived=$((waived + 1)); msg=$note
+        else
+          verdict=SURVIVED; new_status=survived; survived=$((survived + 1))
+          msg="survivor with no proof or waiver"; failures=$((failures + 1))
+        fi ;;
+      PROOF_FAILED:*)
+        verdict=INVALID; new_status=invalid; invalid=$((invalid + 1))
+        msg="survived; ${res#PROOF_FAILED:}"; failures=$((failures + 1)) ;;
+      *)
+        verdict=INVALID; new_status=invalid; invalid=$((invalid + 1))
+        msg=${res#INVALID:}; failures=$((failures + 1)) ;;
+    esac
   fi
-  case $verdict in
-    INVALID) invalid=$((invalid + 1)); failures=$((failures + 1)) ;;
-    KILLED)
-      killed=$((killed + 1))
-      [ "$status" = killed ] || { failures=$((failures + 1)); note="table says $status"; } ;;
-    SURVIVED)
-      survived=$((survived + 1))
-      case $status in
-        equivalent)
-          proof=dv/mutants/eqy/$id.eqy
-          if [ ! -f "$proof" ]; then
-            failures=$((failures + 1)); note="equivalence proof $proof missing"
-          elif [ "$report_only" = 1 ]; then
-            failures=$((failures + 1)); note="report only: proof $proof not run"
-          elif (cd "$root" && rm -rf "$work/eqy_$id" &&
-            timeout "$eqy_timeout" eqy -j 2 -d "$work/eqy_$id" "$proof" \
-              > "$work/$id/eqy.log" 2>&1); then
-            equiv=$((equiv + 1)); note="proved equivalent ($proof)"
-          else
-            failures=$((failures + 1)); note="equivalence proof failed ($work/$id/eqy.log)"
-          fi ;;
-        waived) waived=$((waived + 1)); note="waived: $reason" ;;
-        *) failures=$((failures + 1)); note="survivor with no test, proof or waiver" ;;
-      esac ;;
-  esac
-  printf '%-4s %-9s %-10s %-22s %s %s\n' "$id" "$verdict" "$class" "$b" "$t" \
-    "${note:+($note)}"
+  times=$(paste -sd ' ' "$work/$id/times" 2>/dev/null | sed 's/ proof/, proof/')
+  printf '%-4s %-10s %-9s %-22s %s %s%s\n' "$id" "$verdict" "$class" "$b" "$t" \
+    "${msg:+($msg) }" "${times:+[$times]}"
+  printf '%s\t%s\n' "$id" "$new_status" >> "$work/status.tsv"
 done < "$work/ids.txt"
+# The table with this run's statuses (the rows not selected keep theirs).
+awk -F'\t' -v OFS='\t' 'NR == FNR {s[$1] = $2; next}
+  !/^#/ && ($1 in s) {$9 = s[$1]} {print}' "$work/status.tsv" "$table" > "$work/mutants.tsv"
+if [ "${MUT_UPDATE:-0}" = 1 ]; then
+  cp "$work/mutants.tsv" "$table"
+  echo "run_mutants: statuses written to $table"
+fi
 total=$(wc -l < "$work/ids.txt")
-echo "run_mutants: $total mutants: $killed killed, $survived survived ($equiv proved equivalent," \
-  "$waived waived), $invalid invalid"
+echo "run_mutants: $total mutants: $killed killed, $equiv proved equivalent, $waived waived," \
+  "$survived survived without proof or waiver, $invalid invalid, $notrun not run"
 if [ "$waived" -gt 2 ]; then
   echo "run_mutants: $waived rows waived, at most 2 allowed"
   failures=$((failures + 1))
 fi
+# Wall time of this script; CPU time of this shell and every process it waited for.
+local cpu
+cpu=$(times | awk 'NR == 2 {print "children user " $1 ", system " $2}')
+echo "run_mutants: wall $SECONDS s; CPU $cpu"
 if [ "$failures" -gt 0 ]; then
   echo "MUTANTS FAILED: $failures rows not accounted for"
   exit 1

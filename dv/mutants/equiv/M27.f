@@ -1,4 +1,10 @@
-# Register block sources of the product (gold side of M27.eqy)
+# Equivalence proof of mutant M27 of dv/mutants/mutants.tsv (a deliberate test bug on a copy):
+# the register block's QoS read-data OR starts from block 0's read data instead of zero, so block
+# 0's data is ORed in twice (x | x = x). dv/scripts/run_mutants.sh reads these sources once from
+# the product and once from the mutated copy, flattens the top below into one module each, and
+# proves them equivalent with Yosys (equiv_make, equiv_simple, equiv_induct, equiv_status
+# -assert). Paths are relative to the repository root.
+# top: bsn_regblock_equiv_top
 rtl/pkg/bsn_pkg.sv
 rtl/pkg/bsn_cfg_server_mesh_pkg.sv
 rtl/pkg/bsn_cfg_edge_pair_pkg.sv
@@ -13,4 +19,4 @@ rtl/regs/bsn_err_log.sv
 rtl/regs/bsn_cong_readout.sv
 rtl/regs/bsn_qos_regs.sv
 rtl/regs/bsn_regblock.sv
-dv/mutants/eqy/bsn_regblock_eqy_top.sv
+dv/mutants/equiv/bsn_regblock_equiv_top.sv

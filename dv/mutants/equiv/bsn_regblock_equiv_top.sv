@@ -2,9 +2,10 @@
 //
 // Function: instantiates bsn_regblock at the edge-pair configuration (three initiators, one
 // target, 2 x 2 mesh, 64-bit flits) with its APB and regulator interfaces brought out as plain
-// ports, so that Yosys can read the same top from the product sources and from a mutated copy.
+// ports, so that Yosys can read the same top from the product sources and from a mutated copy
+// (dv/mutants/equiv/M27.f).
 // Latency and handshakes: those of bsn_regblock; this module adds no logic.
-module bsn_regblock_eqy_top
+module bsn_regblock_equiv_top
   import bsn_pkg::*;
   import bsn_qos_pkg::*;
 #(
