@@ -831,8 +831,29 @@ block one, so that 15 lines are control and 15 datapath. The lines were taken in
 skipping a line only when its class (control or datapath) already had its share in that unit.
 Ranks taken: router 1 to 6; ni 1 to 6, 9 and 12; rob 1, 2, 12 and 15; adapter 1 to 5; qos 1
 and 3; regs 1 to 3; common 1 and 35 (ranks 2 to 34 of common are all control: pointers,
-counters, flags). The line numbers refer to that tree; a change of a drawn line makes the run
-fail as stale until the table is redrawn or corrected.
+counters, flags). The line numbers refer to that tree, and to later trees as corrected below.
+
+Lines that later RTL changes move or remove
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A row applies only where its line still holds its old text exactly once; otherwise the run
+reports it invalid (stale). ``python3 dv/scripts/mutant_lines.py --base <commit>``, with the
+commit that the table's line numbers refer to, follows every row's line through ``git diff``
+to the current tree and prints per row ``OK`` (the line holds the old text exactly once),
+``MOVED`` (the line is unchanged and has a new number), ``GONE`` (a change edited or removed the
+line; the note lists the lines that now hold the old text once) or ``STALE`` (the line did not
+hold the old text at the base either); without ``--base`` it searches the file for the old text
+(``MOVED`` to the one line that holds it once, ``AMBIGUOUS`` with several, ``GONE`` with none).
+``--fix`` writes the new line numbers of the moved rows into the table (same text). It exits
+non-zero while any row is not ``OK``.
+
+A row whose line is gone is redrawn from the same unit with the same fixed random source: on
+the current tree ``bash dv/scripts/draw_mutants.sh 60`` lists every unit's candidates in the
+order of ``shuf --random-source=<(yes 17)``, and the row takes the first line of its unit, in
+that order, that is of the row's class (control or datapath) and is not already a row of the
+table. It keeps its id; file, line, old and new text, build (the smallest that holds the new
+line) and test (a listed test of that build) are new, its status is ``not run`` until it has
+run.
 
 The table
 ~~~~~~~~~
