@@ -862,21 +862,45 @@ One row per mutant, tab-separated: id, file, line, class, old text (an exact sub
 line), new text (the fault: an inverted or changed condition, an off-by-one, a wrong index, a
 swapped operand, a dropped term, a wrong signal, a wrong reset value), the build from
 ``dv/builds/`` (the smallest that holds the line: a unit bench, or an edge-pair build before a
-server-mesh one), the test with its plusargs, the status (``killed``, ``equivalent`` or
-``waived``) and a reason for the last two. For each row the run copies the tracked files
-(``git ls-files``), checks that the line holds the old text exactly once (else the row is
-invalid: the table is stale), substitutes, builds with the Makefile's simulation flags
-(``make build B=<build> JOBS=2``) and runs the test with ``+verilator+seed+1
-+verilator+rand+reset+2``. Each build and test of the table also runs on an unmutated copy and
-must pass. A mutant is killed when the test prints ``TEST FAILED`` or an assertion, ``$error`` or
-``$fatal`` stops it; it survives when the test prints exactly one ``TEST PASSED``. A build error,
-a crash, a missing ``TEST`` line or a wall-clock time-out is not a kill: the row is invalid and
-the run fails. A row marked ``equivalent`` names its proof ``dv/mutants/eqy/<id>.eqy``, which the
-run executes (``eqy -j 2``) and requires to pass. The run exits non-zero if a row is invalid, a
-row marked killed survives, a survivor has neither a passing proof nor a waiver, or more than
-two rows are waived. At most two builds run at a time, each with two compile jobs, and a build
-starts only when 4 GB stay free beside its expected peak. ``make mutants IDS="M01 M02"`` runs
-some rows.
+server-mesh one; no row needs a 16-router build), the test with its plusargs (a listed test of
+that build, the shortest known to kill the row), the status and a note. The status is the result
+of the row's last run, written by the run (``MUT_UPDATE=1``), never by hand: ``not run``,
+``killed``, ``survived``, ``equivalent`` (survived, and its proof passed in that run),
+``waived`` (survived, and its note is ``waiver: <reason>``; at most two rows) or ``invalid``
+(stale line, build error, wall-clock limit, crash, failed or undecided proof).
+
+The run
+~~~~~~~
+
+``make mutants`` (``dv/scripts/run_mutants.sh``) first builds every build named by the selected
+rows on an unmutated copy of the tracked files and runs each of its tests there; they must pass,
+or the rows that use them are invalid. Then, for each row, it copies the tracked files (``git
+ls-files``) to ``build/mutants/<id>/tree``, checks that the line holds the old text exactly once
+(else the row is invalid: the table is stale), substitutes, builds with the Makefile's simulation
+flags (``make build B=<build> JOBS=2``) and runs the test with ``+verilator+seed+1
++verilator+rand+reset+2``. A mutant is killed when the test prints ``TEST FAILED`` (the benches'
+cycle watchdogs print it too) or an assertion, ``$error`` or ``$fatal`` stops it; it survives
+when the test prints exactly one ``TEST PASSED``. A build error, a crash, a missing ``TEST``
+line or the wall-clock limit (``TEST_TIMEOUT``, 1800 s) is not a kill: the row is invalid and the
+run fails. Two builds or mutants run at a time (``MUT_PAR``, at most 2), each with two compile
+jobs, and a build starts only when 4 GB stay free beside its expected peak.
+
+A survivor with a proof ``dv/mutants/equiv/<id>.f`` (the sources and the top of the unit, with
+the argument in its header) is proved in the same job: Yosys reads the top from the product
+sources (gold) and from the mutated copy (gate), flattens each (``proc; flatten; memory_map``),
+matches their registers and outputs by name (``equiv_make``), proves every matched signal by SAT
+with the registers as cut points (``equiv_simple``, then ``equiv_induct``) and requires
+``equiv_status -assert`` to find no unproven cell. That is combinational equivalence of the two
+next-state and output functions, which implies sequential equivalence from equal reset states.
+A proof that leaves a cell unproven or runs past ``PROOF_TIMEOUT`` (600 s) fails, and the row is
+invalid.
+
+Cost. Verilator concatenates its C++ output into one unit per group; the run asks for eight
+groups (``--output-groups 8``, which changes only how the C++ is compiled) and compiles through
+ccache (Verilator's ``OBJCACHE``; the cache is ``build/ccache``, inside the build tree; a missing
+``ccache`` stops the run unless ``MUT_CCACHE=0``). The unmutated build of each build fills the
+cache, and a mutant compiles only the units that its line changes. The run prints its wall time
+and the CPU time of everything it ran.
 
 Results as run
 ~~~~~~~~~~~~~~
