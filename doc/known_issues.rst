@@ -43,13 +43,15 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* Mutation testing incomplete: ``make mutants`` has run 21 of the 30 rows of
-  ``dv/mutants/mutants.tsv``: 18 killed, 1 proved equivalent by eqy (M27, run outside the
-  runner), 1 invalid by a wall-clock time-out (M17), and 1 survivor, M02 (``bsn_sw_alloc``: every
-  input port favours output port 0 after reset, so the cooperation priority never separates the
-  input ports): no test checks the rotation of the favoured output ports that the router
-  document specifies, so this survivor needs a new check; it has none yet. 9 rows (M04, M07,
-  M11, M12, M19 to M23) have not run, so ``make mutants`` does not pass. It is not in the CI run.
+* Mutation testing incomplete: the full ``make mutants`` run of the 30 rows of
+  ``dv/mutants/mutants.tsv`` has not finished, and has not run on the RTL as changed after the
+  draw's tree (router, NIs, reorder buffer, QoS regulator, adapter); rows whose lines those
+  changes moved or removed are not yet corrected or redrawn (``dv/scripts/mutant_lines.py``).
+  Of the rows run so far 11 were killed (M02 now by the switch allocator checker and by
+  ``coop_priority``) and M04 survived ``age_bound``, which has since been given a lower bound on
+  the low-QoS wait that fails on a copy with M04 (run by hand, not yet by ``make mutants``); M17
+  and the rest have no result yet, so the statuses in the table stay ``not run``. ``make
+  mutants`` is not in the CI run.
 * Formal: the proofs cover the common cells and the QoS saturating counter (``make formal``,
   in CI); the target NI's class arbiter inside ``bsn_tgt_eject`` has no proof of its own (its
   priority cell ``bsn_arb_2class`` has).

@@ -905,59 +905,42 @@ and the CPU time of everything it ran.
 Results as run
 ~~~~~~~~~~~~~~
 
-Run on this branch with ``make mutants IDS=...`` in two parts on the tree of the draw, the
-machine shared with other builds (the builds waited up to an hour for free memory), then
-reported together with ``MUT_REPORT=1 bash dv/scripts/run_mutants.sh`` (report only: no runs).
-The unmutated runs passed: ``common`` ``async_fifo`` and ``fifo``; ``regblock_edge``
-``access``, ``cong`` and ``qos_snap``; ``qos_32`` ``commit`` and ``bucket``; ``rob_smoke_ep``
-``smoke_random``; ``tgt_ni_smoke`` ``smoke_basic`` and ``smoke_random``. Of the 30 rows 16 were
-run: 14 killed, 1 survived, 1 invalid; 14 were not run. The closing line of the report:
-``30 mutants: 14 killed, 1 survived (0 proved equivalent, 0 waived), 15 invalid`` (the 14 rows
-not run count as invalid, and a report-only run does not run proofs), so ``make mutants`` does
-not pass yet.
+Run with ``make mutants`` (all 30 rows, two at a time, two compile jobs each) on this branch's
+tree before the later RTL changes of the router, NIs, reorder buffer, QoS regulator and adapter,
+on the shared 8-core machine under other load (load average 30 to 50, free memory often under
+4 GB, so builds waited for memory). Unmutated runs: every build and test of the table passed
+(``router_edge`` ``single_hop``, ``age_bound``, ``coop_priority``; ``router_smoke_ep``
+``smoke``; ``cong_mon`` ``random``; ``ini_ni_smoke`` ``directed``, ``random``;
+``tgt_ni_smoke`` ``smoke_basic``, ``smoke_random``; ``rob_smoke_ep`` ``smoke_random``; the
+adapter, QoS, register block and common builds). The first phase (13 unmutated builds and their
+tests) took 35 minutes of wall time, most of it waiting for free memory.
 
-* Killed (14): M24 (``qos_32 commit``: after reset an empty commit is applied at once; the
-  model sees AxQOS 15 where 10 was due and a disabled regulator holding a request), M25
-  (``qos_32 bucket``, the regulator checker's token range assertion), M26 (``regblock_edge
-  qos_snap``, the register checker: a CLEAR write did not raise ``clear_valid``), M28
-  (``regblock_edge cong``: 73 CONG_VALUE read-backs with the wrong port field), M29 (``common
-  async_fifo``, read-data assertion of the asynchronous FIFO checker), M30 (``common fifo``,
-  pop-data assertion of the FIFO checker), M15, M16 and M18 (``rob_smoke_ep smoke_random``, the
-  reorder buffer checker: a wrong read retirement, a B without a transaction, a beat not
-  expected), M08 (``tgt_ni_smoke smoke_basic``: the bench's watchdog, 200,000 cycles), M09 (the
-  target NI checker: a response header for no request), M10 (a read beat beyond the burst),
-  M13 (AW fields differ from the request header) and M14 (a read beat returned twice), the last
-  four with ``tgt_ni_smoke smoke_random``.
-* Survived (1), proved equivalent: M27, the QoS read-data OR of the register block started from
-  block 0's read data instead of zero. Block 0's data is then ORed in twice, and ``x | x = x``,
-  so the read data never differ; the row is marked ``equivalent``. The proof
-  ``dv/mutants/eqy/M27.eqy`` (gold the product sources, gate the mutated copy, through the
-  flat-port wrapper ``bsn_regblock_eqy_top``) was run directly with ``eqy -j 2 -d
-  build/mutants/eqy_M27_check dv/mutants/eqy/M27.eqy``: the first invocation was stopped by its
-  one-hour limit after 5,966 of the 7,526 partitions, all proved; ``eqy -c`` (continue) proved
-  the rest and ended ``Successfully proved designs equivalent``, ``DONE (PASS, rc=0)``. It has
-  not yet run inside ``make mutants``, whose proof limit is now three hours.
-* Invalid (1): M17 (``rob_smoke_ep smoke_random``, the RAM entry's slot-end flag taken from
-  RLAST): the test printed nothing in the 900-second wall-clock limit, so it is not a kill.
-  The bench's watchdog is 400,000 cycles, which at the speed of the unmutated run (about 0.8
-  microseconds of simulated time per second) is close to 900 seconds; a run with
-  ``TEST_TIMEOUT=2400`` would show whether the watchdog stops it.
-* Not run (14): M01 (``mesh_edge``), M02, M05, M06 (``router_smoke_ep``), M03 (``cong_mon``),
-  M04 (``router_edge``), M07, M11, M12 (``ini_ni_smoke``), M19, M20 (``adapter_128_128_async``),
-  M21 (``adapter_64_64_sync``), M22, M23 (``adapter_128_64_sync``): their status ``killed`` in
-  the table is the expectation, not a result. Rows that may survive, a guess checked neither by
-  a run nor by a full reading of their tests: M02 (every input port favours output 0 after
-  reset, which changes the cooperation priority but perhaps no delivered flit), M12 (the QoS
-  class taken from AxQOS bit 2) and M21 (BVALID waits for BREADY). None is waived.
+Mutants with a result when this section was written (build and test wall times of the job):
 
-No new test was needed for the rows run, so none was added and ``dv/tests/known_failures.list``
-is unchanged. The default ``make test`` is not changed by this work.
+* Killed: M01 (``router_smoke_ep smoke``: sideband of packets from other nodes; build 183 s),
+  M02 (``router_edge coop_priority``: the switch allocator checker, ``a_fav_distinct``, in the
+  first cycle after reset; build 67 s), M03 (``cong_mon random``, ``a_sum``; 29 s), M05
+  (``router_edge single_hop``: a head of an unknown packet; 212 s), M06 (``router_edge
+  single_hop``: packets never delivered; 63 s), M07 (``ini_ni_smoke directed``, a head flit
+  inside a packet; 43 s), M08 (``tgt_ni_smoke smoke_basic``; 284 s), M09 (``tgt_ni_smoke
+  smoke_random``, a response header for no request; 322 s), M10 (a read beat beyond the burst;
+  55 s), M11 (``ini_ni_smoke random``; 53 s), M13 (``tgt_ni_smoke smoke_random``; 39 s).
+* Survived: M04 (``router_edge age_bound``; every request lifted, so switch allocation loses its
+  QoS ranking): ``age_bound`` checked only the upper bound of the low-QoS wait. It now also
+  requires the longest wait to reach ``SA_AGE_BOUND`` (the level-3 flood wins the output until
+  the age counter lifts the level-0 request); on the design it passes on ``router_edge`` (17
+  cycles, bound 28), and on a copy with M04 applied, built and run by hand (not yet by
+  ``make mutants``), it fails (longest wait 1 cycle).
+* The other rows had not finished when this section was written; see the known issues.
 
-A later run of rows not yet run (``make mutants IDS=...``, one at a time, with
-``TEST_TIMEOUT=2400``; stopped before it finished when the machine ran out of memory): M01
-killed (``mesh_edge uniform_random``: the scoreboard found corrupted flits), M03 killed
-(``cong_mon``: ``bsn_cong_mon_chk`` ``a_sum``), M05 killed (``router_smoke_ep smoke``: a flit of
-an unknown packet), M06 killed (``router_smoke_ep smoke``: the watchdog, a packet never
-delivered), M02 survived (``router_smoke_ep smoke`` passes with every input port favouring
-output port 0 after reset: no test checks the cooperation-priority rotation; listed as a known
-issue, with no new test yet). M04, M07, M11, M12, M17 (rerun) and M19 to M23 did not run.
+``coop_priority`` alone, without the switch allocator checker (checker removed from a copy),
+also kills M02: on ``router_edge`` 16 errors (for example, in cycle 473 input L, favoured output
+E, the stage-1 winner was the VC to N). On the design it passes on both router builds:
+``router_edge`` 4 pair runs, 194 decisions checked, 86 decided by the favoured output, 24 of them
+against the round-robin pointer; ``router`` 40 pair runs, 1,547, 646 and 246. The other
+``router_edge`` tests pass with the checker bound.
+
+Cost. The unmutated build of each build compiles in full (``router_edge`` about 160 to 230
+CPU-seconds, ``router_smoke_ep`` 214); a mutant build with the cache filled took 29 to 322 s of
+wall time on the loaded machine. The whole run's wall and CPU time (printed by the run) were not
+available when this section was written.

@@ -173,7 +173,8 @@ Features, tests and cover points
      - rounds with both output VCs allocated (printed)
    * - Switch allocation: QoS ranking with an age bound of ``SA_AGE_BOUND + NUM_VCS * P`` cycles
      - ``age_bound``: permanent level-3 flood into one output from the other inputs on VCs 1..3,
-       level-0 packets from the remaining input; head and every flit measured
+       level-0 packets from the remaining input; head and every flit measured; the longest wait
+       must also reach ``SA_AGE_BOUND`` (the flood wins on QoS until the lift)
      - measured worst wait (printed with the bound)
    * - Switch allocation, first stage: cooperation priority (after reset input port i favours
        output port i; every cycle input port i takes the favoured output of input port i-1);

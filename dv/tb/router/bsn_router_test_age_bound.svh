@@ -4,7 +4,9 @@
 // the output on QoS until the age counter lifts them: per the router specification a
 // non-speculative request waits at most SA_AGE_BOUND + NUM_VCS * P cycles (P = built ports).
 // The wait is measured at the ports: head latency beyond the zero-load 3 cycles, and for every
-// further flit its gap to the previous one beyond 1 cycle.
+// further flit its gap to the previous one beyond 1 cycle. The longest wait must also reach
+// SA_AGE_BOUND, as the level-3 requests win the output until the age counter lifts the level-0
+// one.
 class bsn_router_test_age_bound extends bsn_router_test;
   localparam int ROUTER_LAT = 3;
   int unsigned low_pkts  = 6;
@@ -105,5 +107,16 @@ class bsn_router_test_age_bound extends bsn_router_test;
     env.drain(20000);
     env.check_idle_credits();
     $display("MEASURE age_bound_wait=%0d cycles (bound %0d)", wait_max, bound);
+    // QoS ranking: while the flood presents level-3 requests, the level-0 request loses at the
+    // output until its age counter lifts it, after SA_AGE_BOUND losses; so at least one of the
+    // waits, each under a permanent flood, lasts SA_AGE_BOUND cycles.
+    if (wait_max < longint'(env.age_bound)) begin
+      tb_error($sformatf(
+               "age_bound: longest low-QoS wait %0d cycles, below SA_AGE_BOUND %0d: %s",
+               wait_max,
+               env.age_bound,
+               "the level-3 flood did not win the output before the lift"
+               ));
+    end
   endtask
 endclass

@@ -81,10 +81,15 @@ make lint test elab formal
   under heavier load (about 26); the asynchronous FIFO tasks take nearly all of it. Not measured
   on an idle machine.
 - `make mutants [IDS="M01 M02"]`: the one-line RTL faults of `dv/mutants/mutants.tsv`, each on
-  its own copy of the tree, against the test named in its row (`doc/testplan.rst`, Mutation
-  testing). Not part of CI. Run on 21 of the 30 rows: 18 killed, 1 survivor proved equivalent
-  with eqy (run on its own, not yet inside `make mutants`), 1 invalid (a time-out), 1 survivor
-  without a test yet (M02, a known issue); 9 not run.
+  its own copy of the tree, against the test named in its row, after every build and test of
+  the table has passed unmutated; a survivor with a proof in `dv/mutants/equiv/` is proved
+  equivalent in the same run (Yosys, the flattened top, seconds); C++ compiles go through
+  ccache (cache in `build/ccache`; the Debian package `ccache` must be installed, or
+  `MUT_CCACHE=0`); `MUT_UPDATE=1` writes the run's statuses into the table. `doc/testplan.rst`,
+  Mutation testing. Not part of CI. The full run on the current RTL has not finished: of the
+  rows run, 11 killed and 1 survived (M04, whose test has since been strengthened); the rest not
+  run (known issue). `python3 dv/scripts/mutant_lines.py --base <commit>` checks the table's
+  lines against the tree after RTL changes.
 - `make coverage [LIST=<name>]`: line and branch coverage of the RTL on coverage builds under
   `build/cov/` (one data file per test, merged and reported per file and unit folder; fails
   below 90 percent). Not part of CI. Run on the unit lists and the edge-pair top tests only:
