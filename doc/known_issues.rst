@@ -63,10 +63,6 @@ Failing tests and missed targets
   (passes) and 0.640 at edge-pair with the bench's 3-cycle credit loop; stream on the routers'
   6-cycle loop 0.640 at server-mesh; interleaved 0.500 with 2,560 two-flit packets for 160
   reads, on both loops. The floor is the specification's and stays unchanged.
-* ``qos_128 full_rate`` and ``qos_32 full_rate`` (``make test LIST=qos``): the regulator
-  document's throughput rule (one admission per agent cycle while the tokens cover each
-  request) is not met by the admission that takes its token compare from a registered request
-  size: 0.500 admissions per cycle with the bucket enabled and below full.
 * ``make pnr`` (edge-pair, unit by unit): only qos has been laid out, and passes (setup +391.8
   ps and hold +99.5 ps at WC, +871.6 ps and +47.7 ps at BC, DRC 0, every net routed). regblock,
   router, adapter, adapter_sync, tgt_ni and ini_ni were synthesized but not laid out (best
@@ -76,7 +72,9 @@ Failing tests and missed targets
   (Icarus) drives RLAST of the three initiator ports and WLAST of the target port unknown (X)
   while their VALID is low; the check requires every control output known in every cycle, LAST
   included, so it fails. The flags leave data registers that carry no reset (the reorder buffer's
-  R output, the target NI's W path).
+  R output, the target NI's W path). That run was before RLAST was gated by RVALID at the
+  reorder buffer and the adapters' R outputs; WLAST of the target port is not gated yet, so the
+  check still fails on it; the check has not been run again since the RLAST change.
 * ``make synth`` margins are thin before placement: router +151.9 ps, initiator NI with its
   reorder buffer +54.3 ps.
 
