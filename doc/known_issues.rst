@@ -60,8 +60,9 @@ Features not yet built
   priority cell ``bsn_arb_2class`` has).
 * A top-level traffic test on the synthesized edge-pair netlist (``make pnr-gate``,
   ``gate_top_edge``: ``rand_rw`` in Verilator with the netlist in place of the RTL top) has not
-  completed: its one build ran 39 minutes in Verilator's front end (4.7 GB resident at most, on
-  the shared machine) without reaching the C++ compile, and was stopped; the test has not run.
+  completed: its one build spent about 44 minutes in Verilator (4.7 GB) before its C++ (838 MB)
+  was written, reached 10.6 GB with the C++ compile, and was stopped before the compile ended;
+  the test has not run.
 * Code coverage not run in full: ``make coverage`` has not run on the server-mesh builds
   (``top_server``, ``top_server_sync``, ``mesh_server``; the ``top_server`` coverage build was
   stopped when the shared machine ran out of memory), on ``mesh_edge`` or on the lists

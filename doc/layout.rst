@@ -120,11 +120,13 @@ average near 35):
   every other control output is known and every VALID low. Icarus compile 269 s, run 429 s
   (load average near 50). An earlier version of the check, which looked at LAST only while its
   VALID was high, passed.
-* ``gate_top_edge``: not completed. Its one build (Verilator 5.052, two compile jobs) ran 39
-  minutes in Verilator's front end, 38 CPU-minutes, up to 4.7 GB resident (the build's
-  processes sampled every 2 s), without writing its C++, and was stopped; neither the C++
-  compile nor the test ran. An earlier build stopped at once on a package missing from the file
-  list, since added.
+* ``gate_top_edge``: not completed. Its one build (Verilator 5.052, two compile jobs, on the
+  shared machine) spent about 44 minutes in Verilator before it wrote its C++ (838 MB), then
+  started the C++ compile, and was stopped 48 minutes after its start with the compile
+  unfinished; the test did not run. Peak memory of the build's processes (sampled every 2 s):
+  4.7 GB in Verilator alone, 10.6 GB with the two C++ compiles beside the resident Verilator,
+  so the build needs a slot for large builds. An earlier build stopped at once on a package
+  missing from the file list, since added.
 
 Results
 -------
