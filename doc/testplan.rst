@@ -924,14 +924,26 @@ Mutants with a result when this section was written (build and test wall times o
   single_hop``: packets never delivered; 63 s), M07 (``ini_ni_smoke directed``, a head flit
   inside a packet; 43 s), M08 (``tgt_ni_smoke smoke_basic``; 284 s), M09 (``tgt_ni_smoke
   smoke_random``, a response header for no request; 322 s), M10 (a read beat beyond the burst;
-  55 s), M11 (``ini_ni_smoke random``; 53 s), M13 (``tgt_ni_smoke smoke_random``; 39 s).
+  55 s), M11 (``ini_ni_smoke random``; 53 s), M12 (the initiator NI checker's VC class
+  assertion; 165 s), M13 (``tgt_ni_smoke smoke_random``; 39 s), M14 (a read beat returned
+  twice; 108 s), M15, M16, M18 (``rob_smoke_ep smoke_random``: the reorder buffer checker, a B
+  not expected, a beat not expected; 30 to 55 s), M19, M20 (``adapter_128_128_async
+  random_rw``: RLAST on beat 0, the adapter checker's B hold; 41 and 30 s), M21
+  (``adapter_64_64_sync backpressure``: agent and NI sides differ; 56 s).
 * Survived: M04 (``router_edge age_bound``; every request lifted, so switch allocation loses its
   QoS ranking): ``age_bound`` checked only the upper bound of the low-QoS wait. It now also
   requires the longest wait to reach ``SA_AGE_BOUND`` (the level-3 flood wins the output until
   the age counter lifts the level-0 request); on the design it passes on ``router_edge`` (17
   cycles, bound 28), and on a copy with M04 applied, built and run by hand (not yet by
   ``make mutants``), it fails (longest wait 1 cycle).
-* The other rows had not finished when this section was written; see the known issues.
+* No result (M17): ``rob_smoke_ep smoke_random`` on the mutant (the RAM entry's slot-end flag
+  taken from RLAST) printed nothing for minutes while the unmutated test ends in 0.5 s, about
+  30,000 cycles; the bench's 400,000-cycle watchdog, about 6 s at that speed, did not end it, so
+  the simulation does not reach it (its time stops advancing, or runs far slower): a wall-clock
+  limit there is no kill. Run by hand on the same mutant build: ``smoke_latency`` and
+  ``smoke_stream`` pass (the mutant survives them), ``smoke_reset`` also ran past 100 s without
+  a line. Not analysed further yet.
+* M22 to M30 had not run when this section was written; see the known issues.
 
 ``coop_priority`` alone, without the switch allocator checker (checker removed from a copy),
 also kills M02: on ``router_edge`` 16 errors (for example, in cycle 473 input L, favoured output
