@@ -43,18 +43,17 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* Mutation testing incomplete: the full ``make mutants`` run of the 30 rows of
-  ``dv/mutants/mutants.tsv`` has not finished, and has not run on the RTL as changed after the
-  draw's tree (router, NIs, reorder buffer, QoS regulator, adapter); rows whose lines those
-  changes moved or removed are not yet corrected or redrawn (``dv/scripts/mutant_lines.py``).
-  Of the rows run so far 19 were killed (M02 now by the switch allocator checker and by
-  ``coop_priority``) and M04 survived ``age_bound``, which has since been given a lower bound on
-  the low-QoS wait that fails on a copy with M04 (run by hand, not yet by ``make mutants``).
-  M17: the mutant's ``rob_smoke_ep smoke_random`` (and ``smoke_reset``) run without a line for
-  minutes and never reach the bench's 400,000-cycle watchdog (about 6 s of the unmutated
-  test's speed), so no time limit lets the watchdog decide; not analysed. M22 to M30 have no
-  result yet, so the statuses in the table stay ``not run``. ``make
-  mutants`` is not in the CI run.
+* Mutation testing incomplete: ``make mutants`` has run all 30 rows of
+  ``dv/mutants/mutants.tsv``, but on the tree before the latest RTL changes of the router, NIs,
+  reorder buffer, QoS regulator and adapter (rows whose lines those changes move or remove are
+  not yet corrected or redrawn, ``dv/scripts/mutant_lines.py``): 27 killed (M02 by the switch
+  allocator checker, and by ``coop_priority`` alone), M27 proved equivalent in the run, M04
+  survived ``age_bound``, which has since been given a lower bound on the low-QoS wait that
+  fails on a copy with M04 (run by hand, not yet by ``make mutants``), and M17 invalid: the
+  mutant's ``rob_smoke_ep smoke_random`` (and ``smoke_reset``) run for minutes without a line
+  and never reach the bench's 400,000-cycle watchdog (about 6 s at the unmutated test's speed),
+  so no time limit lets the watchdog decide; not analysed. So ``make mutants`` does not pass;
+  it is not in the CI run.
 * Formal: the proofs cover the common cells and the QoS saturating counter (``make formal``,
   in CI); the target NI's class arbiter inside ``bsn_tgt_eject`` has no proof of its own (its
   priority cell ``bsn_arb_2class`` has).

@@ -943,7 +943,21 @@ Mutants with a result when this section was written (build and test wall times o
   limit there is no kill. Run by hand on the same mutant build: ``smoke_latency`` and
   ``smoke_stream`` pass (the mutant survives them), ``smoke_reset`` also ran past 100 s without
   a line. Not analysed further yet.
-* M22 to M30 had not run when this section was written; see the known issues.
+  The run was ended there by stopping that test (the row is ``invalid``: exit without a
+  ``TEST`` line).
+* Killed, the rest: M22 (``adapter_128_64_sync narrow``), M23 (``errors``), M24 (``qos_32
+  commit``), M25 (``bucket``), M26 (``regblock_edge qos_snap``), M28 (``cong``), M29, M30
+  (``common async_fifo``, ``fifo``).
+* Proved equivalent inside the run: M27 (survived ``regblock_edge access``; the proof took 14 s
+  of wall time, 12 CPU-seconds).
+
+Closing line: ``30 mutants: 27 killed, 1 proved equivalent, 0 waived, 1 survived without proof
+or waiver, 1 invalid, 0 not run``; the statuses in the table are this run's (M04 ``survived``,
+M17 ``invalid``), so ``make mutants`` does not pass yet. Measured by ``/usr/bin/time make
+mutants``: 60 minutes 6 seconds of wall time and 3,269 CPU-seconds (3,026 user, 243 system),
+peak resident 0.5 GB per process, on the loaded shared machine (the wall time includes the
+waits for free memory; the script's own CPU line of that run printed zero, a fault since
+corrected). The C++ cache hit 608 of 1,335 compiles over that run and the builds beside it.
 
 ``coop_priority`` alone, without the switch allocator checker (checker removed from a copy),
 also kills M02: on ``router_edge`` 16 errors (for example, in cycle 473 input L, favoured output
@@ -954,5 +968,5 @@ against the round-robin pointer; ``router`` 40 pair runs, 1,547, 646 and 246. Th
 
 Cost. The unmutated build of each build compiles in full (``router_edge`` about 160 to 230
 CPU-seconds, ``router_smoke_ep`` 214); a mutant build with the cache filled took 29 to 322 s of
-wall time on the loaded machine. The whole run's wall and CPU time (printed by the run) were not
-available when this section was written.
+wall time on the loaded machine. The whole run: see the closing paragraph above. Not measured on an idle machine or on two
+cores.

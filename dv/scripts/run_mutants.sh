@@ -321,7 +321,9 @@ if [ "$waived" -gt 2 ]; then
 fi
 # Wall time of this script; CPU time of this shell and every process it waited for.
 local cpu
-cpu=$(times | awk 'NR == 2 {print "children user " $1 ", system " $2}')
+# times runs in this shell (not in a command substitution, whose children would be none).
+times > "$work/times.txt"
+cpu=$(awk 'NR == 2 {print "children user " $1 ", system " $2}' "$work/times.txt")
 echo "run_mutants: wall $SECONDS s; CPU $cpu"
 if [ "$failures" -gt 0 ]; then
   echo "MUTANTS FAILED: $failures rows not accounted for"

@@ -86,9 +86,10 @@ make lint test elab formal
   equivalent in the same run (Yosys, the flattened top, seconds); C++ compiles go through
   ccache (cache in `build/ccache`; the Debian package `ccache` must be installed, or
   `MUT_CCACHE=0`); `MUT_UPDATE=1` writes the run's statuses into the table. `doc/testplan.rst`,
-  Mutation testing. Not part of CI. The full run on the current RTL has not finished: of the
-  rows run, 19 killed, 1 survived (M04, whose test has since been strengthened) and 1 without a
-  result (M17, the test stops advancing before its watchdog); the rest not run (known issue). `python3 dv/scripts/mutant_lines.py --base <commit>` checks the table's
+  Mutation testing. Not part of CI. Run on all 30 rows before the latest RTL changes: 27 killed,
+  M27 proved equivalent in the run (14 s), M04 survived (its test has since been strengthened),
+  M17 invalid (its test stops advancing before the bench's watchdog); 60 minutes of wall time
+  and 3,269 CPU-seconds on the loaded shared machine (known issue). `python3 dv/scripts/mutant_lines.py --base <commit>` checks the table's
   lines against the tree after RTL changes.
 - `make coverage [LIST=<name>]`: line and branch coverage of the RTL on coverage builds under
   `build/cov/` (one data file per test, merged and reported per file and unit folder; fails
