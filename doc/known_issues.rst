@@ -81,17 +81,19 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* Mutation testing incomplete: ``make mutants`` has run all 30 rows of
-  ``dv/mutants/mutants.tsv``, but on the tree before the latest RTL changes of the router, NIs,
-  reorder buffer, QoS regulator and adapter (rows whose lines those changes move or remove are
-  not yet corrected or redrawn, ``dv/scripts/mutant_lines.py``): 27 killed (M02 by the switch
-  allocator checker, and by ``coop_priority`` alone), M27 proved equivalent in the run, M04
-  survived ``age_bound``, which has since been given a lower bound on the low-QoS wait that
-  fails on a copy with M04 (run by hand, not yet by ``make mutants``), and M17 invalid: the
-  mutant's ``rob_smoke_ep smoke_random`` (and ``smoke_reset``) run for minutes without a line
-  and never reach the bench's 400,000-cycle watchdog (about 6 s at the unmutated test's speed),
-  so no time limit lets the watchdog decide; not analysed. So ``make mutants`` does not pass;
-  it is not in the CI run.
+* Mutation testing incomplete: ``make mutants`` has run all 30 rows of ``dv/mutants/mutants.tsv``,
+  but on the tree before the RTL changes of the QoS regulator (back-to-back admission) and of
+  RLAST (gated with RVALID at the reorder buffer and the adapters): of the rows those changes
+  touch, M23 and M25 only moved (line numbers corrected by ``dv/scripts/mutant_lines.py --fix``,
+  not rerun) and M19's line changed, so M19 is marked not run and is to be redrawn from the
+  adapter with the fixed random source. Of that run: 27 killed (M02 by the switch allocator
+  checker, and by ``coop_priority`` alone), M27 proved equivalent in the run, M04 survived
+  ``age_bound``, which has since been given a lower bound on the low-QoS wait that fails on a copy
+  with M04 (run by hand, not yet by ``make mutants``), and M17 invalid: the mutant's
+  ``rob_smoke_ep smoke_random`` (and ``smoke_reset``) run for minutes without a line and never
+  reach the bench's 400,000-cycle watchdog (about 6 s at the unmutated test's speed), so no time
+  limit lets the watchdog decide; not analysed. So ``make mutants`` does not pass; it is not in
+  the CI run.
 * Formal: the proofs cover the common cells and the QoS saturating counter (``make formal``,
   in CI); the target NI's class arbiter inside ``bsn_tgt_eject`` has no proof of its own (its
   priority cell ``bsn_arb_2class`` has).
@@ -113,7 +115,9 @@ Weaknesses found by tests, probes or review
 * Code coverage: Verilator 5.052 does not count an if or case arm of a function that ends in
   ``return``, so such arms (in the adapter's ``lane_wrap_mask``, the initiator NI's
   ``hdr_flit``) count as missed though they run. Coverage in every ``make test`` build would
-  add 18 to 29 percent to the tests' run time, so it has its own builds under ``build/cov/``.
+  add to the tests' run time 18 to 29 percent on the unit benches and 78 percent on a router-heavy
+  test (``mesh_edge deadlock_random +seed=2``: 6.6 against 11.8 user-seconds, one run each side
+  by side on a loaded machine), so it has its own builds under ``build/cov/``.
 
 * Width and clock adapter: the asynchronous upsizer's response tracker (19 entries) covers the
   round trip through both crossings and the fastest NI; with network latency added, single-beat

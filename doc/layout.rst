@@ -151,8 +151,13 @@ memory):
   Total negative setup and hold slack 0 at both corners; clock crossings +1,371.5 ps against one
   1.6 ns period (WC); DRC violations 0; 6,453 nets, 0 unrouted; every port with a delay. Run
   time of the resumed run 36 minutes (the first run's floorplan to global routing not counted).
-* regblock, router, adapter, adapter_sync, tgt_ni, ini_ni: not laid out; the run ended at the
-  deadline, after the memory waits and the slow detailed routing above.
+* regblock, router, adapter, adapter_sync, tgt_ni, ini_ni: not laid out. A later run of
+  ``PNR_CORES=3 syn/pnr.sh regblock adapter_sync adapter`` on the same machine, under a load
+  average of 15 to 58 from other builds with at times no free memory, took regblock through
+  floorplan, placement, clock tree (worst setup slack +945.4 ps in the flow's clock-tree
+  metrics) and global routing into detailed routing in 2 hours 38 minutes, and was stopped
+  there to free the machine; adapter_sync and adapter did not start. No final database, so
+  no check.
 
 So one unit of seven has passed ``make pnr``; ``doc/known_issues.rst`` lists the rest.
 
