@@ -166,7 +166,9 @@ Weaknesses found by tests, probes or review
   crossings use only the common cells.
 * Verilator is two-state: the testbenches' X checks have no effect there. The gate-level run
   from X in Icarus (``make pnr-gate``, ``gate_edge_reset``) checks reset only, with idle inputs.
-* CI time: ``bash .ci/run`` (``make lint test elab``) took 35 minutes 40 seconds on a clean clone
-  on an idle 8-core machine, against the ten-minute aim; the 16-router simulation builds (12 to
-  19 minutes each at a four-job compile, mostly the class-based testbench's C++) are the longest
-  path. Not measured on two cores.
+* CI time: ``bash .ci/run`` (``make lint test elab formal``) took 45 minutes 4 seconds and 256
+  CPU-minutes on a clean clone on an 8-core machine (README), against the ten-minute aim and the
+  half hour of the full sign-off set; the 16-router simulation builds (14 to 28 minutes each at a
+  four-job compile, mostly the C++ of the flattened design: each router is its own copy, having
+  its coordinates as parameters) are the longest path. Not measured on two cores, where 256
+  CPU-minutes would not fit the CI limit of 120 minutes.

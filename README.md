@@ -132,12 +132,13 @@ How the run is spread over the machine:
 
 CI time. The requirements aim at ten minutes; the run is above it. Measured: `bash .ci/run`
 (`make lint test elab formal`) on a clean clone with an empty HOME, on an 8-core, 24 GB machine
-otherwise idle, took 41 minutes 44 seconds of wall time: 229 tests, 226 passed and 0 failed; 3
-listed known failures failed, and 4 listed runs passed (`top_server rob_adaptive` and the three
-seeds of `mesh_server deadlock_random`, then taken off the list); `make formal` 21 of 21 proofs
-in 170 s. The test stage chose 4 builds at a time, 2 of them 16-router ones.
-Its longest path is the 16-router builds: `mesh_server` 13 minutes, `top_server` 25 minutes and
-`top_server_sync` 21 minutes at a four-job compile, most of it the C++ compile of the flattened
+(load average about 10 at the start from one other build, about 1 at the end), took 45 minutes 4
+seconds of wall time and 256 CPU-minutes: 238 tests, 231 passed and 0 failed, and the 7 listed
+known failures failed; `make formal` 21 of 21 proofs in 117 s. The test stage chose 4 builds at
+a time, 2 of them 16-router ones. Not measured on two cores; at 256 CPU-minutes a two-core run
+would take over two hours, past the CI limit (known issue).
+Its longest path is the 16-router builds: in that run `mesh_server` 14 minutes, `top_server` 28
+minutes and `top_server_sync` 24 minutes at a four-job compile, most of it the C++ compile of the flattened
 design: Verilator inlines every module, and each of the 16 routers has its own coordinates as
 parameters, so a `top_server` build is about 610 MB of C++, of which the testbench classes are
 2.4 MB; the server-mesh top tests then take about 2 to 2.5 minutes each. Not measured on two
