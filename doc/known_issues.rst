@@ -64,7 +64,9 @@ Failing tests and missed targets
   6-cycle loop 0.640 at server-mesh; interleaved 0.500 with 2,560 two-flit packets for 160
   reads, on both loops. The floor is the specification's and stays unchanged.
 * ``make pnr`` (edge-pair, unit by unit): only qos has been laid out, and passes (setup +391.8
-  ps and hold +99.5 ps at WC, +871.6 ps and +47.7 ps at BC, DRC 0, every net routed). regblock,
+  ps and hold +99.5 ps at WC, +871.6 ps and +47.7 ps at BC, DRC 0, every net routed) on its RTL
+  before the back-to-back admission change (``make synth qos`` after it: +395.5 ps against
+  +588.3 ps before), not laid out again since. regblock,
   router, adapter, adapter_sync, tgt_ni and ini_ni were synthesized but not laid out (best
   figure: the router's pre-placement slack, +328 ps setup at WC); the machine was shared and
   under 10 GB of free memory for most of the run; see the layout document.

@@ -159,7 +159,8 @@ memory):
   there to free the machine; adapter_sync and adapter did not start. No final database, so
   no check.
 
-So one unit of seven has passed ``make pnr``; ``doc/known_issues.rst`` lists the rest.
+So one unit of seven has passed ``make pnr``, qos, on its RTL before the regulator's back-to-back
+admission change, which has not been laid out again; ``doc/known_issues.rst`` lists the rest.
 
 Pre-placement figures of the same check on the synthesized router (ideal clocks, no wires):
 19,391 cells, 2,697 um2, worst setup slack +328 ps at the slow corner and +933 ps at the fast

@@ -104,8 +104,10 @@ make lint test elab formal
   flags included) and a top-level traffic test in Verilator with the netlist in place of the
   RTL top (`gate_top_edge`, `rand_rw` through all three initiators, random initial state); one
   PASS or FAIL line each. Not part of CI. Run: qos laid out and passing (setup +391.8 ps, hold
-  +47.7 ps at worst); the other six units not yet laid out; `gate_edge_reset` fails (RLAST and
-  WLAST unknown after reset); `gate_top_edge` has not completed (its build did not finish).
+  +47.7 ps at worst) on its RTL before the back-to-back admission change, not laid out again
+  since; the other six units not yet laid out; `gate_edge_reset` fails (RLAST and WLAST unknown
+  after reset; run before RLAST was gated, not since); `gate_top_edge` has not completed (its
+  build did not finish).
 
 How the run is spread over the machine:
 
