@@ -438,8 +438,9 @@ read count decremented on every R beat              ``qos_outst``: over the limi
 ==================================================  =========================================
 
 Not run: the saturation of a 32-bit counter (2**32 bytes or cycles is out of reach of a
-simulation; the flag logic is covered by the checker's monotonic property only), the regulator
-inside ``bsn_noc`` (not yet instantiated there), any gate-level simulation.
+simulation; the flag logic is covered by the checker's monotonic property only) and any
+gate-level simulation of the regulator. Inside ``bsn_noc`` the regulator runs in the top-level
+tests (``qos_reprogram``, ``hotspot``, ``sw_driver``), not in this unit bench.
 
 Synthesis results (make synth)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
