@@ -1,19 +1,4 @@
-+incdir+dv/agents/common
-+incdir+dv/agents/axi
-+incdir+dv/agents/apb
-+incdir+dv/model
-+incdir+dv/env
-+incdir+dv/tests
-dv/agents/common/bsn_tb_clk_if.sv
-dv/agents/common/bsn_tb_flit_if.sv
-dv/agents/common/bsn_tb_ctl_if.sv
-dv/agents/common/bsn_tb_common_pkg.sv
-+incdir+dv/tb/common
-dv/tb/common/bsn_tb_router_pkg.sv
+// Top-level environment of the RTL builds: its packages and the router probes bound into RTL.
+-f dv/tb/common/bsn_tb_env_pkgs.f
 dv/tb/common/bsn_tb_router_probe.sv
 dv/tb/common/bsn_tb_router_probe_bind.sv
-dv/agents/axi/bsn_axi_agent_pkg.sv
-dv/agents/apb/bsn_apb_agent_pkg.sv
-dv/model/bsn_model_pkg.sv
-dv/env/bsn_top_env_pkg.sv
-dv/tests/bsn_top_tests_pkg.sv
