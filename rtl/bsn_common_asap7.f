@@ -10,3 +10,4 @@ rtl/common/bsn_arb_2class.sv
 rtl/common/bsn_credit_cnt.sv
 rtl/tech/asap7/bsn_ram_1p.sv
 rtl/tech/asap7/bsn_ram_1r1w.sv
+rtl/tech/asap7/bsn_clk_gate.sv
