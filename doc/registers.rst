@@ -35,6 +35,19 @@ Notes
 * ``TGT_LO_CAP`` reaches every target NI in the noc_clk domain through the handshake bundle
   synchronizer (the latest written value wins).
 
+Error protection (0x500-0x5ff)
+------------------------------
+
+The function is specified in the error-protection unit document (``units/ras``).
+
+* ``RAS_CTRL``, ``RAS_TO`` and ``RAS_INJ`` cross to noc_clk as one handshake bundle (the latest
+  written value wins); ``RAS_INJ.ARM`` travels as a one-shot with that bundle.
+* ``RAS_LOG`` and the ``RAS_CNT_*`` counters show the latest snapshot of the noc_clk log, like
+  ``ERR_STATUS``; writing 1 to ``RAS_LOG.VALID`` clears the log and every counter, and a snapshot
+  taken before the clear took effect is discarded.
+* ``IRQ_STATUS`` bits 3 to 6 are set when the matching counters change in a snapshot: ``DPAR``
+  for ``DATA_W`` or ``DATA_R``, ``HPAR`` for any header kind, ``TIMEOUT``, ``LATE``.
+
 Congestion base and read-out
 ----------------------------
 

@@ -37,6 +37,14 @@
 #define BSN_IRQ_STATUS_QOS_SAT_MASK 0x00000002u
 #define BSN_IRQ_STATUS_QOS_URG_SHIFT 2u
 #define BSN_IRQ_STATUS_QOS_URG_MASK 0x00000004u
+#define BSN_IRQ_STATUS_DPAR_SHIFT 3u
+#define BSN_IRQ_STATUS_DPAR_MASK 0x00000008u
+#define BSN_IRQ_STATUS_HPAR_SHIFT 4u
+#define BSN_IRQ_STATUS_HPAR_MASK 0x00000010u
+#define BSN_IRQ_STATUS_TIMEOUT_SHIFT 5u
+#define BSN_IRQ_STATUS_TIMEOUT_MASK 0x00000020u
+#define BSN_IRQ_STATUS_LATE_SHIFT 6u
+#define BSN_IRQ_STATUS_LATE_MASK 0x00000040u
 
 /* IRQ_ENABLE (RW): Interrupt enable, one bit per IRQ_STATUS bit */
 #define BSN_REG_IRQ_ENABLE 0x014u
@@ -46,6 +54,14 @@
 #define BSN_IRQ_ENABLE_QOS_SAT_MASK 0x00000002u
 #define BSN_IRQ_ENABLE_QOS_URG_SHIFT 2u
 #define BSN_IRQ_ENABLE_QOS_URG_MASK 0x00000004u
+#define BSN_IRQ_ENABLE_DPAR_SHIFT 3u
+#define BSN_IRQ_ENABLE_DPAR_MASK 0x00000008u
+#define BSN_IRQ_ENABLE_HPAR_SHIFT 4u
+#define BSN_IRQ_ENABLE_HPAR_MASK 0x00000010u
+#define BSN_IRQ_ENABLE_TIMEOUT_SHIFT 5u
+#define BSN_IRQ_ENABLE_TIMEOUT_MASK 0x00000020u
+#define BSN_IRQ_ENABLE_LATE_SHIFT 6u
+#define BSN_IRQ_ENABLE_LATE_MASK 0x00000040u
 
 /* ERR_STATUS (W1C): Error log of the first decode error or refused exclusive since the last clear */
 #define BSN_REG_ERR_STATUS 0x020u
@@ -100,6 +116,83 @@
 #define BSN_CONG_VALUE_SEL_NODE_MASK 0x003f0000u
 #define BSN_CONG_VALUE_SEL_PORT_SHIFT 24u
 #define BSN_CONG_VALUE_SEL_PORT_MASK 0x07000000u
+
+/* RAS_CTRL (RW): Error protection enables */
+#define BSN_REG_RAS_CTRL 0x500u
+#define BSN_RAS_CTRL_DPAR_EN_SHIFT 0u
+#define BSN_RAS_CTRL_DPAR_EN_MASK 0x00000001u
+#define BSN_RAS_CTRL_HPAR_EN_SHIFT 1u
+#define BSN_RAS_CTRL_HPAR_EN_MASK 0x00000002u
+#define BSN_RAS_CTRL_TO_EN_SHIFT 2u
+#define BSN_RAS_CTRL_TO_EN_MASK 0x00000004u
+
+/* RAS_TO (RW): Response timeout: prescaler and bound */
+#define BSN_REG_RAS_TO 0x504u
+#define BSN_RAS_TO_PRESCALE_SHIFT 0u
+#define BSN_RAS_TO_PRESCALE_MASK 0x0000ffffu
+#define BSN_RAS_TO_BOUND_SHIFT 16u
+#define BSN_RAS_TO_BOUND_MASK 0x000f0000u
+
+/* RAS_LOG (W1C): First error-protection event since the last clear */
+#define BSN_REG_RAS_LOG 0x510u
+#define BSN_RAS_LOG_VALID_SHIFT 0u
+#define BSN_RAS_LOG_VALID_MASK 0x00000001u
+#define BSN_RAS_LOG_KIND_SHIFT 4u
+#define BSN_RAS_LOG_KIND_MASK 0x00000070u
+#define BSN_RAS_LOG_NODE_SHIFT 8u
+#define BSN_RAS_LOG_NODE_MASK 0x00003f00u
+#define BSN_RAS_LOG_PORT_SHIFT 16u
+#define BSN_RAS_LOG_PORT_MASK 0x00070000u
+#define BSN_RAS_LOG_VC_SHIFT 20u
+#define BSN_RAS_LOG_VC_MASK 0x00300000u
+
+/* RAS_CNT_DATA_W (RO): Data parity errors at the target NI W outputs */
+#define BSN_REG_RAS_CNT_DATA_W 0x520u
+#define BSN_RAS_CNT_DATA_W_COUNT_SHIFT 0u
+#define BSN_RAS_CNT_DATA_W_COUNT_MASK 0x0000ffffu
+
+/* RAS_CNT_DATA_R (RO): Data parity errors at the reorder buffer R outputs */
+#define BSN_REG_RAS_CNT_DATA_R 0x524u
+#define BSN_RAS_CNT_DATA_R_COUNT_SHIFT 0u
+#define BSN_RAS_CNT_DATA_R_COUNT_MASK 0x0000ffffu
+
+/* RAS_CNT_HDR_RTR (RO): Header errors at router inputs */
+#define BSN_REG_RAS_CNT_HDR_RTR 0x528u
+#define BSN_RAS_CNT_HDR_RTR_COUNT_SHIFT 0u
+#define BSN_RAS_CNT_HDR_RTR_COUNT_MASK 0x0000ffffu
+
+/* RAS_CNT_HDR_TGT (RO): Header errors at target NIs */
+#define BSN_REG_RAS_CNT_HDR_TGT 0x52cu
+#define BSN_RAS_CNT_HDR_TGT_COUNT_SHIFT 0u
+#define BSN_RAS_CNT_HDR_TGT_COUNT_MASK 0x0000ffffu
+
+/* RAS_CNT_HDR_INI (RO): Header errors at initiator NIs */
+#define BSN_REG_RAS_CNT_HDR_INI 0x530u
+#define BSN_RAS_CNT_HDR_INI_COUNT_SHIFT 0u
+#define BSN_RAS_CNT_HDR_INI_COUNT_MASK 0x0000ffffu
+
+/* RAS_CNT_TIMEOUT (RO): Response timeouts */
+#define BSN_REG_RAS_CNT_TIMEOUT 0x534u
+#define BSN_RAS_CNT_TIMEOUT_COUNT_SHIFT 0u
+#define BSN_RAS_CNT_TIMEOUT_COUNT_MASK 0x0000ffffu
+
+/* RAS_CNT_LATE (RO): Late responses dropped */
+#define BSN_REG_RAS_CNT_LATE 0x538u
+#define BSN_RAS_CNT_LATE_COUNT_SHIFT 0u
+#define BSN_RAS_CNT_LATE_COUNT_MASK 0x0000ffffu
+
+/* RAS_INJ (RW): Error injection: flip one generated parity bit at one NI, once */
+#define BSN_REG_RAS_INJ 0x540u
+#define BSN_RAS_INJ_NODE_SHIFT 0u
+#define BSN_RAS_INJ_NODE_MASK 0x0000003fu
+#define BSN_RAS_INJ_KIND_SHIFT 8u
+#define BSN_RAS_INJ_KIND_MASK 0x00000300u
+#define BSN_RAS_INJ_GRAN_SHIFT 12u
+#define BSN_RAS_INJ_GRAN_MASK 0x00001000u
+#define BSN_RAS_INJ_ARM_SHIFT 16u
+#define BSN_RAS_INJ_ARM_MASK 0x00010000u
+#define BSN_RAS_INJ_DONE_SHIFT 31u
+#define BSN_RAS_INJ_DONE_MASK 0x80000000u
 
 /* Array QOS: QoS regulator of initiator i (i below NUM_INI, others return PSLVERR) */
 #define BSN_REG_QOS_BASE 0x100u

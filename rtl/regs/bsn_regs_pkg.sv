@@ -52,6 +52,18 @@ package bsn_regs_pkg;
   localparam int unsigned IRQ_STATUS_QOS_URG_LSB = 2;
   localparam int unsigned IRQ_STATUS_QOS_URG_W = 1;
   localparam logic [0:0] IRQ_STATUS_QOS_URG_RESET = 1'h0;
+  localparam int unsigned IRQ_STATUS_DPAR_LSB = 3;
+  localparam int unsigned IRQ_STATUS_DPAR_W = 1;
+  localparam logic [0:0] IRQ_STATUS_DPAR_RESET = 1'h0;
+  localparam int unsigned IRQ_STATUS_HPAR_LSB = 4;
+  localparam int unsigned IRQ_STATUS_HPAR_W = 1;
+  localparam logic [0:0] IRQ_STATUS_HPAR_RESET = 1'h0;
+  localparam int unsigned IRQ_STATUS_TIMEOUT_LSB = 5;
+  localparam int unsigned IRQ_STATUS_TIMEOUT_W = 1;
+  localparam logic [0:0] IRQ_STATUS_TIMEOUT_RESET = 1'h0;
+  localparam int unsigned IRQ_STATUS_LATE_LSB = 6;
+  localparam int unsigned IRQ_STATUS_LATE_W = 1;
+  localparam logic [0:0] IRQ_STATUS_LATE_RESET = 1'h0;
 
   // IRQ_ENABLE (RW): Interrupt enable, one bit per IRQ_STATUS bit
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h014;
@@ -64,6 +76,18 @@ package bsn_regs_pkg;
   localparam int unsigned IRQ_ENABLE_QOS_URG_LSB = 2;
   localparam int unsigned IRQ_ENABLE_QOS_URG_W = 1;
   localparam logic [0:0] IRQ_ENABLE_QOS_URG_RESET = 1'h0;
+  localparam int unsigned IRQ_ENABLE_DPAR_LSB = 3;
+  localparam int unsigned IRQ_ENABLE_DPAR_W = 1;
+  localparam logic [0:0] IRQ_ENABLE_DPAR_RESET = 1'h0;
+  localparam int unsigned IRQ_ENABLE_HPAR_LSB = 4;
+  localparam int unsigned IRQ_ENABLE_HPAR_W = 1;
+  localparam logic [0:0] IRQ_ENABLE_HPAR_RESET = 1'h0;
+  localparam int unsigned IRQ_ENABLE_TIMEOUT_LSB = 5;
+  localparam int unsigned IRQ_ENABLE_TIMEOUT_W = 1;
+  localparam logic [0:0] IRQ_ENABLE_TIMEOUT_RESET = 1'h0;
+  localparam int unsigned IRQ_ENABLE_LATE_LSB = 6;
+  localparam int unsigned IRQ_ENABLE_LATE_W = 1;
+  localparam logic [0:0] IRQ_ENABLE_LATE_RESET = 1'h0;
 
   // ERR_STATUS (W1C): Error log of the first decode error or refused exclusive since the last clear
   localparam logic [11:0] REG_ERR_STATUS = 12'h020;
@@ -133,6 +157,105 @@ package bsn_regs_pkg;
   localparam int unsigned CONG_VALUE_SEL_PORT_LSB = 24;
   localparam int unsigned CONG_VALUE_SEL_PORT_W = 3;
   localparam logic [2:0] CONG_VALUE_SEL_PORT_RESET = 3'h0;
+
+  // RAS_CTRL (RW): Error protection enables
+  localparam logic [11:0] REG_RAS_CTRL = 12'h500;
+  localparam int unsigned RAS_CTRL_DPAR_EN_LSB = 0;
+  localparam int unsigned RAS_CTRL_DPAR_EN_W = 1;
+  localparam logic [0:0] RAS_CTRL_DPAR_EN_RESET = 1'h1;
+  localparam int unsigned RAS_CTRL_HPAR_EN_LSB = 1;
+  localparam int unsigned RAS_CTRL_HPAR_EN_W = 1;
+  localparam logic [0:0] RAS_CTRL_HPAR_EN_RESET = 1'h1;
+  localparam int unsigned RAS_CTRL_TO_EN_LSB = 2;
+  localparam int unsigned RAS_CTRL_TO_EN_W = 1;
+  localparam logic [0:0] RAS_CTRL_TO_EN_RESET = 1'h0;
+
+  // RAS_TO (RW): Response timeout: prescaler and bound
+  localparam logic [11:0] REG_RAS_TO = 12'h504;
+  localparam int unsigned RAS_TO_PRESCALE_LSB = 0;
+  localparam int unsigned RAS_TO_PRESCALE_W = 16;
+  localparam logic [15:0] RAS_TO_PRESCALE_RESET = 16'h3ff;
+  localparam int unsigned RAS_TO_BOUND_LSB = 16;
+  localparam int unsigned RAS_TO_BOUND_W = 4;
+  localparam logic [3:0] RAS_TO_BOUND_RESET = 4'hf;
+
+  // RAS_LOG (W1C): First error-protection event since the last clear
+  localparam logic [11:0] REG_RAS_LOG = 12'h510;
+  localparam int unsigned RAS_LOG_VALID_LSB = 0;
+  localparam int unsigned RAS_LOG_VALID_W = 1;
+  localparam logic [0:0] RAS_LOG_VALID_RESET = 1'h0;
+  localparam int unsigned RAS_LOG_KIND_LSB = 4;
+  localparam int unsigned RAS_LOG_KIND_W = 3;
+  localparam logic [2:0] RAS_LOG_KIND_RESET = 3'h0;
+  localparam int unsigned RAS_LOG_NODE_LSB = 8;
+  localparam int unsigned RAS_LOG_NODE_W = 6;
+  localparam logic [5:0] RAS_LOG_NODE_RESET = 6'h0;
+  localparam int unsigned RAS_LOG_PORT_LSB = 16;
+  localparam int unsigned RAS_LOG_PORT_W = 3;
+  localparam logic [2:0] RAS_LOG_PORT_RESET = 3'h0;
+  localparam int unsigned RAS_LOG_VC_LSB = 20;
+  localparam int unsigned RAS_LOG_VC_W = 2;
+  localparam logic [1:0] RAS_LOG_VC_RESET = 2'h0;
+
+  // RAS_CNT_DATA_W (RO): Data parity errors at the target NI W outputs
+  localparam logic [11:0] REG_RAS_CNT_DATA_W = 12'h520;
+  localparam int unsigned RAS_CNT_DATA_W_COUNT_LSB = 0;
+  localparam int unsigned RAS_CNT_DATA_W_COUNT_W = 16;
+  localparam logic [15:0] RAS_CNT_DATA_W_COUNT_RESET = 16'h0;
+
+  // RAS_CNT_DATA_R (RO): Data parity errors at the reorder buffer R outputs
+  localparam logic [11:0] REG_RAS_CNT_DATA_R = 12'h524;
+  localparam int unsigned RAS_CNT_DATA_R_COUNT_LSB = 0;
+  localparam int unsigned RAS_CNT_DATA_R_COUNT_W = 16;
+  localparam logic [15:0] RAS_CNT_DATA_R_COUNT_RESET = 16'h0;
+
+  // RAS_CNT_HDR_RTR (RO): Header errors at router inputs
+  localparam logic [11:0] REG_RAS_CNT_HDR_RTR = 12'h528;
+  localparam int unsigned RAS_CNT_HDR_RTR_COUNT_LSB = 0;
+  localparam int unsigned RAS_CNT_HDR_RTR_COUNT_W = 16;
+  localparam logic [15:0] RAS_CNT_HDR_RTR_COUNT_RESET = 16'h0;
+
+  // RAS_CNT_HDR_TGT (RO): Header errors at target NIs
+  localparam logic [11:0] REG_RAS_CNT_HDR_TGT = 12'h52c;
+  localparam int unsigned RAS_CNT_HDR_TGT_COUNT_LSB = 0;
+  localparam int unsigned RAS_CNT_HDR_TGT_COUNT_W = 16;
+  localparam logic [15:0] RAS_CNT_HDR_TGT_COUNT_RESET = 16'h0;
+
+  // RAS_CNT_HDR_INI (RO): Header errors at initiator NIs
+  localparam logic [11:0] REG_RAS_CNT_HDR_INI = 12'h530;
+  localparam int unsigned RAS_CNT_HDR_INI_COUNT_LSB = 0;
+  localparam int unsigned RAS_CNT_HDR_INI_COUNT_W = 16;
+  localparam logic [15:0] RAS_CNT_HDR_INI_COUNT_RESET = 16'h0;
+
+  // RAS_CNT_TIMEOUT (RO): Response timeouts
+  localparam logic [11:0] REG_RAS_CNT_TIMEOUT = 12'h534;
+  localparam int unsigned RAS_CNT_TIMEOUT_COUNT_LSB = 0;
+  localparam int unsigned RAS_CNT_TIMEOUT_COUNT_W = 16;
+  localparam logic [15:0] RAS_CNT_TIMEOUT_COUNT_RESET = 16'h0;
+
+  // RAS_CNT_LATE (RO): Late responses dropped
+  localparam logic [11:0] REG_RAS_CNT_LATE = 12'h538;
+  localparam int unsigned RAS_CNT_LATE_COUNT_LSB = 0;
+  localparam int unsigned RAS_CNT_LATE_COUNT_W = 16;
+  localparam logic [15:0] RAS_CNT_LATE_COUNT_RESET = 16'h0;
+
+  // RAS_INJ (RW): Error injection: flip one generated parity bit at one NI, once
+  localparam logic [11:0] REG_RAS_INJ = 12'h540;
+  localparam int unsigned RAS_INJ_NODE_LSB = 0;
+  localparam int unsigned RAS_INJ_NODE_W = 6;
+  localparam logic [5:0] RAS_INJ_NODE_RESET = 6'h0;
+  localparam int unsigned RAS_INJ_KIND_LSB = 8;
+  localparam int unsigned RAS_INJ_KIND_W = 2;
+  localparam logic [1:0] RAS_INJ_KIND_RESET = 2'h0;
+  localparam int unsigned RAS_INJ_GRAN_LSB = 12;
+  localparam int unsigned RAS_INJ_GRAN_W = 1;
+  localparam logic [0:0] RAS_INJ_GRAN_RESET = 1'h0;
+  localparam int unsigned RAS_INJ_ARM_LSB = 16;
+  localparam int unsigned RAS_INJ_ARM_W = 1;
+  localparam logic [0:0] RAS_INJ_ARM_RESET = 1'h0;
+  localparam int unsigned RAS_INJ_DONE_LSB = 31;
+  localparam int unsigned RAS_INJ_DONE_W = 1;
+  localparam logic [0:0] RAS_INJ_DONE_RESET = 1'h0;
 
   // Array QOS: QoS regulator of initiator i (i below NUM_INI, others return PSLVERR)
   localparam logic [11:0] REG_QOS_BASE = 12'h100;

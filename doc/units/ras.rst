@@ -1,0 +1,177 @@
+Error protection: data parity, poison, header parity and response timeout
+=========================================================================
+
+This section specifies end-to-end data parity with AXI5 poison, header protection, the initiator
+NI's response timeout and the error-injection registers. It is the specification that the
+top-level and unit tests are written from; the register fields are in ``doc/registers.rst``
+(offsets 0x500-0x5ff) and the flat ports in ``doc/integration.rst``.
+
+Terms: a *granule* is 64 bits of a data beat, bits ``[64g+63:64g]``; ``PAR_N`` = ``FLIT_W/64``
+granules per flit (2 at server-mesh, 1 at edge-pair). *Even parity* of a bit vector is the XOR of
+its bits, so that the vector together with its parity bit has an even number of ones.
+
+Data parity and poison
+----------------------
+
+Link fields (``bsn_link_if``, beside ``data`` and ``side``):
+
+===========  ==========  ==========================================================================
+Signal       Width       Meaning
+===========  ==========  ==========================================================================
+``dpar``     ``PAR_N``   data flit: bit g is the even parity of granule g of ``data``
+``poison``   ``PAR_N``   data flit: bit g is the AXI5 poison of granule g
+===========  ==========  ==========================================================================
+
+Both fields are zero on header flits and on a one-flit write response; only data flits (the W
+beats of a write packet, the R beats of a read response) carry them. Routers, link registers and
+the NIs' FIFOs and buffers carry both fields unchanged with the flit's data.
+
+Generation (where data enters the fabric):
+
+* Initiator NI, W path: at the NI's W input (flit width, after the width adapter), before the W
+  FIFO: ``dpar[g]`` = ``^wdata[64g+:64]``, ``poison[g]`` = ``WPOISON[g]`` of the NI-side beat.
+* Target NI, R path: at the R input from the subordinate, before the R skid buffer:
+  ``dpar[g]`` = ``^rdata[64g+:64]``, ``poison[g]`` = ``RPOISON[g]``.
+
+Check (where data leaves the fabric):
+
+* Target NI, W out: on the AXI W channel, at the output of the W output FIFO, the NI recomputes
+  the parity of every granule of ``WDATA`` and compares it with the carried ``dpar``. Output
+  ``WPOISON[g]`` = carried ``poison[g]`` OR mismatch of granule g. Each W handshake with at least
+  one mismatching granule is one data-parity error of kind ``DATA_W`` (log below). WDATA, WSTRB
+  and the write's response are not changed.
+* Reorder buffer, R out: the beat RAM stores ``dpar`` and ``poison`` with the data (below). At
+  the R output toward the agent (flit width, before the width adapter) the NI recomputes the
+  parity of each granule and drives ``RPOISON[g]`` = stored ``poison[g]`` OR mismatch of granule
+  g. Each R handshake with a mismatch is one error of kind ``DATA_R``. RDATA and RRESP are not
+  changed; a locally generated beat (DECERR, or SLVERR of a timed-out read) has ``RPOISON`` zero.
+* The check is enabled by ``RAS_CTRL.DPAR_EN`` (reset 1). With the check disabled the carried
+  poison still passes to the port and no error is logged.
+
+Reorder buffer RAM: each beat word is ``{poison, dpar, resp, data}``; the RAM width grows by
+``2 x PAR_N`` bits (server-mesh 128 + 2 + 4 = 134 bits, edge-pair 64 + 2 + 2 = 68 bits). The
+ASAP7 wrapper ``bsn_ram_1r1w`` tiles a width that is not a multiple of the macro's 64 bits with
+one more macro column whose upper bits are unused: server-mesh 64 slots x 16 beats = 1024 words x
+134 bits map to 8 rows x 3 columns of 128x64 register-file macros; edge-pair 8 x 16 = 128 words x
+68 bits to 1 row x 2 columns. The target NI's write-data buffer stores the same two fields with
+each beat (flops or ``bsn_ram_1r1w`` by size, as before).
+
+Poison across the width adapter (AXI5: one poison bit per 64 data bits, at least one):
+
+* 32-bit agent port (upsizer to 64 or 128 bits): W: the NI-side granule's poison is the OR of the
+  poison bits of the narrow beats packed into that granule of the wide beat. R: each 32-bit beat
+  takes the poison of the 64-bit granule its lanes lie in.
+* 64-bit agent port at the same NI width: poison passes bit for bit.
+* 128-bit agent port to a 64-bit NI (downsizer): W: each 64-bit beat takes the poison bit of the
+  granule of the wide beat it came from. R: the wide beat's granule g takes the poison of the
+  64-bit beat that filled its lanes.
+* The asynchronous FIFOs carry poison with the data; a synchronous port's bypass passes it.
+* A narrow 64-bit transfer on a 128-bit port keeps the poison of the granule its lanes lie in.
+
+Poison that enters at an initiator's WPOISON arrives at the target port's WPOISON on the same
+granules of the same beats; RPOISON from a subordinate arrives at the agent's RPOISON on the same
+granules. With no error and no poison in, every WPOISON and RPOISON output is zero.
+
+Header protection
+-----------------
+
+Fields (``doc/packets.rst``): ``hpar`` (bit 23) is the even parity of routing bits [22:0];
+``tpar`` (bit 35) is the even parity of the header bits above the routing fields other than
+``tpar`` itself: bits [127:24] of a request header, bits [63:24] of a response header (the upper
+half of a response header is never sent).
+
+* Generation: the initiator NI (requests) and the target NI (responses) compute both when the
+  header is built, before the output register. The ejection at the initiator NI of a locally
+  completed transaction builds no header.
+* Routers rewrite the route field of each head. The outgoing ``hpar`` is the incoming ``hpar``
+  XOR the parity of the old route XOR the parity of the new route, so an error in another routing
+  field is still seen by every later check.
+* Check at every router input: a head flit whose routing bits [23:0] have odd parity is a header
+  error of kind ``HDR_RTR`` at (node, input port, VC). The check is in a separate module
+  (``bsn_hdr_check``) beside the input unit's buffer-write stage and adds no cycle.
+* Check at the NIs: the NI's ejection checks ``hpar`` and ``tpar`` of every packet it receives
+  (both header flits at 64-bit flits), and also that the destination is its own node and the
+  packet type belongs to the network it arrived on. Any failure is a header error of kind
+  ``HDR_TGT`` (target NI) or ``HDR_INI`` (initiator NI) at (node, port L, VC).
+* Enabled by ``RAS_CTRL.HPAR_EN`` (reset 1); disabled, no header error is logged and the router
+  and NI act as for a good header.
+
+Handling of a bad header (the fabric never hangs and no corrupted request reaches AXI):
+
+* A router moves every packet on a real port. Before allocation the input unit's route is passed
+  through a filter: a route that names a port not built at this router (values 5-7, or a port at
+  the mesh edge) is replaced by the XY port toward the packet's destination, limited to the mesh
+  (a destination outside the mesh is taken as the nearest edge node), and by port L when that XY
+  port is not built. The lookahead route for the next router comes from the same destination
+  fields, so the packet follows a real XY path to some node and is ejected there.
+* The local port of a node without a network interface sinks every flit and returns its credit.
+* The target NI sinks a packet with a header error: it takes every flit up to the tail, returns
+  the credits, issues nothing on AXI and reserves no tracker entry or buffer space. The initiator
+  NI drops a response packet with a header error (the transaction completes by the timeout).
+* A packet whose header error goes unseen (an even number of flipped bits) is outside this
+  specification.
+
+Response timeout (initiator NI)
+-------------------------------
+
+* A prescaler in each initiator NI gives a tick every ``RAS_TO.PRESCALE + 1`` noc_clk cycles.
+* Each reorder-buffer slot has a 4-bit counter (flops, one per slot, no RAM search), cleared when
+  the slot is reserved and counting ticks while the slot waits for any response part. When it
+  reaches ``RAS_TO.BOUND`` the slot expires: its missing beats (read) or its response (write) are
+  completed locally with SLVERR and zero data, and the slot is released toward the agent in its
+  ID order like any other response. The timeout is therefore between ``BOUND x (PRESCALE + 1)``
+  and ``(BOUND + 1) x (PRESCALE + 1)`` cycles after the reservation. ``BOUND`` = 0 or
+  ``RAS_CTRL.TO_EN`` = 0 (reset) disables the timeout.
+* Expiries are taken one per cycle, lowest slot first, from the per-slot expiry flags.
+* Each slot has a generation bit, inverted at every reservation and sent in the request's
+  ``txn.gen``; the target NI returns it unchanged in every response packet of that request. A
+  response whose ``gen`` differs from its slot's, or that arrives for a slot that has expired and
+  not been reserved again, is late: it is sunk (credits returned), not written to the slot, and
+  counted (``LATE``). A late response more than one reuse of its slot old is outside this
+  specification (the bound must exceed the fabric's worst response time).
+* An expiry is an error of kind ``TIMEOUT`` at (initiator node, port L, VC of the request).
+
+Error log, counters and interrupt
+---------------------------------
+
+Kinds (``RAS_LOG.KIND``): 0 ``DATA_W``, 1 ``DATA_R``, 2 ``HDR_RTR``, 3 ``HDR_TGT``, 4
+``HDR_INI``, 5 ``TIMEOUT``, 6 ``LATE``.
+
+* Every detecting unit gives a one-cycle event with its kind, node, port and VC. A collector in
+  the noc_clk domain registers all events; when several arrive in one cycle the first in the
+  order (kind, node, port) is logged. The log holds the first error since its clear
+  (``RAS_LOG``: VALID, KIND, NODE, PORT, VC), and one 16-bit saturating counter per kind counts
+  every event (several in one cycle count several).
+* Writing 1 to ``RAS_LOG.VALID`` clears the log and all counters.
+* Interrupt status bits (W1C, each with an enable in ``IRQ_ENABLE``): 3 ``DPAR`` (a data parity
+  error), 4 ``HPAR`` (a header error), 5 ``TIMEOUT``, 6 ``LATE``. Bit 7 is reserved.
+* Log, counters and status reach the APB registers through the handshake snapshot, about six
+  cycles of each clock after the event.
+
+Error injection
+---------------
+
+``RAS_INJ`` selects an NI by node (``NODE``), a kind (``KIND``: 0 data parity, 1 ``hpar``, 2
+``tpar``) and, for data parity, a granule (``GRAN``). Writing 1 to ``ARM`` arms it. The selected
+NI inverts the chosen generated bit of the next flit of that kind that it sends (an initiator NI
+its next W beat or request header; a target NI its next R beat or response header), once, and
+sets ``RAS_INJ.DONE``; a new ARM clears DONE. The design is otherwise unchanged: the flipped bit
+is detected downstream like a real error.
+
+Pipelining and timing
+---------------------
+
+Parity of a granule is a 6-level XOR tree. Generation sits in the cycle of the NI's input
+register (W accept, R skid), the checks on the registered outputs toward AXI; the router's header
+check is one XOR tree beside the buffer-write stage and drives only the error event register and
+the route filter that feeds the existing route register. No stage adds a cycle to a first-release
+latency.
+
+Status of this release
+----------------------
+
+Built and in both tops: link fields, data parity generation, carriage and check, poison end to
+end through the adapters, the ``DATA_W``/``DATA_R`` log, counters and interrupt. Not yet built:
+header parity generation and checks, the route filter and the NI sinks, the response timeout and
+the generation bit, error injection (the registers are reserved). ``doc/known_issues.rst`` lists
+them.
