@@ -54,6 +54,7 @@ Port                                                     Dir   Width per initiat
 ``ini_awready, ini_arready``                             out   1
 ``ini_wdata``                                            in    128
 ``ini_wstrb``                                            in    16
+``ini_wpoison``                                          in    2 (AXI5 WPOISON per 64 bits)
 ``ini_wlast, ini_wvalid``                                in    1
 ``ini_wready``                                           out   1
 ``ini_bid``                                              out   ``AXI_ID_W``
@@ -63,6 +64,7 @@ Port                                                     Dir   Width per initiat
 ``ini_rid``                                              out   ``AXI_ID_W``
 ``ini_rdata``                                            out   128
 ``ini_rresp``                                            out   2
+``ini_rpoison``                                          out   2 (AXI5 RPOISON per 64 bits)
 ``ini_rlast, ini_rvalid``                                out   1
 ``ini_rready``                                           in    1
 =======================================================  ====  ===============================
@@ -70,9 +72,17 @@ Port                                                     Dir   Width per initiat
 Target ports (AXI4 managers toward memories), index = target index, on ``noc_clk`` at ``FLIT_W``:
 the same signal set with prefix ``tgt_`` and directions reversed, IDs ``TGT_ID_W`` wide (9 at
 server-mesh, 8 at edge-pair; the top bit marks the target NI's exclusive ID range), data
-``FLIT_W`` wide, strobes ``FLIT_W/8``. A pass-through target (node table ``excl_mon`` = 0) issues
+``FLIT_W`` wide, strobes ``FLIT_W/8``, poison ``tgt_wpoison`` (out) and ``tgt_rpoison`` (in)
+``FLIT_W/64`` wide. A pass-through target (node table ``excl_mon`` = 0) issues
 exclusives with AxLOCK = 1 to a subordinate that has its own ID-keyed exclusive monitor; a monitor
 target (``excl_mon`` = 1) answers exclusives itself and issues only ordinary accesses.
+
+Poison (AXI5, one bit per 64 data bits). A narrow initiator port uses the low
+``max(1, width/64)`` poison bits: a 32-bit or 64-bit port bit 0, the upper bit is ignored on
+input and zero on output. A set bit marks its 64-bit granule (or the whole narrower beat) as
+corrupt; the fabric carries it end to end and adds poison where its own data parity check fails
+(error-protection document). A subordinate or agent without poison ties the inputs to zero and may
+leave the outputs open; the data and responses are the same with or without poison.
 
 APB4 (``apb_clk``): ``psel, penable, pwrite, paddr[11:0], pwdata[31:0], pstrb[3:0], pprot[2:0]``
 in; ``prdata[31:0], pready, pslverr`` out. Interrupt: ``irq`` out, level, active high, synchronous

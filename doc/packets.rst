@@ -18,6 +18,8 @@ ftype          2               ``FLIT_BODY`` 00, ``FLIT_HEAD`` 01, ``FLIT_TAIL``
 vc             2               VC of the flit
 data           ``FLIT_W``      header or one data beat
 side           ``FLIT_W/8``    W beat: WSTRB; R beat: RRESP in bits [1:0], other bits zero
+dpar           ``FLIT_W/64``   data flit: even parity of each 64-bit granule; zero on headers
+poison         ``FLIT_W/64``   data flit: AXI5 poison of each 64-bit granule; zero on headers
 crd_valid      1               (reverse) one buffer slot of VC ``crd_vc`` has been freed
 crd_vc         2               (reverse) VC of the credit
 =============  ==============  ====================================================================
@@ -132,7 +134,8 @@ Provisions for the next release
 
 Multicast uses ``mcast`` and packet type 6 with a destination set in the reserved request bits.
 AXI5 atomics use packet type 4, ``atop`` and ``rtag``; their responses are ordinary read and
-write responses (initiator NI and target NI sections, "AXI5 atomics"). End-to-end parity adds one parity bit per 64
-payload bits and a poison bit per 64 payload bits to the link; ``hpar`` and ``tpar`` protect the
-header. ``axi_id`` carries the initiator's AXI ID for exclusive accesses. Node bypass with detour
+write responses (initiator NI and target NI sections, "AXI5 atomics"). The link carries ``dpar``
+and ``poison`` (above, error-protection document); ``hpar`` and ``tpar`` are to protect the
+header (zero until header protection is built). ``axi_id`` carries the initiator's AXI ID for
+exclusive accesses. Node bypass with detour
 XY routing uses the ``route`` field as it is. A field stays zero until its function is built.

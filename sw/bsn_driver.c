@@ -235,3 +235,57 @@ uint32_t bsn_irq_service(const struct bsn_dev *dev, struct bsn_err_log *log,
     }
     return seen;
 }
+
+void bsn_ras_config(const struct bsn_dev *dev, const struct bsn_ras_cfg *cfg)
+{
+    wr(dev, BSN_REG_RAS_CTRL, BSN_PUT(cfg->dpar_en ? 1u : 0u, BSN_RAS_CTRL_DPAR_EN) |
+       BSN_PUT(cfg->hpar_en ? 1u : 0u, BSN_RAS_CTRL_HPAR_EN) |
+       BSN_PUT(cfg->to_en ? 1u : 0u, BSN_RAS_CTRL_TO_EN));
+    wr(dev, BSN_REG_RAS_TO, BSN_PUT(cfg->prescale, BSN_RAS_TO_PRESCALE) |
+       BSN_PUT(cfg->bound, BSN_RAS_TO_BOUND));
+}
+
+void bsn_ras_log_read(const struct bsn_dev *dev, struct bsn_ras_log *log)
+{
+    static const uint32_t cnt_ofs[7] = {
+        BSN_REG_RAS_CNT_DATA_W, BSN_REG_RAS_CNT_DATA_R, BSN_REG_RAS_CNT_HDR_RTR,
+        BSN_REG_RAS_CNT_HDR_TGT, BSN_REG_RAS_CNT_HDR_INI, BSN_REG_RAS_CNT_TIMEOUT,
+        BSN_REG_RAS_CNT_LATE};
+    uint32_t v = rd(dev, BSN_REG_RAS_LOG);
+    unsigned k;
+
+    log->valid = (int)BSN_FIELD(v, BSN_RAS_LOG_VALID);
+    log->kind = BSN_FIELD(v, BSN_RAS_LOG_KIND);
+    log->node = BSN_FIELD(v, BSN_RAS_LOG_NODE);
+    log->port = BSN_FIELD(v, BSN_RAS_LOG_PORT);
+    log->vc = BSN_FIELD(v, BSN_RAS_LOG_VC);
+    for (k = 0; k < 7u; k++) {
+        log->count[k] = BSN_FIELD(rd(dev, cnt_ofs[k]), BSN_RAS_CNT_DATA_W_COUNT);
+    }
+}
+
+void bsn_ras_log_clear(const struct bsn_dev *dev)
+{
+    wr(dev, BSN_REG_RAS_LOG, BSN_RAS_LOG_VALID_MASK);
+    wr(dev, BSN_REG_IRQ_STATUS, BSN_IRQ_STATUS_DPAR_MASK | BSN_IRQ_STATUS_HPAR_MASK |
+       BSN_IRQ_STATUS_TIMEOUT_MASK | BSN_IRQ_STATUS_LATE_MASK);
+}
+
+int bsn_ras_inject(const struct bsn_dev *dev, unsigned node, unsigned kind, unsigned gran,
+                   unsigned max_polls)
+{
+    unsigned i;
+
+    if (kind > BSN_RAS_INJ_TPAR || gran > 1u || node > 63u) {
+        return BSN_ERR_ARG;
+    }
+    wr(dev, BSN_REG_RAS_INJ, BSN_PUT(node, BSN_RAS_INJ_NODE) | BSN_PUT(kind, BSN_RAS_INJ_KIND) |
+       BSN_PUT(gran, BSN_RAS_INJ_GRAN) | BSN_RAS_INJ_ARM_MASK);
+    /* RAS_INJ.DONE reads 0 from the ARM write until this injection's flip is applied. */
+    for (i = 0; i < max_polls; i++) {
+        if ((rd(dev, BSN_REG_RAS_INJ) & BSN_RAS_INJ_DONE_MASK) != 0u) {
+            return BSN_OK;
+        }
+    }
+    return BSN_ERR_TIMEOUT;
+}

@@ -113,6 +113,46 @@ void bsn_err_log_clear(const struct bsn_dev *dev);
 uint32_t bsn_irq_service(const struct bsn_dev *dev, struct bsn_err_log *log,
                          struct bsn_qos_events *qos);
 
+/* Error protection (data parity, poison, header parity, response timeout). */
+struct bsn_ras_cfg {
+    int dpar_en;        /* check data parity where data leaves the fabric */
+    int hpar_en;        /* check header parity at the router inputs and the NIs */
+    int to_en;          /* initiator NI response timeout on */
+    unsigned prescale;  /* one timeout tick every prescale + 1 noc_clk cycles (16 bits) */
+    unsigned bound;     /* ticks after reservation at which a transaction expires (4 bits) */
+};
+/* The error-protection log and counters (latest snapshot). */
+struct bsn_ras_log {
+    int valid;                /* 1 when an event is logged */
+    unsigned kind;            /* BSN_RAS_KIND_* of the first event */
+    unsigned node;            /* node id of the detecting unit */
+    unsigned port;            /* router input port (HDR_RTR), else 0 */
+    unsigned vc;              /* VC of the flit or request */
+    unsigned count[7];        /* events per kind since the last clear, saturating at 65535 */
+};
+#define BSN_RAS_KIND_DATA_W 0u
+#define BSN_RAS_KIND_DATA_R 1u
+#define BSN_RAS_KIND_HDR_RTR 2u
+#define BSN_RAS_KIND_HDR_TGT 3u
+#define BSN_RAS_KIND_HDR_INI 4u
+#define BSN_RAS_KIND_TIMEOUT 5u
+#define BSN_RAS_KIND_LATE 6u
+#define BSN_RAS_INJ_DATA 0u  /* flip a data parity bit */
+#define BSN_RAS_INJ_HPAR 1u  /* flip the routing-field parity of a header */
+#define BSN_RAS_INJ_TPAR 2u  /* flip the transaction-field parity of a header */
+
+/* Writes RAS_CTRL and RAS_TO. */
+void bsn_ras_config(const struct bsn_dev *dev, const struct bsn_ras_cfg *cfg);
+/* Reads RAS_LOG and every RAS_CNT_* counter. */
+void bsn_ras_log_read(const struct bsn_dev *dev, struct bsn_ras_log *log);
+/* Clears the log and the counters; also clears IRQ_STATUS bits DPAR, HPAR, TIMEOUT and LATE. */
+void bsn_ras_log_clear(const struct bsn_dev *dev);
+/* Arms one injection at the NI of node (kind BSN_RAS_INJ_*, granule gran for data parity) and
+ * polls RAS_INJ.DONE until the flip has been applied; returns BSN_ERR_TIMEOUT if no flit of
+ * that kind was sent within max_polls reads. */
+int bsn_ras_inject(const struct bsn_dev *dev, unsigned node, unsigned kind, unsigned gran,
+                   unsigned max_polls);
+
 #ifdef __cplusplus
 }
 #endif

@@ -188,6 +188,18 @@ merge to one DECERR B, returned after the B of the last part (hence after the la
 agent sees exactly one B, and no W beat is held back or lost. The same holds for the upsizer,
 whose B passes unchanged.
 
+Poison
+------
+
+One poison bit per 64 data bits, at least one (AXI5). Upsizer: the poison of every agent W beat
+merged into an NI beat is OR'd into the granule that holds its lanes (a 32-bit agent's two slots
+share a granule), and each agent R beat takes the poison of the NI granule of its slot. Downsizer:
+each NI W beat takes the poison of the agent granule of its slot, and an agent R granule is the OR
+of the NI beats merged into it (kept per read with the partly merged data). The asynchronous
+FIFOs carry poison with the data of W and R; a synchronous port's bypass and equal widths pass it
+as wires.
+
+
 ID handling and ordering
 ------------------------
 

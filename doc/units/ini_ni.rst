@@ -311,6 +311,18 @@ W path
   does not hold a request VC without data. Later beats follow as they arrive; while a write
   packet is in progress its VC carries nothing else (a packet is contiguous within its VC).
 
+Data protection
+---------------
+
+The W input generates the even parity of each 64-bit granule of every accepted beat (a 6-level
+XOR tree in front of the W FIFO) and keeps it with the beat and its ``wpoison``; the output
+register drives them on ``net_out.dpar`` and ``net_out.poison`` (zero on header flits). At the R
+output, ``bsn_par_check`` recomputes the parity of ``rdata`` and drives ``rpoison`` from the
+poison stored in the reorder buffer, OR'd with any mismatch while ``dpar_en`` is high, and
+pulses ``dpar_err`` (registered) for each R handshake with a mismatch. Locally generated DECERR
+beats carry zero parity and zero poison. No cycle is added to any path (error-protection
+document).
+
 Injection
 ---------
 

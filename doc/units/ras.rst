@@ -49,12 +49,15 @@ Check (where data leaves the fabric):
   poison still passes to the port and no error is logged.
 
 Reorder buffer RAM: each beat word is ``{poison, dpar, resp, data}``; the RAM width grows by
-``2 x PAR_N`` bits (server-mesh 128 + 2 + 4 = 134 bits, edge-pair 64 + 2 + 2 = 68 bits). The
-ASAP7 wrapper ``bsn_ram_1r1w`` tiles a width that is not a multiple of the macro's 64 bits with
-one more macro column whose upper bits are unused: server-mesh 64 slots x 16 beats = 1024 words x
-134 bits map to 8 rows x 3 columns of 128x64 register-file macros; edge-pair 8 x 16 = 128 words x
-68 bits to 1 row x 2 columns. The target NI's write-data buffer stores the same two fields with
-each beat (flops or ``bsn_ram_1r1w`` by size, as before).
+``2 x PAR_N`` bits (server-mesh 128 + 2 + 4 = 134 bits, edge-pair 64 + 2 + 2 = 68 bits). The RAM
+is split in banks by the upper slot bits as before. The ASAP7 wrapper ``bsn_ram_1r1w`` picks the
+macro with the least total area and pads the width to whole macros: a server-mesh bank (256
+words x 134 bits) maps to 2 rows x 3 columns of ``fakeregfile_128x64``, 24 macros for the four
+banks; an edge-pair bank (64 words x 68 bits) to 2 rows x 2 columns of ``fakeregfile_32x46``,
+8 macros for the two banks. Both are the macro counts of the first release (130 and 66 bits
+already needed the third and the second column). The target NI's write-data buffer stores the
+same two fields with each beat: server-mesh 32 x 148 bits in ``bsn_ram_1r1w`` (4 columns of
+``fakeregfile_32x46``, as before), edge-pair 32 x 74 bits in flops.
 
 Poison across the width adapter (AXI5: one poison bit per 64 data bits, at least one):
 

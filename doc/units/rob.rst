@@ -267,6 +267,15 @@ registered state only, twice in parallel: over the free map with the frees, and 
 map less the offered slot (``free_slot``). ``alloc_valid``, which the request path decides in the
 same cycle, only selects which result is registered, so it is not in series with the search.
 
+Data protection
+---------------
+
+The ingress register takes ``{poison, dpar}`` of every R beat with its data; the data RAM word is
+``{poison, dpar, RRESP, RDATA}`` and the bypass carries the same fields, so ``rprot`` leaves with
+its beat. A local DECERR beat has zero parity and poison. The check itself is in the initiator NI
+(``bsn_par_check``); the RAM mapping is stated in the error-protection document.
+
+
 Latency (zero load, cycles of ``clk``)
 --------------------------------------
 

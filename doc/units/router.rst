@@ -415,6 +415,15 @@ Per output port:
   are computed ahead and the grant selects one, so the flag is a register. A grant that uses a
   credit arriving in cycle t leaves the flag as it was (the credit arrives and is taken).
 
+Data protection fields
+----------------------
+
+The input FIFOs, the switch-traversal read, the crossbar and the output register carry the
+link's ``dpar`` and ``poison`` bits with each flit unchanged (``st_prot``, ``{poison, dpar}``,
+``2 x FLIT_W/64`` bits); the link register registers them with the flit. The router neither
+generates nor checks them.
+
+
 Credit round trip
 -----------------
 

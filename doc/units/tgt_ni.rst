@@ -506,6 +506,17 @@ Synthesis: ``bash syn/synth.sh tgt_ni`` (pass-through target at node (1, 0)) giv
 the same run with the wrapper moved to the monitor target at node (2, 0), by hand, gives 26,779
 cells, 4,184.5 um2 and +521.7 ps. Both meet the +80 ps floor.
 
+Data protection
+---------------
+
+The ejection FIFOs and the write-data buffer keep ``{poison, dpar}`` of every W beat with its
+data (the buffer word grows by ``2 x FLIT_W/64`` bits). ``bsn_par_check`` on the W channel
+recomputes the parity of ``wdata`` and drives ``wpoison`` from the carried poison OR'd with any
+mismatch while ``dpar_en`` is high; ``dpar_err`` pulses (registered) for each W handshake with a
+mismatch. ``bsn_tgt_rsp`` generates the parity of every R beat from ``rdata`` as it enters its
+skid buffer and carries it with ``rpoison`` to the link; header and B flits carry zero. No cycle
+is added (error-protection document).
+
 Latency and throughput
 ----------------------
 

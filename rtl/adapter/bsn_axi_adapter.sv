@@ -114,6 +114,7 @@ module bsn_axi_adapter #(
     assign agent.awready = conv.awready;
     assign conv.wdata    = agent.wdata;
     assign conv.wstrb    = agent.wstrb;
+    assign conv.wpoison  = agent.wpoison;
     assign conv.wlast    = agent.wlast;
     assign conv.wvalid   = agent.wvalid;
     assign agent.wready  = conv.wready;
@@ -135,6 +136,7 @@ module bsn_axi_adapter #(
     assign agent.rid     = conv.rid;
     assign agent.rdata   = conv.rdata;
     assign agent.rresp   = conv.rresp;
+    assign agent.rpoison = conv.rpoison;
     assign agent.rlast   = conv.rlast;
     assign agent.rvalid  = conv.rvalid;
     assign conv.rready   = agent.rready;

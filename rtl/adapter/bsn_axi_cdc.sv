@@ -30,6 +30,7 @@ module bsn_axi_cdc #(
   import bsn_pkg::*;
 
   localparam int unsigned StrbW = DATA_W / 8;
+  localparam int unsigned PoisonW = bsn_ras_pkg::grans(DATA_W);
   localparam int unsigned SyncStages = SYNC_STAGES;
 
   typedef struct packed {
@@ -45,9 +46,10 @@ module bsn_axi_cdc #(
   } req_t;
 
   typedef struct packed {
-    logic [DATA_W-1:0] data;
-    logic [StrbW-1:0]  strb;
-    logic              last;
+    logic [PoisonW-1:0] poison;
+    logic [DATA_W-1:0]  data;
+    logic [StrbW-1:0]   strb;
+    logic               last;
   } w_t;
 
   typedef struct packed {
@@ -56,10 +58,11 @@ module bsn_axi_cdc #(
   } b_t;
 
   typedef struct packed {
-    logic [ID_W-1:0]   id;
-    logic [DATA_W-1:0] data;
-    logic [1:0]        resp;
-    logic              last;
+    logic [PoisonW-1:0] poison;
+    logic [ID_W-1:0]    id;
+    logic [DATA_W-1:0]  data;
+    logic [1:0]         resp;
+    logic               last;
   } r_t;
 
   if (SYNC) begin : g_sync
@@ -81,6 +84,7 @@ module bsn_axi_cdc #(
     assign agent.awready  = noc.awready;
     assign noc.wdata      = agent.wdata;
     assign noc.wstrb      = agent.wstrb;
+    assign noc.wpoison    = agent.wpoison;
     assign noc.wlast      = agent.wlast;
     assign noc.wvalid     = agent.wvalid;
     assign agent.wready   = noc.wready;
@@ -102,6 +106,7 @@ module bsn_axi_cdc #(
     assign agent.rid      = noc.rid;
     assign agent.rdata    = noc.rdata;
     assign agent.rresp    = noc.rresp;
+    assign agent.rpoison  = noc.rpoison;
     assign agent.rlast    = noc.rlast;
     assign agent.rvalid   = noc.rvalid;
     assign noc.rready     = agent.rready;
@@ -164,21 +169,24 @@ module bsn_axi_cdc #(
         .DEPTH      (FIFO_DEPTH),
         .SYNC_STAGES(SyncStages)
     ) u_w_fifo (
-        .wr_clk  (agent_clk),
-        .wr_rst  (agent_rst),
+        .wr_clk(agent_clk),
+        .wr_rst(agent_rst),
         .wr_valid(agent.wvalid),
         .wr_ready(agent.wready),
-        .wr_data (w_t'{data: agent.wdata, strb: agent.wstrb, last: agent.wlast}),
-        .rd_clk  (noc_clk),
-        .rd_rst  (noc_rst),
+        .wr_data(w_t
+'{poison: agent.wpoison, data: agent.wdata, strb: agent.wstrb, last: agent.wlast}
+        ),
+        .rd_clk(noc_clk),
+        .rd_rst(noc_rst),
         .rd_valid(noc.wvalid),
         .rd_ready(noc.wready),
-        .rd_data (w_out)
+        .rd_data(w_out)
     );
 
-    assign noc.wdata = w_out.data;
-    assign noc.wstrb = w_out.strb;
-    assign noc.wlast = w_out.last;
+    assign noc.wdata   = w_out.data;
+    assign noc.wstrb   = w_out.strb;
+    assign noc.wpoison = w_out.poison;
+    assign noc.wlast   = w_out.last;
 
     bsn_async_fifo #(
         .WIDTH      ($bits(b_t)),
@@ -244,23 +252,26 @@ module bsn_axi_cdc #(
         .DEPTH      (FIFO_DEPTH),
         .SYNC_STAGES(SyncStages)
     ) u_r_fifo (
-        .wr_clk  (noc_clk),
-        .wr_rst  (noc_rst),
+        .wr_clk(noc_clk),
+        .wr_rst(noc_rst),
         .wr_valid(noc.rvalid),
         .wr_ready(noc.rready),
-        .wr_data (r_t'{id: noc.rid, data: noc.rdata, resp: noc.rresp, last: noc.rlast}),
-        .rd_clk  (agent_clk),
-        .rd_rst  (agent_rst),
+        .wr_data(r_t
+'{poison: noc.rpoison, id: noc.rid, data: noc.rdata, resp: noc.rresp, last: noc.rlast}
+        ),
+        .rd_clk(agent_clk),
+        .rd_rst(agent_rst),
         .rd_valid(agent.rvalid),
         .rd_ready(agent.rready),
-        .rd_data (r_out)
+        .rd_data(r_out)
     );
 
-    assign agent.rid   = r_out.id;
-    assign agent.rdata = r_out.data;
-    assign agent.rresp = r_out.resp;
+    assign agent.rid     = r_out.id;
+    assign agent.rdata   = r_out.data;
+    assign agent.rresp   = r_out.resp;
+    assign agent.rpoison = r_out.poison;
     // RLAST gated with RVALID: the output register carries no reset, RLAST is known from reset.
-    assign agent.rlast = r_out.last && agent.rvalid;
+    assign agent.rlast   = r_out.last && agent.rvalid;
   end
 
 endmodule

@@ -15,6 +15,8 @@
 // DECERR, the remaining W beats are still issued and the merged B is DECERR.
 // Ordering: responses of different IDs may come in any order and R beats may interleave; the
 // response trackers keep each outstanding request's progress and match responses by ID.
+// Poison (one bit per 64 data bits): an NI W beat takes the poison of the agent granule its
+// lanes lie in; an agent R granule is poisoned when an NI beat merged into it was.
 module bsn_axi_downsizer #(
     parameter int unsigned AGENT_W     = 128,
     parameter int unsigned NI_W        = 64,
@@ -44,6 +46,9 @@ module bsn_axi_downsizer #(
   localparam int unsigned PartW = AGENT_W - NI_W;  // partly merged R data kept per read
   localparam int unsigned WinfoDepth = 4;
   localparam logic [5:0] AtopCompare = 6'b11_0001;
+  localparam int unsigned AgentPoisonW = bsn_ras_pkg::grans(AGENT_W);
+  // NI slots per 64-bit agent granule (two 32-bit NI beats share one granule).
+  localparam int unsigned SlotsPerGranLog = (NI_W < 64) ? 1 : 0;
 
   typedef logic [AgentLog-1:0] lane_t;
   typedef logic [SlotW-1:0] slot_t;
@@ -78,17 +83,20 @@ module bsn_axi_downsizer #(
   } wr_state_t;
 
   typedef struct packed {
-    logic [AGENT_W-1:0] data;
-    logic [AgentB-1:0]  strb;
+    logic [AgentPoisonW-1:0] poison;
+    logic [AGENT_W-1:0]      data;
+    logic [AgentB-1:0]       strb;
   } ag_w_t;
 
   typedef struct packed {
+    logic            poison;  // an NI beat (32 or 64 bits) has one poison bit
     logic [NI_W-1:0] data;
     logic [NiB-1:0]  strb;
     logic            last;
   } ni_w_t;
 
   typedef struct packed {
+    logic            poison;
     logic [ID_W-1:0] id;
     logic [NI_W-1:0] data;
     axi_resp_e       resp;
@@ -96,11 +104,17 @@ module bsn_axi_downsizer #(
   } ni_r_t;
 
   typedef struct packed {
-    logic [ID_W-1:0]    id;
-    logic [AGENT_W-1:0] data;
-    axi_resp_e          resp;
-    logic               last;
+    logic [AgentPoisonW-1:0] poison;
+    logic [ID_W-1:0]         id;
+    logic [AGENT_W-1:0]      data;
+    axi_resp_e               resp;
+    logic                    last;
   } ag_r_t;
+
+  // Agent granule (64 bits) that holds NI slot s.
+  function automatic int unsigned gran_of_slot(slot_t s);
+    return int'(s) >> SlotsPerGranLog;
+  endfunction
 
   typedef struct packed {
     logic [ID_W-1:0] id;
@@ -313,7 +327,7 @@ module bsn_axi_downsizer #(
       .rst      (rst),
       .in_valid (agent.wvalid),
       .in_ready (agent.wready),
-      .in_data  (ag_w_t'{data: agent.wdata, strb: agent.wstrb}),
+      .in_data  (ag_w_t'{poison: agent.wpoison, data: agent.wdata, strb: agent.wstrb}),
       .out_valid(w_in_valid),
       .out_ready(w_in_pop),
       .out_data (w_in)
@@ -373,6 +387,7 @@ module bsn_axi_downsizer #(
       .in_ready(w_out_ready),
       .in_data(ni_w_t
 '{
+          poison: w_in.poison[gran_of_slot(w_slot)],
           data: w_in.data[int'(w_slot)*NI_W+:NI_W],
           strb: w_in.strb[int'(w_slot)*NiB+:NiB],
           last: w_part_last
@@ -383,46 +398,60 @@ module bsn_axi_downsizer #(
       .out_data(w_out)
   );
 
-  assign ni.wdata = w_out.data;
-  assign ni.wstrb = w_out.strb;
-  assign ni.wlast = w_out.last;
+  assign ni.wdata   = w_out.data;
+  assign ni.wstrb   = w_out.strb;
+  assign ni.wpoison = w_out.poison;
+  assign ni.wlast   = w_out.last;
 
   // ---------------------------------------------------------------------------------------------
   // R: input register, tracker lookup by ID, merge NI beats per agent beat, output register
   // ---------------------------------------------------------------------------------------------
-  logic                        r_in_valid;
-  logic                        r_in_pop;
-  ni_r_t                       r_in;
-  logic                        r_hit;
-  logic      [TRK_ENTRIES-1:0] r_sel;
-  conv_t                       r_info;
-  rd_state_t                   r_state;
-  rd_state_t                   r_state_next;
-  lane_t                       r_step_addr;
-  logic                        r_win_end;
-  logic                        r_beat_end;
-  logic                        r_last;
-  slot_t                       r_slot;
-  axi_resp_e                   r_resp;
-  logic                        r_out_ready;
-  logic                        r_take;
-  logic      [    AGENT_W-1:0] r_data;
-  logic      [      PartW-1:0] r_part_q      [TRK_ENTRIES];
-  logic      [      PartW-1:0] r_part;
-  ag_r_t                       r_out;
-  logic                        unused_r_last;
+  logic                         r_in_valid;
+  logic                         r_in_pop;
+  ni_r_t                        r_in;
+  logic                         r_hit;
+  logic      [ TRK_ENTRIES-1:0] r_sel;
+  conv_t                        r_info;
+  rd_state_t                    r_state;
+  rd_state_t                    r_state_next;
+  lane_t                        r_step_addr;
+  logic                         r_win_end;
+  logic                         r_beat_end;
+  logic                         r_last;
+  slot_t                        r_slot;
+  axi_resp_e                    r_resp;
+  logic                         r_out_ready;
+  logic                         r_take;
+  logic      [     AGENT_W-1:0] r_data;
+  logic      [       PartW-1:0] r_part_q       [TRK_ENTRIES];
+  logic      [       PartW-1:0] r_part;
+  // Poison per NI slot of the agent beat, and of the NI beats kept per read
+  logic      [       Ratio-1:0] r_slot_poison;
+  logic      [       Ratio-2:0] r_part_poison_q[TRK_ENTRIES];
+  logic      [       Ratio-2:0] r_part_poison;
+  logic      [AgentPoisonW-1:0] r_poison;
+  ag_r_t                        r_out;
+  logic                         unused_r_last;
 
   bsn_skid_buf #(
       .WIDTH($bits(ni_r_t))
   ) u_r_in (
-      .clk      (clk),
-      .rst      (rst),
-      .in_valid (ni.rvalid),
-      .in_ready (ni.rready),
-      .in_data  (ni_r_t'{id: ni.rid, data: ni.rdata, resp: axi_resp_e'(ni.rresp), last: ni.rlast}),
+      .clk(clk),
+      .rst(rst),
+      .in_valid(ni.rvalid),
+      .in_ready(ni.rready),
+      .in_data(ni_r_t
+'{
+          poison: ni.rpoison[0],
+          id: ni.rid,
+          data: ni.rdata,
+          resp: axi_resp_e'(ni.rresp),
+          last: ni.rlast
+      }
+      ),
       .out_valid(r_in_valid),
       .out_ready(r_in_pop),
-      .out_data (r_in)
+      .out_data(r_in)
   );
 
   // Allocation: the AR, or the R burst of an atomic at its AW handshake (never both).
@@ -488,9 +517,11 @@ module bsn_axi_downsizer #(
 
   // Partly merged data of the looked-up read.
   always_comb begin
-    r_part = '0;
+    r_part        = '0;
+    r_part_poison = '0;
     for (int unsigned j = 0; j < TRK_ENTRIES; j++) begin
-      r_part = r_part | (r_part_q[j] & {PartW{r_sel[j]}});
+      r_part        = r_part | (r_part_q[j] & {PartW{r_sel[j]}});
+      r_part_poison = r_part_poison | (r_part_poison_q[j] & {(Ratio - 1) {r_sel[j]}});
     end
   end
 
@@ -500,9 +531,19 @@ module bsn_axi_downsizer #(
     for (int unsigned s = 0; s < Ratio; s++) begin
       if (!r_info.wide || (r_slot == slot_t'(s)) || (s == Ratio - 1)) begin
         r_data[s*NI_W+:NI_W] = r_in.data;
+        r_slot_poison[s]     = r_in.poison;
       end else begin
         r_data[s*NI_W+:NI_W] = r_part[s*NI_W+:NI_W];
+        r_slot_poison[s]     = r_part_poison[s];
       end
+    end
+  end
+
+  // An agent granule is poisoned when any NI slot in it is.
+  always_comb begin
+    r_poison = '0;
+    for (int unsigned s = 0; s < Ratio; s++) begin
+      r_poison[gran_of_slot(slot_t'(s))] = r_poison[gran_of_slot(slot_t'(s))] | r_slot_poison[s];
     end
   end
 
@@ -512,6 +553,7 @@ module bsn_axi_downsizer #(
       for (int unsigned s = 0; s < Ratio - 1; s++) begin
         if (r_take && r_sel[j] && !r_beat_end && (r_slot == slot_t'(s))) begin
           r_part_q[j][s*NI_W+:NI_W] <= r_in.data;
+          r_part_poison_q[j][s]     <= r_in.poison;
         end
       end
     end
@@ -524,17 +566,18 @@ module bsn_axi_downsizer #(
       .rst      (rst),
       .in_valid (r_in_valid && r_hit && r_beat_end),
       .in_ready (r_out_ready),
-      .in_data  (ag_r_t'{id: r_in.id, data: r_data, resp: r_resp, last: r_last}),
+      .in_data  (ag_r_t'{poison: r_poison, id: r_in.id, data: r_data, resp: r_resp, last: r_last}),
       .out_valid(agent.rvalid),
       .out_ready(agent.rready),
       .out_data (r_out)
   );
 
-  assign agent.rid   = r_out.id;
-  assign agent.rdata = r_out.data;
-  assign agent.rresp = r_out.resp;
+  assign agent.rid     = r_out.id;
+  assign agent.rdata   = r_out.data;
+  assign agent.rresp   = r_out.resp;
+  assign agent.rpoison = r_out.poison;
   // RLAST gated with RVALID: the output register carries no reset, RLAST is known from reset.
-  assign agent.rlast = r_out.last && agent.rvalid;
+  assign agent.rlast   = r_out.last && agent.rvalid;
 
   // ---------------------------------------------------------------------------------------------
   // B: input register, tracker lookup by ID, merge the parts' responses, output register

@@ -16,6 +16,8 @@
 // outstanding read's beat address and count and matches beats by ID to the oldest read.
 // Atomics (AWATOP non-zero) are never packed; one that returns R also takes a response tracker
 // entry at its AW handshake, and an AR waits in that cycle (arready low).
+// Poison (one bit per 64 data bits): a wide W beat's granule is poisoned when any agent beat
+// merged into it was; an agent R beat takes the poison of the NI granule its lanes lie in.
 module bsn_axi_upsizer #(
     parameter int unsigned AGENT_W     = 64,
     parameter int unsigned NI_W        = 128,
@@ -40,6 +42,7 @@ module bsn_axi_upsizer #(
   localparam int unsigned NiB = NI_W / 8;
   localparam int unsigned AgentLog = $clog2(AgentB);
   localparam int unsigned NiLog = $clog2(NiB);
+  localparam int unsigned NiPoisonW = bsn_ras_pkg::grans(NI_W);
   localparam int unsigned Ratio = NI_W / AGENT_W;
   localparam int unsigned SlotW = $clog2(Ratio);
   localparam int unsigned EndW = 13;  // (len + 1) * 2**size + lane offset, bytes
@@ -47,6 +50,12 @@ module bsn_axi_upsizer #(
 
   typedef logic [NiLog-1:0] lane_t;
   typedef logic [SlotW-1:0] slot_t;
+
+  // NI granule (64 bits) that holds agent slot s: slots of a 32-bit agent pair up in a granule.
+  localparam int unsigned SlotsPerGranLog = (AGENT_W < 64) ? 1 : 0;
+  function automatic int unsigned gran_of_slot(slot_t s);
+    return int'(s) >> SlotsPerGranLog;
+  endfunction
   typedef logic [EndW-1:0] end_t;
 
   // One request (AW or AR) on either side.
@@ -84,19 +93,22 @@ module bsn_axi_upsizer #(
   } winfo_t;
 
   typedef struct packed {
-    logic [NI_W-1:0] data;
-    logic [NiB-1:0]  strb;
-    logic            last;
+    logic [NiPoisonW-1:0] poison;
+    logic [NI_W-1:0]      data;
+    logic [NiB-1:0]       strb;
+    logic                 last;
   } ni_w_t;
 
   typedef struct packed {
-    logic [ID_W-1:0] id;
-    logic [NI_W-1:0] data;
-    axi_resp_e       resp;
-    logic            last;
+    logic [NiPoisonW-1:0] poison;
+    logic [ID_W-1:0]      id;
+    logic [NI_W-1:0]      data;
+    axi_resp_e            resp;
+    logic                 last;
   } ni_r_t;
 
   typedef struct packed {
+    logic               poison;  // an agent beat (32 or 64 bits) has one poison bit
     logic [ID_W-1:0]    id;
     logic [AGENT_W-1:0] data;
     axi_resp_e          resp;
@@ -259,22 +271,24 @@ module bsn_axi_upsizer #(
   // ---------------------------------------------------------------------------------------------
   // W: conversion information in AW order, then per-beat lane steering and window merging
   // ---------------------------------------------------------------------------------------------
-  lane_t            w_addr_q;
-  logic  [     7:0] w_cnt_q;
-  logic             w_first_q;
-  logic  [NI_W-1:0] w_acc_data_q;
-  logic  [ NiB-1:0] w_acc_strb_q;
-  lane_t            w_addr;
-  lane_t            w_next_addr;
-  logic             w_win_end;
-  slot_t            w_slot;
-  logic             w_last;
-  logic             w_emit;
-  logic             w_fire;
-  logic             w_out_ready;
-  logic  [NI_W-1:0] w_data;
-  logic  [ NiB-1:0] w_strb;
-  ni_w_t            w_out;
+  lane_t                 w_addr_q;
+  logic  [          7:0] w_cnt_q;
+  logic                  w_first_q;
+  logic  [     NI_W-1:0] w_acc_data_q;
+  logic  [      NiB-1:0] w_acc_strb_q;
+  logic  [NiPoisonW-1:0] w_acc_poison_q;
+  logic  [NiPoisonW-1:0] w_poison;
+  lane_t                 w_addr;
+  lane_t                 w_next_addr;
+  logic                  w_win_end;
+  slot_t                 w_slot;
+  logic                  w_last;
+  logic                  w_emit;
+  logic                  w_fire;
+  logic                  w_out_ready;
+  logic  [     NI_W-1:0] w_data;
+  logic  [      NiB-1:0] w_strb;
+  ni_w_t                 w_out;
 
   bsn_fifo #(
       .WIDTH($bits(winfo_t)),
@@ -322,8 +336,15 @@ module bsn_axi_upsizer #(
   // Merge the agent beat into its slot, byte by byte under its strobes, over the bytes that
   // earlier beats of the same window left in the accumulator.
   always_comb begin
-    w_data = w_acc_data_q;
-    w_strb = w_acc_strb_q;
+    w_data   = w_acc_data_q;
+    w_strb   = w_acc_strb_q;
+    // Granule of the agent beat's slot: AGENT_W / 64 slots share one granule at 32 bits.
+    w_poison = w_acc_poison_q;
+    for (int unsigned g = 0; g < NiPoisonW; g++) begin
+      if (gran_of_slot(w_slot) == g) begin
+        w_poison[g] = w_acc_poison_q[g] | agent.wpoison[0];
+      end
+    end
     for (int unsigned b = 0; b < AgentB; b++) begin
       if (agent.wstrb[b]) begin
         w_data[(int'(w_slot)*AgentB+b)*8+:8] = agent.wdata[b*8+:8];
@@ -334,13 +355,15 @@ module bsn_axi_upsizer #(
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      w_cnt_q      <= '0;
-      w_first_q    <= 1'b1;
-      w_acc_strb_q <= '0;
+      w_cnt_q        <= '0;
+      w_first_q      <= 1'b1;
+      w_acc_strb_q   <= '0;
+      w_acc_poison_q <= '0;
     end else if (w_fire) begin
-      w_cnt_q      <= w_last ? '0 : w_cnt_q + 8'd1;
-      w_first_q    <= w_last;
-      w_acc_strb_q <= w_emit ? '0 : w_strb;
+      w_cnt_q        <= w_last ? '0 : w_cnt_q + 8'd1;
+      w_first_q      <= w_last;
+      w_acc_strb_q   <= w_emit ? '0 : w_strb;
+      w_acc_poison_q <= w_emit ? '0 : w_poison;
     end
   end
 
@@ -358,15 +381,16 @@ module bsn_axi_upsizer #(
       .rst      (rst),
       .in_valid (agent.wvalid && !winfo_empty && w_emit),
       .in_ready (w_out_ready),
-      .in_data  (ni_w_t'{data: w_data, strb: w_strb, last: w_last}),
+      .in_data  (ni_w_t'{poison: w_poison, data: w_data, strb: w_strb, last: w_last}),
       .out_valid(ni.wvalid),
       .out_ready(ni.wready),
       .out_data (w_out)
   );
 
-  assign ni.wdata = w_out.data;
-  assign ni.wstrb = w_out.strb;
-  assign ni.wlast = w_out.last;
+  assign ni.wdata   = w_out.data;
+  assign ni.wstrb   = w_out.strb;
+  assign ni.wpoison = w_out.poison;
+  assign ni.wlast   = w_out.last;
 
   // ---------------------------------------------------------------------------------------------
   // R: input register, tracker lookup by ID, unpack one agent beat per cycle, output register
@@ -390,14 +414,16 @@ module bsn_axi_upsizer #(
   bsn_skid_buf #(
       .WIDTH($bits(ni_r_t))
   ) u_r_in (
-      .clk      (clk),
-      .rst      (rst),
-      .in_valid (ni.rvalid),
-      .in_ready (ni.rready),
-      .in_data  (ni_r_t'{id: ni.rid, data: ni.rdata, resp: axi_resp_e'(ni.rresp), last: ni.rlast}),
+      .clk(clk),
+      .rst(rst),
+      .in_valid(ni.rvalid),
+      .in_ready(ni.rready),
+      .in_data(ni_r_t
+'{poison: ni.rpoison, id: ni.rid, data: ni.rdata, resp: axi_resp_e'(ni.rresp), last: ni.rlast}
+      ),
       .out_valid(r_in_valid),
       .out_ready(r_in_pop),
-      .out_data (r_in)
+      .out_data(r_in)
   );
 
   // The NI's RLAST is implied by the beat count of the tracked burst.
@@ -466,26 +492,33 @@ module bsn_axi_upsizer #(
       .in_valid(r_in_valid && r_hit),
       .in_ready(r_out_ready),
       .in_data(ag_r_t
-'{id: r_in.id, data: r_in.data[int'(r_slot)*AGENT_W+:AGENT_W], resp: r_in.resp, last: r_last}
+'{
+          poison: r_in.poison[gran_of_slot(r_slot)],
+          id: r_in.id,
+          data: r_in.data[int'(r_slot)*AGENT_W+:AGENT_W],
+          resp: r_in.resp,
+          last: r_last
+      }
       ),
       .out_valid(agent.rvalid),
       .out_ready(agent.rready),
       .out_data(r_out)
   );
 
-  assign agent.rid    = r_out.id;
-  assign agent.rdata  = r_out.data;
-  assign agent.rresp  = r_out.resp;
+  assign agent.rid     = r_out.id;
+  assign agent.rdata   = r_out.data;
+  assign agent.rresp   = r_out.resp;
+  assign agent.rpoison = r_out.poison;
   // RLAST gated with RVALID: the output register carries no reset, RLAST is known from reset.
-  assign agent.rlast  = r_out.last && agent.rvalid;
+  assign agent.rlast   = r_out.last && agent.rvalid;
 
   // ---------------------------------------------------------------------------------------------
   // B: unchanged
   // ---------------------------------------------------------------------------------------------
-  assign agent.bid    = ni.bid;
-  assign agent.bresp  = ni.bresp;
-  assign agent.bvalid = ni.bvalid;
-  assign ni.bready    = agent.bready;
+  assign agent.bid     = ni.bid;
+  assign agent.bresp   = ni.bresp;
+  assign agent.bvalid  = ni.bvalid;
+  assign ni.bready     = agent.bready;
 
   logic unused_wlast;
   assign unused_wlast = agent.wlast;

@@ -14,6 +14,8 @@
 // their slot in the cycle after their last beat.
 // Latency: a header pushed at edge t is on the link from edge t+1; a W beat accepted at edge t
 // is on the link from edge t+1 at the earliest; header flits carry a zero sideband.
+// Data protection: the even parity of each 64-bit granule of a W beat is generated as the beat
+// enters the W FIFO and travels with the beat and its poison; header flits carry zero in both.
 // Handshakes: rd_push/wr_push only while the queue is not full; w_valid/w_ready (AXI); the
 // link has no ready: a flit is sent on a VC only with a credit (bsn_credit_cnt per VC).
 module bsn_ini_inject #(
@@ -21,7 +23,8 @@ module bsn_ini_inject #(
     parameter int unsigned VC_DEPTH    = 4,
     parameter int unsigned ROB_ENTRIES = 64,
     parameter int unsigned SLOT_W      = $clog2(ROB_ENTRIES),
-    parameter int unsigned SIDE_W      = FLIT_W / 8
+    parameter int unsigned SIDE_W      = FLIT_W / 8,
+    parameter int unsigned PAR_N       = bsn_ras_pkg::grans(FLIT_W)
 ) (
     // Clock and synchronous reset
     input  logic                             clk,
@@ -45,12 +48,15 @@ module bsn_ini_inject #(
     input  logic                [FLIT_W-1:0] w_data,
     input  logic                [SIDE_W-1:0] w_strb,
     input  logic                             w_last,
+    input  logic                [ PAR_N-1:0] w_poison,
     // Request link to the local router (output register)
     output logic                             out_valid,
     output bsn_pkg::flit_type_e              out_ftype,
     output bsn_pkg::vc_t                     out_vc,
     output logic                [FLIT_W-1:0] out_data,
     output logic                [SIDE_W-1:0] out_side,
+    output logic                [ PAR_N-1:0] out_dpar,
+    output logic                [ PAR_N-1:0] out_poison,
     input  logic                             crd_valid,
     input  bsn_pkg::vc_t                     crd_vc,
     // Local completion of an unmapped write part
@@ -88,7 +94,7 @@ module bsn_ini_inject #(
   } wr_part_t;
 
   localparam int unsigned WrPartW = $bits(wr_part_t);
-  localparam int unsigned WBeatW = FLIT_W + SIDE_W;
+  localparam int unsigned WBeatW = 2 * PAR_N + SIDE_W + FLIT_W;
 
   // Header flit k of a header (low bits first).
   function automatic logic [FLIT_W-1:0] hdr_flit(req_hdr_t hdr, logic idx);
@@ -157,19 +163,27 @@ module bsn_ini_inject #(
   // -----------------------------------------------------------------------------------------
   // W input: gate by AW, two-entry FIFO
   // -----------------------------------------------------------------------------------------
-  logic [WPendW-1:0] w_pend_q;
-  logic [WPendW-1:0] w_pend_d;
-  logic              w_allowed_q;
-  logic              w_fifo_ready;
-  logic              w_accept;
-  logic              w_beat_valid;
-  logic              w_beat_pop;
-  logic [WBeatW-1:0] w_beat;
-  logic [FLIT_W-1:0] w_beat_data;
-  logic [SIDE_W-1:0] w_beat_strb;
+  logic [                WPendW-1:0] w_pend_q;
+  logic [                WPendW-1:0] w_pend_d;
+  logic                              w_allowed_q;
+  logic                              w_fifo_ready;
+  logic                              w_accept;
+  logic                              w_beat_valid;
+  logic                              w_beat_pop;
+  logic [                WBeatW-1:0] w_beat;
+  logic [                FLIT_W-1:0] w_beat_data;
+  logic [                SIDE_W-1:0] w_beat_strb;
+  logic [               2*PAR_N-1:0] w_beat_prot;
+  // Even parity of each granule of the accepted beat (a 6-level XOR tree before the FIFO write).
+  logic [                 PAR_N-1:0] w_par;
+  logic [bsn_ras_pkg::MAX_GRANS-1:0] w_par_all;
 
-  assign w_ready  = w_fifo_ready && w_allowed_q;
-  assign w_accept = w_valid && w_ready;
+  assign w_ready   = w_fifo_ready && w_allowed_q;
+  assign w_accept  = w_valid && w_ready;
+  assign w_par_all = bsn_ras_pkg::gran_parity(bsn_ras_pkg::MAX_DATA_W'(w_data));
+  assign w_par     = w_par_all[PAR_N-1:0];
+  logic unused_w_par;
+  assign unused_w_par = ^w_par_all;
 
   // AW handshakes minus WLAST handshakes; W is accepted only while this is non-zero, so a W beat
   // is accepted at the earliest in the cycle after its AW handshake.
@@ -205,7 +219,7 @@ module bsn_ini_inject #(
       .clk      (clk),
       .rst      (rst),
       .push     (w_accept),
-      .push_data({w_strb, w_data}),
+      .push_data({w_poison, w_par, w_strb, w_data}),
       .full     (w_fifo_full),
       .pop      (w_beat_pop),
       .pop_data (w_beat),
@@ -216,7 +230,8 @@ module bsn_ini_inject #(
   assign w_fifo_ready = !w_fifo_full;
   assign w_beat_valid = !w_fifo_empty;
   assign w_beat_data  = w_beat[FLIT_W-1:0];
-  assign w_beat_strb  = w_beat[WBeatW-1-:SIDE_W];
+  assign w_beat_strb  = w_beat[FLIT_W+:SIDE_W];
+  assign w_beat_prot  = w_beat[WBeatW-1-:2*PAR_N];
 
   // -----------------------------------------------------------------------------------------
   // Write sequencer: header flits, then len+1 beats of the write queue head; an unmapped part
@@ -334,17 +349,18 @@ module bsn_ini_inject #(
   // -----------------------------------------------------------------------------------------
   // Flit selection
   // -----------------------------------------------------------------------------------------
-  logic                    send_any;
-  logic                    send_vc;  // granted VC class
-  logic                    send_rd;
-  logic                    send_wr;
-  logic                    send_wr_hdr;
-  logic                    send_wr_beat;
-  logic                    rd_flit_idx;
-  logic                    rd_flit_tail;
-  flit_type_e              nxt_ftype;
-  logic       [FLIT_W-1:0] nxt_data;
-  logic       [SIDE_W-1:0] nxt_side;
+  logic                     send_any;
+  logic                     send_vc;  // granted VC class
+  logic                     send_rd;
+  logic                     send_wr;
+  logic                     send_wr_hdr;
+  logic                     send_wr_beat;
+  logic                     rd_flit_idx;
+  logic                     rd_flit_tail;
+  flit_type_e               nxt_ftype;
+  logic       [ FLIT_W-1:0] nxt_data;
+  logic       [ SIDE_W-1:0] nxt_side;
+  logic       [2*PAR_N-1:0] nxt_prot;
 
   assign send_any     = |vc_send;
   assign send_vc      = vc_send[1];
@@ -359,6 +375,7 @@ module bsn_ini_inject #(
     nxt_ftype = FLIT_BODY;
     nxt_data  = w_beat_data;
     nxt_side  = '0;
+    nxt_prot  = '0;
     if (send_rd) begin
       nxt_data = hdr_flit(rdq_head[send_vc], rd_flit_idx);
       if (HdrFlits == 1) begin
@@ -371,6 +388,7 @@ module bsn_ini_inject #(
       nxt_ftype = wr_started ? FLIT_BODY : FLIT_HEAD;
     end else begin
       nxt_side  = w_beat_strb;
+      nxt_prot  = w_beat_prot;
       nxt_ftype = wr_beat_last ? FLIT_TAIL : FLIT_BODY;
     end
   end
@@ -424,14 +442,15 @@ module bsn_ini_inject #(
   // -----------------------------------------------------------------------------------------
   // Output register (the link stage) and local write completion
   // -----------------------------------------------------------------------------------------
-  logic                    out_valid_q;
-  flit_type_e              out_ftype_q;
-  vc_t                     out_vc_q;
-  logic       [FLIT_W-1:0] out_data_q;
-  logic       [SIDE_W-1:0] out_side_q;
-  logic                    lerr_valid_q;
-  logic       [SLOT_W-1:0] lerr_slot_q;
-  logic                    lerr_fire;
+  logic                     out_valid_q;
+  flit_type_e               out_ftype_q;
+  vc_t                      out_vc_q;
+  logic       [ FLIT_W-1:0] out_data_q;
+  logic       [ SIDE_W-1:0] out_side_q;
+  logic       [2*PAR_N-1:0] out_prot_q;
+  logic                     lerr_valid_q;
+  logic       [ SLOT_W-1:0] lerr_slot_q;
+  logic                     lerr_fire;
 
   assign lerr_fire = wr_drain && wr_beat_last;
 
@@ -451,6 +470,7 @@ module bsn_ini_inject #(
       out_vc_q    <= send_vc ? VC_REQ_HIGH : VC_REQ_NORMAL;
       out_data_q  <= nxt_data;
       out_side_q  <= nxt_side;
+      out_prot_q  <= nxt_prot;
     end
   end
 
@@ -465,6 +485,8 @@ module bsn_ini_inject #(
   assign out_vc     = out_vc_q;
   assign out_data   = out_data_q;
   assign out_side   = out_side_q;
+  assign out_dpar   = out_prot_q[PAR_N-1:0];
+  assign out_poison = out_prot_q[2*PAR_N-1:PAR_N];
   assign lerr_valid = lerr_valid_q;
   assign lerr_slot  = lerr_slot_q;
 

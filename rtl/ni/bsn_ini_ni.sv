@@ -5,7 +5,9 @@
 // injection (bsn_ini_inject: request queues, W path, per-VC sequencing, credits, output
 // register), and the response reorder buffer (bsn_rob), which sinks the response flits of net_in
 // and drives R and B. Unmapped requests are answered locally with DECERR and reported on the
-// decode-error event port.
+// decode-error event port. Data protection: W beats get their granule parity at the W input
+// (bsn_ini_inject); R beats are checked at the reorder buffer output (bsn_par_check), which
+// drives RPOISON from the stored poison and any parity mismatch.
 // Latency: AR (or AW with its first W beat one cycle later) accepted at edge t0, head flit on
 // net_out from edge t0+2. Response latency: see bsn_rob.
 // Handshakes: AXI4 valid/ready on all channels (arready, awready, wready from flops); net_out
@@ -40,9 +42,17 @@ module bsn_ini_ni #(
            bsn_link_if.rx                net_in,
     // Decode-error event: one-cycle pulse per unmapped AXI request
     output logic                         decerr_valid,
-    output bsn_pkg::decerr_event_t       decerr_info
+    output bsn_pkg::decerr_event_t       decerr_info,
+    // Error protection (noc_clk): data parity check enable, R data parity error pulse
+    input  logic                         dpar_en,
+    output logic                         dpar_err
 );
   import bsn_pkg::*;
+
+  localparam int unsigned ParN = bsn_ras_pkg::grans(FLIT_W);
+
+  // Stored data protection of the R beat at the reorder buffer output, {poison, dpar}.
+  logic [2*ParN-1:0] r_prot;
 
   // Slot interface between the request path and the reorder buffer.
   bsn_rob_if #(
@@ -318,11 +328,14 @@ module bsn_ini_ni #(
       .w_data     (axi.wdata),
       .w_strb     (axi.wstrb),
       .w_last     (axi.wlast),
+      .w_poison   (axi.wpoison),
       .out_valid  (net_out.valid),
       .out_ftype  (net_out.ftype),
       .out_vc     (net_out.vc),
       .out_data   (net_out.data),
       .out_side   (net_out.side),
+      .out_dpar   (net_out.dpar),
+      .out_poison (net_out.poison),
       .crd_valid  (net_out.crd_valid),
       .crd_vc     (net_out.crd_vc),
       .lerr_valid (rob_slot.lerr_valid),
@@ -345,6 +358,7 @@ module bsn_ini_ni #(
       .rid   (axi.rid),
       .rdata (axi.rdata),
       .rresp (axi.rresp),
+      .rprot (r_prot),
       .rlast (axi.rlast),
       .rvalid(axi.rvalid),
       .rready(axi.rready),
@@ -352,6 +366,21 @@ module bsn_ini_ni #(
       .bresp (axi.bresp),
       .bvalid(axi.bvalid),
       .bready(axi.bready)
+  );
+
+  // R data parity check toward the agent: RPOISON from the stored poison and the mismatch.
+  bsn_par_check #(
+      .DATA_W(FLIT_W)
+  ) u_r_check (
+      .clk       (clk),
+      .rst       (rst),
+      .en        (dpar_en),
+      .data      (axi.rdata),
+      .dpar      (r_prot[ParN-1:0]),
+      .poison_in (r_prot[2*ParN-1:ParN]),
+      .beat_fire (axi.rvalid && axi.rready),
+      .poison_out(axi.rpoison),
+      .err       (dpar_err)
   );
 
 endmodule

@@ -13,35 +13,41 @@
 module bsn_rob
   import bsn_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 64,   // slots; also the number of network tags
-    parameter int unsigned FLIT_W  = 128,  // also the AXI data width
-    parameter int unsigned ID_W    = 8,
-    parameter int unsigned STREAMS = 16    // ID-tracker slots per direction
+    parameter int unsigned ENTRIES = 64,  // slots; also the number of network tags
+    parameter int unsigned FLIT_W = 128,  // also the AXI data width
+    parameter int unsigned ID_W = 8,
+    parameter int unsigned STREAMS = 16,  // ID-tracker slots per direction
+    // Granules (64 bits) of a flit: one data parity and one poison bit each
+    localparam int unsigned PAR_N = bsn_ras_pkg::grans(FLIT_W)
 ) (
     // Clock and synchronous reset
-    input  logic                       clk,
-    input  logic                       rst,
+    input  logic                        clk,
+    input  logic                        rst,
     // Slot reservation and retirement toward the request path
-           bsn_rob_if.rob              slot,
+           bsn_rob_if.rob               slot,
     // Response flits from the local router
-           bsn_link_if.rx              net_in,
+           bsn_link_if.rx               net_in,
     // AXI R channel of the initiator port
-    output logic          [  ID_W-1:0] rid,
-    output logic          [FLIT_W-1:0] rdata,
-    output logic          [       1:0] rresp,
-    output logic                       rlast,
-    output logic                       rvalid,
-    input  logic                       rready,
+    output logic          [   ID_W-1:0] rid,
+    output logic          [ FLIT_W-1:0] rdata,
+    output logic          [        1:0] rresp,
+    // Stored data protection of the R beat, {poison, dpar} (checked by the NI at the output)
+    output logic          [2*PAR_N-1:0] rprot,
+    output logic                        rlast,
+    output logic                        rvalid,
+    input  logic                        rready,
     // AXI B channel of the initiator port
-    output logic          [  ID_W-1:0] bid,
-    output logic          [       1:0] bresp,
-    output logic                       bvalid,
-    input  logic                       bready
+    output logic          [   ID_W-1:0] bid,
+    output logic          [        1:0] bresp,
+    output logic                        bvalid,
+    input  logic                        bready
 );
 
   localparam int unsigned SlotW = $clog2(ENTRIES);
   localparam int unsigned StreamW = $clog2(STREAMS);
-  localparam int unsigned RamWidth = FLIT_W + 2;
+  // RAM word {poison, dpar, RRESP, RDATA}: the data protection bits are stored with the beat.
+  localparam int unsigned ProtW = 2 * bsn_ras_pkg::grans(FLIT_W);
+  localparam int unsigned RamWidth = ProtW + 2 + FLIT_W;
   // The data RAM is split by the upper slot bits into banks with their own read address, so that
   // one address net does not load every macro: 4 banks from 32 slots, else 2.
   localparam int unsigned RamBanks = (ENTRIES >= 32) ? 4 : 2;
@@ -75,6 +81,7 @@ module bsn_rob
   logic [BEAT_OFS_W-1:0]                    beat_idx;
   logic [    FLIT_W-1:0]                    beat_data;
   logic [           1:0]                    beat_resp;
+  logic [     ProtW-1:0]                    beat_prot;
   logic                                     nxt_valid;
   logic [     SlotW-1:0]                    nxt_slot;
   logic [BEAT_OFS_W-1:0]                    nxt_idx;
@@ -132,6 +139,7 @@ module bsn_rob
       .beat_idx  (beat_idx),
       .beat_data (beat_data),
       .beat_resp (beat_resp),
+      .beat_prot (beat_prot),
       .nxt_valid (nxt_valid),
       .nxt_slot  (nxt_slot),
       .nxt_idx   (nxt_idx),
@@ -240,7 +248,7 @@ module bsn_rob
         .clk    (clk),
         .wr_en  (beat_valid && (beat_slot[SlotW-1-:BankW] == BankW'(b))),
         .wr_addr({beat_slot[SlotW-BankW-1:0], beat_idx}),
-        .wr_data({beat_resp, beat_data}),
+        .wr_data({beat_prot, beat_resp, beat_data}),
         .rd_en  (ram_rd_en[b]),
         .rd_addr(ram_rd_addr[b]),
         .rd_data(ram_rd_data[b])
@@ -276,12 +284,14 @@ module bsn_rob
       .beat_idx     (beat_idx),
       .beat_data    (beat_data),
       .beat_resp    (beat_resp),
+      .beat_prot    (beat_prot),
       .ram_rd_en    (ram_rd_en),
       .ram_rd_addr  (ram_rd_addr),
       .ram_rd_data  (ram_rd_data),
       .rid          (rid),
       .rdata        (rdata),
       .rresp        (rresp),
+      .rprot        (rprot),
       .rlast        (rlast),
       .rvalid       (rvalid),
       .rready       (rready),

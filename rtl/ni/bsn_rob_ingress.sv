@@ -13,8 +13,10 @@
 module bsn_rob_ingress
   import bsn_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 64,
-    parameter int unsigned FLIT_W  = 128
+    parameter  int unsigned ENTRIES = 64,
+    parameter  int unsigned FLIT_W  = 128,
+    // Granules (64 bits) of a flit: one data parity and one poison bit each
+    localparam int unsigned PAR_N   = bsn_ras_pkg::grans(FLIT_W)
 ) (
     // Clock and synchronous reset
     input  logic                                clk,
@@ -27,6 +29,7 @@ module bsn_rob_ingress
     output logic          [     BEAT_OFS_W-1:0] beat_idx,
     output logic          [         FLIT_W-1:0] beat_data,
     output logic          [                1:0] beat_resp,
+    output logic          [        2*PAR_N-1:0] beat_prot,   // {poison, dpar}, carried
     // R beat entering the input register this cycle (its slot and beat index), for the bypass
     // check of the next cycle
     output logic                                nxt_valid,
@@ -55,6 +58,7 @@ module bsn_rob_ingress
   logic                        in_vc_q;
   logic       [    FLIT_W-1:0] in_data_q;
   logic       [           1:0] in_resp_q;
+  logic       [   2*PAR_N-1:0] in_prot_q;
   // Credit return register
   logic                        crd_valid_q;
   vc_t                         crd_vc_q;
@@ -87,6 +91,7 @@ module bsn_rob_ingress
       in_vc_q    <= net_in.vc[0];
       in_data_q  <= net_in.data;
       in_resp_q  <= net_in.side[SIDE_RESP_LSB+:2];
+      in_prot_q  <= {net_in.poison, net_in.dpar};
       crd_vc_q   <= net_in.vc;
     end
   end
@@ -144,6 +149,7 @@ module bsn_rob_ingress
   assign beat_idx   = beat_idx_q;
   assign beat_data  = in_data_q;
   assign beat_resp  = in_resp_q;
+  assign beat_prot  = in_prot_q;
 
   // Write response: one head-tail flit.
   assign wrsp_valid = in_head && (hdr.rt.pkt_type == PKT_WR_RSP);

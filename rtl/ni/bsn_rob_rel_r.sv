@@ -19,7 +19,9 @@ module bsn_rob_rel_r
     parameter int unsigned ID_W = 8,
     parameter int unsigned STREAMS = 16,
     parameter int unsigned RAM_BANKS = 4,  // data RAM banks by the upper slot bits; power of two
-    localparam int unsigned RowW = $clog2(ENTRIES / RAM_BANKS) + BEAT_OFS_W  // bank row width
+    localparam int unsigned RowW = $clog2(ENTRIES / RAM_BANKS) + BEAT_OFS_W,  // bank row width
+    // Granules (64 bits) of a flit: one data parity and one poison bit each
+    localparam int unsigned PAR_N = bsn_ras_pkg::grans(FLIT_W)
 ) (
     // Clock and synchronous reset
     input  logic                                            clk,
@@ -48,15 +50,16 @@ module bsn_rob_rel_r
     input  logic [     BEAT_OFS_W-1:0]                      beat_idx,
     input  logic [         FLIT_W-1:0]                      beat_data,
     input  logic [                1:0]                      beat_resp,
-    // Data RAM read port: {RRESP, RDATA}
-    // Data RAM read ports, one per bank: {RRESP, RDATA}
+    input  logic [        2*PAR_N-1:0]                      beat_prot,
+    // Data RAM read ports, one per bank: {poison, dpar, RRESP, RDATA}
     output logic [      RAM_BANKS-1:0]                      ram_rd_en,
     output logic [      RAM_BANKS-1:0][           RowW-1:0] ram_rd_addr,
-    input  logic [      RAM_BANKS-1:0][         FLIT_W+1:0] ram_rd_data,
+    input  logic [      RAM_BANKS-1:0][ 2*PAR_N+FLIT_W+1:0] ram_rd_data,
     // AXI R channel
     output logic [           ID_W-1:0]                      rid,
     output logic [         FLIT_W-1:0]                      rdata,
     output logic [                1:0]                      rresp,
+    output logic [        2*PAR_N-1:0]                      rprot,          // {poison, dpar}
     output logic                                            rlast,
     output logic                                            rvalid,
     input  logic                                            rready,
@@ -79,7 +82,10 @@ module bsn_rob_rel_r
   end
 
   // R output queue entry.
+  localparam int unsigned ProtW = 2 * bsn_ras_pkg::grans(FLIT_W);
+
   typedef struct packed {
+    logic [ProtW-1:0]   prot;
     logic [FLIT_W-1:0]  data;
     logic [1:0]         resp;
     logic [ID_W-1:0]    id;
@@ -283,6 +289,7 @@ module bsn_rob_rel_r
   always_comb begin
     byp_entry.data     = beat_data;
     byp_entry.resp     = beat_resp;
+    byp_entry.prot     = beat_prot;
     byp_entry.id       = slot_id[beat_slot];
     byp_entry.slot_end = beat_idx == slot_len[beat_slot];
     byp_entry.last     = byp_entry.slot_end && slot_last[beat_slot];
@@ -310,6 +317,7 @@ module bsn_rob_rel_r
   always_comb begin
     ram_entry.data     = ram_rd_data[rd_bank_q][FLIT_W-1:0];
     ram_entry.resp     = ram_rd_data[rd_bank_q][FLIT_W+:2];
+    ram_entry.prot     = ram_rd_data[rd_bank_q][FLIT_W+2+:ProtW];
     ram_entry.id       = rd_id;
     ram_entry.last     = rd_rlast_q;
     ram_entry.slot_end = rd_end_q;
@@ -318,6 +326,7 @@ module bsn_rob_rel_r
     if (rd_decerr) begin
       ram_entry.data = '0;
       ram_entry.resp = rd_slverr ? RESP_SLVERR : RESP_DECERR;
+      ram_entry.prot = '0;
     end
   end
 
@@ -361,6 +370,7 @@ module bsn_rob_rel_r
   assign rid    = head_entry.id;
   assign rdata  = head_entry.data;
   assign rresp  = head_entry.resp;
+  assign rprot  = head_entry.prot;
   // RLAST is a control output: gated with rvalid so that it is known from reset on (the queue
   // entries carry no reset). The entry is selected by flops, so the gate ends the path.
   assign rlast  = head_entry.last && !q_empty;

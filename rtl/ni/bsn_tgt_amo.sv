@@ -12,6 +12,8 @@
 // the write's AWVALID 5 (capture, A1, A2, A3, write queue); the unit's AR and AW win their
 // multiplexers. Throughput: one ALU operation per cycle, SLOTS atomics in flight.
 // Handshakes: AXI valid/ready on both ports; W bursts follow AW order on each port.
+// Poison: RPOISON and an ordinary write's WPOISON pass; the unit's write is poisoned on every
+// granule when any W beat of the atomic or any beat of its read was poisoned.
 module bsn_tgt_amo #(
     parameter int unsigned DATA_W      = 128,
     parameter int unsigned TGT_ID_W    = 8,
@@ -38,6 +40,7 @@ module bsn_tgt_amo #(
   localparam int unsigned RouteDepth = 8;
   localparam int unsigned WsrcDepth = 4;
   localparam int unsigned OwCntW = $clog2(TRK_ENTRIES + 1) + 1;
+  localparam int unsigned PoisonW = bsn_ras_pkg::grans(DATA_W);
   localparam logic [5:0] AtopSwap = 6'b11_0000;
   localparam logic [5:0] AtopCompare = 6'b11_0001;
 
@@ -85,6 +88,7 @@ module bsn_tgt_amo #(
   logic [SLOTS-1:0][2*DATA_W-1:0] cont_q;  // outbound data, lower address in the low half
   logic [SLOTS-1:0][DATA_W-1:0] res_q;  // new value on the lanes of the address
   logic [SLOTS-1:0][DataB-1:0] strb_q;
+  logic [SLOTS-1:0] pois_q;  // an operand or the old value was poisoned
 
   // ---------------------------------------------------------------------------------------------
   // Intake of internal AWs: atomics into a free slot, others toward the external AW
@@ -298,14 +302,15 @@ module bsn_tgt_amo #(
 
   logic int_w_out;  // the current internal W burst goes out now
 
-  assign int_w_out      = !route_empty && !route_unit && !wsrc_empty && !wsrc_unit;
-  assign int_axi.wready = !route_empty && (route_unit || (int_w_out && ext_axi.wready));
-  assign int_w_hs       = int_axi.wvalid && int_axi.wready;
+  assign int_w_out       = !route_empty && !route_unit && !wsrc_empty && !wsrc_unit;
+  assign int_axi.wready  = !route_empty && (route_unit || (int_w_out && ext_axi.wready));
+  assign int_w_hs        = int_axi.wvalid && int_axi.wready;
 
-  assign ext_axi.wvalid = !wsrc_empty && (wsrc_unit || (int_w_out && int_axi.wvalid));
-  assign ext_axi.wdata  = wsrc_unit ? res_q[wsrc_slot] : int_axi.wdata;
-  assign ext_axi.wstrb  = wsrc_unit ? strb_q[wsrc_slot] : int_axi.wstrb;
-  assign ext_axi.wlast  = wsrc_unit ? 1'b1 : int_axi.wlast;
+  assign ext_axi.wvalid  = !wsrc_empty && (wsrc_unit || (int_w_out && int_axi.wvalid));
+  assign ext_axi.wdata   = wsrc_unit ? res_q[wsrc_slot] : int_axi.wdata;
+  assign ext_axi.wstrb   = wsrc_unit ? strb_q[wsrc_slot] : int_axi.wstrb;
+  assign ext_axi.wpoison = wsrc_unit ? {PoisonW{pois_q[wsrc_slot]}} : int_axi.wpoison;
+  assign ext_axi.wlast   = wsrc_unit ? 1'b1 : int_axi.wlast;
 
   // ---------------------------------------------------------------------------------------------
   // R: wires, except the unit's reads (RID = tracker entry of an atomic waiting for its R)
@@ -328,18 +333,19 @@ module bsn_tgt_amo #(
     end
   end
 
-  assign r_hit          = (r_hit_vec != '0);
+  assign r_hit           = (r_hit_vec != '0);
   // AtomicStore returns no R; its read is consumed here.
-  assign r_drop         = r_hit && (atop_q[r_slot][5:4] == 2'b01);
-  assign r_bad          = r_hit && bad_q[r_slot];
+  assign r_drop          = r_hit && (atop_q[r_slot][5:4] == 2'b01);
+  assign r_bad           = r_hit && bad_q[r_slot];
 
-  assign int_axi.rvalid = ext_axi.rvalid && !r_drop;
-  assign int_axi.rid    = ext_axi.rid;
-  assign int_axi.rdata  = ext_axi.rdata;
-  assign int_axi.rresp  = r_bad ? RESP_SLVERR : ext_axi.rresp;
-  assign int_axi.rlast  = ext_axi.rlast;
-  assign ext_axi.rready = r_drop || int_axi.rready;
-  assign ext_r_hs       = ext_axi.rvalid && ext_axi.rready;
+  assign int_axi.rvalid  = ext_axi.rvalid && !r_drop;
+  assign int_axi.rid     = ext_axi.rid;
+  assign int_axi.rdata   = ext_axi.rdata;
+  assign int_axi.rresp   = r_bad ? RESP_SLVERR : ext_axi.rresp;
+  assign int_axi.rlast   = ext_axi.rlast;
+  assign int_axi.rpoison = ext_axi.rpoison;
+  assign ext_axi.rready  = r_drop || int_axi.rready;
+  assign ext_r_hs        = ext_axi.rvalid && ext_axi.rready;
 
   // Capture of the old value (last R beat of the unit's read), the ALU's input register.
   logic               cap_valid_q;
@@ -549,6 +555,18 @@ module bsn_tgt_amo #(
             end
           end
         end
+      end
+    end
+
+    // Poison of the unit's write: cleared at intake, set by a poisoned W beat of the atomic or a
+    // poisoned beat of its read.
+    always_ff @(posedge clk) begin
+      if (intake && free_slot == slot_t'(s)) begin
+        pois_q[s] <= 1'b0;
+      end else if ((int_w_hs && route_unit && route_slot == slot_t'(s) &&
+                    int_axi.wpoison != '0) ||
+                   (ext_r_hs && r_hit_vec[s] && ext_axi.rpoison != '0)) begin
+        pois_q[s] <= 1'b1;
       end
     end
 

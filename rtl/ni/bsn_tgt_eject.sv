@@ -17,8 +17,10 @@ module bsn_tgt_eject
   import bsn_pkg::*;
   import bsn_tgt_pkg::*;
 #(
-    parameter int unsigned FLIT_W   = 128,
-    parameter int unsigned VC_DEPTH = 4
+    parameter  int unsigned FLIT_W   = 128,
+    parameter  int unsigned VC_DEPTH = 4,
+    // Granules (64 bits) of a flit: one data parity and one poison bit each
+    localparam int unsigned PAR_N    = bsn_ras_pkg::grans(FLIT_W)
 ) (
     // Clock and synchronous reset
     input  logic                          clk,
@@ -41,12 +43,14 @@ module bsn_tgt_eject
     output logic                          beat_hi,
     output logic                          beat_last,
     output logic          [   FLIT_W-1:0] beat_data,
-    output logic          [ FLIT_W/8-1:0] beat_strb
+    output logic          [ FLIT_W/8-1:0] beat_strb,
+    output logic          [  2*PAR_N-1:0] beat_prot     // {poison, dpar}, carried
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
   localparam int unsigned HdrFlits = req_hdr_flits(FLIT_W);
-  localparam int unsigned FifoW = $bits(flit_type_e) + SideW + FLIT_W;
+  localparam int unsigned ProtW = 2 * bsn_ras_pkg::grans(FLIT_W);
+  localparam int unsigned FifoW = ProtW + $bits(flit_type_e) + SideW + FLIT_W;
   localparam int unsigned NumReqVcs = 2;
   localparam int unsigned VcLo = 0;
   localparam int unsigned VcHi = 1;
@@ -59,6 +63,7 @@ module bsn_tgt_eject
   end
 
   typedef struct packed {
+    logic [ProtW-1:0]  prot;
     flit_type_e        ftype;
     logic [SideW-1:0]  side;
     logic [FLIT_W-1:0] data;
@@ -108,6 +113,7 @@ module bsn_tgt_eject
     assign push[v]         = net_in.valid && (net_in.vc == ThisVc);
     assign push_flit.ftype = net_in.ftype;
     assign push_flit.side  = net_in.side;
+    assign push_flit.prot  = {net_in.poison, net_in.dpar};
     assign push_flit.data  = net_in.data;
 
     bsn_fifo #(
@@ -267,5 +273,6 @@ module bsn_tgt_eject
   assign beat_last = flit_is_tail(gnt[VcHi] ? head[VcHi].ftype : head[VcLo].ftype);
   assign beat_data = gnt[VcHi] ? head[VcHi].data : head[VcLo].data;
   assign beat_strb = gnt[VcHi] ? head[VcHi].side : head[VcLo].side;
+  assign beat_prot = gnt[VcHi] ? head[VcHi].prot : head[VcLo].prot;
 
 endmodule

@@ -13,9 +13,11 @@
 // Handshakes: net_in and net_out are credit links (no ready); the AXI port follows AXI4 (W of a
 // write only after its AW handshake, no W interleaving). The response path never waits on the
 // request network. The node's coordinates are strap inputs, constant per instance, so that every
-// target NI of one configuration is one module.
-// request network. AXI5 atomics: with AMO_UNIT the atomic unit bsn_tgt_amo sits between these
-// parts (the internal AXI bus) and the port and executes them; else they pass with AWATOP.
+// target NI of one configuration is one module. AXI5 atomics: with AMO_UNIT the atomic unit
+// bsn_tgt_amo sits between these parts (the internal AXI bus) and the port and executes them;
+// else they pass with AWATOP. Data protection: W beats are checked as they leave the write data
+// buffer (bsn_par_check), which drives WPOISON from the carried poison and any parity mismatch;
+// bsn_tgt_rsp generates the parity of R beats from the subordinate.
 module bsn_tgt_ni
   import bsn_pkg::*;
   import bsn_tgt_pkg::*;
@@ -33,22 +35,26 @@ module bsn_tgt_ni
     parameter int unsigned AMO_SLOTS    = 4      // atomics in flight in the unit
 ) (
     // Clock and synchronous reset (noc_clk)
-    input logic                clk,
-    input logic                rst,
+    input  logic                clk,
+    input  logic                rst,
     // This node's coordinates: straps, constant, inside the mesh
-    input coord_t              node_x,
-    input coord_t              node_y,
+    input  coord_t              node_x,
+    input  coord_t              node_y,
     // Request flits from the local router (this NI returns the credits)
-          bsn_link_if.rx       net_in,
+           bsn_link_if.rx       net_in,
     // Response flits into the local router
-          bsn_link_if.tx       net_out,
+           bsn_link_if.tx       net_out,
     // AXI4 manager port: ADDR_W = bsn_pkg::ADDR_W, DATA_W = FLIT_W, ID_W = TGT_ID_W
-          bsn_axi_if.mgr       axi,
+           bsn_axi_if.mgr       axi,
     // Low-class outstanding cap from the register block (noc_clk); 0 = no cap
-    input logic          [7:0] lo_cap
+    input  logic          [7:0] lo_cap,
+    // Error protection (noc_clk): data parity check enable, W data parity error pulse
+    input  logic                dpar_en,
+    output logic                dpar_err
 );
 
   localparam int unsigned IdxW = $clog2(TRK_ENTRIES);
+  localparam int unsigned ParN = bsn_ras_pkg::grans(FLIT_W);
 
   if (FLIT_W != 64 && FLIT_W != 128) begin : g_bad_flit_w
     $error("bsn_tgt_ni: FLIT_W must be 64 or 128");
@@ -70,6 +76,8 @@ module bsn_tgt_ni
   logic                       beat_last;
   logic      [    FLIT_W-1:0] beat_data;
   logic      [  FLIT_W/8-1:0] beat_strb;
+  logic      [    2*ParN-1:0] beat_prot;
+  logic      [    2*ParN-1:0] w_prot;
   // Tracker lookups
   logic      [      IdxW-1:0] r_idx;
   rsp_info_t                  r_info;
@@ -124,7 +132,8 @@ module bsn_tgt_ni
       .beat_hi    (beat_hi),
       .beat_last  (beat_last),
       .beat_data  (beat_data),
-      .beat_strb  (beat_strb)
+      .beat_strb  (beat_strb),
+      .beat_prot  (beat_prot)
   );
 
   bsn_tgt_trk #(
@@ -236,9 +245,11 @@ module bsn_tgt_ni
       .beat_last (beat_last),
       .beat_data (beat_data),
       .beat_strb (beat_strb),
+      .beat_prot (beat_prot),
       .aw_done   (wdb_aw_done),
       .wdata     (int_axi.wdata),
       .wstrb     (int_axi.wstrb),
+      .wprot     (w_prot),
       .wlast     (int_axi.wlast),
       .wvalid    (wdb_wvalid),
       .wready    (wdb_wready)
@@ -258,6 +269,7 @@ module bsn_tgt_ni
       .rdata  (int_axi.rdata),
       .rresp  (rsp_rresp),
       .rlast  (int_axi.rlast),
+      .rpoison(int_axi.rpoison),
       .rvalid (int_axi.rvalid),
       .rready (int_axi.rready),
       .bid    (rsp_bid),
@@ -274,6 +286,22 @@ module bsn_tgt_ni
       .b_info (b_info),
       .b_take (b_take),
       .net_out(net_out)
+  );
+
+  // W data parity check as the beat leaves the write data buffer: WPOISON from the carried poison
+  // and the mismatch.
+  bsn_par_check #(
+      .DATA_W(FLIT_W)
+  ) u_w_check (
+      .clk       (clk),
+      .rst       (rst),
+      .en        (dpar_en),
+      .data      (int_axi.wdata),
+      .dpar      (w_prot[ParN-1:0]),
+      .poison_in (w_prot[2*ParN-1:ParN]),
+      .beat_fire (int_axi.wvalid && int_axi.wready),
+      .poison_out(int_axi.wpoison),
+      .err       (dpar_err)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -309,6 +337,7 @@ module bsn_tgt_ni
     assign int_axi.awready = axi.awready;
     assign axi.wdata       = int_axi.wdata;
     assign axi.wstrb       = int_axi.wstrb;
+    assign axi.wpoison     = int_axi.wpoison;
     assign axi.wlast       = int_axi.wlast;
     assign axi.wvalid      = int_axi.wvalid;
     assign int_axi.wready  = axi.wready;
@@ -330,6 +359,7 @@ module bsn_tgt_ni
     assign int_axi.rid     = axi.rid;
     assign int_axi.rdata   = axi.rdata;
     assign int_axi.rresp   = axi.rresp;
+    assign int_axi.rpoison = axi.rpoison;
     assign int_axi.rlast   = axi.rlast;
     assign int_axi.rvalid  = axi.rvalid;
     assign axi.rready      = int_axi.rready;

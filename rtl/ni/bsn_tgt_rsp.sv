@@ -14,15 +14,20 @@
 // tail). B handshake in t, B response register in t+1, on net_out in t+2 at the earliest.
 // Handshakes: RREADY and BREADY are the skid buffers' registered ready. A flit is sent only on
 // a credit of its VC; at most one flit per cycle.
+// Data protection: the even parity of each 64-bit granule of an R beat is generated as the beat
+// enters the R skid buffer and travels with the beat and its RPOISON to the link (zero on header
+// and B flits).
 module bsn_tgt_rsp
   import bsn_pkg::*;
   import bsn_tgt_pkg::*;
   import bsn_tgt_rsp_pkg::*;
 #(
-    parameter int unsigned FLIT_W      = 128,
-    parameter int unsigned VC_DEPTH    = 4,
-    parameter int unsigned TGT_ID_W    = 8,
-    parameter int unsigned TRK_ENTRIES = 32
+    parameter  int unsigned FLIT_W      = 128,
+    parameter  int unsigned VC_DEPTH    = 4,
+    parameter  int unsigned TGT_ID_W    = 8,
+    parameter  int unsigned TRK_ENTRIES = 32,
+    // Granules (64 bits) of a flit: one data parity and one poison bit each
+    localparam int unsigned PAR_N       = bsn_ras_pkg::grans(FLIT_W)
 ) (
     // Clock and synchronous reset
     input  logic                                    clk,
@@ -35,6 +40,7 @@ module bsn_tgt_rsp
     input  logic          [             FLIT_W-1:0] rdata,
     input  logic          [                    1:0] rresp,
     input  logic                                    rlast,
+    input  logic          [              PAR_N-1:0] rpoison,
     input  logic                                    rvalid,
     output logic                                    rready,
     // AXI B channel (manager side)
@@ -61,8 +67,11 @@ module bsn_tgt_rsp
   localparam int unsigned IdxW = $clog2(TRK_ENTRIES);
   localparam int unsigned Lanes = 2;
   localparam int unsigned CrdW = $clog2(VC_DEPTH + 1);
+  localparam int unsigned ProtW = 2 * PAR_N;
+  localparam int unsigned MaxGrans = bsn_ras_pkg::MAX_GRANS;
 
   typedef struct packed {
+    logic [ProtW-1:0]    prot;  // {poison, dpar}
     logic [TGT_ID_W-1:0] id;
     logic [FLIT_W-1:0]   data;
     logic [1:0]          resp;
@@ -105,6 +114,7 @@ module bsn_tgt_rsp
   flit_type_e                   lane_ftype      [Lanes];
   logic       [     FLIT_W-1:0] lane_data       [Lanes];
   logic       [            1:0] lane_resp       [Lanes];
+  logic       [      ProtW-1:0] lane_prot       [Lanes];
   logic       [      Lanes-1:0] lane_gnt;
   // Stage 1: lane against lane
   logic                         l1_higher;
@@ -155,11 +165,16 @@ module bsn_tgt_rsp
   flit_type_e                   send_ftype;
   logic       [     FLIT_W-1:0] send_data;
   logic       [      SideW-1:0] send_side;
+  logic       [      ProtW-1:0] send_prot;
   logic                         out_valid_q;
   flit_type_e                   out_ftype_q;
   vc_t                          out_vc_q;
   logic       [     FLIT_W-1:0] out_data_q;
   logic       [      SideW-1:0] out_side_q;
+  logic       [      ProtW-1:0] out_prot_q;
+  // Even parity of each granule of the R beat from the subordinate
+  logic       [   MaxGrans-1:0] r_par_all;
+  logic       [      PAR_N-1:0] r_par;
   // Credits of the response VCs (index = lane)
   logic       [      Lanes-1:0] crd_ok;
   logic       [      Lanes-1:0] crd_inc;
@@ -203,6 +218,9 @@ module bsn_tgt_rsp
   // ---------------------------------------------------------------------------------------------
   // Input skid buffers
   // ---------------------------------------------------------------------------------------------
+  assign r_par_all = bsn_ras_pkg::gran_parity(bsn_ras_pkg::MAX_DATA_W'(rdata));
+  assign r_par     = r_par_all[PAR_N-1:0];
+
   bsn_skid_buf #(
       .WIDTH($bits(r_beat_t))
   ) u_r_skid (
@@ -210,7 +228,7 @@ module bsn_tgt_rsp
       .rst      (rst),
       .in_valid (rvalid),
       .in_ready (rready),
-      .in_data  ({rid, rdata, rresp, rlast}),
+      .in_data  ({rpoison, r_par, rid, rdata, rresp, rlast}),
       .out_valid(rs_valid),
       .out_ready(rs_ready),
       .out_data (rs)
@@ -286,7 +304,8 @@ module bsn_tgt_rsp
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     bsn_tgt_rsp_lane #(
         .FLIT_W  (FLIT_W),
-        .TGT_ID_W(TGT_ID_W)
+        .TGT_ID_W(TGT_ID_W),
+        .PROT_W  (ProtW)
     ) u_lane (
         .clk      (clk),
         .rst      (rst),
@@ -295,6 +314,7 @@ module bsn_tgt_rsp
         .in_id    (rs.id),
         .in_data  (rs.data),
         .in_resp  (rs.resp),
+        .in_prot  (rs.prot),
         .in_last  (rs.last),
         .in_qos   (r_info.qos),
         .hdr_in   (r_hdr[RSP_HDR_USED_W-1:0]),
@@ -310,6 +330,7 @@ module bsn_tgt_rsp
         .flit_type(lane_ftype[l]),
         .flit_data(lane_data[l]),
         .flit_resp(lane_resp[l]),
+        .flit_prot(lane_prot[l]),
         .gnt      (lane_gnt[l])
     );
   end
@@ -484,11 +505,13 @@ module bsn_tgt_rsp
     send_ftype = lane_ftype[r_sel];
     send_data  = lane_data[r_sel];
     send_side  = SideW'(lane_resp[r_sel]);
+    send_prot  = lane_prot[r_sel];
     if (gnt_b) begin
       send_vc    = b_vc;
       send_ftype = FLIT_HEAD_TAIL;
       send_data  = b_reg_flit_q;
       send_side  = '0;
+      send_prot  = '0;
     end
   end
 
@@ -506,14 +529,17 @@ module bsn_tgt_rsp
       out_vc_q    <= send_vc;
       out_data_q  <= send_data;
       out_side_q  <= send_side;
+      out_prot_q  <= send_prot;
     end
   end
 
-  assign net_out.valid = out_valid_q;
-  assign net_out.ftype = out_ftype_q;
-  assign net_out.vc    = out_vc_q;
-  assign net_out.data  = out_data_q;
-  assign net_out.side  = out_side_q;
+  assign net_out.valid  = out_valid_q;
+  assign net_out.ftype  = out_ftype_q;
+  assign net_out.vc     = out_vc_q;
+  assign net_out.data   = out_data_q;
+  assign net_out.side   = out_side_q;
+  assign net_out.dpar   = out_prot_q[PAR_N-1:0];
+  assign net_out.poison = out_prot_q[ProtW-1:PAR_N];
 
   // ---------------------------------------------------------------------------------------------
   // Credit counters of the response VCs, a credit usable in its arrival cycle
@@ -536,6 +562,6 @@ module bsn_tgt_rsp
 
   // RID bits above the entry index are zero for a legal subordinate, and a B always finds its
   // write (both reported by the checker); the upper header half is never sent.
-  assign unused_rsp = ^{rs.id, b_hit, r_hdr.rsvd_hi, b_hdr.rsvd_hi};
+  assign unused_rsp = ^{rs.id, b_hit, r_hdr.rsvd_hi, b_hdr.rsvd_hi, r_par_all};
 
 endmodule

@@ -11,12 +11,14 @@
 // body flit from t+1 when the next beat of its ARID enters, as the tail at once when closing.
 // Handshakes: open and push only while idle (open) or open with room (push without open); the
 // flit is taken by gnt, only while can is high; can includes crd_ok, the credit of the VC.
+// Each beat's data protection bits (in_prot) are stored with it; a header flit carries zero.
 module bsn_tgt_rsp_lane
   import bsn_pkg::*;
   import bsn_tgt_rsp_pkg::*;
 #(
     parameter int unsigned FLIT_W   = 128,
-    parameter int unsigned TGT_ID_W = 8
+    parameter int unsigned TGT_ID_W = 8,
+    parameter int unsigned PROT_W   = 4     // {poison, dpar} bits of a beat
 ) (
     // Clock and synchronous reset
     input  logic                            clk,
@@ -27,6 +29,7 @@ module bsn_tgt_rsp_lane
     input  logic       [      TGT_ID_W-1:0] in_id,
     input  logic       [        FLIT_W-1:0] in_data,
     input  logic       [               1:0] in_resp,
+    input  logic       [        PROT_W-1:0] in_prot,
     input  logic                            in_last,
     input  logic       [   QOS_LEVEL_W-1:0] in_qos,
     input  logic       [RSP_HDR_USED_W-1:0] hdr_in,
@@ -45,6 +48,7 @@ module bsn_tgt_rsp_lane
     output flit_type_e                      flit_type,
     output logic       [        FLIT_W-1:0] flit_data,
     output logic       [               1:0] flit_resp,
+    output logic       [        PROT_W-1:0] flit_prot,
     input  logic                            gnt
 );
 
@@ -56,6 +60,7 @@ module bsn_tgt_rsp_lane
   end
 
   typedef struct packed {
+    logic [PROT_W-1:0] prot;
     logic [FLIT_W-1:0] data;
     logic [1:0]        resp;
   } beat_t;
@@ -98,11 +103,13 @@ module bsn_tgt_rsp_lane
     flit_type = FLIT_BODY;
     flit_data = rd_beat.data;
     flit_resp = rd_beat.resp;
+    flit_prot = rd_beat.prot;
     if (send_hdr) begin
       flit_type                     = FLIT_HEAD;
       flit_data                     = '0;
       flit_data[RSP_HDR_USED_W-1:0] = hdr_pend_q ? hdr_q : hdr_in;
       flit_resp                     = '0;
+      flit_prot                     = '0;
     end else if (tail) begin
       flit_type = FLIT_TAIL;
     end
@@ -208,7 +215,7 @@ module bsn_tgt_rsp_lane
   // Beat buffer (flops): written at the write pointer as a beat enters.
   always_ff @(posedge clk) begin
     if (push) begin
-      mem_q[wr_ptr_q] <= '{data: in_data, resp: in_resp};
+      mem_q[wr_ptr_q] <= '{prot: in_prot, data: in_data, resp: in_resp};
     end
   end
 

@@ -1,5 +1,6 @@
 // bsn_tgt_wdb: write data buffer and W issue of the target NI.
-// Function: WDB_BEATS beats of {WSTRB, WDATA}; a bsn_ram_1r1w when the array exceeds 4,096 bits,
+// Function: WDB_BEATS beats of {poison, dpar, WSTRB, WDATA} (the data protection bits of each
+// beat are stored with it and leave on wprot); a bsn_ram_1r1w when the array exceeds 4,096 bits,
 // flops with the same registered read otherwise. An accepted write reserves len + 1 consecutive
 // slots (circular, in acceptance order = AW order); the VC it arrived on keeps the write pointer
 // of its packet, so the beats of two writes on the two request VCs may arrive interleaved. A
@@ -15,7 +16,9 @@ module bsn_tgt_wdb
   import bsn_pkg::*;
   import bsn_tgt_pkg::*;
 #(
-    parameter int unsigned FLIT_W = 128
+    parameter  int unsigned FLIT_W = 128,
+    // Granules (64 bits) of a flit: one data parity and one poison bit each
+    localparam int unsigned PAR_N  = bsn_ras_pkg::grans(FLIT_W)
 ) (
     // Clock and synchronous reset
     input  logic                 clk,
@@ -31,18 +34,21 @@ module bsn_tgt_wdb
     input  logic                 beat_last,
     input  logic [   FLIT_W-1:0] beat_data,
     input  logic [ FLIT_W/8-1:0] beat_strb,
+    input  logic [  2*PAR_N-1:0] beat_prot,
     // AW handshake on the AXI port (the W burst of that write may start)
     input  logic                 aw_done,
     // AXI W channel (manager)
     output logic [   FLIT_W-1:0] wdata,
     output logic [ FLIT_W/8-1:0] wstrb,
+    output logic [  2*PAR_N-1:0] wprot,       // {poison, dpar} of the W beat
     output logic                 wlast,
     output logic                 wvalid,
     input  logic                 wready
 );
 
   localparam int unsigned StrbW = FLIT_W / 8;
-  localparam int unsigned WordW = StrbW + FLIT_W;
+  localparam int unsigned ProtW = 2 * bsn_ras_pkg::grans(FLIT_W);
+  localparam int unsigned WordW = ProtW + StrbW + FLIT_W;
   localparam int unsigned OutW = 1 + WordW;
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCntW = $clog2(OutDepth + 1);
@@ -176,7 +182,7 @@ module bsn_tgt_wdb
         .clk    (clk),
         .wr_en  (beat_valid),
         .wr_addr(wr_addr),
-        .wr_data({beat_strb, beat_data}),
+        .wr_data({beat_prot, beat_strb, beat_data}),
         .rd_en  (rd_go),
         .rd_addr(rd_ptr_q),
         .rd_data(rd_word)
@@ -187,7 +193,7 @@ module bsn_tgt_wdb
 
     always_ff @(posedge clk) begin
       if (beat_valid) begin
-        mem_q[wr_addr] <= {beat_strb, beat_data};
+        mem_q[wr_addr] <= {beat_prot, beat_strb, beat_data};
       end
     end
 
@@ -221,7 +227,8 @@ module bsn_tgt_wdb
   assign wvalid = !out_empty;
   // WLAST is gated with WVALID: the FIFO's data are not reset, and WLAST must be known from reset.
   assign wlast  = !out_empty && out_word[OutW-1];
-  assign wstrb  = out_word[WordW-1-:StrbW];
+  assign wprot  = out_word[WordW-1-:ProtW];
+  assign wstrb  = out_word[FLIT_W+:StrbW];
   assign wdata  = out_word[FLIT_W-1:0];
   assign free   = free_q;
 

@@ -169,6 +169,7 @@ module bsn_qos_regulator
   // Write data, unchanged
   assign dn.wdata             = up.wdata;
   assign dn.wstrb             = up.wstrb;
+  assign dn.wpoison           = up.wpoison;
   assign dn.wlast             = up.wlast;
   assign dn.wvalid            = up.wvalid;
   assign up.wready            = dn.wready;
@@ -181,6 +182,7 @@ module bsn_qos_regulator
   assign up.rid               = dn.rid;
   assign up.rdata             = dn.rdata;
   assign up.rresp             = dn.rresp;
+  assign up.rpoison           = dn.rpoison;
   assign up.rlast             = dn.rlast;
   assign up.rvalid            = dn.rvalid;
   assign dn.rready            = up.rready;

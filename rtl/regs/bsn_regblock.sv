@@ -3,7 +3,8 @@
 // noc_clk, first error since the last clear with a saturating count), interrupt status (W1C) and
 // enable with one level interrupt, the target NIs' low-class cap, the congestion base and the
 // congestion read-out (bsn_cong_readout), and one block of QoS regulator registers per initiator
-// (bsn_qos_regs). The cap, the log clear, the congestion base and the congestion selection cross
+// (bsn_qos_regs), and the error-protection registers with their own log and crossings
+// (bsn_ras_regs). The cap, the log clear, the congestion base and the congestion selection cross
 // to noc_clk as one handshake bundle (latest value wins); the error log and the congestion value
 // return as handshake snapshots. The regulators do their own crossings (bsn_qos_cfg_if).
 // Latency: zero-wait APB (PREADY high in every access phase); a register write reaches noc_clk
@@ -16,36 +17,51 @@ module bsn_regblock
   import bsn_pkg::*;
   import bsn_regs_pkg::*;
 #(
-    parameter int unsigned NUM_INI   = 12,
-    parameter int unsigned NUM_TGT   = 4,
-    parameter int unsigned MESH_X    = 4,
-    parameter int unsigned MESH_Y    = 4,
-    parameter int unsigned FLIT_W    = 128,
-    parameter int unsigned CONFIG_ID = 0
+    parameter int unsigned NUM_INI     = 12,
+    parameter int unsigned NUM_TGT     = 4,
+    parameter int unsigned MESH_X      = 4,
+    parameter int unsigned MESH_Y      = 4,
+    parameter int unsigned FLIT_W      = 128,
+    parameter int unsigned CONFIG_ID   = 0,
+    parameter int unsigned NUM_RAS_SRC = 16    // error-protection event sources
 ) (
     // APB4 port (apb_clk domain)
-    input  logic                                                  apb_clk,
-    input  logic                                                  apb_rst,
-           bsn_apb_if.sub                                         apb,
+    input  logic                                                      apb_clk,
+    input  logic                                                      apb_rst,
+           bsn_apb_if.sub                                             apb,
     // noc_clk domain
-    input  logic                                                  noc_clk,
-    input  logic                                                  noc_rst,
-    input  logic               [      NUM_INI-1:0]                decerr_valid,
-    input  decerr_event_t      [      NUM_INI-1:0]                decerr_info,
-    output logic               [              7:0]                tgt_lo_cap,
+    input  logic                                                      noc_clk,
+    input  logic                                                      noc_rst,
+    input  logic                   [      NUM_INI-1:0]                decerr_valid,
+    input  decerr_event_t          [      NUM_INI-1:0]                decerr_info,
+    output logic                   [              7:0]                tgt_lo_cap,
+    // noc_clk domain: error-protection events and settings
+    input  logic                   [  NUM_RAS_SRC-1:0]                ras_ev_valid,
+    input  bsn_ras_pkg::ras_kind_e [  NUM_RAS_SRC-1:0]                ras_ev_kind,
+    input  bsn_ras_pkg::ras_loc_t  [  NUM_RAS_SRC-1:0]                ras_ev_loc,
+    output logic                                                      ras_dpar_en,
+    output logic                                                      ras_hpar_en,
+    output logic                                                      ras_to_en,
+    output logic                   [             15:0]                ras_to_prescale,
+    output logic                   [              3:0]                ras_to_bound,
+    output node_id_t                                                  ras_inj_node,
+    output logic                   [              1:0]                ras_inj_kind,
+    output logic                                                      ras_inj_gran,
+    output logic                                                      ras_inj_arm,
+    input  logic                                                      ras_inj_done,
     // noc_clk domain: congestion base to every router, congestion values for CONG_VALUE
-    output cong_t                                                 cong_base,
-    input  cong_t              [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0] cong_value,
+    output cong_t                                                     cong_base,
+    input  cong_t                  [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0] cong_value,
     // QoS regulators (apb_clk domain), index = initiator
-           bsn_qos_cfg_if.regs                                    qos         [NUM_INI],
+           bsn_qos_cfg_if.regs                                        qos            [NUM_INI],
     // Interrupt (apb_clk domain)
-    output logic                                                  irq
+    output logic                                                      irq
 );
   localparam int unsigned COUNT_W = ERR_STATUS_COUNT_W;
   localparam int unsigned SNAP_W = 2 + 1 + $bits(decerr_event_t) + COUNT_W;
   localparam int unsigned CTRL_W = 1 + CONG_SEL_PORT_W + CONG_SEL_NODE_W + CONG_BASE_BASE_W +
       TGT_LO_CAP_CAP_W;
-  localparam int unsigned IRQ_W = 3;
+  localparam int unsigned IRQ_W = 7;
 
   if (CONFIG_ID > 255 || MESH_X > 15 || MESH_Y > 15 || NUM_INI > REG_QOS_MAX || NUM_TGT > 255)
   begin : g_bad_params
@@ -55,7 +71,7 @@ module bsn_regblock
     $error("bsn_regblock: CONG_BASE.BASE does not match the congestion value width");
   end
   if (IRQ_STATUS_DECERR_LSB >= IRQ_W || IRQ_STATUS_QOS_SAT_LSB >= IRQ_W ||
-      IRQ_STATUS_QOS_URG_LSB >= IRQ_W) begin : g_bad_irq
+      IRQ_STATUS_QOS_URG_LSB >= IRQ_W || IRQ_STATUS_LATE_LSB >= IRQ_W) begin : g_bad_irq
     $error("bsn_regblock: an interrupt bit lies outside IRQ_W");
   end
 
@@ -247,8 +263,51 @@ module bsn_regblock
     for (int i = 0; i < NUM_INI; i++) qos_rdata_or = qos_rdata_or | qos_rdata[i];
   end
 
-  assign hit   = flat_hit || (|qos_hit);
-  assign rdata = flat_rdata | qos_rdata_or;
+  // ---------------------------------------------------------------------------------------------
+  // Error protection registers (their own crossings and noc_clk log)
+  // ---------------------------------------------------------------------------------------------
+  logic        ras_hit;
+  logic [31:0] ras_rdata;
+  logic        ras_dpar_event;
+  logic        ras_hpar_event;
+  logic        ras_timeout_event;
+  logic        ras_late_event;
+
+  bsn_ras_regs #(
+      .NUM_SRC(NUM_RAS_SRC)
+  ) u_ras_regs (
+      .clk          (apb_clk),
+      .rst          (apb_rst),
+      .access       (access),
+      .write        (apb.pwrite),
+      .ofs          (ofs),
+      .wdata        (apb.pwdata),
+      .wmask        (wmask),
+      .hit          (ras_hit),
+      .rdata        (ras_rdata),
+      .dpar_event   (ras_dpar_event),
+      .hpar_event   (ras_hpar_event),
+      .timeout_event(ras_timeout_event),
+      .late_event   (ras_late_event),
+      .noc_clk      (noc_clk),
+      .noc_rst      (noc_rst),
+      .ev_valid     (ras_ev_valid),
+      .ev_kind      (ras_ev_kind),
+      .ev_loc       (ras_ev_loc),
+      .dpar_en      (ras_dpar_en),
+      .hpar_en      (ras_hpar_en),
+      .to_en        (ras_to_en),
+      .to_prescale  (ras_to_prescale),
+      .to_bound     (ras_to_bound),
+      .inj_node     (ras_inj_node),
+      .inj_kind     (ras_inj_kind),
+      .inj_gran     (ras_inj_gran),
+      .inj_arm      (ras_inj_arm),
+      .inj_done     (ras_inj_done)
+  );
+
+  assign hit   = flat_hit || (|qos_hit) || ras_hit;
+  assign rdata = flat_rdata | qos_rdata_or | (ras_hit ? ras_rdata : '0);
 
   // ---------------------------------------------------------------------------------------------
   // apb_clk domain: registers
@@ -303,6 +362,10 @@ module bsn_regblock
     irq_set[IRQ_STATUS_DECERR_LSB]  = snap_accept && snap_log_valid_in && !log_valid_q;
     irq_set[IRQ_STATUS_QOS_SAT_LSB] = |qos_sat_event;
     irq_set[IRQ_STATUS_QOS_URG_LSB] = |qos_urg_event;
+    irq_set[IRQ_STATUS_DPAR_LSB]    = ras_dpar_event;
+    irq_set[IRQ_STATUS_HPAR_LSB]    = ras_hpar_event;
+    irq_set[IRQ_STATUS_TIMEOUT_LSB] = ras_timeout_event;
+    irq_set[IRQ_STATUS_LATE_LSB]    = ras_late_event;
   end
 
   // Interrupt status: set by its event; a W1C write clears it (a set in the same cycle wins).

@@ -29,10 +29,12 @@ module bsn_link_reg (
 
   always_ff @(posedge clk) begin
     if (up.valid) begin
-      down.ftype <= up.ftype;
-      down.vc    <= up.vc;
-      down.data  <= up.data;
-      down.side  <= up.side;
+      down.ftype  <= up.ftype;
+      down.vc     <= up.vc;
+      down.data   <= up.data;
+      down.side   <= up.side;
+      down.dpar   <= up.dpar;
+      down.poison <= up.poison;
     end
   end
 

@@ -80,27 +80,33 @@ module bsn_mesh
     );
 
     // Local port: direct connection to the NI.
-    assign rin[PORT_L].valid               = local_in[n].valid;
-    assign rin[PORT_L].ftype               = local_in[n].ftype;
-    assign rin[PORT_L].vc                  = local_in[n].vc;
-    assign rin[PORT_L].data                = local_in[n].data;
-    assign rin[PORT_L].side                = local_in[n].side;
-    assign local_in[n].crd_valid           = rin[PORT_L].crd_valid;
-    assign local_in[n].crd_vc              = rin[PORT_L].crd_vc;
+    assign rin[PORT_L].valid                = local_in[n].valid;
+    assign rin[PORT_L].ftype                = local_in[n].ftype;
+    assign rin[PORT_L].vc                   = local_in[n].vc;
+    assign rin[PORT_L].data                 = local_in[n].data;
+    assign rin[PORT_L].side                 = local_in[n].side;
+    assign rin[PORT_L].dpar                 = local_in[n].dpar;
+    assign rin[PORT_L].poison               = local_in[n].poison;
+    assign local_in[n].crd_valid            = rin[PORT_L].crd_valid;
+    assign local_in[n].crd_vc               = rin[PORT_L].crd_vc;
 
-    assign local_out[n].valid              = rout[PORT_L].valid;
-    assign local_out[n].ftype              = rout[PORT_L].ftype;
-    assign local_out[n].vc                 = rout[PORT_L].vc;
-    assign local_out[n].data               = rout[PORT_L].data;
-    assign local_out[n].side               = rout[PORT_L].side;
-    assign rout[PORT_L].crd_valid          = local_out[n].crd_valid;
-    assign rout[PORT_L].crd_vc             = local_out[n].crd_vc;
+    assign local_out[n].valid               = rout[PORT_L].valid;
+    assign local_out[n].ftype               = rout[PORT_L].ftype;
+    assign local_out[n].vc                  = rout[PORT_L].vc;
+    assign local_out[n].data                = rout[PORT_L].data;
+    assign local_out[n].side                = rout[PORT_L].side;
+    assign local_out[n].dpar                = rout[PORT_L].dpar;
+    assign local_out[n].poison              = rout[PORT_L].poison;
+    assign rout[PORT_L].crd_valid           = local_out[n].crd_valid;
+    assign rout[PORT_L].crd_vc              = local_out[n].crd_vc;
 
-    assign rt_out[n*NUM_PORTS+PortL].valid = 1'b0;
-    assign rt_out[n*NUM_PORTS+PortL].ftype = FLIT_BODY;
-    assign rt_out[n*NUM_PORTS+PortL].vc    = '0;
-    assign rt_out[n*NUM_PORTS+PortL].data  = '0;
-    assign rt_out[n*NUM_PORTS+PortL].side  = '0;
+    assign rt_out[n*NUM_PORTS+PortL].valid  = 1'b0;
+    assign rt_out[n*NUM_PORTS+PortL].ftype  = FLIT_BODY;
+    assign rt_out[n*NUM_PORTS+PortL].vc     = '0;
+    assign rt_out[n*NUM_PORTS+PortL].data   = '0;
+    assign rt_out[n*NUM_PORTS+PortL].side   = '0;
+    assign rt_out[n*NUM_PORTS+PortL].dpar   = '0;
+    assign rt_out[n*NUM_PORTS+PortL].poison = '0;
 
     // Mesh ports: the router outputs go to the mesh-level array; each input comes through the
     // link register from the neighbour's output that faces this node.
@@ -114,13 +120,15 @@ module bsn_mesh
       localparam int unsigned PeerPort = (p == PortN) ? PortS : (p == PortE) ? PortW :
                                          (p == PortS) ? PortN : PortE;
 
-      assign rt_out[n*NUM_PORTS+p].valid = rout[p].valid;
-      assign rt_out[n*NUM_PORTS+p].ftype = rout[p].ftype;
-      assign rt_out[n*NUM_PORTS+p].vc    = rout[p].vc;
-      assign rt_out[n*NUM_PORTS+p].data  = rout[p].data;
-      assign rt_out[n*NUM_PORTS+p].side  = rout[p].side;
-      assign rout[p].crd_valid           = rt_out[n*NUM_PORTS+p].crd_valid;
-      assign rout[p].crd_vc              = rt_out[n*NUM_PORTS+p].crd_vc;
+      assign rt_out[n*NUM_PORTS+p].valid  = rout[p].valid;
+      assign rt_out[n*NUM_PORTS+p].ftype  = rout[p].ftype;
+      assign rt_out[n*NUM_PORTS+p].vc     = rout[p].vc;
+      assign rt_out[n*NUM_PORTS+p].data   = rout[p].data;
+      assign rt_out[n*NUM_PORTS+p].side   = rout[p].side;
+      assign rt_out[n*NUM_PORTS+p].dpar   = rout[p].dpar;
+      assign rt_out[n*NUM_PORTS+p].poison = rout[p].poison;
+      assign rout[p].crd_valid            = rt_out[n*NUM_PORTS+p].crd_valid;
+      assign rout[p].crd_vc               = rt_out[n*NUM_PORTS+p].crd_vc;
 
       if (Present) begin : g_link
         bsn_link_reg u_link_reg (
@@ -136,6 +144,8 @@ module bsn_mesh
         assign rin[p].vc                       = '0;
         assign rin[p].data                     = '0;
         assign rin[p].side                     = '0;
+        assign rin[p].dpar                     = '0;
+        assign rin[p].poison                   = '0;
         assign rt_out[n*NUM_PORTS+p].crd_valid = 1'b0;
         assign rt_out[n*NUM_PORTS+p].crd_vc    = '0;
 

@@ -45,6 +45,7 @@ module bsn_router
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
+  localparam int unsigned ProtW = 2 * bsn_ras_pkg::grans(FLIT_W);  // {poison, dpar}
   localparam int unsigned CountW = $clog2(VC_DEPTH + 1);
   localparam logic [NUM_PORTS-1:0] Built = PORTS_BUILT;
 
@@ -112,6 +113,7 @@ module bsn_router
   vc_t                        st_vc        [NUM_PORTS];
   logic       [   FLIT_W-1:0] st_data      [NUM_PORTS];
   logic       [    SideW-1:0] st_side      [NUM_PORTS];
+  logic       [    ProtW-1:0] st_prot      [NUM_PORTS];
 
   // -------------------------------------------------------------------------------------------
   // Timestamp of the congestion monitors: free running, wrapping, one per router
@@ -205,7 +207,8 @@ module bsn_router
           .st_ftype   (st_ftype[p]),
           .st_vc      (st_vc[p]),
           .st_data    (st_data[p]),
-          .st_side    (st_side[p])
+          .st_side    (st_side[p]),
+          .st_prot    (st_prot[p])
       );
     end else begin : g_absent
       for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
@@ -224,13 +227,14 @@ module bsn_router
       assign st_vc[p]                        = '0;
       assign st_data[p]                      = '0;
       assign st_side[p]                      = '0;
+      assign st_prot[p]                      = '0;
       assign in_link[p].crd_valid            = 1'b0;
       assign in_link[p].crd_vc               = '0;
 
       // The inputs of a port that is not built are ignored; no grant reaches it.
       logic unused_in;
       assign unused_in = ^{in_link[p].valid, in_link[p].ftype, in_link[p].vc, in_link[p].data,
-                           in_link[p].side, in_gnt[p], in_gnt_vc[p], va_gnt[p*NUM_VCS+:NUM_VCS]};
+                           in_link[p].side, in_link[p].dpar, in_link[p].poison, in_gnt[p], in_gnt_vc[p], va_gnt[p*NUM_VCS+:NUM_VCS]};
     end
   end
 
@@ -319,7 +323,8 @@ module bsn_router
           .st_ftype   (st_ftype),
           .st_vc      (st_vc),
           .st_data    (st_data),
-          .st_side    (st_side)
+          .st_side    (st_side),
+          .st_prot    (st_prot)
       );
 
       assign adp_crd[o] = crd_count[VC_RSP_ADAPTIVE];
@@ -330,17 +335,19 @@ module bsn_router
       assign unused_crd = ^{crd_take, crd_count[VC_REQ_NORMAL], crd_count[VC_REQ_HIGH],
                             crd_count[VC_RSP_ESCAPE]};
     end else begin : g_absent
-      assign ovc_free[o]       = '0;
-      assign ovc_idle[o]       = '0;
-      assign crd_avail[o]      = '0;
-      assign crd_in[o]         = '0;
-      assign adp_crd[o]        = '0;
-      assign cong_value[o]     = '0;
-      assign out_link[o].valid = 1'b0;
-      assign out_link[o].ftype = FLIT_BODY;
-      assign out_link[o].vc    = '0;
-      assign out_link[o].data  = '0;
-      assign out_link[o].side  = '0;
+      assign ovc_free[o]        = '0;
+      assign ovc_idle[o]        = '0;
+      assign crd_avail[o]       = '0;
+      assign crd_in[o]          = '0;
+      assign adp_crd[o]         = '0;
+      assign cong_value[o]      = '0;
+      assign out_link[o].valid  = 1'b0;
+      assign out_link[o].ftype  = FLIT_BODY;
+      assign out_link[o].vc     = '0;
+      assign out_link[o].data   = '0;
+      assign out_link[o].side   = '0;
+      assign out_link[o].dpar   = '0;
+      assign out_link[o].poison = '0;
 
       // The credit inputs of a port that is not built are ignored; no grant reaches it.
       logic unused_out;

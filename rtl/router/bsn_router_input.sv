@@ -20,8 +20,10 @@ module bsn_router_input
   import bsn_pkg::*;
   import bsn_router_pkg::*;
 #(
-    parameter int unsigned FLIT_W   = 128,
-    parameter int unsigned VC_DEPTH = 4
+    parameter  int unsigned FLIT_W   = 128,
+    parameter  int unsigned VC_DEPTH = 4,
+    // Granules (64 bits) of a flit: one data parity and one poison bit each
+    localparam int unsigned PAR_N    = bsn_ras_pkg::grans(FLIT_W)
 ) (
     // Clock and synchronous reset
     input  logic                                   clk,
@@ -57,12 +59,15 @@ module bsn_router_input
     output flit_type_e                             st_ftype,
     output vc_t                                    st_vc,
     output logic          [            FLIT_W-1:0] st_data,
-    output logic          [          FLIT_W/8-1:0] st_side
+    output logic          [          FLIT_W/8-1:0] st_side,
+    // Switch traversal: data parity and poison of the flit ({poison, dpar}, carried unchanged)
+    output logic          [           2*PAR_N-1:0] st_prot
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
   localparam int unsigned TypeW = $bits(flit_type_e);
-  localparam int unsigned FifoW = TypeW + SideW + FLIT_W;
+  localparam int unsigned ProtW = 2 * bsn_ras_pkg::grans(FLIT_W);
+  localparam int unsigned FifoW = ProtW + TypeW + SideW + FLIT_W;
   localparam int unsigned CountW = $clog2(VC_DEPTH + 1);
 
   if (FLIT_W < ROUTE_HDR_W) begin : g_bad_flit_w
@@ -156,7 +161,7 @@ module bsn_router_input
         .clk      (clk),
         .rst      (rst),
         .push     (push),
-        .push_data({in_link.ftype, in_link.side, in_link.data}),
+        .push_data({in_link.poison, in_link.dpar, in_link.ftype, in_link.side, in_link.data}),
         .full     (fifo_full),
         .pop      (pop),
         .pop_data (pop_data),
@@ -165,9 +170,9 @@ module bsn_router_input
         .count    (fifo_count)
     );
 
-    assign front_type  = flit_type_e'(pop_data[FifoW-1-:TypeW]);
+    assign front_type  = flit_type_e'(pop_data[FLIT_W+SideW+:TypeW]);
     assign front_hdr   = route_hdr_t'(pop_data[ROUTE_HDR_W-1:0]);
-    assign next_type   = flit_type_e'(next_data[FifoW-1-:TypeW]);
+    assign next_type   = flit_type_e'(next_data[FLIT_W+SideW+:TypeW]);
     assign next_hdr    = route_hdr_t'(next_data[ROUTE_HDR_W-1:0]);
     assign next_la_x   = lookahead_x(tile_x, tile_y, next_hdr.dst_x, next_hdr.dst_y);
     assign next_la_y   = lookahead_y(tile_x, tile_y, next_hdr.dst_x, next_hdr.dst_y);
@@ -295,7 +300,7 @@ module bsn_router_input
       end
     end
 
-    assign front_out[v] = {pop_data[FifoW-1-:TypeW+SideW], out_payload};
+    assign front_out[v] = {pop_data[FifoW-1-:ProtW+TypeW+SideW], out_payload};
 
     // Route selection. The selection is registered when the head becomes the front packet at
     // buffer write (from the link) and in every WAIT_VC cycle without a VA grant (from the
@@ -415,7 +420,8 @@ module bsn_router_input
     end
   end
 
-  assign st_ftype = flit_type_e'(st_sel[FifoW-1-:TypeW]);
+  assign st_prot  = st_sel[FifoW-1-:ProtW];
+  assign st_ftype = flit_type_e'(st_sel[FLIT_W+SideW+:TypeW]);
   assign st_side  = st_sel[FLIT_W+:SideW];
   assign st_data  = st_sel[FLIT_W-1:0];
   assign st_vc    = st_vc_sel;

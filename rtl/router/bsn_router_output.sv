@@ -18,8 +18,10 @@ module bsn_router_output
   import bsn_pkg::*;
   import bsn_router_pkg::*;
 #(
-    parameter int unsigned FLIT_W   = 128,
-    parameter int unsigned VC_DEPTH = 4
+    parameter  int unsigned FLIT_W   = 128,
+    parameter  int unsigned VC_DEPTH = 4,
+    // Granules (64 bits) of a flit: one data parity and one poison bit each
+    localparam int unsigned PAR_N    = bsn_ras_pkg::grans(FLIT_W)
 ) (
     // Clock and synchronous reset
     input  logic                                   clk,
@@ -47,10 +49,13 @@ module bsn_router_output
     input  flit_type_e                             st_ftype   [NUM_PORTS],
     input  vc_t                                    st_vc      [NUM_PORTS],
     input  logic          [            FLIT_W-1:0] st_data    [NUM_PORTS],
-    input  logic          [          FLIT_W/8-1:0] st_side    [NUM_PORTS]
+    input  logic          [          FLIT_W/8-1:0] st_side    [NUM_PORTS],
+    // Their data parity and poison, {poison, dpar}
+    input  logic          [           2*PAR_N-1:0] st_prot    [NUM_PORTS]
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
+  localparam int unsigned ParN = bsn_ras_pkg::grans(FLIT_W);
   localparam int unsigned CountW = $clog2(VC_DEPTH + 1);
 
   if (VC_DEPTH < 1) begin : g_bad_depth
@@ -84,6 +89,7 @@ module bsn_router_output
   vc_t               xbar_vc;
   logic [FLIT_W-1:0] xbar_data;
   logic [ SideW-1:0] xbar_side;
+  logic [2*ParN-1:0] xbar_prot;
   logic              xbar_valid;
 
   always_comb begin
@@ -91,12 +97,14 @@ module bsn_router_output
     xbar_vc    = '0;
     xbar_data  = '0;
     xbar_side  = '0;
+    xbar_prot  = '0;
     for (int unsigned i = 0; i < NUM_PORTS; i++) begin
       if (xbar_sel_q[i]) begin
         xbar_ftype = xbar_ftype | st_ftype[i];
         xbar_vc    = xbar_vc | st_vc[i];
         xbar_data  = xbar_data | st_data[i];
         xbar_side  = xbar_side | st_side[i];
+        xbar_prot  = xbar_prot | st_prot[i];
       end
     end
   end
@@ -108,6 +116,7 @@ module bsn_router_output
   vc_t                     out_vc_q;
   logic       [FLIT_W-1:0] out_data_q;
   logic       [ SideW-1:0] out_side_q;
+  logic       [2*ParN-1:0] out_prot_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -123,14 +132,17 @@ module bsn_router_output
       out_vc_q    <= xbar_vc;
       out_data_q  <= xbar_data;
       out_side_q  <= xbar_side;
+      out_prot_q  <= xbar_prot;
     end
   end
 
-  assign out_link.valid = out_valid_q;
-  assign out_link.ftype = out_ftype_q;
-  assign out_link.vc    = out_vc_q;
-  assign out_link.data  = out_data_q;
-  assign out_link.side  = out_side_q;
+  assign out_link.valid  = out_valid_q;
+  assign out_link.ftype  = out_ftype_q;
+  assign out_link.vc     = out_vc_q;
+  assign out_link.data   = out_data_q;
+  assign out_link.dpar   = out_prot_q[ParN-1:0];
+  assign out_link.poison = out_prot_q[2*ParN-1:ParN];
+  assign out_link.side   = out_side_q;
 
   // -------------------------------------------------------------------------------------------
   // Output VCs: allocation state and credits

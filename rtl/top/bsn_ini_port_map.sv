@@ -1,7 +1,8 @@
 // bsn_ini_port_map: maps one initiator's flat top-level AXI4 signals (MAX_AXI_W-bit data lanes)
 // onto an AXI interface of the port's native width AW. A narrow port uses the low AW bits of
 // the data and the low AW/8 strobes; the upper input lanes are ignored and the upper read-data
-// lanes are driven to zero.
+// lanes are driven to zero. Poison (one bit per 64 data bits, at least one) uses the low
+// bsn_ras_pkg::grans(AW) bits of the MAX_AXI_W/64-bit poison signals in the same way.
 // Latency: none (wiring only). Handshakes: AXI4, passed through unchanged.
 module bsn_ini_port_map #(
     parameter int unsigned AW        = 128,  // native data width of the port
@@ -23,6 +24,7 @@ module bsn_ini_port_map #(
     output logic                                awready,
     input  logic          [      MAX_AXI_W-1:0] wdata,
     input  logic          [    MAX_AXI_W/8-1:0] wstrb,
+    input  logic          [   MAX_AXI_W/64-1:0] wpoison,
     input  logic                                wlast,
     input  logic                                wvalid,
     output logic                                wready,
@@ -43,6 +45,7 @@ module bsn_ini_port_map #(
     output logic                                arready,
     output logic          [       AXI_ID_W-1:0] rid,
     output logic          [      MAX_AXI_W-1:0] rdata,
+    output logic          [   MAX_AXI_W/64-1:0] rpoison,
     output logic          [                1:0] rresp,
     output logic                                rlast,
     output logic                                rvalid,
@@ -73,11 +76,15 @@ module bsn_ini_port_map #(
   // The upper lanes of a narrow port carry nothing.
   if (AW < MAX_AXI_W) begin : g_narrow
     logic unused_upper_lanes;
-    assign unused_upper_lanes = ^{wdata[MAX_AXI_W-1:AW], wstrb[MAX_AXI_W/8-1:AW/8]};
+    assign unused_upper_lanes = ^{wdata[MAX_AXI_W-1:AW], wstrb[MAX_AXI_W/8-1:AW/8],
+                                  wpoison[MAX_AXI_W/64-1:bsn_ras_pkg::grans(
+        AW
+    )]};
   end
 
   assign axi.wdata   = wdata[AW-1:0];
   assign axi.wstrb   = wstrb[AW/8-1:0];
+  assign axi.wpoison = wpoison[bsn_ras_pkg::grans(AW)-1:0];
   assign axi.wlast   = wlast;
   assign axi.wvalid  = wvalid;
   assign wready      = axi.wready;
@@ -102,6 +109,7 @@ module bsn_ini_port_map #(
   assign rid         = axi.rid;
   assign rdata       = MAX_AXI_W'(axi.rdata);
   assign rresp       = axi.rresp;
+  assign rpoison     = (MAX_AXI_W / 64)'(axi.rpoison);
   assign rlast       = axi.rlast;
   assign rvalid      = axi.rvalid;
   assign axi.rready  = rready;

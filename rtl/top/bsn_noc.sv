@@ -37,112 +37,116 @@ module bsn_noc
     parameter int unsigned MAX_AXI_W = 128
 ) (
     // noc_clk domain
-    input  logic                                       noc_clk,
-    input  logic                                       noc_rst_n,
+    input  logic                                        noc_clk,
+    input  logic                                        noc_rst_n,
     // Agent clock domains, one per asynchronous initiator
-    input  logic [NUM_AGENT_CLKS-1:0]                  agent_clk,
-    input  logic [NUM_AGENT_CLKS-1:0]                  agent_rst_n,
+    input  logic [NUM_AGENT_CLKS-1:0]                   agent_clk,
+    input  logic [NUM_AGENT_CLKS-1:0]                   agent_rst_n,
     // Initiator ports: write address
-    input  logic [       NUM_INI-1:0][   AXI_ID_W-1:0] ini_awid,
-    input  logic [       NUM_INI-1:0][     ADDR_W-1:0] ini_awaddr,
-    input  logic [       NUM_INI-1:0][            7:0] ini_awlen,
-    input  logic [       NUM_INI-1:0][            2:0] ini_awsize,
-    input  logic [       NUM_INI-1:0][            1:0] ini_awburst,
-    input  logic [       NUM_INI-1:0]                  ini_awlock,
-    input  logic [       NUM_INI-1:0][            3:0] ini_awcache,
-    input  logic [       NUM_INI-1:0][            2:0] ini_awprot,
-    input  logic [       NUM_INI-1:0][            3:0] ini_awqos,
-    input  logic [       NUM_INI-1:0][            5:0] ini_awatop,
-    input  logic [       NUM_INI-1:0]                  ini_awvalid,
-    output logic [       NUM_INI-1:0]                  ini_awready,
+    input  logic [       NUM_INI-1:0][    AXI_ID_W-1:0] ini_awid,
+    input  logic [       NUM_INI-1:0][      ADDR_W-1:0] ini_awaddr,
+    input  logic [       NUM_INI-1:0][             7:0] ini_awlen,
+    input  logic [       NUM_INI-1:0][             2:0] ini_awsize,
+    input  logic [       NUM_INI-1:0][             1:0] ini_awburst,
+    input  logic [       NUM_INI-1:0]                   ini_awlock,
+    input  logic [       NUM_INI-1:0][             3:0] ini_awcache,
+    input  logic [       NUM_INI-1:0][             2:0] ini_awprot,
+    input  logic [       NUM_INI-1:0][             3:0] ini_awqos,
+    input  logic [       NUM_INI-1:0][             5:0] ini_awatop,
+    input  logic [       NUM_INI-1:0]                   ini_awvalid,
+    output logic [       NUM_INI-1:0]                   ini_awready,
     // Initiator ports: write data
-    input  logic [       NUM_INI-1:0][  MAX_AXI_W-1:0] ini_wdata,
-    input  logic [       NUM_INI-1:0][MAX_AXI_W/8-1:0] ini_wstrb,
-    input  logic [       NUM_INI-1:0]                  ini_wlast,
-    input  logic [       NUM_INI-1:0]                  ini_wvalid,
-    output logic [       NUM_INI-1:0]                  ini_wready,
+    input  logic [       NUM_INI-1:0][   MAX_AXI_W-1:0] ini_wdata,
+    input  logic [       NUM_INI-1:0][ MAX_AXI_W/8-1:0] ini_wstrb,
+    input  logic [       NUM_INI-1:0][MAX_AXI_W/64-1:0] ini_wpoison,
+    input  logic [       NUM_INI-1:0]                   ini_wlast,
+    input  logic [       NUM_INI-1:0]                   ini_wvalid,
+    output logic [       NUM_INI-1:0]                   ini_wready,
     // Initiator ports: write response
-    output logic [       NUM_INI-1:0][   AXI_ID_W-1:0] ini_bid,
-    output logic [       NUM_INI-1:0][            1:0] ini_bresp,
-    output logic [       NUM_INI-1:0]                  ini_bvalid,
-    input  logic [       NUM_INI-1:0]                  ini_bready,
+    output logic [       NUM_INI-1:0][    AXI_ID_W-1:0] ini_bid,
+    output logic [       NUM_INI-1:0][             1:0] ini_bresp,
+    output logic [       NUM_INI-1:0]                   ini_bvalid,
+    input  logic [       NUM_INI-1:0]                   ini_bready,
     // Initiator ports: read address
-    input  logic [       NUM_INI-1:0][   AXI_ID_W-1:0] ini_arid,
-    input  logic [       NUM_INI-1:0][     ADDR_W-1:0] ini_araddr,
-    input  logic [       NUM_INI-1:0][            7:0] ini_arlen,
-    input  logic [       NUM_INI-1:0][            2:0] ini_arsize,
-    input  logic [       NUM_INI-1:0][            1:0] ini_arburst,
-    input  logic [       NUM_INI-1:0]                  ini_arlock,
-    input  logic [       NUM_INI-1:0][            3:0] ini_arcache,
-    input  logic [       NUM_INI-1:0][            2:0] ini_arprot,
-    input  logic [       NUM_INI-1:0][            3:0] ini_arqos,
-    input  logic [       NUM_INI-1:0]                  ini_arvalid,
-    output logic [       NUM_INI-1:0]                  ini_arready,
+    input  logic [       NUM_INI-1:0][    AXI_ID_W-1:0] ini_arid,
+    input  logic [       NUM_INI-1:0][      ADDR_W-1:0] ini_araddr,
+    input  logic [       NUM_INI-1:0][             7:0] ini_arlen,
+    input  logic [       NUM_INI-1:0][             2:0] ini_arsize,
+    input  logic [       NUM_INI-1:0][             1:0] ini_arburst,
+    input  logic [       NUM_INI-1:0]                   ini_arlock,
+    input  logic [       NUM_INI-1:0][             3:0] ini_arcache,
+    input  logic [       NUM_INI-1:0][             2:0] ini_arprot,
+    input  logic [       NUM_INI-1:0][             3:0] ini_arqos,
+    input  logic [       NUM_INI-1:0]                   ini_arvalid,
+    output logic [       NUM_INI-1:0]                   ini_arready,
     // Initiator ports: read data
-    output logic [       NUM_INI-1:0][   AXI_ID_W-1:0] ini_rid,
-    output logic [       NUM_INI-1:0][  MAX_AXI_W-1:0] ini_rdata,
-    output logic [       NUM_INI-1:0][            1:0] ini_rresp,
-    output logic [       NUM_INI-1:0]                  ini_rlast,
-    output logic [       NUM_INI-1:0]                  ini_rvalid,
-    input  logic [       NUM_INI-1:0]                  ini_rready,
+    output logic [       NUM_INI-1:0][    AXI_ID_W-1:0] ini_rid,
+    output logic [       NUM_INI-1:0][   MAX_AXI_W-1:0] ini_rdata,
+    output logic [       NUM_INI-1:0][             1:0] ini_rresp,
+    output logic [       NUM_INI-1:0][MAX_AXI_W/64-1:0] ini_rpoison,
+    output logic [       NUM_INI-1:0]                   ini_rlast,
+    output logic [       NUM_INI-1:0]                   ini_rvalid,
+    input  logic [       NUM_INI-1:0]                   ini_rready,
     // Target ports: write address
-    output logic [       NUM_TGT-1:0][   TGT_ID_W-1:0] tgt_awid,
-    output logic [       NUM_TGT-1:0][     ADDR_W-1:0] tgt_awaddr,
-    output logic [       NUM_TGT-1:0][            7:0] tgt_awlen,
-    output logic [       NUM_TGT-1:0][            2:0] tgt_awsize,
-    output logic [       NUM_TGT-1:0][            1:0] tgt_awburst,
-    output logic [       NUM_TGT-1:0]                  tgt_awlock,
-    output logic [       NUM_TGT-1:0][            3:0] tgt_awcache,
-    output logic [       NUM_TGT-1:0][            2:0] tgt_awprot,
-    output logic [       NUM_TGT-1:0][            3:0] tgt_awqos,
-    output logic [       NUM_TGT-1:0][            5:0] tgt_awatop,
-    output logic [       NUM_TGT-1:0]                  tgt_awvalid,
-    input  logic [       NUM_TGT-1:0]                  tgt_awready,
+    output logic [       NUM_TGT-1:0][    TGT_ID_W-1:0] tgt_awid,
+    output logic [       NUM_TGT-1:0][      ADDR_W-1:0] tgt_awaddr,
+    output logic [       NUM_TGT-1:0][             7:0] tgt_awlen,
+    output logic [       NUM_TGT-1:0][             2:0] tgt_awsize,
+    output logic [       NUM_TGT-1:0][             1:0] tgt_awburst,
+    output logic [       NUM_TGT-1:0]                   tgt_awlock,
+    output logic [       NUM_TGT-1:0][             3:0] tgt_awcache,
+    output logic [       NUM_TGT-1:0][             2:0] tgt_awprot,
+    output logic [       NUM_TGT-1:0][             3:0] tgt_awqos,
+    output logic [       NUM_TGT-1:0][             5:0] tgt_awatop,
+    output logic [       NUM_TGT-1:0]                   tgt_awvalid,
+    input  logic [       NUM_TGT-1:0]                   tgt_awready,
     // Target ports: write data
-    output logic [       NUM_TGT-1:0][     FLIT_W-1:0] tgt_wdata,
-    output logic [       NUM_TGT-1:0][   FLIT_W/8-1:0] tgt_wstrb,
-    output logic [       NUM_TGT-1:0]                  tgt_wlast,
-    output logic [       NUM_TGT-1:0]                  tgt_wvalid,
-    input  logic [       NUM_TGT-1:0]                  tgt_wready,
+    output logic [       NUM_TGT-1:0][      FLIT_W-1:0] tgt_wdata,
+    output logic [       NUM_TGT-1:0][    FLIT_W/8-1:0] tgt_wstrb,
+    output logic [       NUM_TGT-1:0][   FLIT_W/64-1:0] tgt_wpoison,
+    output logic [       NUM_TGT-1:0]                   tgt_wlast,
+    output logic [       NUM_TGT-1:0]                   tgt_wvalid,
+    input  logic [       NUM_TGT-1:0]                   tgt_wready,
     // Target ports: write response
-    input  logic [       NUM_TGT-1:0][   TGT_ID_W-1:0] tgt_bid,
-    input  logic [       NUM_TGT-1:0][            1:0] tgt_bresp,
-    input  logic [       NUM_TGT-1:0]                  tgt_bvalid,
-    output logic [       NUM_TGT-1:0]                  tgt_bready,
+    input  logic [       NUM_TGT-1:0][    TGT_ID_W-1:0] tgt_bid,
+    input  logic [       NUM_TGT-1:0][             1:0] tgt_bresp,
+    input  logic [       NUM_TGT-1:0]                   tgt_bvalid,
+    output logic [       NUM_TGT-1:0]                   tgt_bready,
     // Target ports: read address
-    output logic [       NUM_TGT-1:0][   TGT_ID_W-1:0] tgt_arid,
-    output logic [       NUM_TGT-1:0][     ADDR_W-1:0] tgt_araddr,
-    output logic [       NUM_TGT-1:0][            7:0] tgt_arlen,
-    output logic [       NUM_TGT-1:0][            2:0] tgt_arsize,
-    output logic [       NUM_TGT-1:0][            1:0] tgt_arburst,
-    output logic [       NUM_TGT-1:0]                  tgt_arlock,
-    output logic [       NUM_TGT-1:0][            3:0] tgt_arcache,
-    output logic [       NUM_TGT-1:0][            2:0] tgt_arprot,
-    output logic [       NUM_TGT-1:0][            3:0] tgt_arqos,
-    output logic [       NUM_TGT-1:0]                  tgt_arvalid,
-    input  logic [       NUM_TGT-1:0]                  tgt_arready,
+    output logic [       NUM_TGT-1:0][    TGT_ID_W-1:0] tgt_arid,
+    output logic [       NUM_TGT-1:0][      ADDR_W-1:0] tgt_araddr,
+    output logic [       NUM_TGT-1:0][             7:0] tgt_arlen,
+    output logic [       NUM_TGT-1:0][             2:0] tgt_arsize,
+    output logic [       NUM_TGT-1:0][             1:0] tgt_arburst,
+    output logic [       NUM_TGT-1:0]                   tgt_arlock,
+    output logic [       NUM_TGT-1:0][             3:0] tgt_arcache,
+    output logic [       NUM_TGT-1:0][             2:0] tgt_arprot,
+    output logic [       NUM_TGT-1:0][             3:0] tgt_arqos,
+    output logic [       NUM_TGT-1:0]                   tgt_arvalid,
+    input  logic [       NUM_TGT-1:0]                   tgt_arready,
     // Target ports: read data
-    input  logic [       NUM_TGT-1:0][   TGT_ID_W-1:0] tgt_rid,
-    input  logic [       NUM_TGT-1:0][     FLIT_W-1:0] tgt_rdata,
-    input  logic [       NUM_TGT-1:0][            1:0] tgt_rresp,
-    input  logic [       NUM_TGT-1:0]                  tgt_rlast,
-    input  logic [       NUM_TGT-1:0]                  tgt_rvalid,
-    output logic [       NUM_TGT-1:0]                  tgt_rready,
+    input  logic [       NUM_TGT-1:0][    TGT_ID_W-1:0] tgt_rid,
+    input  logic [       NUM_TGT-1:0][      FLIT_W-1:0] tgt_rdata,
+    input  logic [       NUM_TGT-1:0][             1:0] tgt_rresp,
+    input  logic [       NUM_TGT-1:0][   FLIT_W/64-1:0] tgt_rpoison,
+    input  logic [       NUM_TGT-1:0]                   tgt_rlast,
+    input  logic [       NUM_TGT-1:0]                   tgt_rvalid,
+    output logic [       NUM_TGT-1:0]                   tgt_rready,
     // APB4 register port (apb_clk domain)
-    input  logic                                       apb_clk,
-    input  logic                                       presetn,
-    input  logic                                       psel,
-    input  logic                                       penable,
-    input  logic                                       pwrite,
-    input  logic [              11:0]                  paddr,
-    input  logic [              31:0]                  pwdata,
-    input  logic [               3:0]                  pstrb,
-    input  logic [               2:0]                  pprot,
-    output logic [              31:0]                  prdata,
-    output logic                                       pready,
-    output logic                                       pslverr,
+    input  logic                                        apb_clk,
+    input  logic                                        presetn,
+    input  logic                                        psel,
+    input  logic                                        penable,
+    input  logic                                        pwrite,
+    input  logic [              11:0]                   paddr,
+    input  logic [              31:0]                   pwdata,
+    input  logic [               3:0]                   pstrb,
+    input  logic [               2:0]                   pprot,
+    output logic [              31:0]                   prdata,
+    output logic                                        pready,
+    output logic                                        pslverr,
     // Interrupt (apb_clk domain, level)
-    output logic                                       irq
+    output logic                                        irq
 );
   localparam int unsigned NUM_NODES = MESH_X * MESH_Y;
 
@@ -227,6 +231,47 @@ module bsn_noc
   logic          [NUM_INI-1:0] decerr_valid;
   decerr_event_t [NUM_INI-1:0] decerr_info;
   logic          [        7:0] tgt_lo_cap;
+  // Error protection: data parity check enable to every NI, error pulses to the error log.
+  // Event sources of the error log, in kind order: target NI W data (DATA_W), reorder buffer R
+  // data (DATA_R).
+  localparam int unsigned NUM_RAS_SRC = NUM_TGT + NUM_INI;
+  logic                                     ras_dpar_en;
+  logic                                     ras_hpar_en;
+  logic                                     ras_to_en;
+  logic                   [           15:0] ras_to_prescale;
+  logic                   [            3:0] ras_to_bound;
+  node_id_t                                 ras_inj_node;
+  logic                   [            1:0] ras_inj_kind;
+  logic                                     ras_inj_gran;
+  logic                                     ras_inj_arm;
+  logic                                     ras_inj_done;
+  logic                   [    NUM_INI-1:0] ini_dpar_err;
+  logic                   [    NUM_TGT-1:0] tgt_dpar_err;
+  logic                   [NUM_RAS_SRC-1:0] ras_ev_valid;
+  bsn_ras_pkg::ras_kind_e [NUM_RAS_SRC-1:0] ras_ev_kind;
+  bsn_ras_pkg::ras_loc_t  [NUM_RAS_SRC-1:0] ras_ev_loc;
+
+  for (genvar t = 0; t < NUM_TGT; t++) begin : g_ras_tgt
+    assign ras_ev_valid[t]    = tgt_dpar_err[t];
+    assign ras_ev_kind[t]     = bsn_ras_pkg::RAS_DATA_W;
+    assign ras_ev_loc[t].node = TGT_NODES[t];
+    assign ras_ev_loc[t].port = PORT_L;
+    assign ras_ev_loc[t].vc   = '0;
+  end
+  for (genvar i = 0; i < NUM_INI; i++) begin : g_ras_ini
+    assign ras_ev_valid[NUM_TGT+i]    = ini_dpar_err[i];
+    assign ras_ev_kind[NUM_TGT+i]     = bsn_ras_pkg::RAS_DATA_R;
+    assign ras_ev_loc[NUM_TGT+i].node = INI_NODES[i];
+    assign ras_ev_loc[NUM_TGT+i].port = PORT_L;
+    assign ras_ev_loc[NUM_TGT+i].vc   = '0;
+  end
+
+  // Header protection, the response timeout and error injection are specified and have their
+  // registers; no unit uses their settings yet, and no injection is ever done.
+  assign ras_inj_done = 1'b0;
+  logic unused_ras_settings;
+  assign unused_ras_settings = ^{ras_hpar_en, ras_to_en, ras_to_prescale, ras_to_bound,
+                                 ras_inj_node, ras_inj_kind, ras_inj_gran, ras_inj_arm};
 
   // Regulator settings, commit, clear and status, one per initiator (apb_clk domain).
   bsn_qos_cfg_if qos_cfg[NUM_INI] ();
@@ -288,6 +333,7 @@ module bsn_noc
           .awready(ini_awready[I]),
           .wdata  (ini_wdata[I]),
           .wstrb  (ini_wstrb[I]),
+          .wpoison(ini_wpoison[I]),
           .wlast  (ini_wlast[I]),
           .wvalid (ini_wvalid[I]),
           .wready (ini_wready[I]),
@@ -309,6 +355,7 @@ module bsn_noc
           .rid    (ini_rid[I]),
           .rdata  (ini_rdata[I]),
           .rresp  (ini_rresp[I]),
+          .rpoison(ini_rpoison[I]),
           .rlast  (ini_rlast[I]),
           .rvalid (ini_rvalid[I]),
           .rready (ini_rready[I]),
@@ -366,7 +413,9 @@ module bsn_noc
           .net_out     (ni_to_mesh[n]),
           .net_in      (mesh_to_ni[n]),
           .decerr_valid(decerr_valid[I]),
-          .decerr_info (decerr_info[I])
+          .decerr_info (decerr_info[I]),
+          .dpar_en     (ras_dpar_en),
+          .dpar_err    (ini_dpar_err[I])
       );
     end else if (NC.kind == NI_TGT) begin : g_tgt
       localparam int unsigned T = 32'(NC.index);
@@ -390,14 +439,16 @@ module bsn_noc
           .EXCL_ENTRIES(TGT_EXCL_ENTRIES),
           .AMO_UNIT    (NC.amo_unit)
       ) u_tgt_ni (
-          .clk    (noc_clk),
-          .rst    (noc_rst),
-          .node_x (coord_t'(NX)),
-          .node_y (coord_t'(NY)),
-          .net_in (mesh_to_ni[n]),
-          .net_out(ni_to_mesh[n]),
-          .axi    (tgt_axi),
-          .lo_cap (tgt_lo_cap)
+          .clk     (noc_clk),
+          .rst     (noc_rst),
+          .node_x  (coord_t'(NX)),
+          .node_y  (coord_t'(NY)),
+          .net_in  (mesh_to_ni[n]),
+          .net_out (ni_to_mesh[n]),
+          .axi     (tgt_axi),
+          .lo_cap  (tgt_lo_cap),
+          .dpar_en (ras_dpar_en),
+          .dpar_err(tgt_dpar_err[T])
       );
 
       // Flat target port
@@ -415,6 +466,7 @@ module bsn_noc
       assign tgt_axi.awready = tgt_awready[T];
       assign tgt_wdata[T]    = tgt_axi.wdata;
       assign tgt_wstrb[T]    = tgt_axi.wstrb;
+      assign tgt_wpoison[T]  = tgt_axi.wpoison;
       assign tgt_wlast[T]    = tgt_axi.wlast;
       assign tgt_wvalid[T]   = tgt_axi.wvalid;
       assign tgt_axi.wready  = tgt_wready[T];
@@ -436,6 +488,7 @@ module bsn_noc
       assign tgt_axi.rid     = tgt_rid[T];
       assign tgt_axi.rdata   = tgt_rdata[T];
       assign tgt_axi.rresp   = tgt_rresp[T];
+      assign tgt_axi.rpoison = tgt_rpoison[T];
       assign tgt_axi.rlast   = tgt_rlast[T];
       assign tgt_axi.rvalid  = tgt_rvalid[T];
       assign tgt_rready[T]   = tgt_axi.rready;
@@ -446,6 +499,8 @@ module bsn_noc
       assign ni_to_mesh[n].vc        = '0;
       assign ni_to_mesh[n].data      = '0;
       assign ni_to_mesh[n].side      = '0;
+      assign ni_to_mesh[n].dpar      = '0;
+      assign ni_to_mesh[n].poison    = '0;
       assign mesh_to_ni[n].crd_valid = 1'b0;
       assign mesh_to_ni[n].crd_vc    = '0;
     end
@@ -476,20 +531,34 @@ module bsn_noc
       .MESH_X   (MESH_X),
       .MESH_Y   (MESH_Y),
       .FLIT_W   (FLIT_W),
-      .CONFIG_ID(CONFIG_ID)
+      .CONFIG_ID  (CONFIG_ID),
+      .NUM_RAS_SRC(NUM_RAS_SRC)
   ) u_regblock (
-      .apb_clk     (apb_clk),
-      .apb_rst     (apb_rst),
-      .apb         (apb),
-      .noc_clk     (noc_clk),
-      .noc_rst     (noc_rst),
-      .decerr_valid(decerr_valid),
-      .decerr_info (decerr_info),
-      .tgt_lo_cap  (tgt_lo_cap),
-      .cong_base   (cong_base),
-      .cong_value  (cong_value),
-      .qos         (qos_cfg),
-      .irq         (irq)
+      .apb_clk        (apb_clk),
+      .apb_rst        (apb_rst),
+      .apb            (apb),
+      .noc_clk        (noc_clk),
+      .noc_rst        (noc_rst),
+      .decerr_valid   (decerr_valid),
+      .decerr_info    (decerr_info),
+      .tgt_lo_cap     (tgt_lo_cap),
+      .ras_ev_valid   (ras_ev_valid),
+      .ras_ev_kind    (ras_ev_kind),
+      .ras_ev_loc     (ras_ev_loc),
+      .ras_dpar_en    (ras_dpar_en),
+      .ras_hpar_en    (ras_hpar_en),
+      .ras_to_en      (ras_to_en),
+      .ras_to_prescale(ras_to_prescale),
+      .ras_to_bound   (ras_to_bound),
+      .ras_inj_node   (ras_inj_node),
+      .ras_inj_kind   (ras_inj_kind),
+      .ras_inj_gran   (ras_inj_gran),
+      .ras_inj_arm    (ras_inj_arm),
+      .ras_inj_done   (ras_inj_done),
+      .cong_base      (cong_base),
+      .cong_value     (cong_value),
+      .qos            (qos_cfg),
+      .irq            (irq)
   );
 
 endmodule

@@ -51,6 +51,11 @@ module bsn_regblock_tb #(
       .decerr_valid(tb_if.decerr_valid[NUM_INI-1:0]),
       .decerr_info (tb_if.decerr_info[NUM_INI-1:0]),
       .tgt_lo_cap  (tb_if.tgt_lo_cap),
+      // Error-protection events are not driven by this testbench.
+      .ras_ev_valid('0),
+      .ras_ev_kind ('0),
+      .ras_ev_loc  ('0),
+      .ras_inj_done(1'b0),
       .cong_base   (tb_if.cong_base),
       .cong_value  (tb_if.cong_value[MESH_X*MESH_Y-1:0]),
       .qos         (qos_if),
