@@ -50,9 +50,12 @@ Features not yet built
 
 * Node bypass with detour XY routing, router clock gating with the Q-Channel quiesce, and
   multicast invalidations (architecture, next release): not started.
-* End-to-end parity with poison, header protection, the initiator NI response timeout and error
-  injection: not built (registers 0x500-0x5ff and the header fields ``hpar``, ``tpar`` and
-  ``gen`` are reserved and read as zero).
+* Error protection (units/ras): data parity and poison are built; header protection (``hpar``
+  and ``tpar`` generation, the router header check and route filter, the NI header sinks), the
+  initiator NI response timeout with the ``gen`` bit, and error injection are specified and have
+  their registers (``RAS_CTRL.HPAR_EN``, ``RAS_CTRL.TO_EN``, ``RAS_TO``, ``RAS_INJ``) without
+  effect: the header, timeout and late counters stay zero and ``RAS_INJ.DONE`` stays 0. No test
+  of the error protection exists yet (``make test``, none listed).
 * ``make mutants`` is not in CI and has not run since the RTL changes of the credit loop, the
   response lanes, the straps, exclusive accesses and atomics; the table's lines were moved with
   the edits where a tool did it, not redrawn (``python3 dv/scripts/mutant_lines.py``).

@@ -35,11 +35,16 @@ Generation (where data enters the fabric):
 
 Check (where data leaves the fabric):
 
-* Target NI, W out: on the AXI W channel, at the output of the W output FIFO, the NI recomputes
-  the parity of every granule of ``WDATA`` and compares it with the carried ``dpar``. Output
-  ``WPOISON[g]`` = carried ``poison[g]`` OR mismatch of granule g. Each W handshake with at least
-  one mismatching granule is one data-parity error of kind ``DATA_W`` (log below). WDATA, WSTRB
-  and the write's response are not changed.
+* Target NI, W out: on the NI's internal W channel, at the output of the write data buffer's W
+  output FIFO (before the atomic unit, where a target has one), the NI recomputes the parity of
+  every granule of ``WDATA`` and compares it with the carried ``dpar``. ``WPOISON[g]`` = carried
+  ``poison[g]`` OR mismatch of granule g. Each W handshake with at least one mismatching granule
+  is one data-parity error of kind ``DATA_W`` (log below). WDATA, WSTRB and the write's response
+  are not changed. The atomic unit passes ``WPOISON`` of ordinary writes and ``RPOISON`` of every
+  read unchanged; the write of an atomic it executes carries ``WPOISON`` set on every granule when
+  any W beat of the atomic or any R beat of its read was poisoned, else zero.
+* Target NI, R path: the R beat's parity and poison travel with the beat through the response
+  lanes' beat buffers to the link; header flits and B flits carry zero.
 * Reorder buffer, R out: the beat RAM stores ``dpar`` and ``poison`` with the data (below). At
   the R output toward the agent (flit width, before the width adapter) the NI recomputes the
   parity of each granule and drives ``RPOISON[g]`` = stored ``poison[g]`` OR mismatch of granule
@@ -174,7 +179,7 @@ Status of this release
 ----------------------
 
 Built and in both tops: link fields, data parity generation, carriage and check, poison end to
-end through the adapters, the ``DATA_W``/``DATA_R`` log, counters and interrupt. Not yet built:
-header parity generation and checks, the route filter and the NI sinks, the response timeout and
-the generation bit, error injection (the registers are reserved). ``doc/known_issues.rst`` lists
-them.
+end through the adapters and the target NI's atomic unit, the ``DATA_W``/``DATA_R`` log,
+counters and interrupt. Not yet built: header parity generation and checks, the route filter and
+the NI sinks, the response timeout and the generation bit, error injection (their registers exist
+and have no effect). ``doc/known_issues.rst`` lists them.

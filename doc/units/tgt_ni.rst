@@ -510,12 +510,15 @@ Data protection
 ---------------
 
 The ejection FIFOs and the write-data buffer keep ``{poison, dpar}`` of every W beat with its
-data (the buffer word grows by ``2 x FLIT_W/64`` bits). ``bsn_par_check`` on the W channel
-recomputes the parity of ``wdata`` and drives ``wpoison`` from the carried poison OR'd with any
-mismatch while ``dpar_en`` is high; ``dpar_err`` pulses (registered) for each W handshake with a
-mismatch. ``bsn_tgt_rsp`` generates the parity of every R beat from ``rdata`` as it enters its
-skid buffer and carries it with ``rpoison`` to the link; header and B flits carry zero. No cycle
-is added (error-protection document).
+data (the buffer word grows by ``2 x FLIT_W/64`` bits). ``bsn_par_check`` on the internal W
+channel (the write data buffer's output, before the atomic unit) recomputes the parity of
+``wdata`` and drives ``wpoison`` from the carried poison OR'd with any mismatch while ``dpar_en``
+is high; ``dpar_err`` pulses (registered) for each W handshake with a mismatch. The atomic unit
+passes ``wpoison`` of ordinary writes and ``rpoison`` unchanged and poisons every granule of its
+own write when an operand beat or the old value was poisoned. ``bsn_tgt_rsp`` generates the
+parity of every R beat from ``rdata`` as it enters its skid buffer; the response lanes keep
+``{poison, dpar}`` with each beat in their beat buffers and the output register drives them on
+the link; header and B flits carry zero. No cycle is added (error-protection document).
 
 Latency and throughput
 ----------------------

@@ -13,97 +13,101 @@ module bsn_adapter_synth_top
     parameter int unsigned ID_W    = AXI_ID_W
 ) (
     // Agent side (agent_clk domain): clock and synchronous reset
-    input  logic                 agent_clk,
-    input  logic                 agent_rst,
+    input  logic                                   agent_clk,
+    input  logic                                   agent_rst,
     // AXI4 subordinate port: write address
-    input  logic [     ID_W-1:0] agent_awid,
-    input  logic [   ADDR_W-1:0] agent_awaddr,
-    input  logic [          7:0] agent_awlen,
-    input  logic [          2:0] agent_awsize,
-    input  logic [          1:0] agent_awburst,
-    input  logic                 agent_awlock,
-    input  logic [          3:0] agent_awcache,
-    input  logic [          2:0] agent_awprot,
-    input  logic [          3:0] agent_awqos,
-    input  logic [          5:0] agent_awatop,
-    input  logic                 agent_awvalid,
-    output logic                 agent_awready,
+    input  logic [                       ID_W-1:0] agent_awid,
+    input  logic [                     ADDR_W-1:0] agent_awaddr,
+    input  logic [                            7:0] agent_awlen,
+    input  logic [                            2:0] agent_awsize,
+    input  logic [                            1:0] agent_awburst,
+    input  logic                                   agent_awlock,
+    input  logic [                            3:0] agent_awcache,
+    input  logic [                            2:0] agent_awprot,
+    input  logic [                            3:0] agent_awqos,
+    input  logic [                            5:0] agent_awatop,
+    input  logic                                   agent_awvalid,
+    output logic                                   agent_awready,
     // AXI4 subordinate port: write data
-    input  logic [  AGENT_W-1:0] agent_wdata,
-    input  logic [AGENT_W/8-1:0] agent_wstrb,
-    input  logic                 agent_wlast,
-    input  logic                 agent_wvalid,
-    output logic                 agent_wready,
+    input  logic [                    AGENT_W-1:0] agent_wdata,
+    input  logic [                  AGENT_W/8-1:0] agent_wstrb,
+    input  logic [bsn_ras_pkg::grans(AGENT_W)-1:0] agent_wpoison,
+    input  logic                                   agent_wlast,
+    input  logic                                   agent_wvalid,
+    output logic                                   agent_wready,
     // AXI4 subordinate port: write response
-    output logic [     ID_W-1:0] agent_bid,
-    output logic [          1:0] agent_bresp,
-    output logic                 agent_bvalid,
-    input  logic                 agent_bready,
+    output logic [                       ID_W-1:0] agent_bid,
+    output logic [                            1:0] agent_bresp,
+    output logic                                   agent_bvalid,
+    input  logic                                   agent_bready,
     // AXI4 subordinate port: read address
-    input  logic [     ID_W-1:0] agent_arid,
-    input  logic [   ADDR_W-1:0] agent_araddr,
-    input  logic [          7:0] agent_arlen,
-    input  logic [          2:0] agent_arsize,
-    input  logic [          1:0] agent_arburst,
-    input  logic                 agent_arlock,
-    input  logic [          3:0] agent_arcache,
-    input  logic [          2:0] agent_arprot,
-    input  logic [          3:0] agent_arqos,
-    input  logic                 agent_arvalid,
-    output logic                 agent_arready,
+    input  logic [                       ID_W-1:0] agent_arid,
+    input  logic [                     ADDR_W-1:0] agent_araddr,
+    input  logic [                            7:0] agent_arlen,
+    input  logic [                            2:0] agent_arsize,
+    input  logic [                            1:0] agent_arburst,
+    input  logic                                   agent_arlock,
+    input  logic [                            3:0] agent_arcache,
+    input  logic [                            2:0] agent_arprot,
+    input  logic [                            3:0] agent_arqos,
+    input  logic                                   agent_arvalid,
+    output logic                                   agent_arready,
     // AXI4 subordinate port: read data
-    output logic [     ID_W-1:0] agent_rid,
-    output logic [  AGENT_W-1:0] agent_rdata,
-    output logic [          1:0] agent_rresp,
-    output logic                 agent_rlast,
-    output logic                 agent_rvalid,
-    input  logic                 agent_rready,
+    output logic [                       ID_W-1:0] agent_rid,
+    output logic [                    AGENT_W-1:0] agent_rdata,
+    output logic [                            1:0] agent_rresp,
+    output logic [bsn_ras_pkg::grans(AGENT_W)-1:0] agent_rpoison,
+    output logic                                   agent_rlast,
+    output logic                                   agent_rvalid,
+    input  logic                                   agent_rready,
     // NI side (noc_clk domain): clock and synchronous reset
-    input  logic                 noc_clk,
-    input  logic                 noc_rst,
+    input  logic                                   noc_clk,
+    input  logic                                   noc_rst,
     // AXI4 manager port: write address
-    output logic [     ID_W-1:0] ni_awid,
-    output logic [   ADDR_W-1:0] ni_awaddr,
-    output logic [          7:0] ni_awlen,
-    output logic [          2:0] ni_awsize,
-    output logic [          1:0] ni_awburst,
-    output logic                 ni_awlock,
-    output logic [          3:0] ni_awcache,
-    output logic [          2:0] ni_awprot,
-    output logic [          3:0] ni_awqos,
-    output logic [          5:0] ni_awatop,
-    output logic                 ni_awvalid,
-    input  logic                 ni_awready,
+    output logic [                       ID_W-1:0] ni_awid,
+    output logic [                     ADDR_W-1:0] ni_awaddr,
+    output logic [                            7:0] ni_awlen,
+    output logic [                            2:0] ni_awsize,
+    output logic [                            1:0] ni_awburst,
+    output logic                                   ni_awlock,
+    output logic [                            3:0] ni_awcache,
+    output logic [                            2:0] ni_awprot,
+    output logic [                            3:0] ni_awqos,
+    output logic [                            5:0] ni_awatop,
+    output logic                                   ni_awvalid,
+    input  logic                                   ni_awready,
     // AXI4 manager port: write data
-    output logic [     NI_W-1:0] ni_wdata,
-    output logic [   NI_W/8-1:0] ni_wstrb,
-    output logic                 ni_wlast,
-    output logic                 ni_wvalid,
-    input  logic                 ni_wready,
+    output logic [                       NI_W-1:0] ni_wdata,
+    output logic [                     NI_W/8-1:0] ni_wstrb,
+    output logic [   bsn_ras_pkg::grans(NI_W)-1:0] ni_wpoison,
+    output logic                                   ni_wlast,
+    output logic                                   ni_wvalid,
+    input  logic                                   ni_wready,
     // AXI4 manager port: write response
-    input  logic [     ID_W-1:0] ni_bid,
-    input  logic [          1:0] ni_bresp,
-    input  logic                 ni_bvalid,
-    output logic                 ni_bready,
+    input  logic [                       ID_W-1:0] ni_bid,
+    input  logic [                            1:0] ni_bresp,
+    input  logic                                   ni_bvalid,
+    output logic                                   ni_bready,
     // AXI4 manager port: read address
-    output logic [     ID_W-1:0] ni_arid,
-    output logic [   ADDR_W-1:0] ni_araddr,
-    output logic [          7:0] ni_arlen,
-    output logic [          2:0] ni_arsize,
-    output logic [          1:0] ni_arburst,
-    output logic                 ni_arlock,
-    output logic [          3:0] ni_arcache,
-    output logic [          2:0] ni_arprot,
-    output logic [          3:0] ni_arqos,
-    output logic                 ni_arvalid,
-    input  logic                 ni_arready,
+    output logic [                       ID_W-1:0] ni_arid,
+    output logic [                     ADDR_W-1:0] ni_araddr,
+    output logic [                            7:0] ni_arlen,
+    output logic [                            2:0] ni_arsize,
+    output logic [                            1:0] ni_arburst,
+    output logic                                   ni_arlock,
+    output logic [                            3:0] ni_arcache,
+    output logic [                            2:0] ni_arprot,
+    output logic [                            3:0] ni_arqos,
+    output logic                                   ni_arvalid,
+    input  logic                                   ni_arready,
     // AXI4 manager port: read data
-    input  logic [     ID_W-1:0] ni_rid,
-    input  logic [     NI_W-1:0] ni_rdata,
-    input  logic [          1:0] ni_rresp,
-    input  logic                 ni_rlast,
-    input  logic                 ni_rvalid,
-    output logic                 ni_rready
+    input  logic [                       ID_W-1:0] ni_rid,
+    input  logic [                       NI_W-1:0] ni_rdata,
+    input  logic [                            1:0] ni_rresp,
+    input  logic [   bsn_ras_pkg::grans(NI_W)-1:0] ni_rpoison,
+    input  logic                                   ni_rlast,
+    input  logic                                   ni_rvalid,
+    output logic                                   ni_rready
 );
 
   bsn_axi_if #(
@@ -134,6 +138,7 @@ module bsn_adapter_synth_top
   // Agent write data
   assign agent.wdata   = agent_wdata;
   assign agent.wstrb   = agent_wstrb;
+  assign agent.wpoison = agent_wpoison;
   assign agent.wlast   = agent_wlast;
   assign agent.wvalid  = agent_wvalid;
   assign agent_wready  = agent.wready;
@@ -158,6 +163,7 @@ module bsn_adapter_synth_top
   assign agent_rid     = agent.rid;
   assign agent_rdata   = agent.rdata;
   assign agent_rresp   = agent.rresp;
+  assign agent_rpoison = agent.rpoison;
   assign agent_rlast   = agent.rlast;
   assign agent_rvalid  = agent.rvalid;
   assign agent.rready  = agent_rready;
@@ -177,6 +183,7 @@ module bsn_adapter_synth_top
   // NI write data
   assign ni_wdata      = ni.wdata;
   assign ni_wstrb      = ni.wstrb;
+  assign ni_wpoison    = ni.wpoison;
   assign ni_wlast      = ni.wlast;
   assign ni_wvalid     = ni.wvalid;
   assign ni.wready     = ni_wready;
@@ -201,6 +208,7 @@ module bsn_adapter_synth_top
   assign ni.rid        = ni_rid;
   assign ni.rdata      = ni_rdata;
   assign ni.rresp      = ni_rresp;
+  assign ni.rpoison    = ni_rpoison;
   assign ni.rlast      = ni_rlast;
   assign ni.rvalid     = ni_rvalid;
   assign ni_rready     = ni.rready;

@@ -13,105 +13,109 @@ module bsn_qos_synth_top
     parameter int unsigned ID_W   = AXI_ID_W
 ) (
     // Agent domain: clock and synchronous reset
-    input  logic                     agent_clk,
-    input  logic                     agent_rst,
+    input  logic                                       agent_clk,
+    input  logic                                       agent_rst,
     // Up AXI4 subordinate port (from the initiator): write address
-    input  logic      [    ID_W-1:0] up_awid,
-    input  logic      [  ADDR_W-1:0] up_awaddr,
-    input  logic      [         7:0] up_awlen,
-    input  logic      [         2:0] up_awsize,
-    input  logic      [         1:0] up_awburst,
-    input  logic                     up_awlock,
-    input  logic      [         3:0] up_awcache,
-    input  logic      [         2:0] up_awprot,
-    input  logic      [         3:0] up_awqos,
-    input  logic      [         5:0] up_awatop,
-    input  logic                     up_awvalid,
-    output logic                     up_awready,
+    input  logic      [                      ID_W-1:0] up_awid,
+    input  logic      [                    ADDR_W-1:0] up_awaddr,
+    input  logic      [                           7:0] up_awlen,
+    input  logic      [                           2:0] up_awsize,
+    input  logic      [                           1:0] up_awburst,
+    input  logic                                       up_awlock,
+    input  logic      [                           3:0] up_awcache,
+    input  logic      [                           2:0] up_awprot,
+    input  logic      [                           3:0] up_awqos,
+    input  logic      [                           5:0] up_awatop,
+    input  logic                                       up_awvalid,
+    output logic                                       up_awready,
     // Up AXI4 subordinate port (from the initiator): write data
-    input  logic      [  DATA_W-1:0] up_wdata,
-    input  logic      [DATA_W/8-1:0] up_wstrb,
-    input  logic                     up_wlast,
-    input  logic                     up_wvalid,
-    output logic                     up_wready,
+    input  logic      [                    DATA_W-1:0] up_wdata,
+    input  logic      [                  DATA_W/8-1:0] up_wstrb,
+    input  logic      [bsn_ras_pkg::grans(DATA_W)-1:0] up_wpoison,
+    input  logic                                       up_wlast,
+    input  logic                                       up_wvalid,
+    output logic                                       up_wready,
     // Up AXI4 subordinate port (from the initiator): write response
-    output logic      [    ID_W-1:0] up_bid,
-    output logic      [         1:0] up_bresp,
-    output logic                     up_bvalid,
-    input  logic                     up_bready,
+    output logic      [                      ID_W-1:0] up_bid,
+    output logic      [                           1:0] up_bresp,
+    output logic                                       up_bvalid,
+    input  logic                                       up_bready,
     // Up AXI4 subordinate port (from the initiator): read address
-    input  logic      [    ID_W-1:0] up_arid,
-    input  logic      [  ADDR_W-1:0] up_araddr,
-    input  logic      [         7:0] up_arlen,
-    input  logic      [         2:0] up_arsize,
-    input  logic      [         1:0] up_arburst,
-    input  logic                     up_arlock,
-    input  logic      [         3:0] up_arcache,
-    input  logic      [         2:0] up_arprot,
-    input  logic      [         3:0] up_arqos,
-    input  logic                     up_arvalid,
-    output logic                     up_arready,
+    input  logic      [                      ID_W-1:0] up_arid,
+    input  logic      [                    ADDR_W-1:0] up_araddr,
+    input  logic      [                           7:0] up_arlen,
+    input  logic      [                           2:0] up_arsize,
+    input  logic      [                           1:0] up_arburst,
+    input  logic                                       up_arlock,
+    input  logic      [                           3:0] up_arcache,
+    input  logic      [                           2:0] up_arprot,
+    input  logic      [                           3:0] up_arqos,
+    input  logic                                       up_arvalid,
+    output logic                                       up_arready,
     // Up AXI4 subordinate port (from the initiator): read data
-    output logic      [    ID_W-1:0] up_rid,
-    output logic      [  DATA_W-1:0] up_rdata,
-    output logic      [         1:0] up_rresp,
-    output logic                     up_rlast,
-    output logic                     up_rvalid,
-    input  logic                     up_rready,
+    output logic      [                      ID_W-1:0] up_rid,
+    output logic      [                    DATA_W-1:0] up_rdata,
+    output logic      [                           1:0] up_rresp,
+    output logic      [bsn_ras_pkg::grans(DATA_W)-1:0] up_rpoison,
+    output logic                                       up_rlast,
+    output logic                                       up_rvalid,
+    input  logic                                       up_rready,
     // Dn AXI4 manager port (toward the adapter): write address
-    output logic      [    ID_W-1:0] dn_awid,
-    output logic      [  ADDR_W-1:0] dn_awaddr,
-    output logic      [         7:0] dn_awlen,
-    output logic      [         2:0] dn_awsize,
-    output logic      [         1:0] dn_awburst,
-    output logic                     dn_awlock,
-    output logic      [         3:0] dn_awcache,
-    output logic      [         2:0] dn_awprot,
-    output logic      [         3:0] dn_awqos,
-    output logic      [         5:0] dn_awatop,
-    output logic                     dn_awvalid,
-    input  logic                     dn_awready,
+    output logic      [                      ID_W-1:0] dn_awid,
+    output logic      [                    ADDR_W-1:0] dn_awaddr,
+    output logic      [                           7:0] dn_awlen,
+    output logic      [                           2:0] dn_awsize,
+    output logic      [                           1:0] dn_awburst,
+    output logic                                       dn_awlock,
+    output logic      [                           3:0] dn_awcache,
+    output logic      [                           2:0] dn_awprot,
+    output logic      [                           3:0] dn_awqos,
+    output logic      [                           5:0] dn_awatop,
+    output logic                                       dn_awvalid,
+    input  logic                                       dn_awready,
     // Dn AXI4 manager port (toward the adapter): write data
-    output logic      [  DATA_W-1:0] dn_wdata,
-    output logic      [DATA_W/8-1:0] dn_wstrb,
-    output logic                     dn_wlast,
-    output logic                     dn_wvalid,
-    input  logic                     dn_wready,
+    output logic      [                    DATA_W-1:0] dn_wdata,
+    output logic      [                  DATA_W/8-1:0] dn_wstrb,
+    output logic      [bsn_ras_pkg::grans(DATA_W)-1:0] dn_wpoison,
+    output logic                                       dn_wlast,
+    output logic                                       dn_wvalid,
+    input  logic                                       dn_wready,
     // Dn AXI4 manager port (toward the adapter): write response
-    input  logic      [    ID_W-1:0] dn_bid,
-    input  logic      [         1:0] dn_bresp,
-    input  logic                     dn_bvalid,
-    output logic                     dn_bready,
+    input  logic      [                      ID_W-1:0] dn_bid,
+    input  logic      [                           1:0] dn_bresp,
+    input  logic                                       dn_bvalid,
+    output logic                                       dn_bready,
     // Dn AXI4 manager port (toward the adapter): read address
-    output logic      [    ID_W-1:0] dn_arid,
-    output logic      [  ADDR_W-1:0] dn_araddr,
-    output logic      [         7:0] dn_arlen,
-    output logic      [         2:0] dn_arsize,
-    output logic      [         1:0] dn_arburst,
-    output logic                     dn_arlock,
-    output logic      [         3:0] dn_arcache,
-    output logic      [         2:0] dn_arprot,
-    output logic      [         3:0] dn_arqos,
-    output logic                     dn_arvalid,
-    input  logic                     dn_arready,
+    output logic      [                      ID_W-1:0] dn_arid,
+    output logic      [                    ADDR_W-1:0] dn_araddr,
+    output logic      [                           7:0] dn_arlen,
+    output logic      [                           2:0] dn_arsize,
+    output logic      [                           1:0] dn_arburst,
+    output logic                                       dn_arlock,
+    output logic      [                           3:0] dn_arcache,
+    output logic      [                           2:0] dn_arprot,
+    output logic      [                           3:0] dn_arqos,
+    output logic                                       dn_arvalid,
+    input  logic                                       dn_arready,
     // Dn AXI4 manager port (toward the adapter): read data
-    input  logic      [    ID_W-1:0] dn_rid,
-    input  logic      [  DATA_W-1:0] dn_rdata,
-    input  logic      [         1:0] dn_rresp,
-    input  logic                     dn_rlast,
-    input  logic                     dn_rvalid,
-    output logic                     dn_rready,
+    input  logic      [                      ID_W-1:0] dn_rid,
+    input  logic      [                    DATA_W-1:0] dn_rdata,
+    input  logic      [                           1:0] dn_rresp,
+    input  logic      [bsn_ras_pkg::grans(DATA_W)-1:0] dn_rpoison,
+    input  logic                                       dn_rlast,
+    input  logic                                       dn_rvalid,
+    output logic                                       dn_rready,
     // Configuration port (apb_clk domain): clock and synchronous reset
-    input  logic                     apb_clk,
-    input  logic                     apb_rst,
+    input  logic                                       apb_clk,
+    input  logic                                       apb_rst,
     // Configuration port: shadow set and commit, counter clear, status snapshots
-    input  qos_cfg_t                 cfg_set,
-    input  logic                     cfg_commit_valid,
-    output logic                     cfg_commit_ready,
-    input  logic                     cfg_clear_valid,
-    output logic                     cfg_clear_ready,
-    output logic                     cfg_snap_valid,
-    output qos_snap_t                cfg_snap
+    input  qos_cfg_t                                   cfg_set,
+    input  logic                                       cfg_commit_valid,
+    output logic                                       cfg_commit_ready,
+    input  logic                                       cfg_clear_valid,
+    output logic                                       cfg_clear_ready,
+    output logic                                       cfg_snap_valid,
+    output qos_snap_t                                  cfg_snap
 );
 
   bsn_axi_if #(
@@ -144,6 +148,7 @@ module bsn_qos_synth_top
   // Up write data
   assign up.wdata         = up_wdata;
   assign up.wstrb         = up_wstrb;
+  assign up.wpoison       = up_wpoison;
   assign up.wlast         = up_wlast;
   assign up.wvalid        = up_wvalid;
   assign up_wready        = up.wready;
@@ -168,6 +173,7 @@ module bsn_qos_synth_top
   assign up_rid           = up.rid;
   assign up_rdata         = up.rdata;
   assign up_rresp         = up.rresp;
+  assign up_rpoison       = up.rpoison;
   assign up_rlast         = up.rlast;
   assign up_rvalid        = up.rvalid;
   assign up.rready        = up_rready;
@@ -187,6 +193,7 @@ module bsn_qos_synth_top
   // Dn write data
   assign dn_wdata         = dn.wdata;
   assign dn_wstrb         = dn.wstrb;
+  assign dn_wpoison       = dn.wpoison;
   assign dn_wlast         = dn.wlast;
   assign dn_wvalid        = dn.wvalid;
   assign dn.wready        = dn_wready;
@@ -211,6 +218,7 @@ module bsn_qos_synth_top
   assign dn.rid           = dn_rid;
   assign dn.rdata         = dn_rdata;
   assign dn.rresp         = dn_rresp;
+  assign dn.rpoison       = dn_rpoison;
   assign dn.rlast         = dn_rlast;
   assign dn.rvalid        = dn_rvalid;
   assign dn_rready        = dn.rready;

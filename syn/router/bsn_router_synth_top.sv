@@ -15,29 +15,33 @@ module bsn_router_synth_top
     parameter int unsigned                 SA_AGE_BOUND = 16
 ) (
     // Clock and synchronous reset
-    input  logic                                 clk,
-    input  logic                                 rst,
+    input  logic                                  clk,
+    input  logic                                  rst,
     // Position straps of the router
-    input  coord_t                               tile_x,
-    input  coord_t                               tile_y,
+    input  coord_t                                tile_x,
+    input  coord_t                                tile_y,
     // Input links: flits in, credits out
-    input  logic   [NUM_PORTS-1:0]               in_valid,
-    input  logic   [NUM_PORTS-1:0][         1:0] in_ftype,
-    input  logic   [NUM_PORTS-1:0][    VC_W-1:0] in_vc,
-    input  logic   [NUM_PORTS-1:0][  FLIT_W-1:0] in_data,
-    input  logic   [NUM_PORTS-1:0][FLIT_W/8-1:0] in_side,
-    output logic   [NUM_PORTS-1:0]               in_crd_valid,
-    output logic   [NUM_PORTS-1:0][    VC_W-1:0] in_crd_vc,
+    input  logic   [NUM_PORTS-1:0]                in_valid,
+    input  logic   [NUM_PORTS-1:0][          1:0] in_ftype,
+    input  logic   [NUM_PORTS-1:0][     VC_W-1:0] in_vc,
+    input  logic   [NUM_PORTS-1:0][   FLIT_W-1:0] in_data,
+    input  logic   [NUM_PORTS-1:0][ FLIT_W/8-1:0] in_side,
+    input  logic   [NUM_PORTS-1:0][FLIT_W/64-1:0] in_dpar,
+    input  logic   [NUM_PORTS-1:0][FLIT_W/64-1:0] in_poison,
+    output logic   [NUM_PORTS-1:0]                in_crd_valid,
+    output logic   [NUM_PORTS-1:0][     VC_W-1:0] in_crd_vc,
     // Output links: flits out, credits in
-    output logic   [NUM_PORTS-1:0]               out_valid,
-    output logic   [NUM_PORTS-1:0][         1:0] out_ftype,
-    output logic   [NUM_PORTS-1:0][    VC_W-1:0] out_vc,
-    output logic   [NUM_PORTS-1:0][  FLIT_W-1:0] out_data,
-    output logic   [NUM_PORTS-1:0][FLIT_W/8-1:0] out_side,
-    input  logic   [NUM_PORTS-1:0]               out_crd_valid,
-    input  logic   [NUM_PORTS-1:0][    VC_W-1:0] out_crd_vc,
+    output logic   [NUM_PORTS-1:0]                out_valid,
+    output logic   [NUM_PORTS-1:0][          1:0] out_ftype,
+    output logic   [NUM_PORTS-1:0][     VC_W-1:0] out_vc,
+    output logic   [NUM_PORTS-1:0][   FLIT_W-1:0] out_data,
+    output logic   [NUM_PORTS-1:0][ FLIT_W/8-1:0] out_side,
+    output logic   [NUM_PORTS-1:0][FLIT_W/64-1:0] out_dpar,
+    output logic   [NUM_PORTS-1:0][FLIT_W/64-1:0] out_poison,
+    input  logic   [NUM_PORTS-1:0]                out_crd_valid,
+    input  logic   [NUM_PORTS-1:0][     VC_W-1:0] out_crd_vc,
     // Congestion values of the output ports (the base is the reset value of CONG_BASE)
-    output cong_t  [NUM_PORTS-1:0]               cong_value
+    output cong_t  [NUM_PORTS-1:0]                cong_value
 );
 
   bsn_link_if #(.FLIT_W(FLIT_W)) in_link[NUM_PORTS] ();
@@ -49,6 +53,8 @@ module bsn_router_synth_top
     assign in_link[p].vc         = in_vc[p];
     assign in_link[p].data       = in_data[p];
     assign in_link[p].side       = in_side[p];
+    assign in_link[p].dpar       = in_dpar[p];
+    assign in_link[p].poison     = in_poison[p];
     assign in_crd_valid[p]       = in_link[p].crd_valid;
     assign in_crd_vc[p]          = in_link[p].crd_vc;
     assign out_valid[p]          = out_link[p].valid;
@@ -56,6 +62,8 @@ module bsn_router_synth_top
     assign out_vc[p]             = out_link[p].vc;
     assign out_data[p]           = out_link[p].data;
     assign out_side[p]           = out_link[p].side;
+    assign out_dpar[p]           = out_link[p].dpar;
+    assign out_poison[p]         = out_link[p].poison;
     assign out_link[p].crd_valid = out_crd_valid[p];
     assign out_link[p].crd_vc    = out_crd_vc[p];
   end

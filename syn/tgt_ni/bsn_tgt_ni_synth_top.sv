@@ -14,69 +14,78 @@ module bsn_tgt_ni_synth_top
     parameter int unsigned Y = 0
 ) (
     // Clock and synchronous reset (noc_clk)
-    input  logic                clk,
-    input  logic                rst,
+    input  logic                 clk,
+    input  logic                 rst,
     // Request link from the local router: flits in, credits out
-    input  logic                net_in_valid,
-    input  logic [         1:0] net_in_ftype,
-    input  logic [    VC_W-1:0] net_in_vc,
-    input  logic [  FLIT_W-1:0] net_in_data,
-    input  logic [FLIT_W/8-1:0] net_in_side,
-    output logic                net_in_crd_valid,
-    output logic [    VC_W-1:0] net_in_crd_vc,
+    input  logic                 net_in_valid,
+    input  logic [          1:0] net_in_ftype,
+    input  logic [     VC_W-1:0] net_in_vc,
+    input  logic [   FLIT_W-1:0] net_in_data,
+    input  logic [ FLIT_W/8-1:0] net_in_side,
+    input  logic [FLIT_W/64-1:0] net_in_dpar,
+    input  logic [FLIT_W/64-1:0] net_in_poison,
+    output logic                 net_in_crd_valid,
+    output logic [     VC_W-1:0] net_in_crd_vc,
     // Response link into the local router: flits out, credits in
-    output logic                net_out_valid,
-    output logic [         1:0] net_out_ftype,
-    output logic [    VC_W-1:0] net_out_vc,
-    output logic [  FLIT_W-1:0] net_out_data,
-    output logic [FLIT_W/8-1:0] net_out_side,
-    input  logic                net_out_crd_valid,
-    input  logic [    VC_W-1:0] net_out_crd_vc,
+    output logic                 net_out_valid,
+    output logic [          1:0] net_out_ftype,
+    output logic [     VC_W-1:0] net_out_vc,
+    output logic [   FLIT_W-1:0] net_out_data,
+    output logic [ FLIT_W/8-1:0] net_out_side,
+    output logic [FLIT_W/64-1:0] net_out_dpar,
+    output logic [FLIT_W/64-1:0] net_out_poison,
+    input  logic                 net_out_crd_valid,
+    input  logic [     VC_W-1:0] net_out_crd_vc,
     // AXI4 manager port: write address
-    output logic [TGT_ID_W-1:0] axi_awid,
-    output logic [  ADDR_W-1:0] axi_awaddr,
-    output logic [         7:0] axi_awlen,
-    output logic [         2:0] axi_awsize,
-    output logic [         1:0] axi_awburst,
-    output logic                axi_awlock,
-    output logic [         3:0] axi_awcache,
-    output logic [         2:0] axi_awprot,
-    output logic [         3:0] axi_awqos,
-    output logic [         5:0] axi_awatop,
-    output logic                axi_awvalid,
-    input  logic                axi_awready,
+    output logic [ TGT_ID_W-1:0] axi_awid,
+    output logic [   ADDR_W-1:0] axi_awaddr,
+    output logic [          7:0] axi_awlen,
+    output logic [          2:0] axi_awsize,
+    output logic [          1:0] axi_awburst,
+    output logic                 axi_awlock,
+    output logic [          3:0] axi_awcache,
+    output logic [          2:0] axi_awprot,
+    output logic [          3:0] axi_awqos,
+    output logic [          5:0] axi_awatop,
+    output logic                 axi_awvalid,
+    input  logic                 axi_awready,
     // AXI4 manager port: write data
-    output logic [  FLIT_W-1:0] axi_wdata,
-    output logic [FLIT_W/8-1:0] axi_wstrb,
-    output logic                axi_wlast,
-    output logic                axi_wvalid,
-    input  logic                axi_wready,
+    output logic [   FLIT_W-1:0] axi_wdata,
+    output logic [ FLIT_W/8-1:0] axi_wstrb,
+    output logic [FLIT_W/64-1:0] axi_wpoison,
+    output logic                 axi_wlast,
+    output logic                 axi_wvalid,
+    input  logic                 axi_wready,
     // AXI4 manager port: write response
-    input  logic [TGT_ID_W-1:0] axi_bid,
-    input  logic [         1:0] axi_bresp,
-    input  logic                axi_bvalid,
-    output logic                axi_bready,
+    input  logic [ TGT_ID_W-1:0] axi_bid,
+    input  logic [          1:0] axi_bresp,
+    input  logic                 axi_bvalid,
+    output logic                 axi_bready,
     // AXI4 manager port: read address
-    output logic [TGT_ID_W-1:0] axi_arid,
-    output logic [  ADDR_W-1:0] axi_araddr,
-    output logic [         7:0] axi_arlen,
-    output logic [         2:0] axi_arsize,
-    output logic [         1:0] axi_arburst,
-    output logic                axi_arlock,
-    output logic [         3:0] axi_arcache,
-    output logic [         2:0] axi_arprot,
-    output logic [         3:0] axi_arqos,
-    output logic                axi_arvalid,
-    input  logic                axi_arready,
+    output logic [ TGT_ID_W-1:0] axi_arid,
+    output logic [   ADDR_W-1:0] axi_araddr,
+    output logic [          7:0] axi_arlen,
+    output logic [          2:0] axi_arsize,
+    output logic [          1:0] axi_arburst,
+    output logic                 axi_arlock,
+    output logic [          3:0] axi_arcache,
+    output logic [          2:0] axi_arprot,
+    output logic [          3:0] axi_arqos,
+    output logic                 axi_arvalid,
+    input  logic                 axi_arready,
     // AXI4 manager port: read data
-    input  logic [TGT_ID_W-1:0] axi_rid,
-    input  logic [  FLIT_W-1:0] axi_rdata,
-    input  logic [         1:0] axi_rresp,
-    input  logic                axi_rlast,
-    input  logic                axi_rvalid,
-    output logic                axi_rready,
+    input  logic [ TGT_ID_W-1:0] axi_rid,
+    input  logic [   FLIT_W-1:0] axi_rdata,
+    input  logic [          1:0] axi_rresp,
+    input  logic [FLIT_W/64-1:0] axi_rpoison,
+    input  logic                 axi_rlast,
+    input  logic                 axi_rvalid,
+    output logic                 axi_rready,
     // Low-class outstanding cap from the register block
-    input  logic [         7:0] lo_cap
+    input  logic [          7:0] lo_cap,
+    // Error protection
+    input  logic                 dpar_en,
+    output logic                 dpar_err
 );
 
   bsn_link_if #(.FLIT_W(FLIT_W)) net_in ();
@@ -94,6 +103,8 @@ module bsn_tgt_ni_synth_top
   assign net_in.vc         = net_in_vc;
   assign net_in.data       = net_in_data;
   assign net_in.side       = net_in_side;
+  assign net_in.dpar       = net_in_dpar;
+  assign net_in.poison     = net_in_poison;
   assign net_in_crd_valid  = net_in.crd_valid;
   assign net_in_crd_vc     = net_in.crd_vc;
   // Response link
@@ -102,6 +113,8 @@ module bsn_tgt_ni_synth_top
   assign net_out_vc        = net_out.vc;
   assign net_out_data      = net_out.data;
   assign net_out_side      = net_out.side;
+  assign net_out_dpar      = net_out.dpar;
+  assign net_out_poison    = net_out.poison;
   assign net_out.crd_valid = net_out_crd_valid;
   assign net_out.crd_vc    = net_out_crd_vc;
   // Write address
@@ -120,6 +133,7 @@ module bsn_tgt_ni_synth_top
   // Write data
   assign axi_wdata         = axi.wdata;
   assign axi_wstrb         = axi.wstrb;
+  assign axi_wpoison       = axi.wpoison;
   assign axi_wlast         = axi.wlast;
   assign axi_wvalid        = axi.wvalid;
   assign axi.wready        = axi_wready;
@@ -144,6 +158,7 @@ module bsn_tgt_ni_synth_top
   assign axi.rid           = axi_rid;
   assign axi.rdata         = axi_rdata;
   assign axi.rresp         = axi_rresp;
+  assign axi.rpoison       = axi_rpoison;
   assign axi.rlast         = axi_rlast;
   assign axi.rvalid        = axi_rvalid;
   assign axi_rready        = axi.rready;
@@ -160,14 +175,16 @@ module bsn_tgt_ni_synth_top
       .EXCL_ENTRIES(TGT_EXCL_ENTRIES),
       .AMO_UNIT    (NODE_TABLE[Y*MESH_X+X].amo_unit)
   ) u_tgt_ni (
-      .clk    (clk),
-      .rst    (rst),
-      .node_x (coord_t'(X)),
-      .node_y (coord_t'(Y)),
-      .net_in (net_in),
-      .net_out(net_out),
-      .axi    (axi),
-      .lo_cap (lo_cap)
+      .clk     (clk),
+      .rst     (rst),
+      .node_x  (coord_t'(X)),
+      .node_y  (coord_t'(Y)),
+      .net_in  (net_in),
+      .net_out (net_out),
+      .axi     (axi),
+      .lo_cap  (lo_cap),
+      .dpar_en (dpar_en),
+      .dpar_err(dpar_err)
   );
 
 endmodule

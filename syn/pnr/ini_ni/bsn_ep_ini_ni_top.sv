@@ -13,70 +13,79 @@ module bsn_ep_ini_ni_top
     parameter int unsigned INI_INDEX = 0
 ) (
     // Clock and synchronous reset (noc_clk)
-    input  logic                         clk,
-    input  logic                         rst,
+    input  logic                          clk,
+    input  logic                          rst,
     // AXI4 subordinate port: write address
-    input  logic          [AXI_ID_W-1:0] axi_awid,
-    input  logic          [  ADDR_W-1:0] axi_awaddr,
-    input  logic          [         7:0] axi_awlen,
-    input  logic          [         2:0] axi_awsize,
-    input  logic          [         1:0] axi_awburst,
-    input  logic                         axi_awlock,
-    input  logic          [         3:0] axi_awcache,
-    input  logic          [         2:0] axi_awprot,
-    input  logic          [         3:0] axi_awqos,
-    input  logic          [         5:0] axi_awatop,
-    input  logic                         axi_awvalid,
-    output logic                         axi_awready,
+    input  logic          [ AXI_ID_W-1:0] axi_awid,
+    input  logic          [   ADDR_W-1:0] axi_awaddr,
+    input  logic          [          7:0] axi_awlen,
+    input  logic          [          2:0] axi_awsize,
+    input  logic          [          1:0] axi_awburst,
+    input  logic                          axi_awlock,
+    input  logic          [          3:0] axi_awcache,
+    input  logic          [          2:0] axi_awprot,
+    input  logic          [          3:0] axi_awqos,
+    input  logic          [          5:0] axi_awatop,
+    input  logic                          axi_awvalid,
+    output logic                          axi_awready,
     // AXI4 subordinate port: write data
-    input  logic          [  FLIT_W-1:0] axi_wdata,
-    input  logic          [FLIT_W/8-1:0] axi_wstrb,
-    input  logic                         axi_wlast,
-    input  logic                         axi_wvalid,
-    output logic                         axi_wready,
+    input  logic          [   FLIT_W-1:0] axi_wdata,
+    input  logic          [ FLIT_W/8-1:0] axi_wstrb,
+    input  logic          [FLIT_W/64-1:0] axi_wpoison,
+    input  logic                          axi_wlast,
+    input  logic                          axi_wvalid,
+    output logic                          axi_wready,
     // AXI4 subordinate port: write response
-    output logic          [AXI_ID_W-1:0] axi_bid,
-    output logic          [         1:0] axi_bresp,
-    output logic                         axi_bvalid,
-    input  logic                         axi_bready,
+    output logic          [ AXI_ID_W-1:0] axi_bid,
+    output logic          [          1:0] axi_bresp,
+    output logic                          axi_bvalid,
+    input  logic                          axi_bready,
     // AXI4 subordinate port: read address
-    input  logic          [AXI_ID_W-1:0] axi_arid,
-    input  logic          [  ADDR_W-1:0] axi_araddr,
-    input  logic          [         7:0] axi_arlen,
-    input  logic          [         2:0] axi_arsize,
-    input  logic          [         1:0] axi_arburst,
-    input  logic                         axi_arlock,
-    input  logic          [         3:0] axi_arcache,
-    input  logic          [         2:0] axi_arprot,
-    input  logic          [         3:0] axi_arqos,
-    input  logic                         axi_arvalid,
-    output logic                         axi_arready,
+    input  logic          [ AXI_ID_W-1:0] axi_arid,
+    input  logic          [   ADDR_W-1:0] axi_araddr,
+    input  logic          [          7:0] axi_arlen,
+    input  logic          [          2:0] axi_arsize,
+    input  logic          [          1:0] axi_arburst,
+    input  logic                          axi_arlock,
+    input  logic          [          3:0] axi_arcache,
+    input  logic          [          2:0] axi_arprot,
+    input  logic          [          3:0] axi_arqos,
+    input  logic                          axi_arvalid,
+    output logic                          axi_arready,
     // AXI4 subordinate port: read data
-    output logic          [AXI_ID_W-1:0] axi_rid,
-    output logic          [  FLIT_W-1:0] axi_rdata,
-    output logic          [         1:0] axi_rresp,
-    output logic                         axi_rlast,
-    output logic                         axi_rvalid,
-    input  logic                         axi_rready,
+    output logic          [ AXI_ID_W-1:0] axi_rid,
+    output logic          [   FLIT_W-1:0] axi_rdata,
+    output logic          [          1:0] axi_rresp,
+    output logic          [FLIT_W/64-1:0] axi_rpoison,
+    output logic                          axi_rlast,
+    output logic                          axi_rvalid,
+    input  logic                          axi_rready,
     // Request link into the local router: flits out, credits in
-    output logic                         net_out_valid,
-    output logic          [         1:0] net_out_ftype,
-    output logic          [    VC_W-1:0] net_out_vc,
-    output logic          [  FLIT_W-1:0] net_out_data,
-    output logic          [FLIT_W/8-1:0] net_out_side,
-    input  logic                         net_out_crd_valid,
-    input  logic          [    VC_W-1:0] net_out_crd_vc,
+    output logic                          net_out_valid,
+    output logic          [          1:0] net_out_ftype,
+    output logic          [     VC_W-1:0] net_out_vc,
+    output logic          [   FLIT_W-1:0] net_out_data,
+    output logic          [ FLIT_W/8-1:0] net_out_side,
+    output logic          [FLIT_W/64-1:0] net_out_dpar,
+    output logic          [FLIT_W/64-1:0] net_out_poison,
+    input  logic                          net_out_crd_valid,
+    input  logic          [     VC_W-1:0] net_out_crd_vc,
     // Response link from the local router: flits in, credits out
-    input  logic                         net_in_valid,
-    input  logic          [         1:0] net_in_ftype,
-    input  logic          [    VC_W-1:0] net_in_vc,
-    input  logic          [  FLIT_W-1:0] net_in_data,
-    input  logic          [FLIT_W/8-1:0] net_in_side,
-    output logic                         net_in_crd_valid,
-    output logic          [    VC_W-1:0] net_in_crd_vc,
+    input  logic                          net_in_valid,
+    input  logic          [          1:0] net_in_ftype,
+    input  logic          [     VC_W-1:0] net_in_vc,
+    input  logic          [   FLIT_W-1:0] net_in_data,
+    input  logic          [ FLIT_W/8-1:0] net_in_side,
+    input  logic          [FLIT_W/64-1:0] net_in_dpar,
+    input  logic          [FLIT_W/64-1:0] net_in_poison,
+    output logic                          net_in_crd_valid,
+    output logic          [     VC_W-1:0] net_in_crd_vc,
     // Decode-error event
-    output logic                         decerr_valid,
-    output decerr_event_t                decerr_info
+    output logic                          decerr_valid,
+    output decerr_event_t                 decerr_info,
+    // Error protection: data parity check enable, R data parity error pulse
+    input  logic                          dpar_en,
+    output logic                          dpar_err
 );
 
   bsn_axi_if #(
@@ -104,6 +113,7 @@ module bsn_ep_ini_ni_top
   // Write data
   assign axi.wdata         = axi_wdata;
   assign axi.wstrb         = axi_wstrb;
+  assign axi.wpoison       = axi_wpoison;
   assign axi.wlast         = axi_wlast;
   assign axi.wvalid        = axi_wvalid;
   assign axi_wready        = axi.wready;
@@ -128,6 +138,7 @@ module bsn_ep_ini_ni_top
   assign axi_rid           = axi.rid;
   assign axi_rdata         = axi.rdata;
   assign axi_rresp         = axi.rresp;
+  assign axi_rpoison       = axi.rpoison;
   assign axi_rlast         = axi.rlast;
   assign axi_rvalid        = axi.rvalid;
   assign axi.rready        = axi_rready;
@@ -137,6 +148,8 @@ module bsn_ep_ini_ni_top
   assign net_out_vc        = net_out.vc;
   assign net_out_data      = net_out.data;
   assign net_out_side      = net_out.side;
+  assign net_out_dpar      = net_out.dpar;
+  assign net_out_poison    = net_out.poison;
   assign net_out.crd_valid = net_out_crd_valid;
   assign net_out.crd_vc    = net_out_crd_vc;
   // Response link
@@ -145,6 +158,8 @@ module bsn_ep_ini_ni_top
   assign net_in.vc         = net_in_vc;
   assign net_in.data       = net_in_data;
   assign net_in.side       = net_in_side;
+  assign net_in.dpar       = net_in_dpar;
+  assign net_in.poison     = net_in_poison;
   assign net_in_crd_valid  = net_in.crd_valid;
   assign net_in_crd_vc     = net_in.crd_vc;
 
@@ -169,7 +184,9 @@ module bsn_ep_ini_ni_top
       .net_out     (net_out),
       .net_in      (net_in),
       .decerr_valid(decerr_valid),
-      .decerr_info (decerr_info)
+      .decerr_info (decerr_info),
+      .dpar_en     (dpar_en),
+      .dpar_err    (dpar_err)
   );
 
 endmodule

@@ -2,7 +2,8 @@
 // Function: brings every signal of the register block's APB4 port (apb_clk) out to flat ports,
 // with its noc_clk-side ports (decode-error events of every initiator NI, the target NIs'
 // low-class cap, the congestion base and every router port's congestion value), the flattened
-// QoS regulator interfaces (apb_clk) and its interrupt. Parameters: edge-pair
+// QoS regulator interfaces (apb_clk), the error-protection events and settings (noc_clk) and
+// its interrupt. Parameters: edge-pair
 // (bsn_cfg_edge_pair_pkg): 3 initiators, 1 target, 2 x 2 mesh, 64-bit flits, configuration
 // identifier 1.
 // Latency: that of bsn_regblock. Handshakes: APB4 setup and access phases.
@@ -12,45 +13,72 @@ module bsn_ep_regblock_top
   import bsn_qos_pkg::qos_cfg_t;
   import bsn_qos_pkg::qos_snap_t;
 #(
-    parameter int unsigned APB_ADDR_W = 12,
-    parameter int unsigned APB_DATA_W = 32
+    parameter  int unsigned APB_ADDR_W  = 12,
+    parameter  int unsigned APB_DATA_W  = 32,
+    // Error-protection event sources of edge-pair with the header checks
+    localparam int unsigned NUM_RAS_SRC = 2 * (NUM_TGT + NUM_INI) + MESH_X * MESH_Y * NUM_PORTS
 ) (
     // APB4 port (apb_clk domain): clock and synchronous reset
-    input  logic                                             apb_clk,
-    input  logic                                             apb_rst,
+    input  logic                                                     apb_clk,
+    input  logic                                                     apb_rst,
     // APB4 port: requests
-    input  logic                                             psel,
-    input  logic                                             penable,
-    input  logic                                             pwrite,
-    input  logic          [   APB_ADDR_W-1:0]                paddr,
-    input  logic          [   APB_DATA_W-1:0]                pwdata,
-    input  logic          [ APB_DATA_W/8-1:0]                pstrb,
-    input  logic          [              2:0]                pprot,
+    input  logic                                                     psel,
+    input  logic                                                     penable,
+    input  logic                                                     pwrite,
+    input  logic                  [   APB_ADDR_W-1:0]                paddr,
+    input  logic                  [   APB_DATA_W-1:0]                pwdata,
+    input  logic                  [ APB_DATA_W/8-1:0]                pstrb,
+    input  logic                  [              2:0]                pprot,
     // APB4 port: responses
-    output logic          [   APB_DATA_W-1:0]                prdata,
-    output logic                                             pready,
-    output logic                                             pslverr,
+    output logic                  [   APB_DATA_W-1:0]                prdata,
+    output logic                                                     pready,
+    output logic                                                     pslverr,
     // noc_clk domain: clock and synchronous reset
-    input  logic                                             noc_clk,
-    input  logic                                             noc_rst,
+    input  logic                                                     noc_clk,
+    input  logic                                                     noc_rst,
     // noc_clk domain: decode-error events of the initiator NIs, low-class cap to the target NIs
-    input  logic          [      NUM_INI-1:0]                decerr_valid,
-    input  decerr_event_t [      NUM_INI-1:0]                decerr_info,
-    output logic          [              7:0]                tgt_lo_cap,
+    input  logic                  [      NUM_INI-1:0]                decerr_valid,
+    input  decerr_event_t         [      NUM_INI-1:0]                decerr_info,
+    output logic                  [              7:0]                tgt_lo_cap,
     // noc_clk domain: congestion base to the routers, congestion value of every router port
-    output cong_t                                            cong_base,
-    input  cong_t         [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0] cong_value,
+    output cong_t                                                    cong_base,
+    input  cong_t                 [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0] cong_value,
     // QoS regulators (apb_clk domain), one per initiator: settings, commit, clear, snapshots
-    output qos_cfg_t      [      NUM_INI-1:0]                qos_cfg,
-    output logic          [      NUM_INI-1:0]                qos_commit_valid,
-    input  logic          [      NUM_INI-1:0]                qos_commit_ready,
-    output logic          [      NUM_INI-1:0]                qos_clear_valid,
-    input  logic          [      NUM_INI-1:0]                qos_clear_ready,
-    input  logic          [      NUM_INI-1:0]                qos_snap_valid,
-    input  qos_snap_t     [      NUM_INI-1:0]                qos_snap,
+    output qos_cfg_t              [      NUM_INI-1:0]                qos_cfg,
+    output logic                  [      NUM_INI-1:0]                qos_commit_valid,
+    input  logic                  [      NUM_INI-1:0]                qos_commit_ready,
+    output logic                  [      NUM_INI-1:0]                qos_clear_valid,
+    input  logic                  [      NUM_INI-1:0]                qos_clear_ready,
+    input  logic                  [      NUM_INI-1:0]                qos_snap_valid,
+    input  qos_snap_t             [      NUM_INI-1:0]                qos_snap,
+    // noc_clk domain: error-protection events (DATA_W per target, DATA_R per initiator, HDR_RTR
+    // per router port, HDR_TGT, HDR_INI; kinds fixed by source, locations from the ports) and
+    // settings
+    input  logic                  [  NUM_RAS_SRC-1:0]                ras_ev_valid,
+    input  bsn_ras_pkg::ras_loc_t [  NUM_RAS_SRC-1:0]                ras_ev_loc,
+    output logic                                                     ras_dpar_en,
+    output logic                                                     ras_hpar_en,
+    output logic                                                     ras_to_en,
+    output logic                  [             15:0]                ras_to_prescale,
+    output logic                  [              3:0]                ras_to_bound,
+    output node_id_t                                                 ras_inj_node,
+    output logic                  [              1:0]                ras_inj_kind,
+    output logic                                                     ras_inj_gran,
+    output logic                                                     ras_inj_arm,
+    input  logic                                                     ras_inj_done,
     // Interrupt (apb_clk domain, level)
-    output logic                                             irq
+    output logic                                                     irq
 );
+
+  localparam int unsigned SrcTgtHdr = NUM_TGT + NUM_INI + MESH_X * MESH_Y * NUM_PORTS;
+  bsn_ras_pkg::ras_kind_e [NUM_RAS_SRC-1:0] ras_ev_kind;
+
+  for (genvar s = 0; s < NUM_RAS_SRC; s++) begin : g_kind
+    assign ras_ev_kind[s] = (s < NUM_TGT) ? bsn_ras_pkg::RAS_DATA_W :
+        (s < NUM_TGT + NUM_INI) ? bsn_ras_pkg::RAS_DATA_R :
+        (s < SrcTgtHdr) ? bsn_ras_pkg::RAS_HDR_RTR :
+        (s < SrcTgtHdr + NUM_TGT) ? bsn_ras_pkg::RAS_HDR_TGT : bsn_ras_pkg::RAS_HDR_INI;
+  end
 
   bsn_apb_if #(
       .ADDR_W(APB_ADDR_W),
@@ -86,20 +114,34 @@ module bsn_ep_regblock_top
       .MESH_X   (MESH_X),
       .MESH_Y   (MESH_Y),
       .FLIT_W   (FLIT_W),
-      .CONFIG_ID(1)
+      .CONFIG_ID(1),
+      .NUM_RAS_SRC(NUM_RAS_SRC)
   ) u_regblock (
-      .apb_clk     (apb_clk),
-      .apb_rst     (apb_rst),
-      .apb         (apb),
-      .noc_clk     (noc_clk),
-      .noc_rst     (noc_rst),
-      .decerr_valid(decerr_valid),
-      .decerr_info (decerr_info),
-      .tgt_lo_cap  (tgt_lo_cap),
-      .cong_base   (cong_base),
-      .cong_value  (cong_value),
-      .qos         (qos),
-      .irq         (irq)
+      .apb_clk        (apb_clk),
+      .apb_rst        (apb_rst),
+      .apb            (apb),
+      .noc_clk        (noc_clk),
+      .noc_rst        (noc_rst),
+      .decerr_valid   (decerr_valid),
+      .decerr_info    (decerr_info),
+      .tgt_lo_cap     (tgt_lo_cap),
+      .ras_ev_valid   (ras_ev_valid),
+      .ras_ev_kind    (ras_ev_kind),
+      .ras_ev_loc     (ras_ev_loc),
+      .ras_dpar_en    (ras_dpar_en),
+      .ras_hpar_en    (ras_hpar_en),
+      .ras_to_en      (ras_to_en),
+      .ras_to_prescale(ras_to_prescale),
+      .ras_to_bound   (ras_to_bound),
+      .ras_inj_node   (ras_inj_node),
+      .ras_inj_kind   (ras_inj_kind),
+      .ras_inj_gran   (ras_inj_gran),
+      .ras_inj_arm    (ras_inj_arm),
+      .ras_inj_done   (ras_inj_done),
+      .cong_base      (cong_base),
+      .cong_value     (cong_value),
+      .qos            (qos),
+      .irq            (irq)
   );
 
 endmodule
