@@ -175,6 +175,19 @@ check is one XOR tree beside the buffer-write stage and drives only the error ev
 the route filter that feeds the existing route register. No stage adds a cycle to a first-release
 latency.
 
+Verification run by the designer
+--------------------------------
+
+No test of these functions exists yet (they are to be written from this specification). What ran
+on the data-parity tree (2026-12-20): ``make lint`` (Verilator ``-Wall`` and slang on both tops,
+format, ``regs-check``, ``sw-check``) clean; ``bash dv/scripts/run_tests.sh router tgt_ni_smoke
+rob ini_ni_smoke adapter qos regblock``: 149 passed, 3 known failures (``tgt_ni_smoke``), 2
+failed (``regblock qos_snap`` and ``regblock_edge qos_snap``, known issues); the 25 ``top_edge``
+lines of ``top.list`` and ``top_random.list``: 24 passed, 1 known failure (``amo_rand``). The
+unit testbenches leave the NIs' ``dpar_en`` unconnected; their data carries no generated parity,
+so a set enable only sets poison, which they do not check. The top-level tests run the checks
+enabled, with no error. Not run: ``make synth``, the server-mesh tops.
+
 Status of this release
 ----------------------
 
