@@ -14,9 +14,13 @@ top_list    = $$(awk -v t=$(1) '$$2 == t {print $$1}' $(TOPS_FILE))
 SV_FILES    = $(shell git ls-files -co --exclude-standard -- '*.sv' '*.svh')
 
 # Simulation build flags. Lint runs separately with -Wall on the RTL only. SIM_OPT: the C++
-# optimization level of the model.
-SIM_OPT    ?= -O1
-SIM_FLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+# optimization level of the model: -O1, except for the builds in SIM_O0_BUILDS, whose tests
+# run for seconds while their C++ compiles for tens of CPU-minutes. Measured on mesh_edge
+# (2026-12-20, loaded 8-core machine): -O0 halves the compile (167 against 346 CPU-seconds)
+# and runs the tests about eight times slower (uniform_random 9.0 against 1.1 CPU-seconds).
+SIM_O0_BUILDS := top_server_sync router_smoke
+SIM_OPT    ?= $(if $(filter $(B),$(SIM_O0_BUILDS)),-O0,-O1)
+SIM_FLAGS   = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) \
               -CFLAGS "$(SIM_OPT)" --output-split 20000
 # Line and branch coverage of the RTL, only in the coverage builds (COV=1, under build/cov/): the

@@ -22,10 +22,6 @@ Failing tests and missed targets
   where the model expects EXOKAY (seeds 1 and 2 at pass-through target 0, seed 4 at monitor
   target 1; memory consistent with the OKAY); design or model, not analysed (``make test``, top
   test ``rand_rw``).
-* ``top_edge amo_rand``: the downsizer splits a one-transfer 16-byte AtomicCompare at an address
-  aligned to 8 only upward from its address, so 8 bytes of its outbound data never reach the
-  target (1 of 83 atomics at seed 1): data corruption of that case; AXI5 wants a wrap
-  (``make test``, top test ``amo_rand``).
 * ``tgt_ni_smoke rsp_hold_close``: after a gap of exactly ``RSP_HOLD_MAX`` = 8 idle R cycles the
   response lane keeps its packet open (4 and 5 of 60 reads) where the target NI document closes
   it; a one-line RTL fix passed the unit tests but made ``top_edge rand_rw`` seeds 1 and 4 fail

@@ -443,10 +443,14 @@ information from the AW:
   R burst of ``len_r + 1`` transfers of ``size_r`` (Compare with ``len`` = 0: ``size - 1``,
   otherwise ``size``), merged from NI beats when ``size_r`` exceeds ``log2(N)``. The limit of
   the downsizer is therefore the initiator NI's: the value at most the agent port width. No
-  atomic is answered by the downsizer itself. Not yet handled: a one-transfer Compare wider than
-  the NI whose address is aligned to half its size only is split from its address upwards, so
-  its lower NI beats are dropped (AXI wants it as a WRAP burst over its whole container; known
-  issue, ``top_edge amo_rand``).
+  atomic is answered by the downsizer itself. A one-transfer Compare wider than the NI whose
+  address is aligned to half its size only carries data on every lane of its size window (the
+  compare value at its address, the swap value in the other half): the part generator issues it
+  as one NI WRAP burst of ``2**size / N`` beats at its own address (``plan_whole``), and the W
+  path takes the NI beats of the whole window from the address lane, wrapping within the window,
+  so the lower half follows the upper one (the conversion information's ``whole`` bit; the agent
+  beat ends when the wrapping lane is back at its first). Its R burst is half its size, at most
+  ``N``, and passes narrow.
 * Both converters take an AR into their output register or part generator only in the cycle of
   its agent handshake (an AR offered beside an atomic AW that allocates the R tracker waits).
 

@@ -4,7 +4,8 @@
 // until READY. Agent W: WLAST on beat len of its burst (W bursts and AW matched in order).
 // NI W: per agent burst, the number of NI W beats that the adapter specification gives
 // (computed here from the AXI beat addresses, independently of the RTL), ending with WLAST; and
-// per NI AW, len + 1 beats ending with WLAST. Agent R: exactly one RLAST per AR, on beat len of
+// per NI AW, len + 1 beats ending with WLAST (a single-beat AtomicCompare through a downsizer:
+// the NI beats of its whole size window). Agent R: exactly one RLAST per AR, on beat len of
 // the oldest outstanding read of its ID; no R of an ID without an outstanding read. An AXI5 atomic
 // that returns data (AWATOP[5]) counts as an outstanding read of its AWID at its AW handshake, of
 // len + 1 beats (AtomicCompare: (len >> 1) + 1, the inbound data is half the outbound); an atomic
@@ -209,7 +210,7 @@ module bsn_axi_adapter_chk #(
 
   function automatic int unsigned ni_w_beats(longint unsigned addr, int unsigned len,
                                              int unsigned size, int unsigned burst,
-                                             logic modifiable, logic lock, logic amo);
+                                             logic modifiable, logic lock, logic amo, logic cmp);
     int unsigned     n;
     longint unsigned a;
     longint unsigned prev;
@@ -227,6 +228,9 @@ module bsn_axi_adapter_chk #(
       return n;
     end
     if (bytes <= NiB) return len + 1;
+    // A single-beat AtomicCompare carries data on every lane of its size window (AXI5: compare
+    // value at the address, swap value in the other half), whatever its address in the window.
+    if (cmp && (len == 0)) return int'(bytes / NiB);
     n = 0;
     for (int unsigned i = 0; i <= len; i++) begin
       a = beat_addr(addr, len, size, burst, i) % bytes;
@@ -261,9 +265,16 @@ module bsn_axi_adapter_chk #(
     end else if (started_a) begin
       if (a_awvalid && a_awready) begin
         aw_len_q.push_back(int'(a_awlen));
-        ni_exp_q.push_back(
-            ni_w_beats(
-            a_awaddr, a_awlen, a_awsize, a_awburst, a_awcache[1], a_awlock, a_awatop != '0));
+        ni_exp_q.push_back(ni_w_beats(
+                           a_awaddr,
+                           a_awlen,
+                           a_awsize,
+                           a_awburst,
+                           a_awcache[1],
+                           a_awlock,
+                           a_awatop != '0,
+                           a_awatop == AtopCompareC
+                           ));
         if (a_awatop[5]) begin
           rd_len_q[int'(a_awid)].push_back(
               (a_awatop == AtopCompareC) ? int'(a_awlen >> 1) : int'(a_awlen));

@@ -94,7 +94,7 @@ class bsn_tgt_rd_bytes extends bsn_axi_listener;
     beat_of[int'(t.id)] = 0;
   endfunction
 
-  virtual function void on_r(bsn_axi_mon m, bit [7:0] id, tb_data_t data, bit [1:0] resp, bit last);
+  virtual function void on_r(bsn_axi_mon m, tb_id_t id, tb_data_t data, bit [1:0] resp, bit last);
     bsn_axi_txn  a;
     bsn_axi_txn  i;
     tb_addr_t    ba;

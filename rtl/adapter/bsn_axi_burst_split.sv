@@ -4,8 +4,12 @@
 // the NI size: INCR as one part of nb = (len + 1) * R - skip beats, or parts of 256 beats and a
 // remainder (R = 2**(size - log2(NI_W/8)), skip = NI windows of the first beat below its
 // address); WRAP as one WRAP part when nb <= 16, else as two INCR parts (address to wrap end,
-// wrap base to address); FIXED as len + 1 INCR parts of R - skip beats at the same address. The
-// plan outputs describe the request at the input, for the W, R and B paths of the downsizer.
+// wrap base to address); FIXED as len + 1 INCR parts of R - skip beats at the same address.
+// A single-beat AtomicCompare whose address is aligned to half its size only carries data on
+// every lane of its size window (compare value at the address, swap value in the other half):
+// it is one WRAP part of R beats at its own address, wrapping within that window (plan_whole).
+// The plan outputs describe the request at the input, for the W, R and B paths of the
+// downsizer.
 // Latency: part 0 one cycle after the input handshake (output register); later parts one per
 // cycle. A new request is accepted once the last part of the previous one has been issued.
 // Handshakes: valid/ready. in_ready depends on registers only; out_valid and the part fields
@@ -36,6 +40,7 @@ module bsn_axi_burst_split #(
     input  logic           [     5:0] in_atop,
     // Plan of the request at the input (combinational)
     output logic                      plan_wide,          // beats split into NI beats
+    output logic                      plan_whole,         // one beat over its whole window
     output logic           [     7:0] plan_parts_m1,      // NI parts - 1
     output logic           [     7:0] plan_first_len_m1,  // W beats - 1 of the first part
     output logic           [     7:0] plan_next_len_m1,   // W beats - 1 of later parts
@@ -66,6 +71,7 @@ module bsn_axi_burst_split #(
   localparam int unsigned PageW = 12;  // 4 KB page offset bits
   localparam int unsigned PartLsb = NiLog + 8;  // address bit of a 256-beat part step
   localparam logic [7:0] LenMax = 8'hff;
+  localparam logic [5:0] AtopCompare = 6'b11_0001;
 
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [NbW-1:0] nb_t;
@@ -128,6 +134,7 @@ module bsn_axi_burst_split #(
   assign wrap_a_m1  = 8'((~wrap_ofs & wrap_m1) >> NiLog);
   assign wrap_b_m1  = 8'(wrap_ofs >> NiLog) - 8'd1;
   assign plan_wide  = (in_size > 3'(NiLog));
+  assign plan_whole = plan_wide && (in_atop == AtopCompare) && (in_len == 8'd0) && (skip != '0);
 
   // Part 0, the number of parts and the first later part.
   always_comb begin
@@ -149,7 +156,11 @@ module bsn_axi_burst_split #(
     gen_addr_ld = in_addr;
     gen_len_ld = LenMax;
     gen_incr_ld = 1'b0;
-    if (plan_wide) begin
+    if (plan_whole) begin
+      part0.size  = 3'(NiLog);
+      part0.burst = BURST_WRAP;
+      part0.len   = 8'(k_mask);
+    end else if (plan_wide) begin
       part0.size  = 3'(NiLog);
       part0.burst = BURST_INCR;
       case (axi_burst_e'(in_burst))

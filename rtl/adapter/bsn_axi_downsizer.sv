@@ -8,7 +8,9 @@
 // Latency: AW and AR 1 cycle (part 0); W, R and B 2 cycles (input and output register).
 // Handshakes: valid/ready; every ready and valid toward either side depends on registers only,
 // except that arready falls while an atomic AW that returns R (it takes an R tracker entry) is
-// offered. Atomics (AWATOP) pass like any burst of their size, never as two transactions.
+// offered. Atomics (AWATOP) pass like any burst of their size, never as two transactions; a
+// single-beat AtomicCompare aligned to half its size only is one NI WRAP burst over the lanes
+// of its whole size window, from its address (bsn_axi_burst_split).
 // W takes its burst's conversion information from a FIFO written at the AW handshake, so W waits
 // for its AW; AW and AR never wait for W or responses, except that a full response tracker or
 // W information FIFO stalls them. No B waits for or blocks W: when the NI answers a part with
@@ -51,6 +53,7 @@ module bsn_axi_downsizer #(
   // Conversion information of one burst, for its W or R beats.
   typedef struct packed {
     logic       wide;       // beats split into NI beats
+    logic       whole;      // one beat over its whole size window, wrapping from its lane
     logic       fixed;      // FIXED: every agent beat restarts at the burst address
     logic [2:0] size;       // agent beat size
     lane_t      wrap_mask;  // address bits that advance per step
@@ -110,7 +113,8 @@ module bsn_axi_downsizer #(
   // EXOKAY is the neutral element of resp_merge: merging it with any code gives that code.
   localparam axi_resp_e RespNeutral = RESP_EXOKAY;
 
-  // Wrap mask in the lane bits: wrap boundary - 1 for WRAP, all ones otherwise.
+  // Wrap mask in the lane bits: wrap boundary - 1 for WRAP (and for a whole-window beat, whose
+  // wrap_len is zero), all ones otherwise.
   function automatic lane_t lane_wrap_mask(axi_burst_e burst, lane_t wrap_len, logic [2:0] size);
     if (burst == BURST_WRAP) begin
       return (wrap_len << size) | ((lane_t'(1) << size) - lane_t'(1));
@@ -118,13 +122,14 @@ module bsn_axi_downsizer #(
     return '1;
   endfunction
 
-  function automatic conv_t conv_info(logic wide, axi_burst_e burst, logic [7:0] len,
+  function automatic conv_t conv_info(logic wide, logic whole, axi_burst_e burst, logic [7:0] len,
                                       logic [2:0] size, lane_t lane);
     conv_t c;
     c.wide      = wide;
+    c.whole     = whole;
     c.fixed     = (burst == BURST_FIXED);
     c.size      = size;
-    c.wrap_mask = lane_wrap_mask(burst, len[AgentLog-1:0], size);
+    c.wrap_mask = lane_wrap_mask(whole ? BURST_WRAP : burst, len[AgentLog-1:0], size);
     c.lane      = lane;
     c.len       = len;
     return c;
@@ -137,6 +142,7 @@ module bsn_axi_downsizer #(
   logic              aw_ok;
   logic              aw_fire;
   logic              aw_wide;
+  logic              aw_whole;
   logic   [     7:0] aw_parts_m1;
   logic   [     7:0] aw_first_len_m1;
   logic   [     7:0] aw_next_len_m1;
@@ -152,6 +158,7 @@ module bsn_axi_downsizer #(
   logic   [     7:0] unused_ar_first_len_m1;
   logic   [     7:0] unused_ar_next_len_m1;
   logic   [     5:0] unused_ar_atop;
+  logic              unused_ar_whole;
   logic              aw_amo_r;
   logic              aw_amo_r_fire;
   logic              aw_amo_cmp;
@@ -195,6 +202,7 @@ module bsn_axi_downsizer #(
       .in_qos           (agent.awqos),
       .in_atop          (agent.awatop),
       .plan_wide        (aw_wide),
+      .plan_whole       (aw_whole),
       .plan_parts_m1    (aw_parts_m1),
       .plan_first_len_m1(aw_first_len_m1),
       .plan_next_len_m1 (aw_next_len_m1),
@@ -232,6 +240,7 @@ module bsn_axi_downsizer #(
       .in_qos           (agent.arqos),
       .in_atop          (6'd0),
       .plan_wide        (ar_wide),
+      .plan_whole       (unused_ar_whole),
       .plan_parts_m1    (unused_ar_parts_m1),
       .plan_first_len_m1(unused_ar_first_len_m1),
       .plan_next_len_m1 (unused_ar_next_len_m1),
@@ -286,6 +295,7 @@ module bsn_axi_downsizer #(
           conv_info
           (
               aw_wide,
+              aw_whole,
               axi_burst_e
               '(
               agent.awburst
@@ -335,7 +345,9 @@ module bsn_axi_downsizer #(
       .win_end  (w_win_end)
   );
 
-  assign w_beat_end = !winfo.conv.wide || w_win_end;
+  // A whole-window beat ends when the wrapping address is back at its first lane.
+  assign w_beat_end = !winfo.conv.wide
+      || (winfo.conv.whole ? (w_step_addr == winfo.conv.lane) : w_win_end);
   assign w_last = w_beat_end && (w_cnt_q == winfo.conv.len);
   assign w_part_last = w_last
       || (w_part_cnt_q == (w_first_part_q ? winfo.first_len_m1 : winfo.next_len_m1));
@@ -407,10 +419,11 @@ module bsn_axi_downsizer #(
   logic                        r_out_ready;
   logic                        r_take;
   logic      [    AGENT_W-1:0] r_data;
-  logic      [      PartW-1:0] r_part_q      [TRK_ENTRIES];
+  logic      [      PartW-1:0] r_part_q       [TRK_ENTRIES];
   logic      [      PartW-1:0] r_part;
   ag_r_t                       r_out;
   logic                        unused_r_last;
+  logic                        unused_r_whole;
 
   bsn_skid_buf #(
       .WIDTH($bits(ni_r_t))
@@ -429,13 +442,15 @@ module bsn_axi_downsizer #(
   assign rtrk_id = aw_amo_r_fire ? agent.awid : agent.arid;
   assign rtrk_lane = aw_amo_r_fire ? agent.awaddr[AgentLog-1:0] : agent.araddr[AgentLog-1:0];
   assign rtrk_info = aw_amo_r_fire ? conv_info(
-      aw_amo_rsize > 3'(NiLog), BURST_INCR, aw_amo_rlen, aw_amo_rsize, rtrk_lane
+      aw_amo_rsize > 3'(NiLog), 1'b0, BURST_INCR, aw_amo_rlen, aw_amo_rsize, rtrk_lane
   ) : conv_info(
-      ar_wide, axi_burst_e'(agent.arburst), agent.arlen, agent.arsize, rtrk_lane
+      ar_wide, 1'b0, axi_burst_e'(agent.arburst), agent.arlen, agent.arsize, rtrk_lane
   );
 
-  // The RLAST of each part is implied by the beat count of the tracked burst.
+  // The RLAST of each part is implied by the beat count of the tracked burst; an R burst is
+  // never a whole-window beat (an AtomicCompare returns half its size).
   assign unused_r_last = r_in.last;
+  assign unused_r_whole = r_info.whole;
 
   bsn_axi_resp_trk #(
       .ENTRIES(TRK_ENTRIES),

@@ -238,8 +238,14 @@ class bsn_axi_txn;
     endcase
   endfunction
 
+  // Bytes the transaction's data lanes cover. An AtomicCompare's outbound data fills its whole
+  // window of total_bytes(), aligned to that size (AXI5: the compare value at the address, the
+  // swap value in the other half), whatever its burst type says of the first beat.
   function void get_footprint(output tb_addr_t lo, output tb_addr_t hi);
-    footprint(addr, len, size, burst, lo, hi);
+    if (bsn_axi_amo_alu::is_compare(atop)) begin
+      lo = addr & ~(tb_addr_t'(total_bytes()) - 1);
+      hi = lo + tb_addr_t'(total_bytes()) - 1;
+    end else footprint(addr, len, size, burst, lo, hi);
   endfunction
 
   function int unsigned total_bytes();
