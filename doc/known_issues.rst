@@ -22,10 +22,6 @@ Failing tests and missed targets
   where the model expects EXOKAY (seeds 1 and 2 at pass-through target 0, seed 4 at monitor
   target 1; memory consistent with the OKAY); design or model, not analysed (``make test``, top
   test ``rand_rw``).
-* ``top_edge amo_rand``: the downsizer splits a one-transfer 16-byte AtomicCompare at an address
-  aligned to 8 only upward from its address, so 8 bytes of its outbound data never reach the
-  target (1 of 83 atomics at seed 1): data corruption of that case; AXI5 wants a wrap
-  (``make test``, top test ``amo_rand``).
 * ``regblock qos_snap`` and ``regblock_edge qos_snap`` (seed 1): a read of ``QOS_COMMIT`` shows
   ``CLEAR_PENDING`` 0 before the regulator has applied the clear (one read of the ten after one
   block's CLEAR). The register map now holds the error-protection registers (0x500-0x5ff), which
