@@ -89,6 +89,71 @@ exclusive monitor, atomic unit), the index maps
 ``INI_NODES, TGT_NODES, MEM_NODES, AGENT_CLK_IDX`` and the address map ``REGION_TABLE``. ``bsn_noc``
 takes all of them as parameters and checks them at elaboration (``bsn_cfg_check``).
 
+Fabric quiesce (Q-Channel) and router clock gating
+--------------------------------------------------
+
+Ports (both tops, ``noc_clk`` domain): ``qreq_n`` in, ``qaccept_n`` out, ``qdeny`` out,
+``qactive`` out: an AMBA Q-Channel (AMBA Low Power Interface Specification, Q-Channel) for the
+SoC's clock controller. ``qreq_n`` may change asynchronously; it enters through a common-cell
+two-flop synchronizer (``bsn_sync_2ff``, reset value high). ``qaccept_n``, ``qdeny`` and
+``qactive`` are registers on ``noc_clk``. ``qreq_n`` must be high while ``noc_rst_n`` is low and
+when reset ends (the device leaves reset in Q_RUN: ``qaccept_n`` high, ``qdeny`` low).
+
+The controller (``bsn_qch_ctrl`` in ``bsn_noc``) has four states; ``QCH_STATUS.STATE`` shows
+them. A request is the synchronized ``qreq_n`` low or ``QCH_CTRL.SW_REQ`` = 1 (software quiesce,
+used around a change of the node-bypass fault map).
+
+=========  ================================================================================
+State      Behaviour
+=========  ================================================================================
+RUN        Normal traffic. To DRAIN in the cycle after a request is seen.
+DRAIN      ``hold`` high to every initiator NI: from the next cycle ARREADY and AWREADY stay
+           low, so no new AXI request is taken; W beats of accepted writes, responses and
+           everything in the network go on. To QUIESCED in the cycle after the fabric is
+           drained (below). Else to DENIED in the cycle after the deny counter reaches
+           ``QCH_CTRL.DENY_BOUND`` (bound non-zero). Back to RUN if the request is withdrawn
+           (software only; a Q-Channel controller keeps ``qreq_n`` low until accept or deny).
+QUIESCED   ``hold`` stays high; ``fab_quiesced`` high (to the register block: the fault map may
+           change only here). ``qaccept_n`` low while ``qreq_n`` is low. The SoC may stop
+           ``noc_clk`` now. To RUN (``hold`` low, ``qaccept_n`` high) in the cycle after the
+           request is withdrawn (``qreq_n`` high and ``SW_REQ`` = 0): new requests are taken
+           again from the cycle after.
+DENIED     ``hold`` low, traffic resumes; ``qdeny`` high while ``qreq_n`` is low. To RUN
+           (``qdeny`` low) in the cycle after the request is withdrawn.
+=========  ================================================================================
+
+Drained: in one cycle, every initiator NI idle (no transaction outstanding: no reorder slot or
+remap entry allocated, every R and B beat handed to its AXI port, no write waiting for W beats,
+no AR or AW handshake in that cycle, request buffers and injection queues empty, output
+register empty, every credit back), every target NI idle (no request tracked, no request or
+response flit buffered, no response packet open, output register empty, every credit back), and
+every router idle (``rtr_idle`` of the router document, clock-gating section; a sleeping router
+is idle). Each unit's idle flag is registered once; their AND is registered once more, so
+QUIESCED is entered at the earliest 3 cycles after the last flit or credit moved. The width and
+clock adapters are not part of the drain: a response beat already handed from the NI to the
+adapter reaches the agent on the agent side (on a synchronous port, whose adapter runs on
+``noc_clk``, once ``noc_clk`` runs).
+
+Deny counter: cleared on entering DRAIN; counts every DRAIN cycle in which some initiator NI has
+ARVALID or AWVALID high while held (a held request). When drained and the bound are reached in
+the same cycle, accept wins. ``DENY_BOUND`` = 0: never deny.
+
+``qactive`` (register): high when some initiator NI has ARVALID or AWVALID high at its port or
+the fabric is not drained. In RUN it shows activity; in QUIESCED the fabric is drained, so it
+shows exactly the pending agent requests (which the hold keeps waiting), the condition on which
+the SoC's clock controller would exit.
+
+Clock stop while quiesced: in QUIESCED no flit, credit, AXI handshake or counter update is in
+progress in the ``noc_clk`` domain and the routers may be asleep; stopping and restarting
+``noc_clk`` loses nothing. The register block's snapshots of noc_clk status pause with it.
+
+Router clock gating (``PM_IDLE.CYCLES``, reset 0: off) works independently of the Q-Channel:
+each router gates its own clock after the programmed idle time through the sleep/wake handshake
+with its neighbours and its NI (router document, Clock gating). Registers: ``PM_IDLE``,
+``PM_STATUS``, ``PM_CNT_SEL`` and ``PM_CNT_VALUE`` (gated cycles per router), ``QCH_CTRL`` and
+``QCH_STATUS``; ``IRQ_STATUS`` bits 8 (``QUIESCED``), 9 (``QDENIED``) and 10 (``PM_SAT``).
+Driver: ``bsn_pm_set_idle``, ``bsn_pm_gated_cycles``, ``bsn_quiesce`` and ``bsn_unquiesce``.
+
 QoS regulators
 --------------
 

@@ -125,6 +125,45 @@ itself does its own crossings (``bsn_qos_cfg_if``, regulator document).
   (valid held until ready, ``cfg`` stable while ``commit_valid`` waits, no write lost, one
   commit at a time), bound by ``dv/assert/bsn_regs_chk.f``.
 
+Router clock gating and fabric quiesce
+--------------------------------------
+
+Offsets 0x600-0x6ff; ``bsn_pm_regs`` (``rtl/regs``) holds them and does their crossings. The
+behaviour is in the router document (Clock gating) and the integration guide (Fabric quiesce).
+
+* ``PM_IDLE`` (0x600, RW): ``CYCLES`` (bits 15:0, reset 0), the idle time ``T`` of every
+  router's gating controller; 0 keeps every router awake (gating off). It reaches ``noc_clk``
+  through the handshake bundle synchronizer (latest value wins). Setting 0 wakes every sleeping
+  router.
+* ``PM_STATUS`` (0x604, RO, snapshot): ``ASLEEP`` (bits 15:0, bit n = router n in SLEEP;
+  edge-pair uses bits 3:0), ``SAT`` (bit 16, some gated-cycle counter at its maximum).
+* ``PM_CNT_SEL`` (0x608, RW): ``NODE`` (bits 5:0) selects the router whose gated-cycle counter
+  ``PM_CNT_VALUE`` shows; ``SNAP_NODE`` (bits 21:16, RO) is the node of the latest
+  ``PM_CNT_VALUE`` snapshot; ``CLEAR`` (bit 31, WO): writing 1 clears every gated-cycle counter
+  and ``SAT`` (a count taken before the clear reached ``noc_clk`` is not shown after it).
+* ``PM_CNT_VALUE`` (0x60c, RO, snapshot): ``COUNT``, the 32-bit saturating count of
+  ``noc_clk`` cycles the selected router spent in SLEEP; zero for a node outside the mesh.
+* ``QCH_CTRL`` (0x620, RW): ``SW_REQ`` (bit 0), a software quiesce request, held until written
+  0; ``DENY_BOUND`` (bits 31:16, reset 0: never deny), the deny bound in ``noc_clk`` cycles.
+* ``QCH_STATUS`` (0x624, RO, snapshot): ``STATE`` (bits 1:0: 0 RUN, 1 DRAIN, 2 QUIESCED,
+  3 DENIED), ``QREQ`` (bit 4, synchronized ``qreq_n`` low), ``QACTIVE`` (bit 5), ``DRAINED``
+  (bit 6), ``ACCEPTS`` (bits 15:8) and ``DENIES`` (bits 23:16), wrapping counts of entries into
+  QUIESCED and DENIED.
+* Interrupts: ``IRQ_STATUS.QUIESCED`` (bit 8) is set when a snapshot shows ``ACCEPTS``
+  advanced, ``QDENIED`` (bit 9) when ``DENIES`` advanced, ``PM_SAT`` (bit 10) when ``SAT``
+  rises; enabled by the same bits of ``IRQ_ENABLE``.
+
+Snapshots of the noc_clk state are taken continuously and reach ``apb_clk`` a few cycles of each
+clock after the fact; while ``noc_clk`` is stopped (QUIESCED) they show the state before the
+stop.
+
+Driver: ``bsn_pm_set_idle(dev, cycles)`` writes ``PM_IDLE``; ``bsn_pm_gated_cycles(dev, node,
+&count, polls)`` writes ``PM_CNT_SEL.NODE`` and polls until ``SNAP_NODE`` matches, then reads
+``PM_CNT_VALUE``; ``bsn_pm_clear(dev)``; ``bsn_quiesce(dev, deny_bound, polls)`` writes
+``QCH_CTRL`` with ``SW_REQ`` = 1 and polls ``QCH_STATUS.STATE`` until QUIESCED (returns 0) or
+DENIED (returns ``BSN_ERR_DENIED`` after withdrawing the request); ``bsn_unquiesce(dev, polls)``
+writes ``SW_REQ`` = 0 and polls until RUN.
+
 Interrupt
 ---------
 

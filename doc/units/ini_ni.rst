@@ -424,6 +424,28 @@ releases R and B on the AXI port in per-ID order, and reports each retired slot 
 ``retire_r_*``/``retire_b_*``; these decrement the ID tracker counts. The slot interface
 ``bsn_rob_if`` is an instance inside ``bsn_ini_ni`` (``STREAMS`` = ``ID_TRK_ENTRIES``).
 
+Quiesce hold and sleep handshake
+--------------------------------
+
+Ports added: ``hold`` (in, from the fabric quiesce controller, ``noc_clk``), ``idle`` (out,
+register), ``req_pending`` (out: ARVALID or AWVALID high at the AXI port, combinational) and
+``pm`` (``bsn_pm_if``, modport ``nbr``: the NI is the transmitter of the local router's input
+link L).
+
+* ``hold``: while high, ARREADY and AWREADY are low from the next cycle (they are registers);
+  a request accepted before stays accepted; W beats of accepted writes and all responses go on.
+* ``idle`` (registered): no reorder slot and no ID-tracker entry allocated, both request input
+  buffers and the injection queues empty, no write waiting for W beats, no AR or AW handshake in
+  the cycle, output register empty, every request-VC credit back at ``VC_DEPTH``, and the
+  response input register and credit return empty.
+* Sleep handshake of the local router, as a neighbour router's output port does (router
+  document, Clock gating): ``hold_pm`` is the registered ``pm.sleep_req``; while it is high the
+  credits of both request VCs are masked, so no flit is sent; ``pm.sleep_ack`` rises in the
+  cycle after a cycle with ``sleep_req`` and ``hold_pm`` high and the output register empty in
+  that cycle and the one before; ``pm.wake`` rises in the cycle after a cycle with
+  ``sleep_req`` high and a flit ready on some request VC. A flit is sent at the earliest in the
+  cycle after the router withdraws ``sleep_req``.
+
 Reset
 -----
 

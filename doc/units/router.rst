@@ -462,6 +462,138 @@ direction of each link between neighbours (E of (x, y) to W of (x+1, y), N of (x
 (x, y+1), and back), and connects ``local_in[n]`` and ``local_out[n]`` directly to the L port of
 router n. Ports at the mesh edge are not built; their inputs are tied to zero in the mesh.
 
+Clock gating (sleep/wake handshake)
+-----------------------------------
+
+Every router's clock passes an integrated clock gate: in ``bsn_mesh``, per router ``n``, the
+gating controller ``bsn_rtr_pm`` (instance ``u_rtr_pm``) on the ungated ``clk`` drives the
+enable ``rtr_clk_en[n]`` of the clock gate ``bsn_clk_gate`` (instance ``u_rtr_cg``; the
+behavioural model in ``rtl/common`` for simulation, the platform's ICG cell in
+``rtl/tech/asap7`` for synthesis), whose ``gclk`` clocks every flop of ``bsn_router``. The link
+registers, the controllers and the NIs stay on ``clk``. ``rtr_clk_en[n]`` is high while
+``rst`` is high, so reset always reaches a router. Node bypass ANDs its fault-map bit into the
+same enable (``rtr_clk_en[n] && !fault_map[n]``).
+
+Link handshake. Each link carries a ``bsn_pm_if`` beside its ``bsn_link_if``: the router that
+receives the link (the sleeper) drives ``sleep_req``; the transmitter on the far side (the
+neighbour router's output port, or the node's NI on the local input) drives ``sleep_ack`` and
+``wake``. All three are registers on ``clk``. A router's own output ports answer their
+neighbours through the same controller, so a sleeping router still acknowledges a neighbour
+that wants to sleep. The NI, as receiver of the router's local output, never requests sleep
+(``sleep_req`` of that link is tied low).
+
+Idle condition (``rtr_idle``, combinational from the router's registers and its ``in_link``
+inputs): on every built input port no flit on ``in_link``, every VC FIFO empty, every VC state
+``IDLE`` and the credit return register empty; on every built output port the output register
+empty and every output VC's credit counter at ``VC_DEPTH`` (every credit returned). A router in
+this state has nothing of its own in flight and owes no credit.
+
+Sleeper, ``PM_IDLE.CYCLES`` = ``T`` (``idle_time``; 0 turns gating off):
+
+=========  ======  ==========  ===============================================================
+State      Clock   sleep_req   Leaves
+=========  ======  ==========  ===============================================================
+RUN        on      low         to REQ after ``T`` consecutive cycles of ``rtr_idle`` with
+                               every ``sleep_ack`` low and ``T`` != 0
+REQ        on      high        to RELEASE in a cycle with ``!rtr_idle``, any ``wake`` or
+                               ``T`` = 0 (abort); else to SLEEP in a cycle with every built
+                               link's ``sleep_ack`` high
+SLEEP      off     high        to RELEASE in a cycle with any ``wake`` or ``T`` = 0
+RELEASE    on      low         to RUN in a cycle with every ``sleep_ack`` low
+=========  ======  ==========  ===============================================================
+
+``sleep_req`` is high in REQ and SLEEP on every built input link; ``rtr_clk_en`` is low only
+in SLEEP. The controller registers the next state, so the clock stops from the second rising
+edge after the cycle in which REQ saw every acknowledgement (the edge at the end of that cycle
+is the router's last) and runs again from the second rising edge after the cycle in which SLEEP
+saw ``wake``. ``sleep_req`` falls at the same edge at which ``rtr_clk_en`` rises (see race
+rules for why that is safe). The gated-cycle counter counts every cycle in SLEEP (32 bits,
+saturating, cleared by ``PM_CNT_SEL.CLEAR``).
+
+Transmitter (neighbour output port or NI), per link, from ``sleep_req``:
+
+* ``hold``: registered copy of ``sleep_req``. While ``hold`` is high the transmitter treats
+  every VC of the sleeper as holding no credit (its stored credits are masked; the counters keep
+  their values), so it sends nothing toward the sleeper. In a router the mask acts on the
+  registered credit flags of that output port; VC allocation and the adaptive route selector
+  are not changed.
+* ``sleep_ack`` (register) is high in the cycle after a cycle with ``sleep_req`` and ``hold``
+  high, no flit in the transmitter's output register toward the sleeper in that cycle nor in
+  the cycle before (so the link register is empty too). It falls in the cycle after
+  ``sleep_req`` falls.
+* ``wake`` (register) is high in the cycle after a cycle with ``sleep_req`` high and a flit
+  waiting for the sleeper: in a router a head requesting VC allocation or a VC requesting
+  switch allocation for that output port; in an NI a flit ready to inject.
+
+Race rules, by which a flit or credit is never lost:
+
+* A sleep request that meets an arriving flit: the flit wins. A flit that the transmitter
+  committed before it saw ``sleep_req`` reaches the sleeper while its clock still runs (REQ);
+  the flit makes ``rtr_idle`` low, the sleeper aborts to RELEASE and forwards the flit normally.
+  The acknowledgement of that link cannot rise before the flit has left the link register.
+* A credit: the sleeper enters REQ only idle, so it owes no credit and returns none while in
+  REQ or SLEEP. Its own output credits are all back (idle condition), so none can arrive while
+  it sleeps. A credit that a neighbour returns to a sleeping router does not exist.
+* The clock stops only from a cycle in which ``rtr_idle`` and every ``sleep_ack`` hold
+  together: every acknowledging transmitter has its output register and link register empty and
+  ``hold`` high, so nothing is in flight toward the sleeper and nothing will be sent.
+* Waking: ``sleep_req`` falls at the edge at which ``rtr_clk_en`` rises (cycle ``e``). A
+  transmitter sees it low in ``e``, drops ``hold`` at ``e+1`` and sends at the earliest in
+  ``e+1``; the flit is on the sleeper's ``in_link`` in ``e+2`` (NI: from its output register)
+  or ``e+3`` (router: output and link register) and is written at the end of that cycle; the
+  router's clock runs from the edge that ends cycle ``e``. Two or more transmitters raising
+  ``wake`` in one cycle, or in any order, wake the router once.
+* RELEASE waits for every ``sleep_ack`` to fall before RUN restarts the idle count, so each
+  request is a complete four-phase handshake and an acknowledgement of an old request is never
+  taken for a new one.
+
+Wake latency: a flit that finds its next router asleep waits 3 cycles more than at zero load
+with gating off. Router transmitter: the head's switch allocation would be granted in cycle
+``a``; ``wake`` is high in ``a+1``, the sleeper leaves SLEEP at the end of ``a+1``
+(``sleep_req`` low in ``a+2``), ``hold`` falls at the end of ``a+2``, the grant is in ``a+3``.
+NI transmitter: likewise 3 cycles from the cycle it would have sent. The cost is paid once per
+idle period: after waking a router stays awake until it has been idle for ``T`` cycles again.
+A packet that crosses ``k`` sleeping routers in a row pays ``3 * k`` cycles. With ``T`` = 0 the
+controllers stay in RUN, ``rtr_clk_en`` is high in every cycle, ``hold``, ``sleep_ack`` and
+``wake`` stay low, and the router's behaviour is that of the ungated design cycle for cycle.
+
+While a router sleeps its registers hold their values (the allocators' pointers, the age
+counters, the congestion timestamp counter and the cooperation-priority rotation stop); none of
+them is needed to be current after an idle period. Its congestion values stay as they were
+(every monitor had its credits back).
+
+Gated clock in simulation (Verilator 5.052). ``gclk`` is ``clk`` ANDed with the latched enable
+(latch transparent while ``clk`` is low), so it is combinational from ``clk``: Verilator
+evaluates it in the active region of the same time step, before any non-blocking assignment of
+that edge is committed, and the flops on ``gclk`` and on ``clk`` sample the values of the same
+cycle. A flit from a link register (``clk``) into a router (``gclk``), a credit from a router
+into a link or NI (the credit is a wire across the link), and the controller's enable all cross
+register to register within one edge, as between two flops on ``clk``; no flop samples a value
+written at the same edge. Checked on a two-flop crossing in both directions with the enable
+toggling (the gated flop took the pre-edge value of the ungated one and vice versa) and by the
+router tests with gating enabled. The enable is a register on ``clk`` that changes after the
+rising edge, while the latch is closed, so ``gclk`` carries no glitch. Synthesis: the SDC
+defines no generated clock; the ICG cell passes ``noc_clk`` and the tool times the gated flops
+on the propagated ``noc_clk`` with the ICG's clock-gating setup check on ``rtr_clk_en``.
+
+Checkers (``dv/assert/bsn_pm_chk.sv``, bound to every link's ``bsn_pm_if`` with the sleeper's
+state and the link): no flit on a link whose receiver is in SLEEP; ``sleep_ack`` only while
+``sleep_req`` is high or in the cycle after it fell; ``sleep_ack`` does not fall while
+``sleep_req`` stays high; ``wake`` only with ``sleep_req``; SLEEP entered only from REQ in a
+cycle with ``rtr_idle`` and every ``sleep_ack`` high; ``sleep_req`` does not rise while
+``sleep_ack`` is still high; every credit counter of the sleeper at ``VC_DEPTH`` and every
+input FIFO empty in every SLEEP cycle; ``rtr_clk_en`` high in every cycle while ``PM_IDLE`` is 0
+(after the controllers have seen it). Q-Channel (``bsn_qch_chk``): ``qaccept_n`` falls only
+while ``qreq_n`` (synchronized) is low and the fabric is drained, rises only after ``qreq_n``
+is high; ``qdeny`` rises only while ``qreq_n`` is low and falls only after it is high;
+``qaccept_n`` low and ``qdeny`` high never together; no AR or AW handshake at any initiator NI
+while ``hold`` has been high for a cycle.
+
+Mesh ports added: ``idle_time`` (in, ``PM_IDLE.CYCLES``, ``noc_clk``), ``local_pm[n]`` (the
+local input link's ``bsn_pm_if``, modport ``rtr`` at the mesh; the NI is the transmitter),
+``rtr_asleep[n]`` (out, state SLEEP), ``rtr_idle[n]`` (out, registered ``rtr_idle``, for the
+fabric drain), ``gated_cnt[n]`` (out, 32-bit gated-cycle counter) and ``cnt_clear`` (in).
+
 Reset
 -----
 

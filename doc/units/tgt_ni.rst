@@ -534,6 +534,20 @@ so 16-beat reads streamed back to back leave ``RREADY`` high on 16/17 of the cyc
 VCs together carry a flit per cycle (server-mesh), and two ARIDs interleaved beat by beat each
 keep one packet per read.
 
+Drain flag and sleep handshake
+------------------------------
+
+Ports added: ``idle`` (out, register) and ``pm`` (``bsn_pm_if``, modport ``nbr``: the target
+NI is the transmitter of the local router's input link L, its response flits).
+
+* ``idle`` (registered): no request tracked (tracker empty), ejection buffers and write data
+  buffer empty, no response packet open and no response beat buffered, output register empty,
+  every response-VC credit back at ``VC_DEPTH``, no credit return pending. Target NIs take no
+  hold: they finish what reached them.
+* Sleep handshake: as the initiator NI (initiator NI document, Quiesce hold and sleep
+  handshake), on the response VCs' credits; ``wake`` rises when a response flit (header, beat
+  or B) is ready to send.
+
 Error handling
 --------------
 

@@ -3,9 +3,10 @@
 // transmitter on the far side (modport nbr: a neighbour router or an NI) acknowledges once it has
 // nothing in flight toward the sleeper, and from then on treats the sleeper's VCs as holding no
 // credit and raises wake when it has a flit for it.
-// Function: sleep_req is held high from the request until the sleeper has woken (it is withdrawn
-// only after the clock runs again); sleep_ack is held high while the transmitter honours the
-// request and drops after sleep_req drops; wake is a level, high while the transmitter has a flit
+// Function: sleep_req is held high from the request until the sleeper wakes (it falls at the
+// edge at which the sleeper's clock enable rises; no flit can reach the sleeper before its clock
+// runs); sleep_ack is held high while the transmitter honours the request and drops after
+// sleep_req drops; wake is a level, high while sleep_req is high and the transmitter has a flit
 // waiting for the sleeper. The sequence of each signal is fixed by the router document's
 // clock-gating section; the handshake checker binds to these signals.
 // Latency: none in the interface; every driver is a register of its side's clock domain

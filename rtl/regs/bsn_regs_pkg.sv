@@ -52,6 +52,15 @@ package bsn_regs_pkg;
   localparam int unsigned IRQ_STATUS_QOS_URG_LSB = 2;
   localparam int unsigned IRQ_STATUS_QOS_URG_W = 1;
   localparam logic [0:0] IRQ_STATUS_QOS_URG_RESET = 1'h0;
+  localparam int unsigned IRQ_STATUS_QUIESCED_LSB = 8;
+  localparam int unsigned IRQ_STATUS_QUIESCED_W = 1;
+  localparam logic [0:0] IRQ_STATUS_QUIESCED_RESET = 1'h0;
+  localparam int unsigned IRQ_STATUS_QDENIED_LSB = 9;
+  localparam int unsigned IRQ_STATUS_QDENIED_W = 1;
+  localparam logic [0:0] IRQ_STATUS_QDENIED_RESET = 1'h0;
+  localparam int unsigned IRQ_STATUS_PM_SAT_LSB = 10;
+  localparam int unsigned IRQ_STATUS_PM_SAT_W = 1;
+  localparam logic [0:0] IRQ_STATUS_PM_SAT_RESET = 1'h0;
 
   // IRQ_ENABLE (RW): Interrupt enable, one bit per IRQ_STATUS bit
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h014;
@@ -64,6 +73,15 @@ package bsn_regs_pkg;
   localparam int unsigned IRQ_ENABLE_QOS_URG_LSB = 2;
   localparam int unsigned IRQ_ENABLE_QOS_URG_W = 1;
   localparam logic [0:0] IRQ_ENABLE_QOS_URG_RESET = 1'h0;
+  localparam int unsigned IRQ_ENABLE_QUIESCED_LSB = 8;
+  localparam int unsigned IRQ_ENABLE_QUIESCED_W = 1;
+  localparam logic [0:0] IRQ_ENABLE_QUIESCED_RESET = 1'h0;
+  localparam int unsigned IRQ_ENABLE_QDENIED_LSB = 9;
+  localparam int unsigned IRQ_ENABLE_QDENIED_W = 1;
+  localparam logic [0:0] IRQ_ENABLE_QDENIED_RESET = 1'h0;
+  localparam int unsigned IRQ_ENABLE_PM_SAT_LSB = 10;
+  localparam int unsigned IRQ_ENABLE_PM_SAT_W = 1;
+  localparam logic [0:0] IRQ_ENABLE_PM_SAT_RESET = 1'h0;
 
   // ERR_STATUS (W1C): Error log of the first decode error or refused exclusive since the last clear
   localparam logic [11:0] REG_ERR_STATUS = 12'h020;
@@ -133,6 +151,69 @@ package bsn_regs_pkg;
   localparam int unsigned CONG_VALUE_SEL_PORT_LSB = 24;
   localparam int unsigned CONG_VALUE_SEL_PORT_W = 3;
   localparam logic [2:0] CONG_VALUE_SEL_PORT_RESET = 3'h0;
+
+  // PM_IDLE (RW): Router clock gating: idle time before a router requests sleep
+  localparam logic [11:0] REG_PM_IDLE = 12'h600;
+  localparam int unsigned PM_IDLE_CYCLES_LSB = 0;
+  localparam int unsigned PM_IDLE_CYCLES_W = 16;
+  localparam logic [15:0] PM_IDLE_CYCLES_RESET = 16'h0;
+
+  // PM_STATUS (RO): Routers asleep and counter saturation (snapshot)
+  localparam logic [11:0] REG_PM_STATUS = 12'h604;
+  localparam int unsigned PM_STATUS_ASLEEP_LSB = 0;
+  localparam int unsigned PM_STATUS_ASLEEP_W = 16;
+  localparam logic [15:0] PM_STATUS_ASLEEP_RESET = 16'h0;
+  localparam int unsigned PM_STATUS_SAT_LSB = 16;
+  localparam int unsigned PM_STATUS_SAT_W = 1;
+  localparam logic [0:0] PM_STATUS_SAT_RESET = 1'h0;
+
+  // PM_CNT_SEL (RW): Router whose gated-cycle counter PM_CNT_VALUE shows; counter clear
+  localparam logic [11:0] REG_PM_CNT_SEL = 12'h608;
+  localparam int unsigned PM_CNT_SEL_NODE_LSB = 0;
+  localparam int unsigned PM_CNT_SEL_NODE_W = 6;
+  localparam logic [5:0] PM_CNT_SEL_NODE_RESET = 6'h0;
+  localparam int unsigned PM_CNT_SEL_SNAP_NODE_LSB = 16;
+  localparam int unsigned PM_CNT_SEL_SNAP_NODE_W = 6;
+  localparam logic [5:0] PM_CNT_SEL_SNAP_NODE_RESET = 6'h0;
+  localparam int unsigned PM_CNT_SEL_CLEAR_LSB = 31;
+  localparam int unsigned PM_CNT_SEL_CLEAR_W = 1;
+  localparam logic [0:0] PM_CNT_SEL_CLEAR_RESET = 1'h0;
+
+  // PM_CNT_VALUE (RO): Snapshot of the selected router's gated-cycle counter
+  localparam logic [11:0] REG_PM_CNT_VALUE = 12'h60c;
+  localparam int unsigned PM_CNT_VALUE_COUNT_LSB = 0;
+  localparam int unsigned PM_CNT_VALUE_COUNT_W = 32;
+  localparam logic [31:0] PM_CNT_VALUE_COUNT_RESET = 32'h0;
+
+  // QCH_CTRL (RW): Fabric quiesce: software request and deny bound
+  localparam logic [11:0] REG_QCH_CTRL = 12'h620;
+  localparam int unsigned QCH_CTRL_SW_REQ_LSB = 0;
+  localparam int unsigned QCH_CTRL_SW_REQ_W = 1;
+  localparam logic [0:0] QCH_CTRL_SW_REQ_RESET = 1'h0;
+  localparam int unsigned QCH_CTRL_DENY_BOUND_LSB = 16;
+  localparam int unsigned QCH_CTRL_DENY_BOUND_W = 16;
+  localparam logic [15:0] QCH_CTRL_DENY_BOUND_RESET = 16'h0;
+
+  // QCH_STATUS (RO): Fabric quiesce state (snapshot)
+  localparam logic [11:0] REG_QCH_STATUS = 12'h624;
+  localparam int unsigned QCH_STATUS_STATE_LSB = 0;
+  localparam int unsigned QCH_STATUS_STATE_W = 2;
+  localparam logic [1:0] QCH_STATUS_STATE_RESET = 2'h0;
+  localparam int unsigned QCH_STATUS_QREQ_LSB = 4;
+  localparam int unsigned QCH_STATUS_QREQ_W = 1;
+  localparam logic [0:0] QCH_STATUS_QREQ_RESET = 1'h0;
+  localparam int unsigned QCH_STATUS_QACTIVE_LSB = 5;
+  localparam int unsigned QCH_STATUS_QACTIVE_W = 1;
+  localparam logic [0:0] QCH_STATUS_QACTIVE_RESET = 1'h0;
+  localparam int unsigned QCH_STATUS_DRAINED_LSB = 6;
+  localparam int unsigned QCH_STATUS_DRAINED_W = 1;
+  localparam logic [0:0] QCH_STATUS_DRAINED_RESET = 1'h0;
+  localparam int unsigned QCH_STATUS_ACCEPTS_LSB = 8;
+  localparam int unsigned QCH_STATUS_ACCEPTS_W = 8;
+  localparam logic [7:0] QCH_STATUS_ACCEPTS_RESET = 8'h0;
+  localparam int unsigned QCH_STATUS_DENIES_LSB = 16;
+  localparam int unsigned QCH_STATUS_DENIES_W = 8;
+  localparam logic [7:0] QCH_STATUS_DENIES_RESET = 8'h0;
 
   // Array QOS: QoS regulator of initiator i (i below NUM_INI, others return PSLVERR)
   localparam logic [11:0] REG_QOS_BASE = 12'h100;
