@@ -7,5 +7,6 @@
 -f rtl/bsn_regs.f
 rtl/top/bsn_cfg_check.sv
 rtl/top/bsn_ini_port_map.sv
+rtl/top/bsn_qch_ctrl.sv
 rtl/top/bsn_noc.sv
 rtl/top/bsn_edge_pair_top.sv

@@ -2,4 +2,5 @@ rtl/regs/bsn_regs_pkg.sv
 rtl/regs/bsn_err_log.sv
 rtl/regs/bsn_cong_readout.sv
 rtl/regs/bsn_qos_regs.sv
+rtl/regs/bsn_pm_regs.sv
 rtl/regs/bsn_regblock.sv

@@ -12,5 +12,6 @@ rtl/router/bsn_cong_mon.sv
 rtl/router/bsn_route_sel.sv
 rtl/router/bsn_router_output.sv
 rtl/router/bsn_link_reg.sv
+rtl/router/bsn_rtr_pm.sv
 rtl/router/bsn_router.sv
 rtl/router/bsn_mesh.sv

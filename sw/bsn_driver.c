@@ -11,6 +11,10 @@
 #define BSN_IRQ_QOS_MASK (BSN_IRQ_STATUS_QOS_SAT_MASK | BSN_IRQ_STATUS_QOS_URG_MASK)
 #define BSN_QOS_STATUS_MASK (BSN_QOS_STATUS_SAT_MASK | BSN_QOS_STATUS_URG_MASK)
 #define BSN_NUM_PORTS 5u
+/* QCH_STATUS.STATE encodings (registers document). */
+#define BSN_QCH_STATE_RUN 0u
+#define BSN_QCH_STATE_QUIESCED 2u
+#define BSN_QCH_STATE_DENIED 3u
 
 static uint32_t rd(const struct bsn_dev *dev, uint32_t ofs)
 {
@@ -234,4 +238,80 @@ uint32_t bsn_irq_service(const struct bsn_dev *dev, struct bsn_err_log *log,
                      BSN_IRQ_STATUS_DECERR_MASK : 0u;
     }
     return seen;
+}
+
+void bsn_pm_set_idle(const struct bsn_dev *dev, unsigned cycles)
+{
+    wr(dev, BSN_REG_PM_IDLE, BSN_PUT(cycles, BSN_PM_IDLE_CYCLES));
+}
+
+int bsn_pm_gated_cycles(const struct bsn_dev *dev, unsigned node, uint32_t *count,
+                        unsigned max_polls)
+{
+    uint32_t cfg0 = rd(dev, BSN_REG_CFG0);
+    unsigned nodes = BSN_FIELD(cfg0, BSN_CFG0_MESH_X) * BSN_FIELD(cfg0, BSN_CFG0_MESH_Y);
+    unsigned n;
+
+    if (node >= nodes) {
+        return BSN_ERR_ARG;
+    }
+    wr(dev, BSN_REG_PM_CNT_SEL, BSN_PUT(node, BSN_PM_CNT_SEL_NODE));
+    /* The selection crosses to noc_clk and the count returns as a snapshot: wait for one that
+     * was taken with this selection, then read it (the selection stays, so it is that node's). */
+    for (n = 0; n < max_polls; n++) {
+        if (BSN_FIELD(rd(dev, BSN_REG_PM_CNT_SEL), BSN_PM_CNT_SEL_SNAP_NODE) == node) {
+            *count = rd(dev, BSN_REG_PM_CNT_VALUE);
+            return BSN_OK;
+        }
+    }
+    return BSN_ERR_TIMEOUT;
+}
+
+void bsn_pm_clear(const struct bsn_dev *dev)
+{
+    uint32_t sel = rd(dev, BSN_REG_PM_CNT_SEL) & BSN_PM_CNT_SEL_NODE_MASK;
+
+    wr(dev, BSN_REG_PM_CNT_SEL, sel | BSN_PUT(1u, BSN_PM_CNT_SEL_CLEAR));
+}
+
+/* Polls QCH_STATUS.STATE until it is one of the two states in want_a, want_b. */
+static int poll_qch(const struct bsn_dev *dev, unsigned want_a, unsigned want_b,
+                    unsigned *state, unsigned max_polls)
+{
+    unsigned n;
+
+    for (n = 0; n < max_polls; n++) {
+        *state = BSN_FIELD(rd(dev, BSN_REG_QCH_STATUS), BSN_QCH_STATUS_STATE);
+        if (*state == want_a || *state == want_b) {
+            return BSN_OK;
+        }
+    }
+    return BSN_ERR_TIMEOUT;
+}
+
+int bsn_quiesce(const struct bsn_dev *dev, unsigned deny_bound, unsigned max_polls)
+{
+    unsigned state = 0;
+    int rc;
+
+    wr(dev, BSN_REG_QCH_CTRL, BSN_PUT(deny_bound, BSN_QCH_CTRL_DENY_BOUND) |
+                                  BSN_PUT(1u, BSN_QCH_CTRL_SW_REQ));
+    rc = poll_qch(dev, BSN_QCH_STATE_QUIESCED, BSN_QCH_STATE_DENIED, &state, max_polls);
+    if (rc != BSN_OK) {
+        return rc;
+    }
+    if (state == BSN_QCH_STATE_DENIED) {
+        (void)bsn_unquiesce(dev, max_polls);
+        return BSN_ERR_DENIED;
+    }
+    return BSN_OK;
+}
+
+int bsn_unquiesce(const struct bsn_dev *dev, unsigned max_polls)
+{
+    uint32_t ctrl = rd(dev, BSN_REG_QCH_CTRL) & BSN_QCH_CTRL_DENY_BOUND_MASK;
+    unsigned state = 0;
+
+    wr(dev, BSN_REG_QCH_CTRL, ctrl);
+    return poll_qch(dev, BSN_QCH_STATE_RUN, BSN_QCH_STATE_RUN, &state, max_polls);
 }

@@ -75,6 +75,7 @@ struct bsn_qos_events {
 #define BSN_OK 0
 #define BSN_ERR_ARG (-1)      /* no such initiator, node or port */
 #define BSN_ERR_TIMEOUT (-2)  /* still pending after max_polls reads */
+#define BSN_ERR_DENIED (-3)   /* the fabric quiesce was denied */
 
 /* Checks the identification register, sets the low-class cap, clears the error log and every
  * interrupt status bit and, when enable_irq is non-zero, enables the decode-error and both
@@ -112,6 +113,21 @@ void bsn_err_log_clear(const struct bsn_dev *dev);
  * set in *qos (may be NULL). Returns the IRQ_STATUS bits that were set on entry. */
 uint32_t bsn_irq_service(const struct bsn_dev *dev, struct bsn_err_log *log,
                          struct bsn_qos_events *qos);
+
+/* Router clock gating: idle time in noc_clk cycles before a router requests sleep (0: off). */
+void bsn_pm_set_idle(const struct bsn_dev *dev, unsigned cycles);
+/* Selects router node (y * MESH_X + x) and polls PM_CNT_SEL until the gated-cycle snapshot was
+ * taken with that selection; *count receives the router's gated cycles. */
+int bsn_pm_gated_cycles(const struct bsn_dev *dev, unsigned node, uint32_t *count,
+                        unsigned max_polls);
+/* Clears every router's gated-cycle counter and PM_STATUS.SAT. */
+void bsn_pm_clear(const struct bsn_dev *dev);
+/* Software fabric quiesce: sets the deny bound (noc_clk cycles, 0: never deny), requests the
+ * quiesce and polls QCH_STATUS until QUIESCED (returns 0) or DENIED (withdraws the request and
+ * returns BSN_ERR_DENIED). */
+int bsn_quiesce(const struct bsn_dev *dev, unsigned deny_bound, unsigned max_polls);
+/* Withdraws the software quiesce request and polls QCH_STATUS until RUN. */
+int bsn_unquiesce(const struct bsn_dev *dev, unsigned max_polls);
 
 #ifdef __cplusplus
 }

@@ -3,3 +3,5 @@ dv/assert/bsn_router_output_chk.sv
 dv/assert/bsn_cong_mon_chk.sv
 dv/assert/bsn_sw_alloc_chk.sv
 dv/assert/bsn_router_bind.sv
+dv/assert/bsn_rtr_pm_chk.sv
+dv/assert/bsn_pm_bind.sv

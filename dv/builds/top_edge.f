@@ -13,6 +13,7 @@ dv/builds/no_inline.vlt
 -f dv/assert/bsn_regs_chk.f
 -f dv/assert/bsn_link_chk.f
 -f dv/assert/bsn_router_chk.f
+-f dv/assert/bsn_qch_chk.f
 -f dv/agents/link/bsn_link.f
 -f dv/tb/common/bsn_tb_env.f
 dv/tb/common/bsn_tb_ni_link_probe.sv

@@ -34,6 +34,7 @@ package bsn_top_tests_pkg;
   `include "bsn_test_amo_unique_id.sv"
   `include "bsn_test_amo_decerr.sv"
   `include "bsn_test_amo_ooo.sv"
+  `include "bsn_test_pm_smoke.sv"
 `ifdef BSN_SW_DRIVER
   `include "bsn_test_sw_driver.sv"
 `endif
@@ -41,6 +42,10 @@ package bsn_top_tests_pkg;
   // The test named name, or null.
   function automatic bsn_top_test create_test(string name, bsn_top_env env);
     case (name)
+      "pm_smoke": begin
+        bsn_test_pm_smoke t = new(env);
+        return t;
+      end
       "rand_rw": begin
         bsn_test_rand_rw t = new(env);
         return t;

@@ -24,38 +24,43 @@ module bsn_ini_inject #(
     parameter int unsigned SIDE_W      = FLIT_W / 8
 ) (
     // Clock and synchronous reset
-    input  logic                             clk,
-    input  logic                             rst,
+    input logic clk,
+    input logic rst,
     // Read-request parts from the allocator
-    input  logic                             rd_push,
-    input  logic                             rd_vc_class,  // 0: VC_REQ_NORMAL, 1: VC_REQ_HIGH
-    input  bsn_pkg::req_hdr_t                rd_hdr,
-    output logic                [       1:0] rdq_full,     // per request VC class
+    input logic rd_push,
+    input logic rd_vc_class,  // 0: VC_REQ_NORMAL, 1: VC_REQ_HIGH
+    input bsn_pkg::req_hdr_t rd_hdr,
+    output logic [1:0] rdq_full,  // per request VC class
     // Write-request parts from the allocator
-    input  logic                             wr_push,
-    input  logic                             wr_vc_class,
-    input  logic                             wr_decerr,    // unmapped: drain the W beats locally
-    input  bsn_pkg::req_hdr_t                wr_hdr,
-    output logic                             wrq_full,
+    input logic wr_push,
+    input logic wr_vc_class,
+    input logic wr_decerr,  // unmapped: drain the W beats locally
+    input bsn_pkg::req_hdr_t wr_hdr,
+    output logic wrq_full,
     // AW handshake of the write path (permits one more write's W beats)
-    input  logic                             aw_accept,
+    input logic aw_accept,
     // AXI W channel
-    input  logic                             w_valid,
-    output logic                             w_ready,
-    input  logic                [FLIT_W-1:0] w_data,
-    input  logic                [SIDE_W-1:0] w_strb,
-    input  logic                             w_last,
+    input logic w_valid,
+    output logic w_ready,
+    input logic [FLIT_W-1:0] w_data,
+    input logic [SIDE_W-1:0] w_strb,
+    input logic w_last,
     // Request link to the local router (output register)
-    output logic                             out_valid,
-    output bsn_pkg::flit_type_e              out_ftype,
-    output bsn_pkg::vc_t                     out_vc,
-    output logic                [FLIT_W-1:0] out_data,
-    output logic                [SIDE_W-1:0] out_side,
-    input  logic                             crd_valid,
-    input  bsn_pkg::vc_t                     crd_vc,
+    output logic out_valid,
+    output bsn_pkg::flit_type_e out_ftype,
+    output bsn_pkg::vc_t out_vc,
+    output logic [FLIT_W-1:0] out_data,
+    output logic [SIDE_W-1:0] out_side,
+    input logic crd_valid,
+    input bsn_pkg::vc_t crd_vc,
     // Local completion of an unmapped write part
-    output logic                             lerr_valid,
-    output logic                [SLOT_W-1:0] lerr_slot
+    output logic lerr_valid,
+    output logic [SLOT_W-1:0] lerr_slot,
+    // Sleep handshake of the local router: credit mask (no flit sent while high), a flit ready
+    // on some request VC, and idle (queues, W path and output register empty, credits back)
+    input logic net_hold = 1'b0,
+    output logic flit_ready,
+    output logic inj_idle
 );
   import bsn_pkg::*;
 
@@ -263,9 +268,10 @@ module bsn_ini_inject #(
   logic [NumReqVcs-1:0] link_req;
   logic [NumReqVcs-1:0] link_gnt;
   logic [NumReqVcs-1:0] vc_send;
+  logic [NumReqVcs-1:0] crd_full;
 
   for (genvar v = 0; v < NumReqVcs; v++) begin : g_vc
-    logic [$clog2(VC_DEPTH+1)-1:0] unused_crd_count;
+    logic [$clog2(VC_DEPTH+1)-1:0] crd_count;
     logic [                   1:0] pkt_req;
     logic [                   1:0] pkt_gnt;
 
@@ -293,7 +299,8 @@ module bsn_ini_inject #(
     assign src_wr[v] = wr_on_vc[v] || (!vc_mid[v] && pick_wr[v]);
     assign flit_ok[v] = rd_busy_q[v] || (wr_on_vc[v] && wr_next_ok) ||
                         (!vc_mid[v] && (rd_start[v] || wr_start[v]));
-    assign link_req[v] = flit_ok[v] && crd_avail[v];
+    assign link_req[v] = flit_ok[v] && crd_avail[v] && !net_hold;
+    assign crd_full[v] = (crd_count == ($clog2(VC_DEPTH + 1))'(VC_DEPTH));
 
     bsn_credit_cnt #(
         .DEPTH(VC_DEPTH)
@@ -302,7 +309,7 @@ module bsn_ini_inject #(
         .rst  (rst),
         .dec  (vc_send[v]),
         .inc  (crd_valid && (crd_vc == vc_t'(v))),
-        .count(unused_crd_count),
+        .count(crd_count),
         .avail(crd_avail[v])
     );
   end
@@ -460,12 +467,17 @@ module bsn_ini_inject #(
     end
   end
 
-  assign out_valid  = out_valid_q;
-  assign out_ftype  = out_ftype_q;
-  assign out_vc     = out_vc_q;
-  assign out_data   = out_data_q;
-  assign out_side   = out_side_q;
+  assign out_valid = out_valid_q;
+  assign out_ftype = out_ftype_q;
+  assign out_vc = out_vc_q;
+  assign out_data = out_data_q;
+  assign out_side = out_side_q;
   assign lerr_valid = lerr_valid_q;
-  assign lerr_slot  = lerr_slot_q;
+  assign lerr_slot = lerr_slot_q;
+
+  // Clock gating and fabric drain status.
+  assign flit_ready = |flit_ok;
+  assign inj_idle   = (&rdq_empty) && wrq_empty && w_fifo_empty && (w_pend_q == '0) &&
+                      (rd_busy_q == '0) && !out_valid_q && !lerr_valid_q && (&crd_full);
 
 endmodule

@@ -40,7 +40,16 @@ module bsn_ini_ni #(
            bsn_link_if.rx                net_in,
     // Decode-error event: one-cycle pulse per unmapped AXI request
     output logic                         decerr_valid,
-    output bsn_pkg::decerr_event_t       decerr_info
+    output bsn_pkg::decerr_event_t       decerr_info,
+    // Fabric quiesce: hold new AXI requests; idle (registered, nothing outstanding or in
+    // flight); an AR or AW request at the AXI port (held or not)
+    input  logic                         hold = 1'b0,
+    output logic                         idle,
+    output logic                         req_pending,
+    // Sleep handshake of the local router's input link L (this NI transmits; bsn_pm_if signals)
+    input  logic                         pm_sleep_req = 1'b0,
+    output logic                         pm_sleep_ack,
+    output logic                         pm_wake
 );
   import bsn_pkg::*;
 
@@ -64,7 +73,14 @@ module bsn_ini_ni #(
   logic                                  rd_first;
   logic                                  rd_last;
   logic     [                       1:0] rdq_full;
-  logic                                  unused_ar_accept;
+  logic                                  ar_accept;
+  logic                                  rd_buf_empty;
+  logic                                  wr_buf_empty;
+  logic                                  net_hold;
+  logic                                  flit_ready;
+  logic                                  inj_idle;
+  logic                                  rob_free;
+  logic                                  idle_q;
 
   logic                                  wr_req;
   logic                                  wr_gnt;
@@ -136,7 +152,7 @@ module bsn_ini_ni #(
       .ax_prot      (axi.arprot),
       .ax_qos       (axi.arqos),
       .ax_atop      (6'd0),
-      .ax_accept    (unused_ar_accept),
+      .ax_accept    (ar_accept),
       .q_full       (rdq_full),
       .alloc_req    (rd_req),
       .alloc_gnt    (rd_gnt),
@@ -175,7 +191,9 @@ module bsn_ini_ni #(
       .xs_alloc     (x_alloc),
       .xs_class     (x_class),
       .retire_valid (rob_slot.retire_r_valid),
-      .retire_stream(rob_slot.retire_r_stream)
+      .retire_stream(rob_slot.retire_r_stream),
+      .hold         (hold),
+      .buf_empty    (rd_buf_empty)
   );
 
   bsn_ini_req #(
@@ -244,7 +262,9 @@ module bsn_ini_ni #(
       .xs_alloc     (1'b0),
       .xs_class     (1'b0),
       .retire_valid (rob_slot.retire_b_valid),
-      .retire_stream(rob_slot.retire_b_stream)
+      .retire_stream(rob_slot.retire_b_stream),
+      .hold         (hold),
+      .buf_empty    (wr_buf_empty)
   );
 
   // The read path never has an atomic part; it looks up the write tracker only for the W slot
@@ -326,7 +346,10 @@ module bsn_ini_ni #(
       .crd_valid  (net_out.crd_valid),
       .crd_vc     (net_out.crd_vc),
       .lerr_valid (rob_slot.lerr_valid),
-      .lerr_slot  (rob_slot.lerr_slot)
+      .lerr_slot  (rob_slot.lerr_slot),
+      .net_hold   (net_hold),
+      .flit_ready (flit_ready),
+      .inj_idle   (inj_idle)
   );
 
   // -----------------------------------------------------------------------------------------
@@ -338,20 +361,50 @@ module bsn_ini_ni #(
       .ID_W   (AXI_ID_W),
       .STREAMS(ID_TRK_ENTRIES)
   ) u_rob (
-      .clk   (clk),
-      .rst   (rst),
-      .slot  (rob_slot),
-      .net_in(net_in),
-      .rid   (axi.rid),
-      .rdata (axi.rdata),
-      .rresp (axi.rresp),
-      .rlast (axi.rlast),
-      .rvalid(axi.rvalid),
-      .rready(axi.rready),
-      .bid   (axi.bid),
-      .bresp (axi.bresp),
-      .bvalid(axi.bvalid),
-      .bready(axi.bready)
+      .clk     (clk),
+      .rst     (rst),
+      .slot    (rob_slot),
+      .net_in  (net_in),
+      .rid     (axi.rid),
+      .rdata   (axi.rdata),
+      .rresp   (axi.rresp),
+      .rlast   (axi.rlast),
+      .rvalid  (axi.rvalid),
+      .rready  (axi.rready),
+      .bid     (axi.bid),
+      .bresp   (axi.bresp),
+      .bvalid  (axi.bvalid),
+      .bready  (axi.bready),
+      .all_free(rob_free)
   );
+
+  // -----------------------------------------------------------------------------------------
+  // Sleep handshake with the local router, and the drain status
+  // -----------------------------------------------------------------------------------------
+  bsn_pm_nbr u_pm (
+      .clk       (clk),
+      .rst       (rst),
+      .sleep_req (pm_sleep_req),
+      .sleep_ack (pm_sleep_ack),
+      .wake      (pm_wake),
+      .link_valid(net_out.valid),
+      .want      (flit_ready),
+      .hold      (net_hold)
+  );
+
+  // Idle: every reorder slot free (every R and B handed over), both request buffers and the
+  // injection stage empty, no request taken in this cycle, no response flit arriving and no
+  // credit owed to the router.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= rob_free && rd_buf_empty && wr_buf_empty && inj_idle && !ar_accept &&
+                !aw_accept && !net_in.valid && !net_in.crd_valid;
+    end
+  end
+
+  assign idle        = idle_q;
+  assign req_pending = axi.arvalid || axi.awvalid;
 
 endmodule

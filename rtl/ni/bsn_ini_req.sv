@@ -47,33 +47,33 @@ module bsn_ini_req #(
     input  logic              [             3:0] ax_cache,
     input  logic              [             2:0] ax_prot,
     input  logic              [             3:0] ax_qos,
-    input  logic              [             5:0] ax_atop,       // AWATOP (reads: zero)
-    output logic                                 ax_accept,     // AXI handshake in this cycle
+    input  logic              [             5:0] ax_atop,        // AWATOP (reads: zero)
+    output logic                                 ax_accept,      // AXI handshake in this cycle
     // Space in the queue a part enters, per request VC class (normal, high)
     input  logic              [             1:0] q_full,
     // Slot allocation
     output logic                                 alloc_req,
     input  logic                                 alloc_gnt,
-    input  logic              [      SLOT_W-1:0] alloc_slot,    // offered reorder slot (the tag)
+    input  logic              [      SLOT_W-1:0] alloc_slot,     // offered reorder slot (the tag)
     // Part descriptor, valid with alloc_req
     output bsn_pkg::req_hdr_t                    pkt_hdr,
     output logic              [    AXI_ID_W-1:0] pkt_id,
-    output logic                                 pkt_vc_class,  // 0: VC_REQ_NORMAL, 1: VC_REQ_HIGH
-    output logic                                 pkt_decerr,    // local error: no network traffic
-    output logic                                 pkt_refused,   // refused exclusive (SLVERR)
-    output logic                                 pkt_first,     // first part of the request
-    output logic                                 pkt_last,      // last part of the request
-    output logic                                 pkt_rslot,     // R slot of an atomic (no packet)
+    output logic                                 pkt_vc_class,   // 0: VC_REQ_NORMAL, 1: VC_REQ_HIGH
+    output logic                                 pkt_decerr,     // local error: no network traffic
+    output logic                                 pkt_refused,    // refused exclusive (SLVERR)
+    output logic                                 pkt_first,      // first part of the request
+    output logic                                 pkt_last,       // last part of the request
+    output logic                                 pkt_rslot,      // R slot of an atomic (no packet)
     // Cross lookup in the other direction's ID tracker (atomics): the offered request's ID, and
     // this direction's input buffer, against which that tracker registers its compares
     output logic              [    AXI_ID_W-1:0] x_id,
-    output logic                                 x_sel,         // input entry x_id comes from
+    output logic                                 x_sel,          // input entry x_id comes from
     output logic              [    AXI_ID_W-1:0] x_buf_id_0,
     output logic              [    AXI_ID_W-1:0] x_buf_id_1,
     output logic              [             1:0] x_buf_we,
     output logic              [    AXI_ID_W-1:0] x_buf_wr_id,
     input  logic                                 x_hit,
-    input  logic                                 x_amo,         // x_hit entry binds this request
+    input  logic                                 x_amo,          // x_hit entry binds this request
     input  logic                                 x_free,
     input  logic              [STREAM_IDX_W-1:0] x_idx,
     output logic                                 x_alloc,
@@ -86,15 +86,19 @@ module bsn_ini_req #(
     input  logic              [             1:0] xs_buf_we,
     input  logic              [    AXI_ID_W-1:0] xs_buf_wr_id,
     output logic                                 xs_hit,
-    output logic                                 xs_amo,        // xs_hit entry is an atomic's
-    output logic                                 xs_amo_r,      // of an atomic that returns R
+    output logic                                 xs_amo,         // xs_hit entry is an atomic's
+    output logic                                 xs_amo_r,       // of an atomic that returns R
     output logic                                 xs_free,
     output logic              [STREAM_IDX_W-1:0] xs_idx,
     input  logic                                 xs_alloc,
     input  logic                                 xs_class,
     // Retirement of a reorder slot of this direction
     input  logic                                 retire_valid,
-    input  logic              [STREAM_IDX_W-1:0] retire_stream
+    input  logic              [STREAM_IDX_W-1:0] retire_stream,
+    // Fabric quiesce: no new request is taken from the cycle after hold rises; input buffer
+    // empty (for the drain)
+    input  logic                                 hold = 1'b0,
+    output logic                                 buf_empty
 );
   import bsn_pkg::*;
 
@@ -178,13 +182,25 @@ module bsn_ini_req #(
           atop: IS_WRITE ? ax_atop : 6'd0
       };
 
-  assign ax_ready = !full_q;
+  // The hold is registered, so AxREADY stays a function of flops only.
+  logic hold_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= hold;
+    end
+  end
+
+  assign ax_ready  = !full_q && !hold_q;
+  assign buf_empty = (ent_vld_q == '0);
   assign ax_accept = ax_valid && ax_ready;
-  assign push = ax_accept;
+  assign push      = ax_accept;
   // An empty buffer takes the request into the offered entry, so a lone request is offered at
   // once; otherwise it takes the free entry.
-  assign push_idx = (ent_vld_q == 2'b00) ? ofs_q : !ent_vld_q[1];
-  assign cur = ent_q[ofs_q];
+  assign push_idx  = (ent_vld_q == 2'b00) ? ofs_q : !ent_vld_q[1];
+  assign cur       = ent_q[ofs_q];
   assign cur_valid = ent_vld_q[ofs_q];
 
   always_comb begin

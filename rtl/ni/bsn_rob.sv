@@ -36,7 +36,9 @@ module bsn_rob
     output logic          [  ID_W-1:0] bid,
     output logic          [       1:0] bresp,
     output logic                       bvalid,
-    input  logic                       bready
+    input  logic                       bready,
+    // Every slot free (no transaction outstanding), for the fabric drain
+    output logic                       all_free
 );
 
   localparam int unsigned SlotW = $clog2(ENTRIES);
@@ -321,6 +323,7 @@ module bsn_rob
   // The free map, the beat map and the encoded release are observed by the bound checker only;
   // the B release uses the encoded heads.
   logic unused_state;
-  assign unused_state = ^{slot_free, beat_map, rel_valid, rel_slot, bhead_oh};
+  assign unused_state = ^{beat_map, rel_valid, rel_slot, bhead_oh};
+  assign all_free     = &slot_free;
 
 endmodule

@@ -33,19 +33,25 @@ module bsn_tgt_ni
     parameter int unsigned AMO_SLOTS    = 4      // atomics in flight in the unit
 ) (
     // Clock and synchronous reset (noc_clk)
-    input logic                clk,
-    input logic                rst,
+    input  logic                clk,
+    input  logic                rst,
     // This node's coordinates: straps, constant, inside the mesh
-    input coord_t              node_x,
-    input coord_t              node_y,
+    input  coord_t              node_x,
+    input  coord_t              node_y,
     // Request flits from the local router (this NI returns the credits)
-          bsn_link_if.rx       net_in,
+           bsn_link_if.rx       net_in,
     // Response flits into the local router
-          bsn_link_if.tx       net_out,
+           bsn_link_if.tx       net_out,
     // AXI4 manager port: ADDR_W = bsn_pkg::ADDR_W, DATA_W = FLIT_W, ID_W = TGT_ID_W
-          bsn_axi_if.mgr       axi,
+           bsn_axi_if.mgr       axi,
     // Low-class outstanding cap from the register block (noc_clk); 0 = no cap
-    input logic          [7:0] lo_cap
+    input  logic          [7:0] lo_cap,
+    // Fabric drain: no request, write data or response at the ports (registered)
+    output logic                idle,
+    // Sleep handshake of the local router's input link L (this NI transmits; bsn_pm_if signals)
+    input  logic                pm_sleep_req = 1'b0,
+    output logic                pm_sleep_ack,
+    output logic                pm_wake
 );
 
   localparam int unsigned IdxW = $clog2(TRK_ENTRIES);
@@ -244,37 +250,71 @@ module bsn_tgt_ni
       .wready    (wdb_wready)
   );
 
+  // Sleep handshake: credit mask and a response flit ready (see below)
+  logic net_hold;
+  logic flit_ready;
+  logic idle_q;
+
   bsn_tgt_rsp #(
       .FLIT_W     (FLIT_W),
       .VC_DEPTH   (VC_DEPTH),
       .TGT_ID_W   (TGT_ID_W),
       .TRK_ENTRIES(TRK_ENTRIES)
   ) u_rsp (
-      .clk    (clk),
-      .rst    (rst),
-      .node_x (node_x),
-      .node_y (node_y),
-      .rid    (rsp_rid),
-      .rdata  (int_axi.rdata),
-      .rresp  (rsp_rresp),
-      .rlast  (int_axi.rlast),
-      .rvalid (int_axi.rvalid),
-      .rready (int_axi.rready),
-      .bid    (rsp_bid),
-      .bresp  (rsp_bresp),
-      .bvalid (rsp_bvalid),
-      .bready (rsp_bready),
-      .r_idx  (r_idx),
-      .r_info (r_info),
-      .r_beats(r_beats),
-      .r_take (r_take),
-      .r_last (r_last),
-      .b_id   (b_id),
-      .b_hit  (b_hit),
-      .b_info (b_info),
-      .b_take (b_take),
-      .net_out(net_out)
+      .clk       (clk),
+      .rst       (rst),
+      .node_x    (node_x),
+      .node_y    (node_y),
+      .rid       (rsp_rid),
+      .rdata     (int_axi.rdata),
+      .rresp     (rsp_rresp),
+      .rlast     (int_axi.rlast),
+      .rvalid    (int_axi.rvalid),
+      .rready    (int_axi.rready),
+      .bid       (rsp_bid),
+      .bresp     (rsp_bresp),
+      .bvalid    (rsp_bvalid),
+      .bready    (rsp_bready),
+      .r_idx     (r_idx),
+      .r_info    (r_info),
+      .r_beats   (r_beats),
+      .r_take    (r_take),
+      .r_last    (r_last),
+      .b_id      (b_id),
+      .b_hit     (b_hit),
+      .b_info    (b_info),
+      .b_take    (b_take),
+      .net_out   (net_out),
+      .net_hold  (net_hold),
+      .flit_ready(flit_ready)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Sleep handshake with the local router, and the drain status
+  // ---------------------------------------------------------------------------------------------
+  bsn_pm_nbr u_pm (
+      .clk       (clk),
+      .rst       (rst),
+      .sleep_req (pm_sleep_req),
+      .sleep_ack (pm_sleep_ack),
+      .wake      (pm_wake),
+      .link_valid(net_out.valid),
+      .want      (flit_ready),
+      .hold      (net_hold)
+  );
+
+  // Every transaction starts at an initiator NI and ends there with its last response, so with
+  // every initiator NI idle the target NI has nothing left but what is visible at its ports.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= !axi.arvalid && !axi.awvalid && !axi.wvalid && !flit_ready &&
+                !net_out.valid && !net_in.valid && !net_in.crd_valid;
+    end
+  end
+
+  assign idle = idle_q;
 
   // ---------------------------------------------------------------------------------------------
   // Atomics: executed by the atomic unit, or passed to the subordinate with AWATOP

@@ -54,7 +54,11 @@ module bsn_tgt_rsp
     input  rsp_info_t                               b_info,
     output logic                                    b_take,
     // Response link into the local router: flits out (from flops), credits in
-           bsn_link_if.tx                           net_out
+           bsn_link_if.tx                           net_out,
+    // Sleep handshake of the local router: credit mask (no flit sent while high) and a flit
+    // ready to send
+    input  logic                                    net_hold = 1'b0,
+    output logic                                    flit_ready
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
@@ -162,6 +166,8 @@ module bsn_tgt_rsp
   logic       [      SideW-1:0] out_side_q;
   // Credits of the response VCs (index = lane)
   logic       [      Lanes-1:0] crd_ok;
+  logic       [      Lanes-1:0] crd_raw;
+  logic       [      Lanes-1:0] lane_has_flit;
   logic       [      Lanes-1:0] crd_inc;
   logic       [      Lanes-1:0] crd_dec;
   logic       [       CrdW-1:0] unused_crd_count[Lanes];
@@ -310,7 +316,8 @@ module bsn_tgt_rsp
         .flit_type(lane_ftype[l]),
         .flit_data(lane_data[l]),
         .flit_resp(lane_resp[l]),
-        .gnt      (lane_gnt[l])
+        .gnt      (lane_gnt[l]),
+        .has_flit (lane_has_flit[l])
     );
   end
 
@@ -529,13 +536,18 @@ module bsn_tgt_rsp
         .rst  (rst),
         .dec  (crd_dec[l]),
         .inc  (crd_inc[l]),
-        .ok   (crd_ok[l]),
+        .ok   (crd_raw[l]),
         .count(unused_crd_count[l])
     );
+
+    // While the local router asks to sleep no credit is offered (none arrives meanwhile).
+    assign crd_ok[l] = crd_raw[l] && !net_hold;
   end
 
   // RID bits above the entry index are zero for a legal subordinate, and a B always finds its
   // write (both reported by the checker); the upper header half is never sent.
   assign unused_rsp = ^{rs.id, b_hit, r_hdr.rsvd_hi, b_hdr.rsvd_hi};
+
+  assign flit_ready = b_reg_valid_q || (|lane_has_flit);
 
 endmodule

@@ -45,7 +45,9 @@ module bsn_tgt_rsp_lane
     output flit_type_e                      flit_type,
     output logic       [        FLIT_W-1:0] flit_data,
     output logic       [               1:0] flit_resp,
-    input  logic                            gnt
+    input  logic                            gnt,
+    // A flit to offer, credit or not (for the sleep handshake's wake)
+    output logic                            has_flit
 );
 
   if (RSP_LANE_BEATS < 2 || (1 << RSP_LANE_PTR_W) != RSP_LANE_BEATS) begin : g_bad_beats
@@ -91,6 +93,7 @@ module bsn_tgt_rsp_lane
   assign beat_ok = (count_q > RSP_LANE_CNT_W'(1)) ||
                    ((count_q == RSP_LANE_CNT_W'(1)) && (push || state_q == LANE_CLOSING));
   assign can = crd_ok && (send_hdr || beat_ok);
+  assign has_flit = send_hdr || beat_ok;
   assign pop = gnt && !send_hdr;
   assign rd_beat = mem_q[rd_ptr_q];
 

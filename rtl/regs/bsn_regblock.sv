@@ -37,7 +37,21 @@ module bsn_regblock
     output cong_t                                                 cong_base,
     input  cong_t              [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0] cong_value,
     // QoS regulators (apb_clk domain), index = initiator
-           bsn_qos_cfg_if.regs                                    qos         [NUM_INI],
+           bsn_qos_cfg_if.regs                                    qos                [NUM_INI],
+    // noc_clk domain: router clock gating and fabric quiesce settings and status (bsn_pm_regs)
+    output logic               [             15:0]                pm_idle_time,
+    output logic                                                  pm_cnt_clear,
+    output logic                                                  qch_sw_req,
+    output logic               [             15:0]                qch_deny_bound,
+    input  logic               [MESH_X*MESH_Y-1:0]                rtr_asleep = '0,
+    input  logic               [MESH_X*MESH_Y-1:0][         31:0] gated_cnt = '0,
+    input  logic                                                  gated_sat = 1'b0,
+    input  logic               [              1:0]                qch_state = '0,
+    input  logic                                                  qch_req = 1'b0,
+    input  logic                                                  qch_active = 1'b0,
+    input  logic                                                  qch_drained = 1'b0,
+    input  logic               [              7:0]                qch_accept_cnt = '0,
+    input  logic               [              7:0]                qch_deny_cnt = '0,
     // Interrupt (apb_clk domain)
     output logic                                                  irq
 );
@@ -45,7 +59,12 @@ module bsn_regblock
   localparam int unsigned SNAP_W = 2 + 1 + $bits(decerr_event_t) + COUNT_W;
   localparam int unsigned CTRL_W = 1 + CONG_SEL_PORT_W + CONG_SEL_NODE_W + CONG_BASE_BASE_W +
       TGT_LO_CAP_CAP_W;
-  localparam int unsigned IRQ_W = 3;
+  localparam int unsigned IRQ_W = 11;
+  // Interrupt bits that this block defines; the others of IRQ_W are reserved and read as zero.
+  localparam logic [IRQ_W-1:0] IRQ_DEFINED = IRQ_W'((1 << IRQ_STATUS_DECERR_LSB) |
+      (1 << IRQ_STATUS_QOS_SAT_LSB) | (1 << IRQ_STATUS_QOS_URG_LSB) |
+      (1 << IRQ_STATUS_QUIESCED_LSB) | (1 << IRQ_STATUS_QDENIED_LSB) |
+      (1 << IRQ_STATUS_PM_SAT_LSB));
 
   if (CONFIG_ID > 255 || MESH_X > 15 || MESH_Y > 15 || NUM_INI > REG_QOS_MAX || NUM_TGT > 255)
   begin : g_bad_params
@@ -55,7 +74,8 @@ module bsn_regblock
     $error("bsn_regblock: CONG_BASE.BASE does not match the congestion value width");
   end
   if (IRQ_STATUS_DECERR_LSB >= IRQ_W || IRQ_STATUS_QOS_SAT_LSB >= IRQ_W ||
-      IRQ_STATUS_QOS_URG_LSB >= IRQ_W) begin : g_bad_irq
+      IRQ_STATUS_QOS_URG_LSB >= IRQ_W || IRQ_STATUS_QUIESCED_LSB >= IRQ_W ||
+      IRQ_STATUS_QDENIED_LSB >= IRQ_W || IRQ_STATUS_PM_SAT_LSB >= IRQ_W) begin : g_bad_irq
     $error("bsn_regblock: an interrupt bit lies outside IRQ_W");
   end
 
@@ -247,8 +267,49 @@ module bsn_regblock
     for (int i = 0; i < NUM_INI; i++) qos_rdata_or = qos_rdata_or | qos_rdata[i];
   end
 
-  assign hit   = flat_hit || (|qos_hit);
-  assign rdata = flat_rdata | qos_rdata_or;
+  // ---------------------------------------------------------------------------------------------
+  // Router clock gating and fabric quiesce (0x600-0x6ff)
+  // ---------------------------------------------------------------------------------------------
+  logic        pm_hit;
+  logic [31:0] pm_rdata;
+  logic        pm_quiesced_event;
+  logic        pm_denied_event;
+  logic        pm_sat_event;
+
+  bsn_pm_regs #(
+      .NUM_NODES(MESH_X * MESH_Y)
+  ) u_pm_regs (
+      .apb_clk       (apb_clk),
+      .apb_rst       (apb_rst),
+      .access        (access),
+      .write         (apb.pwrite),
+      .ofs           (ofs),
+      .wdata         (apb.pwdata),
+      .wmask         (wmask),
+      .hit           (pm_hit),
+      .rdata         (pm_rdata),
+      .quiesced_event(pm_quiesced_event),
+      .denied_event  (pm_denied_event),
+      .sat_event     (pm_sat_event),
+      .noc_clk       (noc_clk),
+      .noc_rst       (noc_rst),
+      .idle_time     (pm_idle_time),
+      .cnt_clear     (pm_cnt_clear),
+      .sw_req        (qch_sw_req),
+      .deny_bound    (qch_deny_bound),
+      .rtr_asleep    (rtr_asleep),
+      .gated_cnt     (gated_cnt),
+      .gated_sat     (gated_sat),
+      .q_state       (qch_state),
+      .q_req         (qch_req),
+      .q_active      (qch_active),
+      .q_drained     (qch_drained),
+      .accept_cnt    (qch_accept_cnt),
+      .deny_cnt      (qch_deny_cnt)
+  );
+
+  assign hit   = flat_hit || (|qos_hit) || pm_hit;
+  assign rdata = flat_rdata | qos_rdata_or | pm_rdata;
 
   // ---------------------------------------------------------------------------------------------
   // apb_clk domain: registers
@@ -299,10 +360,13 @@ module bsn_regblock
   // Interrupt status events: a newly accepted error-log snapshot that shows a logged error not
   // shown before, and the status events of the regulators (the OR over all of them).
   always_comb begin
-    irq_set                         = '0;
-    irq_set[IRQ_STATUS_DECERR_LSB]  = snap_accept && snap_log_valid_in && !log_valid_q;
-    irq_set[IRQ_STATUS_QOS_SAT_LSB] = |qos_sat_event;
-    irq_set[IRQ_STATUS_QOS_URG_LSB] = |qos_urg_event;
+    irq_set                          = '0;
+    irq_set[IRQ_STATUS_DECERR_LSB]   = snap_accept && snap_log_valid_in && !log_valid_q;
+    irq_set[IRQ_STATUS_QOS_SAT_LSB]  = |qos_sat_event;
+    irq_set[IRQ_STATUS_QOS_URG_LSB]  = |qos_urg_event;
+    irq_set[IRQ_STATUS_QUIESCED_LSB] = pm_quiesced_event;
+    irq_set[IRQ_STATUS_QDENIED_LSB]  = pm_denied_event;
+    irq_set[IRQ_STATUS_PM_SAT_LSB]   = pm_sat_event;
   end
 
   // Interrupt status: set by its event; a W1C write clears it (a set in the same cycle wins).
@@ -314,7 +378,10 @@ module bsn_regblock
 
   always_comb begin
     irq_en_d = irq_en_q;
-    if (wr_irq_en) irq_en_d = IRQ_W'(fld_wr(8'(irq_en_q), 0));
+    if (wr_irq_en) begin
+      irq_en_d = ((irq_en_q & ~wmask[IRQ_W-1:0]) | (apb.pwdata[IRQ_W-1:0] & wmask[IRQ_W-1:0])) &
+          IRQ_DEFINED;
+    end
   end
 
   // Control bundle toward noc_clk: a cap, base or selection write or a log clear marks it

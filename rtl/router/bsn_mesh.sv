@@ -6,8 +6,13 @@
 // the link stage there. Ports at the mesh edge are not built; the mesh ties their inputs to zero.
 // Each router gets its coordinates as constant straps and its built ports as its only parameter
 // that depends on the position, so routers with the same ports are one module.
+// Clock gating: each router runs on the gated clock of its bsn_clk_gate (u_rtr_cg) with enable
+// rtr_clk_en[n] from its controller bsn_rtr_pm (u_rtr_pm, ungated clk); every link carries a
+// bsn_pm_if (pm_link, index = receiving node * NUM_PORTS + port) between the receiving
+// router's controller and the transmitter (the neighbour's controller, or the NI through
+// local_sleep_req / local_sleep_ack / local_wake). Link registers stay on clk.
 // Latency: zero-load head flit from local_in[s] to local_out[d] over H router-to-router links:
-// 4 * H + 3 cycles.
+// 4 * H + 3 cycles (gating off, or every router awake); a sleeping router costs 3 cycles.
 // Handshakes: credit-based on every link, as bsn_link_if states.
 // Congestion: one cong_base for every router; cong_value[node][port] gathers each router's
 // registered per-port congestion values (zero for a port that is not built).
@@ -28,9 +33,21 @@ module bsn_mesh
     input  cong_t                                            cong_base,
     output cong_t         [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0] cong_value,
     // Local ports, index = node id: flits from each NI, credits back to it
-           bsn_link_if.rx                                    local_in  [MESH_X*MESH_Y],
+           bsn_link_if.rx                                    local_in            [MESH_X*MESH_Y],
     // Local ports, index = node id: flits to each NI, credits from it
-           bsn_link_if.tx                                    local_out [MESH_X*MESH_Y]
+           bsn_link_if.tx                                    local_out           [MESH_X*MESH_Y],
+    // Clock gating settings (noc_clk): idle time (0: gating off), gated-cycle counter clear
+    input  logic          [             15:0]                idle_time = '0,
+    input  logic                                             cnt_clear = 1'b0,
+    // Sleep handshake of each local input link, index = node id (the NI is the transmitter)
+    output logic          [MESH_X*MESH_Y-1:0]                local_sleep_req,
+    input  logic          [MESH_X*MESH_Y-1:0]                local_sleep_ack = '0,
+    input  logic          [MESH_X*MESH_Y-1:0]                local_wake = '0,
+    // Per router: in SLEEP, idle (registered), gated-cycle counter; some counter saturated
+    output logic          [MESH_X*MESH_Y-1:0]                rtr_asleep,
+    output logic          [MESH_X*MESH_Y-1:0]                rtr_idle,
+    output logic          [MESH_X*MESH_Y-1:0][         31:0] gated_cnt,
+    output logic                                             gated_sat
 );
 
   localparam int unsigned NumNodes = MESH_X * MESH_Y;
@@ -49,6 +66,19 @@ module bsn_mesh
   // of one node can reach the output of its neighbour.
   bsn_link_if #(.FLIT_W(FLIT_W)) rt_out[NumLinks] ();
 
+  // Sleep handshake of every link, index = receiving node * NUM_PORTS + port; and the outputs of
+  // each controller's transmitter side, index = transmitting node * NUM_PORTS + port.
+  bsn_pm_if pm_link[NumLinks] ();
+  logic [NumLinks-1:0] tx_sleep_ack;
+  logic [NumLinks-1:0] tx_wake;
+  logic [NumLinks-1:0] tx_sleep_req;
+
+  // Clock enable of every router's clock gate (node bypass adds its fault-map term here).
+  logic [NumNodes-1:0] rtr_clk_en;
+  logic [NumNodes-1:0] rtr_sat;
+
+  assign gated_sat = |rtr_sat;
+
   for (genvar n = 0; n < NumNodes; n++) begin : g_node
     localparam int unsigned NodeX = n % MESH_X;
     localparam int unsigned NodeY = n / MESH_X;
@@ -61,6 +91,68 @@ module bsn_mesh
     bsn_link_if #(.FLIT_W(FLIT_W)) rin[NUM_PORTS] ();
     bsn_link_if #(.FLIT_W(FLIT_W)) rout[NUM_PORTS] ();
 
+    localparam logic [NUM_PORTS-1:0] Built = ports_built(MESH_X, MESH_Y, NodeX, NodeY);
+
+    logic                 gclk;
+    logic                 idle;
+    logic [NUM_PORTS-1:0] out_hold;
+    logic [NUM_PORTS-1:0] out_want;
+    logic [NUM_PORTS-1:0] out_valid;
+    logic [NUM_PORTS-1:0] in_sleep_req;
+    logic [NUM_PORTS-1:0] in_sleep_ack;
+    logic [NUM_PORTS-1:0] in_wake;
+    logic [NUM_PORTS-1:0] out_sleep_ack;
+    logic [NUM_PORTS-1:0] out_wake;
+
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pm_port
+      assign out_valid[p]                     = rout[p].valid;
+      assign pm_link[n*NUM_PORTS+p].sleep_req = in_sleep_req[p];
+      assign in_sleep_ack[p]                  = pm_link[n*NUM_PORTS+p].sleep_ack;
+      assign in_wake[p]                       = pm_link[n*NUM_PORTS+p].wake;
+      assign tx_sleep_ack[n*NUM_PORTS+p]      = out_sleep_ack[p];
+      assign tx_wake[n*NUM_PORTS+p]           = out_wake[p];
+    end
+
+    bsn_rtr_pm #(
+        .PORTS_BUILT(Built),
+        .IDLE_W     (16),
+        .CNT_W      (32)
+    ) u_rtr_pm (
+        .clk          (clk),
+        .rst          (rst),
+        .idle_time    (idle_time),
+        .cnt_clear    (cnt_clear),
+        .rtr_idle     (idle),
+        .out_valid    (out_valid),
+        .out_want     (out_want),
+        .out_hold     (out_hold),
+        .in_sleep_req (in_sleep_req),
+        .in_sleep_ack (in_sleep_ack),
+        .in_wake      (in_wake),
+        .out_sleep_req(tx_sleep_req[n*NUM_PORTS+:NUM_PORTS]),
+        .out_sleep_ack(out_sleep_ack),
+        .out_wake     (out_wake),
+        .clk_en       (rtr_clk_en[n]),
+        .asleep       (rtr_asleep[n]),
+        .idle_q       (rtr_idle[n]),
+        .gated_cnt    (gated_cnt[n]),
+        .gated_sat    (rtr_sat[n])
+    );
+
+    bsn_clk_gate u_rtr_cg (
+        .clk    (clk),
+        .en     (rtr_clk_en[n]),
+        .test_en(1'b0),
+        .gclk   (gclk)
+    );
+
+    // Local input link: the NI is the transmitter. The NI never sleeps, so the transmitter
+    // side of the local output port sees no request.
+    assign local_sleep_req[n]                   = pm_link[n*NUM_PORTS+PortL].sleep_req;
+    assign pm_link[n*NUM_PORTS+PortL].sleep_ack = local_sleep_ack[n];
+    assign pm_link[n*NUM_PORTS+PortL].wake      = local_wake[n];
+    assign tx_sleep_req[n*NUM_PORTS+PortL]      = 1'b0;
+
     bsn_router #(
         .MESH_X      (MESH_X),
         .MESH_Y      (MESH_Y),
@@ -69,14 +161,17 @@ module bsn_mesh
         .VC_DEPTH    (VC_DEPTH),
         .SA_AGE_BOUND(SA_AGE_BOUND)
     ) u_router (
-        .clk       (clk),
+        .clk       (gclk),
         .rst       (rst),
         .tile_x    (coord_t'(NodeX)),
         .tile_y    (coord_t'(NodeY)),
         .cong_base (cong_base),
         .cong_value(cong_value[n]),
         .in_link   (rin),
-        .out_link  (rout)
+        .out_link  (rout),
+        .out_hold  (out_hold),
+        .out_want  (out_want),
+        .idle      (idle)
     );
 
     // Local port: direct connection to the NI.
@@ -129,15 +224,25 @@ module bsn_mesh
             .up  (rt_out[Peer*NUM_PORTS+PeerPort]),
             .down(rin[p])
         );
+
+        // Sleep handshake: this router receives, the neighbour's port toward it transmits.
+        assign pm_link[n*NUM_PORTS+p].sleep_ack      = tx_sleep_ack[Peer*NUM_PORTS+PeerPort];
+        assign pm_link[n*NUM_PORTS+p].wake           = tx_wake[Peer*NUM_PORTS+PeerPort];
+        assign tx_sleep_req[Peer*NUM_PORTS+PeerPort] = pm_link[n*NUM_PORTS+p].sleep_req;
       end else begin : g_edge
+        // No transmitter: the controller ignores the handshake of a port that is not built.
+        assign pm_link[n*NUM_PORTS+p].sleep_ack = 1'b0;
+        assign pm_link[n*NUM_PORTS+p].wake      = 1'b0;
+        assign tx_sleep_req[n*NUM_PORTS+p]      = 1'b0;
+
         // Edge port: inputs tied to zero, the router ignores them and drives zero outputs.
-        assign rin[p].valid                    = 1'b0;
-        assign rin[p].ftype                    = FLIT_BODY;
-        assign rin[p].vc                       = '0;
-        assign rin[p].data                     = '0;
-        assign rin[p].side                     = '0;
-        assign rt_out[n*NUM_PORTS+p].crd_valid = 1'b0;
-        assign rt_out[n*NUM_PORTS+p].crd_vc    = '0;
+        assign rin[p].valid                     = 1'b0;
+        assign rin[p].ftype                     = FLIT_BODY;
+        assign rin[p].vc                        = '0;
+        assign rin[p].data                      = '0;
+        assign rin[p].side                      = '0;
+        assign rt_out[n*NUM_PORTS+p].crd_valid  = 1'b0;
+        assign rt_out[n*NUM_PORTS+p].crd_vc     = '0;
 
         logic unused_edge;
         assign unused_edge = ^{rin[p].crd_valid, rin[p].crd_vc};

@@ -39,9 +39,15 @@ module bsn_router
     input  cong_t                         cong_base,
     output cong_t         [NUM_PORTS-1:0] cong_value,
     // Input links, index = port_e: flits in, credits out
-           bsn_link_if.rx                 in_link   [NUM_PORTS],
+           bsn_link_if.rx                 in_link      [NUM_PORTS],
     // Output links, index = port_e: flits out, credits in
-           bsn_link_if.tx                 out_link  [NUM_PORTS]
+           bsn_link_if.tx                 out_link     [NUM_PORTS],
+    // Clock gating (bsn_rtr_pm, on the ungated clock), index = port_e: credit mask of each
+    // output port (its receiver asks to sleep), a flit waiting for each output port, and the
+    // router's idle condition (combinational from registers and the input links)
+    input  logic          [NUM_PORTS-1:0] out_hold = '0,
+    output logic          [NUM_PORTS-1:0] out_want,
+    output logic                          idle
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
@@ -104,8 +110,10 @@ module bsn_router
   logic       [NUM_PORTS-1:0] out_gnt      [NUM_PORTS];
   logic       [  NUM_VCS-1:0] out_gnt_ovc  [NUM_PORTS];
   logic       [NUM_PORTS-1:0] out_gnt_tail;
+  logic       [NUM_PORTS-1:0] out_idle;
 
   // Per input port
+  logic       [NUM_PORTS-1:0] in_idle;
   logic       [NUM_PORTS-1:0] in_gnt;
   logic       [  NUM_VCS-1:0] in_gnt_vc    [NUM_PORTS];
   flit_type_e                 st_ftype     [NUM_PORTS];
@@ -205,9 +213,11 @@ module bsn_router
           .st_ftype   (st_ftype[p]),
           .st_vc      (st_vc[p]),
           .st_data    (st_data[p]),
-          .st_side    (st_side[p])
+          .st_side    (st_side[p]),
+          .port_idle  (in_idle[p])
       );
     end else begin : g_absent
+      assign in_idle[p] = 1'b1;
       for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
         assign req_port[p*NUM_VCS+v]  = PORT_L;
         assign va_cand[p*NUM_VCS+v]   = '0;
@@ -265,6 +275,15 @@ module bsn_router
   // -------------------------------------------------------------------------------------------
   // Switch allocation
   // -------------------------------------------------------------------------------------------
+  // An output port whose receiver asks to sleep offers no stored credit (out_hold, a register of
+  // the gating controller); a credit arriving on the link is not masked: the receiver returns
+  // none while it requests or sleeps (router document, Clock gating).
+  logic [NUM_VCS-1:0] crd_avail_sa[NUM_PORTS];
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_crd_mask
+    assign crd_avail_sa[o] = crd_avail[o] & ~{NUM_VCS{out_hold[o]}};
+  end
+
   bsn_sw_alloc #(
       .SA_AGE_BOUND(SA_AGE_BOUND)
   ) u_sw_alloc (
@@ -278,7 +297,7 @@ module bsn_router
       .va_gnt      (va_gnt),
       .req_port    (req_port_oh),
       .qos         (qos),
-      .crd_avail   (crd_avail),
+      .crd_avail   (crd_avail_sa),
       .crd_in      (crd_in),
       .in_gnt      (in_gnt),
       .in_gnt_vc   (in_gnt_vc),
@@ -325,11 +344,19 @@ module bsn_router
       assign adp_crd[o] = crd_count[VC_RSP_ADAPTIVE];
       assign crd_in[o]  = crd_ret;
 
-      // The other VCs' counts and the credit takes are used inside the output unit.
+      // Idle: output register empty, every credit of every VC back.
+      always_comb begin
+        out_idle[o] = !out_link[o].valid;
+        for (int unsigned w = 0; w < NUM_VCS; w++) begin
+          if (crd_count[w] != CountW'(VC_DEPTH)) out_idle[o] = 1'b0;
+        end
+      end
+
+      // The credit takes are used inside the output unit.
       logic unused_crd;
-      assign unused_crd = ^{crd_take, crd_count[VC_REQ_NORMAL], crd_count[VC_REQ_HIGH],
-                            crd_count[VC_RSP_ESCAPE]};
+      assign unused_crd = ^crd_take;
     end else begin : g_absent
+      assign out_idle[o]       = 1'b1;
       assign ovc_free[o]       = '0;
       assign ovc_idle[o]       = '0;
       assign crd_avail[o]      = '0;
@@ -345,8 +372,21 @@ module bsn_router
       // The credit inputs of a port that is not built are ignored; no grant reaches it.
       logic unused_out;
       assign unused_out = ^{out_link[o].crd_valid, out_link[o].crd_vc, ovc_alloc[o], out_gnt[o],
-                            out_gnt_ovc[o], out_gnt_tail[o]};
+                            out_gnt_ovc[o], out_gnt_tail[o], out_hold[o]};
     end
   end
+
+  // -------------------------------------------------------------------------------------------
+  // Clock-gating status
+  // -------------------------------------------------------------------------------------------
+  // A flit waits for output port o: a head in VA or a VC in SA whose selected port is o.
+  always_comb begin
+    out_want = '0;
+    for (int unsigned k = 0; k < NUM_IVCS; k++) begin
+      if (va_req[k] || sa_ready[k]) out_want = out_want | req_port_oh[k];
+    end
+  end
+
+  assign idle = (&in_idle) && (&out_idle);
 
 endmodule

@@ -57,7 +57,9 @@ module bsn_router_input
     output flit_type_e                             st_ftype,
     output vc_t                                    st_vc,
     output logic          [            FLIT_W-1:0] st_data,
-    output logic          [          FLIT_W/8-1:0] st_side
+    output logic          [          FLIT_W/8-1:0] st_side,
+    // Idle: no flit on the link, every VC IDLE with an empty FIFO, no credit return pending
+    output logic                                   port_idle
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
@@ -450,5 +452,13 @@ module bsn_router_input
 
   assign in_link.crd_valid = crd_valid_q;
   assign in_link.crd_vc    = crd_vc_q;
+
+  // Idle for the clock-gating controller: nothing arriving, nothing buffered or owed upstream.
+  always_comb begin
+    port_idle = !in_link.valid && !crd_valid_q && (rd_vc_q == '0);
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      if ((vc_state[v] != VC_IDLE) || (vc_count[v] != '0)) port_idle = 1'b0;
+    end
+  end
 
 endmodule

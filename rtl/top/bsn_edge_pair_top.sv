@@ -115,7 +115,12 @@ module bsn_edge_pair_top
     output logic                                       pready,
     output logic                                       pslverr,
     // Interrupt (apb_clk domain, level)
-    output logic                                       irq
+    output logic                                       irq,
+    // Q-Channel of the fabric quiesce (qreq_n asynchronous, the outputs on noc_clk)
+    input  logic                                       qreq_n = 1'b1,
+    output logic                                       qaccept_n,
+    output logic                                       qdeny,
+    output logic                                       qactive
 );
   // Every port of bsn_noc has the same name here: connect them all by name.
   bsn_noc #(

@@ -142,7 +142,12 @@ module bsn_noc
     output logic                                       pready,
     output logic                                       pslverr,
     // Interrupt (apb_clk domain, level)
-    output logic                                       irq
+    output logic                                       irq,
+    // Q-Channel of the fabric quiesce (qreq_n asynchronous, the outputs on noc_clk)
+    input  logic                                       qreq_n = 1'b1,
+    output logic                                       qaccept_n,
+    output logic                                       qdeny,
+    output logic                                       qactive
 );
   localparam int unsigned NUM_NODES = MESH_X * MESH_Y;
 
@@ -206,6 +211,18 @@ module bsn_noc
   cong_t                                cong_base;
   cong_t [NUM_NODES-1:0][NUM_PORTS-1:0] cong_value;
 
+  // Router clock gating (noc_clk): settings from the register block, the sleep handshake of each
+  // node's local input link with its NI, and per router state, idle flag and gated cycles.
+  logic  [         15:0]                pm_idle_time;
+  logic                                 pm_cnt_clear;
+  logic  [NUM_NODES-1:0]                local_sleep_req;
+  logic  [NUM_NODES-1:0]                local_sleep_ack;
+  logic  [NUM_NODES-1:0]                local_wake;
+  logic  [NUM_NODES-1:0]                rtr_asleep;
+  logic  [NUM_NODES-1:0]                rtr_idle;
+  logic  [NUM_NODES-1:0][         31:0] gated_cnt;
+  logic                                 gated_sat;
+
   bsn_mesh #(
       .MESH_X      (MESH_X),
       .MESH_Y      (MESH_Y),
@@ -213,12 +230,66 @@ module bsn_noc
       .VC_DEPTH    (VC_DEPTH),
       .SA_AGE_BOUND(SA_AGE_BOUND)
   ) u_mesh (
-      .clk       (noc_clk),
-      .rst       (noc_rst),
-      .cong_base (cong_base),
-      .cong_value(cong_value),
-      .local_in  (ni_to_mesh),
-      .local_out (mesh_to_ni)
+      .clk            (noc_clk),
+      .rst            (noc_rst),
+      .cong_base      (cong_base),
+      .cong_value     (cong_value),
+      .local_in       (ni_to_mesh),
+      .local_out      (mesh_to_ni),
+      .idle_time      (pm_idle_time),
+      .cnt_clear      (pm_cnt_clear),
+      .local_sleep_req(local_sleep_req),
+      .local_sleep_ack(local_sleep_ack),
+      .local_wake     (local_wake),
+      .rtr_asleep     (rtr_asleep),
+      .rtr_idle       (rtr_idle),
+      .gated_cnt      (gated_cnt),
+      .gated_sat      (gated_sat)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Fabric quiesce (Q-Channel)
+  // ---------------------------------------------------------------------------------------------
+  logic [NUM_NODES-1:0] ni_idle;
+  logic [  NUM_INI-1:0] ini_req_pending;
+  logic                 qch_hold;
+  logic                 qch_sw_req;
+  logic [         15:0] qch_deny_bound;
+  logic [          1:0] qch_state;
+  logic                 qch_req;
+  logic                 qch_drained;
+  logic [          7:0] qch_accept_cnt;
+  logic [          7:0] qch_deny_cnt;
+  // The fabric is drained and held (QUIESCED): the fault map of node bypass changes only here.
+  logic                 fab_quiesced;
+  logic                 unused_fab_quiesced;
+
+  assign unused_fab_quiesced = fab_quiesced;
+
+  bsn_qch_ctrl #(
+      .NUM_INI  (NUM_INI),
+      .NUM_NI   (NUM_NODES),
+      .NUM_NODES(NUM_NODES),
+      .BOUND_W  (16)
+  ) u_qch_ctrl (
+      .clk         (noc_clk),
+      .rst         (noc_rst),
+      .qreq_n      (qreq_n),
+      .qaccept_n   (qaccept_n),
+      .qdeny       (qdeny),
+      .qactive     (qactive),
+      .sw_req      (qch_sw_req),
+      .deny_bound  (qch_deny_bound),
+      .ni_idle     (ni_idle),
+      .rtr_idle    (rtr_idle),
+      .req_pending (ini_req_pending),
+      .hold        (qch_hold),
+      .fab_quiesced(fab_quiesced),
+      .state       (qch_state),
+      .qreq        (qch_req),
+      .drained     (qch_drained),
+      .accept_cnt  (qch_accept_cnt),
+      .deny_cnt    (qch_deny_cnt)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -366,7 +437,13 @@ module bsn_noc
           .net_out     (ni_to_mesh[n]),
           .net_in      (mesh_to_ni[n]),
           .decerr_valid(decerr_valid[I]),
-          .decerr_info (decerr_info[I])
+          .decerr_info (decerr_info[I]),
+          .hold        (qch_hold),
+          .idle        (ni_idle[n]),
+          .req_pending (ini_req_pending[I]),
+          .pm_sleep_req(local_sleep_req[n]),
+          .pm_sleep_ack(local_sleep_ack[n]),
+          .pm_wake     (local_wake[n])
       );
     end else if (NC.kind == NI_TGT) begin : g_tgt
       localparam int unsigned T = 32'(NC.index);
@@ -390,14 +467,18 @@ module bsn_noc
           .EXCL_ENTRIES(TGT_EXCL_ENTRIES),
           .AMO_UNIT    (NC.amo_unit)
       ) u_tgt_ni (
-          .clk    (noc_clk),
-          .rst    (noc_rst),
-          .node_x (coord_t'(NX)),
-          .node_y (coord_t'(NY)),
-          .net_in (mesh_to_ni[n]),
-          .net_out(ni_to_mesh[n]),
-          .axi    (tgt_axi),
-          .lo_cap (tgt_lo_cap)
+          .clk         (noc_clk),
+          .rst         (noc_rst),
+          .node_x      (coord_t'(NX)),
+          .node_y      (coord_t'(NY)),
+          .net_in      (mesh_to_ni[n]),
+          .net_out     (ni_to_mesh[n]),
+          .axi         (tgt_axi),
+          .lo_cap      (tgt_lo_cap),
+          .idle        (ni_idle[n]),
+          .pm_sleep_req(local_sleep_req[n]),
+          .pm_sleep_ack(local_sleep_ack[n]),
+          .pm_wake     (local_wake[n])
       );
 
       // Flat target port
@@ -448,6 +529,14 @@ module bsn_noc
       assign ni_to_mesh[n].side      = '0;
       assign mesh_to_ni[n].crd_valid = 1'b0;
       assign mesh_to_ni[n].crd_vc    = '0;
+      // Nothing transmits into the router here: a sleep request is acknowledged at once.
+      assign ni_idle[n]              = 1'b1;
+      assign local_sleep_ack[n]      = local_sleep_req[n];
+      assign local_wake[n]           = 1'b0;
+
+      logic unused_local;
+      assign unused_local = ^{mesh_to_ni[n].valid, mesh_to_ni[n].ftype, mesh_to_ni[n].vc,
+                              mesh_to_ni[n].data, mesh_to_ni[n].side};
     end
   end
 
@@ -478,18 +567,31 @@ module bsn_noc
       .FLIT_W   (FLIT_W),
       .CONFIG_ID(CONFIG_ID)
   ) u_regblock (
-      .apb_clk     (apb_clk),
-      .apb_rst     (apb_rst),
-      .apb         (apb),
-      .noc_clk     (noc_clk),
-      .noc_rst     (noc_rst),
-      .decerr_valid(decerr_valid),
-      .decerr_info (decerr_info),
-      .tgt_lo_cap  (tgt_lo_cap),
-      .cong_base   (cong_base),
-      .cong_value  (cong_value),
-      .qos         (qos_cfg),
-      .irq         (irq)
+      .apb_clk       (apb_clk),
+      .apb_rst       (apb_rst),
+      .apb           (apb),
+      .noc_clk       (noc_clk),
+      .noc_rst       (noc_rst),
+      .decerr_valid  (decerr_valid),
+      .decerr_info   (decerr_info),
+      .tgt_lo_cap    (tgt_lo_cap),
+      .cong_base     (cong_base),
+      .cong_value    (cong_value),
+      .qos           (qos_cfg),
+      .irq           (irq),
+      .pm_idle_time  (pm_idle_time),
+      .pm_cnt_clear  (pm_cnt_clear),
+      .qch_sw_req    (qch_sw_req),
+      .qch_deny_bound(qch_deny_bound),
+      .rtr_asleep    (rtr_asleep),
+      .gated_cnt     (gated_cnt),
+      .gated_sat     (gated_sat),
+      .qch_state     (qch_state),
+      .qch_req       (qch_req),
+      .qch_active    (qactive),
+      .qch_drained   (qch_drained),
+      .qch_accept_cnt(qch_accept_cnt),
+      .qch_deny_cnt  (qch_deny_cnt)
   );
 
 endmodule

@@ -9,6 +9,11 @@ set io_delay   [expr {$clk_period * 0.2}]
 
 create_clock -name noc_clk -period $clk_period [get_ports clk]
 
+# Gated clock: the router's flops run on the output of its clock gate (u_rtr_cg, the platform's
+# integrated clock-gate cell); no generated clock is defined: noc_clk propagates through the ICG
+# cell (CLK to GCLK), so the gated flops are timed as noc_clk flops, and the cell's own setup
+# check times the enable (a register of the gating controller on the ungated clock).
+
 set_input_delay  $io_delay -clock noc_clk [delete_from_list [all_inputs] [get_ports clk]]
 set_output_delay $io_delay -clock noc_clk [all_outputs]
 

@@ -2,8 +2,10 @@
 // Function: brings every field of the five input and five output links of one router out to
 // packed arrays indexed by port (L, N, E, S, W), and its position straps out to inputs, so that
 // its timing covers every position with the built ports. Defaults: server-mesh, all five ports
-// built (the routers inside the mesh, such as (1, 1)).
-// Latency: that of bsn_router. Handshakes: those of bsn_link_if.
+// built (the routers inside the mesh, such as (1, 1)). As in bsn_mesh, the router runs on the
+// gated clock of its clock gate (bsn_clk_gate, the platform's ICG cell) with the enable from its
+// gating controller (bsn_rtr_pm, on the ungated clock), whose handshake ports are brought out too.
+// Latency: that of bsn_router. Handshakes: those of bsn_link_if and bsn_pm_if.
 module bsn_router_synth_top
   import bsn_pkg::*;
 #(
@@ -37,8 +39,59 @@ module bsn_router_synth_top
     input  logic   [NUM_PORTS-1:0]               out_crd_valid,
     input  logic   [NUM_PORTS-1:0][    VC_W-1:0] out_crd_vc,
     // Congestion values of the output ports (the base is the reset value of CONG_BASE)
-    output cong_t  [NUM_PORTS-1:0]               cong_value
+    output cong_t  [NUM_PORTS-1:0]               cong_value,
+    input  logic   [         15:0]               idle_time,
+    input  logic                                 cnt_clear,
+    output logic   [NUM_PORTS-1:0]               in_sleep_req,
+    input  logic   [NUM_PORTS-1:0]               in_sleep_ack,
+    input  logic   [NUM_PORTS-1:0]               in_wake,
+    input  logic   [NUM_PORTS-1:0]               out_sleep_req,
+    output logic   [NUM_PORTS-1:0]               out_sleep_ack,
+    output logic   [NUM_PORTS-1:0]               out_wake,
+    output logic                                 asleep,
+    output logic                                 idle_q,
+    output logic   [         31:0]               gated_cnt,
+    output logic                                 gated_sat
 );
+
+  logic                 gclk;
+  logic                 rtr_clk_en;
+  logic                 idle;
+  logic [NUM_PORTS-1:0] out_hold;
+  logic [NUM_PORTS-1:0] out_want;
+
+  bsn_rtr_pm #(
+      .PORTS_BUILT(PORTS_BUILT),
+      .IDLE_W     (16),
+      .CNT_W      (32)
+  ) u_rtr_pm (
+      .clk          (clk),
+      .rst          (rst),
+      .idle_time    (idle_time),
+      .cnt_clear    (cnt_clear),
+      .rtr_idle     (idle),
+      .out_valid    (out_valid),
+      .out_want     (out_want),
+      .out_hold     (out_hold),
+      .in_sleep_req (in_sleep_req),
+      .in_sleep_ack (in_sleep_ack),
+      .in_wake      (in_wake),
+      .out_sleep_req(out_sleep_req),
+      .out_sleep_ack(out_sleep_ack),
+      .out_wake     (out_wake),
+      .clk_en       (rtr_clk_en),
+      .asleep       (asleep),
+      .idle_q       (idle_q),
+      .gated_cnt    (gated_cnt),
+      .gated_sat    (gated_sat)
+  );
+
+  bsn_clk_gate u_rtr_cg (
+      .clk    (clk),
+      .en     (rtr_clk_en),
+      .test_en(1'b0),
+      .gclk   (gclk)
+  );
 
   bsn_link_if #(.FLIT_W(FLIT_W)) in_link[NUM_PORTS] ();
   bsn_link_if #(.FLIT_W(FLIT_W)) out_link[NUM_PORTS] ();
@@ -68,14 +121,17 @@ module bsn_router_synth_top
       .VC_DEPTH    (VC_DEPTH),
       .SA_AGE_BOUND(SA_AGE_BOUND)
   ) u_router (
-      .clk       (clk),
+      .clk       (gclk),
       .rst       (rst),
       .tile_x    (tile_x),
       .tile_y    (tile_y),
       .cong_base (cong_t'(CONG_BASE_RESET)),
       .cong_value(cong_value),
       .in_link   (in_link),
-      .out_link  (out_link)
+      .out_link  (out_link),
+      .out_hold  (out_hold),
+      .out_want  (out_want),
+      .idle      (idle)
   );
 
 endmodule

@@ -2,10 +2,15 @@
 // Function: a test raises req for one cycle of any clock to ask the harness for a reset of every
 // domain; the harness asserts all resets together for its reset length and holds busy high from
 // the request until every domain is out of reset again. irq is a copy of the top's interrupt
-// output for the tests to observe.
+// output for the tests to observe. qreq_n drives the top's Q-Channel request (high: no request,
+// the value at reset); qaccept_n, qdeny and qactive are copies of the top's Q-Channel outputs.
 // Latency: none. Handshakes: req (test to harness), busy (harness to test).
 interface bsn_tb_ctl_if;
   logic req;
   logic busy;
   logic irq;
+  logic qreq_n = 1'b1;
+  logic qaccept_n;
+  logic qdeny;
+  logic qactive;
 endinterface

@@ -203,6 +203,14 @@ module bsn_tb_top_server;
 
   wire                                irq;
   assign ctl_if.irq = irq;
+  // Q-Channel: the test drives the request; the outputs are copied for it to observe.
+  wire qreq_n = ctl_if.qreq_n;
+  wire qaccept_n;
+  wire qdeny;
+  wire qactive;
+  assign ctl_if.qaccept_n = qaccept_n;
+  assign ctl_if.qdeny     = qdeny;
+  assign ctl_if.qactive   = qactive;
 
   // ---- Initiator ports ----
   bsn_axi_if #(

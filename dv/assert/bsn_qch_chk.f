@@ -1,0 +1,3 @@
+dv/assert/bsn_qch_chk.sv
+dv/assert/bsn_ini_hold_chk.sv
+dv/assert/bsn_qch_bind.sv

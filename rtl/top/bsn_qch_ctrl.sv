@@ -1,0 +1,178 @@
+// bsn_qch_ctrl: fabric quiesce controller, an AMBA Q-Channel device interface on noc_clk.
+// Function: a request (qreq_n low after its two-flop synchronizer, or the software request)
+// moves RUN to DRAIN: hold stops every initiator NI from taking new AR or AW requests. When
+// every NI and every router is idle in one cycle (drained) the state becomes QUIESCED
+// (qaccept_n low for a Q-Channel request, fab_quiesced high); if a held agent request has
+// waited deny_bound cycles first (bound non-zero), DENIED (hold released, qdeny high for a
+// Q-Channel request). Withdrawing the request returns to RUN. qactive: some initiator has a
+// request at its port, or the fabric is not drained.
+// Latency: qreq_n to DRAIN 3 cycles (2 synchronizer, 1 state); drained is the AND of the
+// registered idle flags, registered once, and counts only from the third DRAIN cycle (the first
+// flags that cover every cycle after the NIs' AxREADY fell); QUIESCED follows one cycle later.
+// Handshakes: Q-Channel four-phase (qreq_n / qaccept_n, or qreq_n / qdeny); qreq_n must stay
+// low until accept or deny and high during reset. qaccept_n, qdeny and qactive are registers.
+module bsn_qch_ctrl #(
+    parameter int unsigned NUM_INI   = 12,
+    parameter int unsigned NUM_NI    = 16,  // idle flags of NIs (initiator and target)
+    parameter int unsigned NUM_NODES = 16,
+    parameter int unsigned BOUND_W   = 16
+) (
+    // Clock and synchronous reset (noc_clk)
+    input  logic                 clk,
+    input  logic                 rst,
+    // Q-Channel (qreq_n asynchronous, the outputs registers on noc_clk)
+    input  logic                 qreq_n,
+    output logic                 qaccept_n,
+    output logic                 qdeny,
+    output logic                 qactive,
+    // Settings (noc_clk): software request, deny bound (0: never deny)
+    input  logic                 sw_req,
+    input  logic [  BOUND_W-1:0] deny_bound,
+    // Fabric status: registered idle flags, AR or AW requests at the initiator ports
+    input  logic [   NUM_NI-1:0] ni_idle,
+    input  logic [NUM_NODES-1:0] rtr_idle,
+    input  logic [  NUM_INI-1:0] req_pending,
+    // To the initiator NIs and the register block
+    output logic                 hold,
+    output logic                 fab_quiesced,
+    // Status: state (0 RUN, 1 DRAIN, 2 QUIESCED, 3 DENIED), synchronized request, drained,
+    // wrapping counts of accepts and denies
+    output logic [          1:0] state,
+    output logic                 qreq,
+    output logic                 drained,
+    output logic [          7:0] accept_cnt,
+    output logic [          7:0] deny_cnt
+);
+
+  if ((NUM_INI < 1) || (NUM_NI < 1) || (NUM_NODES < 1) || (BOUND_W < 1)) begin : g_bad_params
+    $error("bsn_qch_ctrl: every count and BOUND_W must be at least 1");
+  end
+
+  typedef enum logic [1:0] {
+    Q_RUN      = 2'd0,
+    Q_DRAIN    = 2'd1,
+    Q_QUIESCED = 2'd2,
+    Q_DENIED   = 2'd3
+  } q_state_e;
+
+  // QREQn crosses through the common-cell synchronizer; it resets high (no request).
+  logic qreq_n_s;
+
+  bsn_sync_2ff #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b1)
+  ) u_qreq_sync (
+      .clk(clk),
+      .rst(rst),
+      .d  (qreq_n),
+      .q  (qreq_n_s)
+  );
+
+  q_state_e               state_q;
+  q_state_e               state_d;
+  logic                   hw_req;
+  logic                   any_req;
+  logic                   drained_q;
+  logic                   pending_q;
+  logic     [BOUND_W-1:0] wait_q;
+  logic     [BOUND_W-1:0] wait_d;
+  logic                   bound_hit;
+  logic     [        1:0] settle_q;  // DRAIN cycles so far, saturating at 3
+  logic                   qaccept_n_q;
+  logic                   qdeny_q;
+  logic                   qactive_q;
+  logic     [        7:0] accept_cnt_q;
+  logic     [        7:0] deny_cnt_q;
+
+  assign hw_req  = !qreq_n_s;
+  assign any_req = hw_req || sw_req;
+
+  // Drained: every idle flag in the same cycle (each registered once at its unit).
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drained_q <= 1'b0;
+      pending_q <= 1'b0;
+    end else begin
+      drained_q <= (&ni_idle) && (&rtr_idle);
+      pending_q <= |req_pending;
+    end
+  end
+
+  // Deny counter: DRAIN cycles with a held request, saturating; cleared outside DRAIN.
+  always_comb begin
+    wait_d = '0;
+    if (state_q == Q_DRAIN) begin
+      wait_d = wait_q;
+      if (pending_q && (wait_q != '1)) wait_d = wait_q + BOUND_W'(1);
+    end
+  end
+
+  assign bound_hit = (deny_bound != '0) && (wait_q >= deny_bound);
+
+  // State; a drain that completes in the cycle the bound is reached is accepted.
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      Q_RUN: begin
+        if (any_req) state_d = Q_DRAIN;
+      end
+      Q_DRAIN: begin
+        if (!any_req) state_d = Q_RUN;
+        else if (drained_q && (settle_q == 2'd3)) state_d = Q_QUIESCED;
+        else if (bound_hit) state_d = Q_DENIED;
+      end
+      Q_QUIESCED: begin
+        if (!any_req) state_d = Q_RUN;
+      end
+      default: begin
+        if (!any_req) state_d = Q_RUN;
+      end
+    endcase
+  end
+
+  // A request taken in the first DRAIN cycle (AxREADY is a register and falls one cycle after
+  // hold) shows in the idle flags two cycles later; drained counts only from then on.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      settle_q <= '0;
+    end else if (state_d != Q_DRAIN) begin
+      settle_q <= '0;
+    end else if (settle_q != 2'd3) begin
+      settle_q <= settle_q + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      state_q      <= Q_RUN;
+      wait_q       <= '0;
+      qaccept_n_q  <= 1'b1;
+      qdeny_q      <= 1'b0;
+      qactive_q    <= 1'b0;
+      accept_cnt_q <= '0;
+      deny_cnt_q   <= '0;
+    end else begin
+      state_q     <= state_d;
+      wait_q      <= wait_d;
+      // QACCEPTn answers only the Q-Channel: low in QUIESCED while QREQn is low.
+      qaccept_n_q <= !((state_d == Q_QUIESCED) && hw_req);
+      qdeny_q     <= (state_d == Q_DENIED) && hw_req;
+      qactive_q   <= pending_q || !drained_q;
+      if ((state_q != Q_QUIESCED) && (state_d == Q_QUIESCED)) accept_cnt_q <= accept_cnt_q + 8'd1;
+      if ((state_q != Q_DENIED) && (state_d == Q_DENIED)) deny_cnt_q <= deny_cnt_q + 8'd1;
+    end
+  end
+
+  assign qaccept_n    = qaccept_n_q;
+  assign qdeny        = qdeny_q;
+  assign qactive      = qactive_q;
+  assign hold         = (state_q == Q_DRAIN) || (state_q == Q_QUIESCED);
+  assign fab_quiesced = (state_q == Q_QUIESCED);
+  assign state        = state_q;
+  assign qreq         = hw_req;
+  assign drained      = drained_q;
+  assign accept_cnt   = accept_cnt_q;
+  assign deny_cnt     = deny_cnt_q;
+
+endmodule
