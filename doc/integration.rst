@@ -125,11 +125,13 @@ DENIED     ``hold`` low, traffic resumes; ``qdeny`` high while ``qreq_n`` is low
 Drained: in one cycle, every initiator NI idle (no transaction outstanding: no reorder slot or
 remap entry allocated, every R and B beat handed to its AXI port, no write waiting for W beats,
 no AR or AW handshake in that cycle, request buffers and injection queues empty, output
-register empty, every credit back), every target NI idle (no request tracked, no request or
-response flit buffered, no response packet open, output register empty, every credit back), and
-every router idle (``rtr_idle`` of the router document, clock-gating section; a sleeping router
-is idle). Each unit's idle flag is registered once; their AND is registered once more, so
-QUIESCED is entered at the earliest 3 cycles after the last flit or credit moved. The width and
+register empty, every credit back), every target NI idle (nothing valid at its AXI manager port,
+no response flit ready, output register empty, no request flit or credit return on its links;
+target NI document), and every router idle (``rtr_idle`` of the router document, clock-gating section; a sleeping router
+is idle). Each unit's idle flag is registered once; their AND is registered once more and is
+used only from the fourth DRAIN cycle on (the first value that covers every cycle after the
+NIs' AxREADY fell), so QUIESCED is entered at the earliest 3 cycles after the last flit or
+credit moved and 4 cycles after DRAIN began. The width and
 clock adapters are not part of the drain: a response beat already handed from the NI to the
 adapter reaches the agent on the agent side (on a synchronous port, whose adapter runs on
 ``noc_clk``, once ``noc_clk`` runs).

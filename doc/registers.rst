@@ -167,8 +167,10 @@ writes ``SW_REQ`` = 0 and polls until RUN.
 Interrupt
 ---------
 
-``IRQ_STATUS`` and ``IRQ_ENABLE`` have three bits: ``DECERR`` 0, ``QOS_SAT`` 1 (some regulator's
-``QOS_STATUS.SAT`` was set), ``QOS_URG`` 2 (some regulator's ``QOS_STATUS.URG`` was set). Each
+``IRQ_STATUS`` and ``IRQ_ENABLE`` have six bits: ``DECERR`` 0, ``QOS_SAT`` 1 (some regulator's
+``QOS_STATUS.SAT`` was set), ``QOS_URG`` 2 (some regulator's ``QOS_STATUS.URG`` was set),
+``QUIESCED`` 8, ``QDENIED`` 9 and ``PM_SAT`` 10 (Router clock gating and fabric quiesce, above);
+the other bits are reserved and read as zero. Each
 status bit is set by its event, cleared by writing 1, and ``irq`` is high while
 ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. ``VERSION.MINOR`` is 1 from this map on.
 

@@ -434,10 +434,11 @@ link L).
 
 * ``hold``: while high, ARREADY and AWREADY are low from the next cycle (they are registers);
   a request accepted before stays accepted; W beats of accepted writes and all responses go on.
-* ``idle`` (registered): no reorder slot and no ID-tracker entry allocated, both request input
-  buffers and the injection queues empty, no write waiting for W beats, no AR or AW handshake in
-  the cycle, output register empty, every request-VC credit back at ``VC_DEPTH``, and the
-  response input register and credit return empty.
+* ``idle`` (registered): every reorder slot free (a slot is freed when its last R beat or its
+  B is handed over, so no ID-tracker entry is held either), both request input buffers, the
+  injection queues and the W FIFO empty, no write waiting for W beats, no AR or AW handshake in
+  the cycle, output register empty, every request-VC credit back at ``VC_DEPTH``, no response
+  flit arriving and no credit return pending. ``req_pending`` is ARVALID or AWVALID.
 * Sleep handshake of the local router, as a neighbour router's output port does (router
   document, Clock gating): ``hold_pm`` is the registered ``pm.sleep_req``; while it is high the
   credits of both request VCs are masked, so no flit is sent; ``pm.sleep_ack`` rises in the

@@ -518,9 +518,11 @@ Transmitter (neighbour output port or NI), per link, from ``sleep_req``:
   registered credit flags of that output port; VC allocation and the adaptive route selector
   are not changed.
 * ``sleep_ack`` (register) is high in the cycle after a cycle with ``sleep_req`` and ``hold``
-  high, no flit in the transmitter's output register toward the sleeper in that cycle nor in
-  the cycle before (so the link register is empty too). It falls in the cycle after
-  ``sleep_req`` falls.
+  high and no flit committed toward the sleeper in that cycle nor in the cycle before: in a
+  router a flit in switch traversal or in the output register of that port (a flit granted
+  before ``hold`` rose is in switch traversal in the next cycle and in the output register in
+  the one after), in an NI a flit in its output register. So the link register is empty too.
+  It falls in the cycle after ``sleep_req`` falls.
 * ``wake`` (register) is high in the cycle after a cycle with ``sleep_req`` high and a flit
   waiting for the sleeper: in a router a head requesting VC allocation or a VC requesting
   switch allocation for that output port; in an NI a flit ready to inject.
@@ -535,8 +537,11 @@ Race rules, by which a flit or credit is never lost:
   REQ or SLEEP. Its own output credits are all back (idle condition), so none can arrive while
   it sleeps. A credit that a neighbour returns to a sleeping router does not exist.
 * The clock stops only from a cycle in which ``rtr_idle`` and every ``sleep_ack`` hold
-  together: every acknowledging transmitter has its output register and link register empty and
-  ``hold`` high, so nothing is in flight toward the sleeper and nothing will be sent.
+  together: every acknowledging transmitter has its switch traversal, output register and link
+  register empty toward the sleeper and ``hold`` high, so nothing is in flight toward the
+  sleeper and nothing will be sent. A flit granted in the last cycle before ``hold`` is in
+  switch traversal when the first acknowledgement could be computed; the switch-traversal term
+  keeps the acknowledgement low until that flit has left the link register.
 * Waking: ``sleep_req`` falls at the edge at which ``rtr_clk_en`` rises (cycle ``e``). A
   transmitter sees it low in ``e``, drops ``hold`` at ``e+1`` and sends at the earliest in
   ``e+1``; the flit is on the sleeper's ``in_link`` in ``e+2`` (NI: from its output register)
@@ -884,6 +889,14 @@ worst path                           from a flop that the tool renamed (``_14924
                                      moves its VC to ``ROUTING``); 32 cells in series, buffers
                                      included
 ===================================  ===========================================================
+
+With clock gating (this RTL; the wrapper now holds the router on the gated clock of its ICG
+cell, the gating controller and its handshake ports, ``syn/router/bsn_router_synth_top.sv``),
+``bash syn/synth.sh router`` on 2026-12-20: 92,189 cells, 12,530.6 um2, worst setup slack
++63.9 ps (from the VC state register of input port N, VC 2, to the VC state register of input
+port E, VC 1, 29 cells deep; the credit mask is not on it): the +50 ps floor is met. The slang
+front end reads the ASAP7 wrapper's ICG cell as the liberty cell that the flow loads first; no
+blackbox declaration was needed.
 
 The figures are those of ``syn/synth.sh router`` on the RTL of this page (credit used in its
 arrival cycle, the queued head's request in the tail's read cycle, the output VC free in its

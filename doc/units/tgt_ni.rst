@@ -540,10 +540,12 @@ Drain flag and sleep handshake
 Ports added: ``idle`` (out, register) and ``pm`` (``bsn_pm_if``, modport ``nbr``: the target
 NI is the transmitter of the local router's input link L, its response flits).
 
-* ``idle`` (registered): no request tracked (tracker empty), ejection buffers and write data
-  buffer empty, no response packet open and no response beat buffered, output register empty,
-  every response-VC credit back at ``VC_DEPTH``, no credit return pending. Target NIs take no
-  hold: they finish what reached them.
+* ``idle`` (registered): no AR, AW or W valid at the AXI manager port, no response flit ready
+  (no header, beat or B waiting), output register empty, no request flit arriving and no credit
+  return pending. The tracker itself is not read: every transaction starts at an initiator NI
+  and ends there with its last response, so once every initiator NI is idle (no reorder slot
+  allocated) every transaction that reached a target NI has been answered, and what remains is
+  what these port-level terms show. Target NIs take no hold: they finish what reached them.
 * Sleep handshake: as the initiator NI (initiator NI document, Quiesce hold and sleep
   handshake), on the response VCs' credits; ``wake`` rises when a response flit (header, beat
   or B) is ready to send.

@@ -32,7 +32,17 @@ module bsn_mesh_lint_top
     input  logic  [MESH_X*MESH_Y-1:0]                out_crd_valid,
     input  logic  [MESH_X*MESH_Y-1:0][     VC_W-1:0] out_crd_vc,
     // Congestion values of every router port, index [node][port]
-    output cong_t [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0] cong_value
+    output cong_t [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0] cong_value,
+    // Clock gating: settings, local sleep handshakes, router state and counters
+    input  logic  [             15:0]                idle_time,
+    input  logic                                     cnt_clear,
+    output logic  [MESH_X*MESH_Y-1:0]                local_sleep_req,
+    input  logic  [MESH_X*MESH_Y-1:0]                local_sleep_ack,
+    input  logic  [MESH_X*MESH_Y-1:0]                local_wake,
+    output logic  [MESH_X*MESH_Y-1:0]                rtr_asleep,
+    output logic  [MESH_X*MESH_Y-1:0]                rtr_idle,
+    output logic  [MESH_X*MESH_Y-1:0][         31:0] gated_cnt,
+    output logic                                     gated_sat
 );
 
   localparam int unsigned NumNodes = MESH_X * MESH_Y;
@@ -64,12 +74,21 @@ module bsn_mesh_lint_top
       .VC_DEPTH    (VC_DEPTH),
       .SA_AGE_BOUND(SA_AGE_BOUND)
   ) u_mesh (
-      .clk       (clk),
-      .rst       (rst),
-      .cong_base (cong_t'(CONG_BASE_RESET)),
-      .cong_value(cong_value),
-      .local_in  (local_in),
-      .local_out (local_out)
+      .clk            (clk),
+      .rst            (rst),
+      .cong_base      (cong_t'(CONG_BASE_RESET)),
+      .cong_value     (cong_value),
+      .local_in       (local_in),
+      .local_out      (local_out),
+      .idle_time      (idle_time),
+      .cnt_clear      (cnt_clear),
+      .local_sleep_req(local_sleep_req),
+      .local_sleep_ack(local_sleep_ack),
+      .local_wake     (local_wake),
+      .rtr_asleep     (rtr_asleep),
+      .rtr_idle       (rtr_idle),
+      .gated_cnt      (gated_cnt),
+      .gated_sat      (gated_sat)
   );
 
 endmodule

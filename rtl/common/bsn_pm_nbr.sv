@@ -2,8 +2,8 @@
 // an NI's injection link), on the ungated noc_clk.
 // Function: hold is the registered sleep_req of the receiver; while it is high the transmitter
 // masks its stored credits of the link, so it sends nothing toward the receiver. sleep_ack rises
-// in the cycle after a cycle with sleep_req and hold high and no flit in the transmitter's output
-// register in that cycle or the one before (so a link register behind it is empty too); it
+// in the cycle after a cycle with sleep_req and hold high and no committed flit (link_valid) in
+// that cycle or the one before (so a link register behind it is empty too); it
 // falls in the cycle after sleep_req falls. wake is high in the cycle after a cycle with
 // sleep_req high and a flit waiting for the link.
 // Latency: every output is a register: hold one cycle after sleep_req, sleep_ack at the
@@ -18,8 +18,9 @@ module bsn_pm_nbr (
     input  logic sleep_req,
     output logic sleep_ack,
     output logic wake,
-    // Transmitter status: a flit in the output register toward the receiver in this cycle, and
-    // a flit waiting to be sent on the link
+    // Transmitter status: a flit committed toward the receiver and not yet behind the output
+    // register (a router: switch traversal or output register; an NI: its output register),
+    // and a flit waiting to be sent on the link
     input  logic link_valid,
     input  logic want,
     // Credit mask of the link: no flit is sent while high

@@ -105,7 +105,6 @@ module bsn_mesh
     logic [NUM_PORTS-1:0] out_wake;
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pm_port
-      assign out_valid[p]                     = rout[p].valid;
       assign pm_link[n*NUM_PORTS+p].sleep_req = in_sleep_req[p];
       assign in_sleep_ack[p]                  = pm_link[n*NUM_PORTS+p].sleep_ack;
       assign in_wake[p]                       = pm_link[n*NUM_PORTS+p].wake;
@@ -171,6 +170,7 @@ module bsn_mesh
         .out_link  (rout),
         .out_hold  (out_hold),
         .out_want  (out_want),
+        .out_busy  (out_valid),
         .idle      (idle)
     );
 

@@ -30,24 +30,25 @@ module bsn_router
     parameter int unsigned SA_AGE_BOUND = 16
 ) (
     // Clock and synchronous reset
-    input  logic                          clk,
-    input  logic                          rst,
+    input logic clk,
+    input logic rst,
     // Position of this router in the mesh: straps, constant, inside the mesh
-    input  coord_t                        tile_x,
-    input  coord_t                        tile_y,
+    input coord_t tile_x,
+    input coord_t tile_y,
     // Congestion base (noc_clk, from the register block) and congestion values, index = port_e
-    input  cong_t                         cong_base,
-    output cong_t         [NUM_PORTS-1:0] cong_value,
+    input cong_t cong_base,
+    output cong_t [NUM_PORTS-1:0] cong_value,
     // Input links, index = port_e: flits in, credits out
-           bsn_link_if.rx                 in_link      [NUM_PORTS],
+    bsn_link_if.rx in_link[NUM_PORTS],
     // Output links, index = port_e: flits out, credits in
-           bsn_link_if.tx                 out_link     [NUM_PORTS],
+    bsn_link_if.tx out_link[NUM_PORTS],
     // Clock gating (bsn_rtr_pm, on the ungated clock), index = port_e: credit mask of each
     // output port (its receiver asks to sleep), a flit waiting for each output port, and the
     // router's idle condition (combinational from registers and the input links)
-    input  logic          [NUM_PORTS-1:0] out_hold = '0,
-    output logic          [NUM_PORTS-1:0] out_want,
-    output logic                          idle
+    input logic [NUM_PORTS-1:0] out_hold = '0,
+    output logic [NUM_PORTS-1:0] out_want,
+    output logic [NUM_PORTS-1:0] out_busy,  // a flit in switch traversal or output reg
+    output logic idle
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
@@ -338,7 +339,8 @@ module bsn_router
           .st_ftype   (st_ftype),
           .st_vc      (st_vc),
           .st_data    (st_data),
-          .st_side    (st_side)
+          .st_side    (st_side),
+          .busy       (out_busy[o])
       );
 
       assign adp_crd[o] = crd_count[VC_RSP_ADAPTIVE];
@@ -357,6 +359,7 @@ module bsn_router
       assign unused_crd = ^crd_take;
     end else begin : g_absent
       assign out_idle[o]       = 1'b1;
+      assign out_busy[o]       = 1'b0;
       assign ovc_free[o]       = '0;
       assign ovc_idle[o]       = '0;
       assign crd_avail[o]      = '0;

@@ -47,7 +47,9 @@ module bsn_router_output
     input  flit_type_e                             st_ftype   [NUM_PORTS],
     input  vc_t                                    st_vc      [NUM_PORTS],
     input  logic          [            FLIT_W-1:0] st_data    [NUM_PORTS],
-    input  logic          [          FLIT_W/8-1:0] st_side    [NUM_PORTS]
+    input  logic          [          FLIT_W/8-1:0] st_side    [NUM_PORTS],
+    // A flit of this port in switch traversal or in the output register (clock gating)
+    output logic                                   busy
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
@@ -127,6 +129,7 @@ module bsn_router_output
   end
 
   assign out_link.valid = out_valid_q;
+  assign busy           = xbar_valid || out_valid_q;
   assign out_link.ftype = out_ftype_q;
   assign out_link.vc    = out_vc_q;
   assign out_link.data  = out_data_q;

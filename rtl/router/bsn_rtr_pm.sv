@@ -27,7 +27,7 @@ module bsn_rtr_pm
     input  logic                 cnt_clear,
     // Router status (from the router's registers on gclk) and credit masks to it, per port
     input  logic                 rtr_idle,
-    input  logic [NUM_PORTS-1:0] out_valid,      // output register holds a flit
+    input  logic [NUM_PORTS-1:0] out_valid,      // flit in ST or output register
     input  logic [NUM_PORTS-1:0] out_want,       // a flit waits for the port
     output logic [NUM_PORTS-1:0] out_hold,       // mask the port's credits
     // Sleeper side, per input port: handshake with the transmitter behind it

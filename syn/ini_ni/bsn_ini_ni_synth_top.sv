@@ -76,7 +76,14 @@ module bsn_ini_ni_synth_top
     output logic          [    VC_W-1:0] net_in_crd_vc,
     // Decode-error event
     output logic                         decerr_valid,
-    output decerr_event_t                decerr_info
+    output decerr_event_t                decerr_info,
+    // Fabric quiesce hold and drain status; sleep handshake of the local router's input link
+    input  logic                         hold,
+    output logic                         idle,
+    output logic                         req_pending,
+    input  logic                         pm_sleep_req,
+    output logic                         pm_sleep_ack,
+    output logic                         pm_wake
 );
 
   bsn_axi_if #(
@@ -169,7 +176,13 @@ module bsn_ini_ni_synth_top
       .net_out     (net_out),
       .net_in      (net_in),
       .decerr_valid(decerr_valid),
-      .decerr_info (decerr_info)
+      .decerr_info (decerr_info),
+      .hold        (hold),
+      .idle        (idle),
+      .req_pending (req_pending),
+      .pm_sleep_req(pm_sleep_req),
+      .pm_sleep_ack(pm_sleep_ack),
+      .pm_wake     (pm_wake)
   );
 
 endmodule

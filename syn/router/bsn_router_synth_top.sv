@@ -59,6 +59,7 @@ module bsn_router_synth_top
   logic                 idle;
   logic [NUM_PORTS-1:0] out_hold;
   logic [NUM_PORTS-1:0] out_want;
+  logic [NUM_PORTS-1:0] out_busy;
 
   bsn_rtr_pm #(
       .PORTS_BUILT(PORTS_BUILT),
@@ -70,7 +71,7 @@ module bsn_router_synth_top
       .idle_time    (idle_time),
       .cnt_clear    (cnt_clear),
       .rtr_idle     (idle),
-      .out_valid    (out_valid),
+      .out_valid    (out_busy),
       .out_want     (out_want),
       .out_hold     (out_hold),
       .in_sleep_req (in_sleep_req),
@@ -131,6 +132,7 @@ module bsn_router_synth_top
       .out_link  (out_link),
       .out_hold  (out_hold),
       .out_want  (out_want),
+      .out_busy  (out_busy),
       .idle      (idle)
   );
 

@@ -76,7 +76,12 @@ module bsn_tgt_ni_synth_top
     input  logic                axi_rvalid,
     output logic                axi_rready,
     // Low-class outstanding cap from the register block
-    input  logic [         7:0] lo_cap
+    input  logic [         7:0] lo_cap,
+    // Drain status; sleep handshake of the local router's input link
+    output logic                idle,
+    input  logic                pm_sleep_req,
+    output logic                pm_sleep_ack,
+    output logic                pm_wake
 );
 
   bsn_link_if #(.FLIT_W(FLIT_W)) net_in ();
@@ -160,14 +165,18 @@ module bsn_tgt_ni_synth_top
       .EXCL_ENTRIES(TGT_EXCL_ENTRIES),
       .AMO_UNIT    (NODE_TABLE[Y*MESH_X+X].amo_unit)
   ) u_tgt_ni (
-      .clk    (clk),
-      .rst    (rst),
-      .node_x (coord_t'(X)),
-      .node_y (coord_t'(Y)),
-      .net_in (net_in),
-      .net_out(net_out),
-      .axi    (axi),
-      .lo_cap (lo_cap)
+      .clk         (clk),
+      .rst         (rst),
+      .node_x      (coord_t'(X)),
+      .node_y      (coord_t'(Y)),
+      .net_in      (net_in),
+      .net_out     (net_out),
+      .axi         (axi),
+      .lo_cap      (lo_cap),
+      .idle        (idle),
+      .pm_sleep_req(pm_sleep_req),
+      .pm_sleep_ack(pm_sleep_ack),
+      .pm_wake     (pm_wake)
   );
 
 endmodule
