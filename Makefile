@@ -90,13 +90,16 @@ coverage-report:
 	@python3 dv/scripts/coverage_report.py build/cov/logs/coverage_files.list build/cov/report \
 	  dv/coverage/exclusions.vlt
 
-# Each top elaborates in parallel.
+# Each top elaborates in parallel. The integrated clock gate (bsn_clk_gate) is read as a black
+# box: its latch is the intended one of the technology cell (the ASAP7 wrapper instantiates the
+# platform's ICG); every other latch fails the check.
 elab:
 	@$(MAKE) -s -O -j $(JOBS) $(addprefix elab-,$(TOPS))
 
 elab-%:
 	@mkdir -p build/elab && echo "yosys elab: $*"
-	@$(YOSYS) -q -l build/elab/$*.log -p "read_slang -f $(call top_list,$*) --top $*; \
+	@$(YOSYS) -q -l build/elab/$*.log -p "read_slang -f $(call top_list,$*) --top $* \
+	  --blackboxed-module bsn_clk_gate; \
 	  hierarchy -check -top $*; proc; flatten; opt_clean; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" \
 	  || { echo "elab failed: $* (build/elab/$*.log)"; exit 1; }

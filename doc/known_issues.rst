@@ -48,8 +48,15 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* Node bypass with detour XY routing, router clock gating with the Q-Channel quiesce, and
-  multicast invalidations (architecture, next release): not started.
+* Node bypass with detour XY routing and multicast invalidations (architecture, next release):
+  not started.
+* Router clock gating and the Q-Channel quiesce: RTL, registers, driver and bound checkers built;
+  only the designer's bring-up test ``top_edge pm_smoke`` runs; the feature's tests of the issue
+  (every handshake phase, both mesh sizes, both tops, the server-mesh figures) are not yet
+  written, and nothing of it has run at server-mesh (``make test``).
+* Fabric quiesce drain: the width and clock adapters are not part of the drain condition; on a
+  synchronous port a response beat already handed from the NI to its adapter waits there while
+  ``noc_clk`` is stopped (integration guide, Fabric quiesce).
 * End-to-end parity with poison, header protection, the initiator NI response timeout and error
   injection: not built (registers 0x500-0x5ff and the header fields ``hpar``, ``tpar`` and
   ``gen`` are reserved and read as zero).

@@ -615,6 +615,14 @@ worst path                           from the offered-entry register of the writ
                                      cells in series, buffers included
 ===================================  ===========================================================
 
+With the quiesce hold and the sleep handshake (section "Quiesce hold and sleep handshake"; the
+wrapper brings ``hold``, ``idle``, ``req_pending`` and the handshake out as ports),
+``bash syn/synth.sh ini_ni`` on 2026-12-20: 67,851 cells, 15,609.6 um2, worst setup slack
++106.2 ps (from the R release priority register ``u_rob.u_rel_r.prio_q`` to the R order list's
+one-hot head, 27 cells): the +80 ps floor is met. A first version that ANDed the hold after
+the AxREADY register gave +52.4 ps on the allocation path; the hold now enters the AxREADY
+register's next value, so AxREADY is one flop as before.
+
 Registered ID compares (section "ID tracker"): ``bash syn/synth.sh ini_ni`` gives 68,090 cells
 (54,765 in the reorder buffer), 15,575.3 um2 and +184.7 ps; worst path from the read request
 path's offered-entry register (``u_rd_req.ofs_q``) through the stream select and the slot

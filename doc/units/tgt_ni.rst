@@ -743,6 +743,11 @@ the top level, coverage with exclusions as a make target, formal proofs, placeme
 Synthesis results (make synth)
 ------------------------------
 
+With the drain flag and the sleep handshake (section "Drain flag and sleep handshake"; the
+wrapper brings ``idle`` and the handshake out as ports), ``bash syn/synth.sh tgt_ni`` on
+2026-12-20: 60,326 cells, 8,548.3 um2, worst setup slack +368.3 ps (from the R skid buffer's
+data register to a tracker entry's head register, 27 cells): the +80 ps floor is met.
+
 Run: ``make synth`` (``syn/synth.sh``, unit ``tgt_ni``). ``bsn_tgt_ni`` at server-mesh
 parameters, the memory target at node (1, 0): 128-bit flits and AXI data, ``TGT_ID_W`` 8, 32
 tracker entries of which 4 reserved for the high class, 4-flit VCs, in the flat-port wrapper

@@ -9,7 +9,7 @@
 // only the page offset changes (a burst never crosses 4 KB): a registered 12-bit add per entry.
 // Latency: a request accepted at edge t0 offers its first part in cycle t0..t0+1 when it is the
 // only entry; each further part one cycle after its predecessor was granted.
-// Handshakes: ax_valid/ax_ready (AXI; ax_ready is the registered both-entries-held flag, inverted).
+// Handshakes: ax_valid/ax_ready (AXI; ax_ready is one register: not both entries held and no hold).
 // alloc_req is high when a part can be allocated (tracker entry available, queue space); the part
 // is taken in a cycle with alloc_gnt, which the allocator raises only with alloc_req. pkt_* are
 // valid with alloc_req. The ID tracker counts all parts of a request at its first part.
@@ -153,7 +153,7 @@ module bsn_ini_req #(
   logic       old_d;
   logic       ofs_q;  // offered entry
   logic       ofs_d;
-  logic       full_q;  // both entries held
+  logic       ready_q;  // not both entries held, no quiesce hold
   logic       push;
   logic       push_idx;
   logic       young_next;
@@ -182,25 +182,16 @@ module bsn_ini_req #(
           atop: IS_WRITE ? ax_atop : 6'd0
       };
 
-  // The hold is registered, so AxREADY stays a function of flops only.
-  logic hold_q;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      hold_q <= 1'b0;
-    end else begin
-      hold_q <= hold;
-    end
-  end
-
-  assign ax_ready  = !full_q && !hold_q;
+  // AxREADY is one register: both entries free of a request taken in this cycle, and no quiesce
+  // hold (which therefore takes effect in the next cycle).
+  assign ax_ready = ready_q;
   assign buf_empty = (ent_vld_q == '0);
   assign ax_accept = ax_valid && ax_ready;
-  assign push      = ax_accept;
+  assign push = ax_accept;
   // An empty buffer takes the request into the offered entry, so a lone request is offered at
   // once; otherwise it takes the free entry.
-  assign push_idx  = (ent_vld_q == 2'b00) ? ofs_q : !ent_vld_q[1];
-  assign cur       = ent_q[ofs_q];
+  assign push_idx = (ent_vld_q == 2'b00) ? ofs_q : !ent_vld_q[1];
+  assign cur = ent_q[ofs_q];
   assign cur_valid = ent_vld_q[ofs_q];
 
   always_comb begin
@@ -248,12 +239,12 @@ module bsn_ini_req #(
       ent_vld_q <= '0;
       old_q     <= 1'b0;
       ofs_q     <= 1'b0;
-      full_q    <= 1'b0;
+      ready_q   <= 1'b1;
     end else begin
       ent_vld_q <= ent_vld_d;
       old_q     <= old_d;
       ofs_q     <= ofs_d;
-      full_q    <= &ent_vld_d;
+      ready_q   <= !(&ent_vld_d) && !hold;
     end
   end
 

@@ -56,6 +56,14 @@ block. The RTL is written for 625 MHz on ASAP7 and simulated in Verilator 5.052.
   the subordinate (edge-pair) or executed by the NI's atomic unit (server-mesh memory targets:
   read, pipelined ALU, write, with the page held). Tested end to end at edge-pair (random mixes,
   unique-ID stall, DECERR, out-of-order returns); one downsizer case is a known failure.
+- Router clock gating: an integrated clock gate per router (ASAP7 ICG cell) under a gating
+  controller on the ungated clock; after a programmable idle time a router with every buffer
+  empty and every credit back asks its neighbours and its NI to hold their flits (sleep/wake
+  handshake on every link), gates its clock, and wakes on a neighbour's or NI's wake request (3
+  cycles once per idle period); off at reset (idle time 0). Fabric quiesce: an AMBA Q-Channel
+  (qreq_n, qaccept_n, qdeny, qactive) at both tops and a software request: the initiator NIs
+  hold new AXI requests, outstanding transactions complete, the fabric drains, then accept, or
+  deny after a programmed bound; per-router gated-cycle counters and quiesce status registers.
 - APB4 register block: identification, error log (decode errors, refused exclusives), target
   low-class cap, congestion base and read-out, one block of regulator registers per initiator, interrupt (decode error, counter
   saturation, urgency escalation).
