@@ -149,6 +149,14 @@ Clock stop while quiesced: in QUIESCED no flit, credit, AXI handshake or counter
 progress in the ``noc_clk`` domain and the routers may be asleep; stopping and restarting
 ``noc_clk`` loses nothing. The register block's snapshots of noc_clk status pause with it.
 
+What was run (2026-12-20): ``top_edge pm_smoke`` (list ``top``) requests a quiesce on an idle
+edge-pair fabric (accepted, ``qdeny`` low), issues a read while quiesced (held, ``qactive``
+high, completed after the exit), then requests a quiesce under random traffic with
+``DENY_BOUND`` 64 (denied at seed 1; released cleanly, traffic completes against the model);
+``QCH_STATUS`` then shows one accept and one deny. The Q-Channel checker (``bsn_qch_chk``) and
+the hold checker are bound in every top-level build. Not run: a clock stop while quiesced, the
+server-mesh top, the feature's tests of the test plan.
+
 Router clock gating (``PM_IDLE.CYCLES``, reset 0: off) works independently of the Q-Channel:
 each router gates its own clock after the programmed idle time through the sleep/wake handshake
 with its neighbours and its NI (router document, Clock gating). Registers: ``PM_IDLE``,

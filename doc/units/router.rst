@@ -599,6 +599,26 @@ local input link's ``bsn_pm_if``, modport ``rtr`` at the mesh; the NI is the tra
 ``rtr_asleep[n]`` (out, state SLEEP), ``rtr_idle[n]`` (out, registered ``rtr_idle``, for the
 fabric drain), ``gated_cnt[n]`` (out, 32-bit gated-cycle counter) and ``cnt_clear`` (in).
 
+Clock gating, what was run (2026-12-20, this RTL; ``make test LIST=<list>`` lines run through
+``dv/scripts/run_tests.sh``):
+
+* Gating off (reset value): ``mesh_edge`` ``zero_load_latency`` (4.00 cycles per hop, router
+  head latency 3), ``uniform_random``, ``credit_loop`` (0.403 flits per cycle on one VC),
+  ``reset_traffic``; ``top_edge`` ``zero_load_rw``, ``reset_traffic``, ``rob_adaptive``,
+  ``rand_rw`` seed 2, ``sw_driver``: all pass with the clock-gating checkers bound
+  (``same_id_reversed``, ``qos_reprogram`` and ``rand_rw`` seed 1 passed on the RTL before its
+  last two changes, the acknowledgement term and the AxREADY register, and were not rerun).
+* Gating on: ``top_edge pm_smoke`` (the designer's bring-up test, list ``top``): with
+  ``PM_IDLE`` 4 all four routers of an idle edge-pair fabric sleep and count gated cycles; 30
+  random transactions per initiator with ``PM_IDLE`` 1 (routers sleeping and waking between
+  packets) pass the scoreboard, the model and the hop-by-hop flit monitors (2,194 heads); the
+  Q-Channel part is in the integration guide. Passes. The first run of it failed on the
+  checker's no-flit-after-acknowledge property (a flit in switch traversal when the
+  acknowledgement was computed); the acknowledgement condition above is the fix.
+* Not run: the server-mesh builds (``mesh_server``, ``top_server``, ``router``), the feature's
+  tests of the test plan (written separately), the wake latency as a measurement (the 3 cycles
+  above are the design's count, not a measured figure), coverage.
+
 Reset
 -----
 
