@@ -6,6 +6,11 @@
 // exit; a request with traffic running and a short deny bound must end in accept or deny and
 // release cleanly; PM_IDLE = 0 must wake every router.
 class bsn_test_pm_smoke extends bsn_top_test;
+  localparam int unsigned AsleepLsb = bsn_regs_pkg::PM_STATUS_ASLEEP_LSB;
+  localparam int unsigned SnapLsb = bsn_regs_pkg::PM_CNT_SEL_SNAP_NODE_LSB;
+  localparam int unsigned SnapW = bsn_regs_pkg::PM_CNT_SEL_SNAP_NODE_W;
+  localparam int unsigned AccLsb = bsn_regs_pkg::QCH_STATUS_ACCEPTS_LSB;
+  localparam int unsigned DenLsb = bsn_regs_pkg::QCH_STATUS_DENIES_LSB;
   function new(bsn_top_env env);
     super.new("pm_smoke", env, 40);
   endfunction
@@ -32,10 +37,10 @@ class bsn_test_pm_smoke extends bsn_top_test;
       noc_cycles(50);
       apb_rd(bsn_regs_pkg::REG_PM_STATUS, st);
       polls++;
-    end while (st[15:0] != want && polls < 40);
-    if (st[15:0] != want)
+    end while (st[AsleepLsb+:16] != want && polls < 40);
+    if (st[AsleepLsb+:16] != want)
       bsn_tb_log::error(name, $sformatf(
-                        "%s: PM_STATUS.ASLEEP %04h, expected %04h", what, st[15:0], want));
+                        "%s: PM_STATUS.ASLEEP %04h, expected %04h", what, st[AsleepLsb+:16], want));
   endtask
 
   // Gated-cycle count of router node, after its snapshot shows the selection.
@@ -47,7 +52,7 @@ class bsn_test_pm_smoke extends bsn_top_test;
       noc_cycles(20);
       apb_rd(bsn_regs_pkg::REG_PM_CNT_SEL, sel);
       polls++;
-    end while (sel[21:16] != 6'(node) && polls < 50);
+    end while (sel[SnapLsb+:SnapW] != SnapW'(node) && polls < 50);
     apb_rd(bsn_regs_pkg::REG_PM_CNT_VALUE, count);
   endtask
 
@@ -142,7 +147,7 @@ class bsn_test_pm_smoke extends bsn_top_test;
     env.wait_idle();
     apb_rd(bsn_regs_pkg::REG_QCH_STATUS, st);
     bsn_tb_log::info(name, $sformatf("QCH_STATUS %08h", st));
-    if (8'(st[15:8] + st[23:16]) != 8'd2)
+    if (8'(st[AccLsb+:8] + st[DenLsb+:8]) != 8'd2)
       bsn_tb_log::error(name, $sformatf("QCH_STATUS %08h: not two accepts and denies", st));
 
     // Gating off wakes every router.
