@@ -524,8 +524,10 @@ Transmitter (neighbour output port or NI), per link, from ``sleep_req``:
   the one after), in an NI a flit in its output register. So the link register is empty too.
   It falls in the cycle after ``sleep_req`` falls.
 * ``wake`` (register) is high in the cycle after a cycle with ``sleep_req`` high and a flit
-  waiting for the sleeper: in a router a head requesting VC allocation or a VC requesting
-  switch allocation for that output port; in an NI a flit ready to inject.
+  waiting for the sleeper: in a router an input VC with a packet at its front (state not
+  ``IDLE``) whose registered selected port is that output port (from registers, off the
+  allocation paths; a VC that is ``ACTIVE`` between two flits of its packet counts too, but its
+  receiver then holds that packet's VC open and is not idle); in an NI a flit ready to inject.
 
 Race rules, by which a flit or credit is never lost:
 
@@ -912,9 +914,12 @@ worst path                           from a flop that the tool renamed (``_14924
 
 With clock gating (this RTL; the wrapper now holds the router on the gated clock of its ICG
 cell, the gating controller and its handshake ports, ``syn/router/bsn_router_synth_top.sv``),
-``bash syn/synth.sh router`` on 2026-12-20: 92,189 cells, 12,530.6 um2, worst setup slack
-+63.9 ps (from the VC state register of input port N, VC 2, to the VC state register of input
-port E, VC 1, 29 cells deep; the credit mask is not on it): the +50 ps floor is met. The slang
+``bash syn/synth.sh router`` on 2026-12-20: 92,473 cells, 12,562.8 um2, worst setup slack
++69.7 ps (from the VC state register of input port L, VC 1, to the VC state register of input
+port W, VC 3, 31 cells deep; the credit mask is not on it): the +50 ps floor is met. An
+intermediate version that took the wake condition from the allocation requests (VA request or
+SA-ready with the requested port) gave +23.3 ps on the credit path into ``avail_q``; the wake
+condition now comes from the VC state and route registers. The slang
 front end reads the ASAP7 wrapper's ICG cell as the liberty cell that the flow loads first; no
 blackbox declaration was needed.
 

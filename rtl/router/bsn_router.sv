@@ -115,6 +115,7 @@ module bsn_router
 
   // Per input port
   logic       [NUM_PORTS-1:0] in_idle;
+  logic       [ NUM_IVCS-1:0] vc_open;
   logic       [NUM_PORTS-1:0] in_gnt;
   logic       [  NUM_VCS-1:0] in_gnt_vc    [NUM_PORTS];
   flit_type_e                 st_ftype     [NUM_PORTS];
@@ -215,10 +216,12 @@ module bsn_router
           .st_vc      (st_vc[p]),
           .st_data    (st_data[p]),
           .st_side    (st_side[p]),
-          .port_idle  (in_idle[p])
+          .port_idle  (in_idle[p]),
+          .vc_open    (vc_open[p*NUM_VCS+:NUM_VCS])
       );
     end else begin : g_absent
-      assign in_idle[p] = 1'b1;
+      assign in_idle[p]                  = 1'b1;
+      assign vc_open[p*NUM_VCS+:NUM_VCS] = '0;
       for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
         assign req_port[p*NUM_VCS+v]  = PORT_L;
         assign va_cand[p*NUM_VCS+v]   = '0;
@@ -382,11 +385,15 @@ module bsn_router
   // -------------------------------------------------------------------------------------------
   // Clock-gating status
   // -------------------------------------------------------------------------------------------
-  // A flit waits for output port o: a head in VA or a VC in SA whose selected port is o.
+  // A flit waits for output port o: a VC with a packet at its front (not IDLE) whose registered
+  // selected port is o. Taken from registers, off the allocation paths. A queued head in its
+  // ROUTING cycle still shows the port of the packet before it, one cycle; a VC that is ACTIVE
+  // between flits shows its port though it has none to send, but then the receiver holds that
+  // packet's VC open and is not idle, so no sleeper is woken for nothing.
   always_comb begin
     out_want = '0;
     for (int unsigned k = 0; k < NUM_IVCS; k++) begin
-      if (va_req[k] || sa_ready[k]) out_want = out_want | req_port_oh[k];
+      if (vc_open[k]) out_want = out_want | port_onehot(route_reg[k]);
     end
   end
 

@@ -58,8 +58,10 @@ module bsn_router_input
     output vc_t                                    st_vc,
     output logic          [            FLIT_W-1:0] st_data,
     output logic          [          FLIT_W/8-1:0] st_side,
-    // Idle: no flit on the link, every VC IDLE with an empty FIFO, no credit return pending
-    output logic                                   port_idle
+    // Idle: no flit on the link, every VC IDLE with an empty FIFO, no credit return pending;
+    // and per VC a packet at the front (state not IDLE), for the clock gating's wake
+    output logic                                   port_idle,
+    output logic          [           NUM_VCS-1:0] vc_open
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
@@ -452,6 +454,10 @@ module bsn_router_input
 
   assign in_link.crd_valid = crd_valid_q;
   assign in_link.crd_vc    = crd_vc_q;
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_open
+    assign vc_open[v] = (vc_state[v] != VC_IDLE);
+  end
 
   // Idle for the clock-gating controller: nothing arriving, nothing buffered or owed upstream.
   always_comb begin
