@@ -152,7 +152,8 @@ progress in the ``noc_clk`` domain and the routers may be asleep; stopping and r
 What was run (2026-12-20): ``top_edge pm_smoke`` (list ``top``) requests a quiesce on an idle
 edge-pair fabric (accepted, ``qdeny`` low), issues a read while quiesced (held, ``qactive``
 high, completed after the exit), then requests a quiesce under random traffic with
-``DENY_BOUND`` 64 (denied at seed 1; released cleanly, traffic completes against the model);
+``DENY_BOUND`` 64 (denied at seeds 1 and 2, so an accept under traffic is not yet exercised;
+released cleanly, traffic completes against the model);
 ``QCH_STATUS`` then shows one accept and one deny. The Q-Channel checker (``bsn_qch_chk``) and
 the hold checker are bound in every top-level build. Not run: a clock stop while quiesced, the
 server-mesh top, the feature's tests of the test plan.

@@ -604,16 +604,18 @@ fabric drain), ``gated_cnt[n]`` (out, 32-bit gated-cycle counter) and ``cnt_clea
 Clock gating, what was run (2026-12-20, this RTL; ``make test LIST=<list>`` lines run through
 ``dv/scripts/run_tests.sh``):
 
-* Gating off (reset value): ``mesh_edge`` ``zero_load_latency`` (4.00 cycles per hop, router
-  head latency 3), ``uniform_random``, ``credit_loop`` (0.403 flits per cycle on one VC),
-  ``reset_traffic``; ``top_edge`` ``zero_load_rw``, ``reset_traffic``, ``rob_adaptive``,
-  ``rand_rw`` seed 2, ``sw_driver``: all pass with the clock-gating checkers bound
-  (``same_id_reversed``, ``qos_reprogram`` and ``rand_rw`` seed 1 passed on the RTL before its
-  last two changes, the acknowledgement term and the AxREADY register, and were not rerun).
+* Gating off (reset value), on the final RTL of this page: ``mesh_edge`` ``zero_load_latency``
+  (4.00 cycles per hop, router head latency 3), ``uniform_random``, ``credit_loop`` (0.403 flits
+  per cycle on one VC); ``top_edge`` ``zero_load_rw``, ``reset_traffic``, ``rand_rw`` seeds 1
+  and 2, ``sw_driver``, ``rob_adaptive``, ``same_id_reversed``, ``qos_reprogram``,
+  ``decerr_write``, ``narrow_split``, ``interleaved_r``, ``excl_basic``, ``amo_ooo``: all pass
+  with the clock-gating and quiesce checkers bound (``mesh_edge reset_traffic`` passed one
+  change earlier).
 * Gating on: ``top_edge pm_smoke`` (the designer's bring-up test, list ``top``): with
   ``PM_IDLE`` 4 all four routers of an idle edge-pair fabric sleep and count gated cycles; 30
   random transactions per initiator with ``PM_IDLE`` 1 (routers sleeping and waking between
-  packets) pass the scoreboard, the model and the hop-by-hop flit monitors (2,194 heads); the
+  packets) pass the scoreboard, the model and the hop-by-hop flit monitors (seeds 1 and 2:
+  2,200 and 2,491 heads, 11,414 and 18,730 written bytes checked); the
   Q-Channel part is in the integration guide. Passes. The first run of it failed on the
   checker's no-flit-after-acknowledge property (a flit in switch traversal when the
   acknowledgement was computed); the acknowledgement condition above is the fix.
