@@ -51,14 +51,21 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* Node bypass with detour XY routing, router clock gating with the Q-Channel quiesce, and
-  multicast invalidations (architecture, next release): not started.
+* Node bypass with detour XY routing and multicast invalidations (architecture, next release):
+  not started.
 * Error protection (units/ras): data parity and poison are built; header protection (``hpar``
   and ``tpar`` generation, the router header check and route filter, the NI header sinks), the
   initiator NI response timeout with the ``gen`` bit, and error injection are specified and have
   their registers (``RAS_CTRL.HPAR_EN``, ``RAS_CTRL.TO_EN``, ``RAS_TO``, ``RAS_INJ``) without
   effect: the header, timeout and late counters stay zero and ``RAS_INJ.DONE`` stays 0. No test
   of the error protection exists yet (``make test``, none listed).
+* Router clock gating and the Q-Channel quiesce: RTL, registers, driver and bound checkers built;
+  only the designer's bring-up test ``top_edge pm_smoke`` runs; the feature's tests of the issue
+  (every handshake phase, both mesh sizes, both tops, the server-mesh figures) are not yet
+  written, and nothing of it has run at server-mesh (``make test``).
+* Fabric quiesce drain: the width and clock adapters are not part of the drain condition; on a
+  synchronous port a response beat already handed from the NI to its adapter waits there while
+  ``noc_clk`` is stopped (integration guide, Fabric quiesce).
 * ``make mutants`` is not in CI and has not run since the RTL changes of the credit loop, the
   response lanes, the straps, exclusive accesses and atomics; the table's lines were moved with
   the edits where a tool did it, not redrawn (``python3 dv/scripts/mutant_lines.py``).

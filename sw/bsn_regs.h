@@ -45,6 +45,12 @@
 #define BSN_IRQ_STATUS_TIMEOUT_MASK 0x00000020u
 #define BSN_IRQ_STATUS_LATE_SHIFT 6u
 #define BSN_IRQ_STATUS_LATE_MASK 0x00000040u
+#define BSN_IRQ_STATUS_QUIESCED_SHIFT 8u
+#define BSN_IRQ_STATUS_QUIESCED_MASK 0x00000100u
+#define BSN_IRQ_STATUS_QDENIED_SHIFT 9u
+#define BSN_IRQ_STATUS_QDENIED_MASK 0x00000200u
+#define BSN_IRQ_STATUS_PM_SAT_SHIFT 10u
+#define BSN_IRQ_STATUS_PM_SAT_MASK 0x00000400u
 
 /* IRQ_ENABLE (RW): Interrupt enable, one bit per IRQ_STATUS bit */
 #define BSN_REG_IRQ_ENABLE 0x014u
@@ -62,6 +68,12 @@
 #define BSN_IRQ_ENABLE_TIMEOUT_MASK 0x00000020u
 #define BSN_IRQ_ENABLE_LATE_SHIFT 6u
 #define BSN_IRQ_ENABLE_LATE_MASK 0x00000040u
+#define BSN_IRQ_ENABLE_QUIESCED_SHIFT 8u
+#define BSN_IRQ_ENABLE_QUIESCED_MASK 0x00000100u
+#define BSN_IRQ_ENABLE_QDENIED_SHIFT 9u
+#define BSN_IRQ_ENABLE_QDENIED_MASK 0x00000200u
+#define BSN_IRQ_ENABLE_PM_SAT_SHIFT 10u
+#define BSN_IRQ_ENABLE_PM_SAT_MASK 0x00000400u
 
 /* ERR_STATUS (W1C): Error log of the first decode error or refused exclusive since the last clear */
 #define BSN_REG_ERR_STATUS 0x020u
@@ -193,6 +205,54 @@
 #define BSN_RAS_INJ_ARM_MASK 0x00010000u
 #define BSN_RAS_INJ_DONE_SHIFT 31u
 #define BSN_RAS_INJ_DONE_MASK 0x80000000u
+
+/* PM_IDLE (RW): Router clock gating: idle time before a router requests sleep */
+#define BSN_REG_PM_IDLE 0x600u
+#define BSN_PM_IDLE_CYCLES_SHIFT 0u
+#define BSN_PM_IDLE_CYCLES_MASK 0x0000ffffu
+
+/* PM_STATUS (RO): Routers asleep and counter saturation (snapshot) */
+#define BSN_REG_PM_STATUS 0x604u
+#define BSN_PM_STATUS_ASLEEP_SHIFT 0u
+#define BSN_PM_STATUS_ASLEEP_MASK 0x0000ffffu
+#define BSN_PM_STATUS_SAT_SHIFT 16u
+#define BSN_PM_STATUS_SAT_MASK 0x00010000u
+
+/* PM_CNT_SEL (RW): Router whose gated-cycle counter PM_CNT_VALUE shows; counter clear */
+#define BSN_REG_PM_CNT_SEL 0x608u
+#define BSN_PM_CNT_SEL_NODE_SHIFT 0u
+#define BSN_PM_CNT_SEL_NODE_MASK 0x0000003fu
+#define BSN_PM_CNT_SEL_SNAP_NODE_SHIFT 16u
+#define BSN_PM_CNT_SEL_SNAP_NODE_MASK 0x003f0000u
+#define BSN_PM_CNT_SEL_CLEAR_SHIFT 31u
+#define BSN_PM_CNT_SEL_CLEAR_MASK 0x80000000u
+
+/* PM_CNT_VALUE (RO): Snapshot of the selected router's gated-cycle counter */
+#define BSN_REG_PM_CNT_VALUE 0x60cu
+#define BSN_PM_CNT_VALUE_COUNT_SHIFT 0u
+#define BSN_PM_CNT_VALUE_COUNT_MASK 0xffffffffu
+
+/* QCH_CTRL (RW): Fabric quiesce: software request and deny bound */
+#define BSN_REG_QCH_CTRL 0x620u
+#define BSN_QCH_CTRL_SW_REQ_SHIFT 0u
+#define BSN_QCH_CTRL_SW_REQ_MASK 0x00000001u
+#define BSN_QCH_CTRL_DENY_BOUND_SHIFT 16u
+#define BSN_QCH_CTRL_DENY_BOUND_MASK 0xffff0000u
+
+/* QCH_STATUS (RO): Fabric quiesce state (snapshot) */
+#define BSN_REG_QCH_STATUS 0x624u
+#define BSN_QCH_STATUS_STATE_SHIFT 0u
+#define BSN_QCH_STATUS_STATE_MASK 0x00000003u
+#define BSN_QCH_STATUS_QREQ_SHIFT 4u
+#define BSN_QCH_STATUS_QREQ_MASK 0x00000010u
+#define BSN_QCH_STATUS_QACTIVE_SHIFT 5u
+#define BSN_QCH_STATUS_QACTIVE_MASK 0x00000020u
+#define BSN_QCH_STATUS_DRAINED_SHIFT 6u
+#define BSN_QCH_STATUS_DRAINED_MASK 0x00000040u
+#define BSN_QCH_STATUS_ACCEPTS_SHIFT 8u
+#define BSN_QCH_STATUS_ACCEPTS_MASK 0x0000ff00u
+#define BSN_QCH_STATUS_DENIES_SHIFT 16u
+#define BSN_QCH_STATUS_DENIES_MASK 0x00ff0000u
 
 /* Array QOS: QoS regulator of initiator i (i below NUM_INI, others return PSLVERR) */
 #define BSN_REG_QOS_BASE 0x100u

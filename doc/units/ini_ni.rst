@@ -436,6 +436,29 @@ releases R and B on the AXI port in per-ID order, and reports each retired slot 
 ``retire_r_*``/``retire_b_*``; these decrement the ID tracker counts. The slot interface
 ``bsn_rob_if`` is an instance inside ``bsn_ini_ni`` (``STREAMS`` = ``ID_TRK_ENTRIES``).
 
+Quiesce hold and sleep handshake
+--------------------------------
+
+Ports added: ``hold`` (in, from the fabric quiesce controller, ``noc_clk``), ``idle`` (out,
+register), ``req_pending`` (out: ARVALID or AWVALID high at the AXI port, combinational) and
+``pm`` (``bsn_pm_if``, modport ``nbr``: the NI is the transmitter of the local router's input
+link L).
+
+* ``hold``: while high, ARREADY and AWREADY are low from the next cycle (they are registers);
+  a request accepted before stays accepted; W beats of accepted writes and all responses go on.
+* ``idle`` (registered): every reorder slot free (a slot is freed when its last R beat or its
+  B is handed over, so no ID-tracker entry is held either), both request input buffers, the
+  injection queues and the W FIFO empty, no write waiting for W beats, no AR or AW handshake in
+  the cycle, output register empty, every request-VC credit back at ``VC_DEPTH``, no response
+  flit arriving and no credit return pending. ``req_pending`` is ARVALID or AWVALID.
+* Sleep handshake of the local router, as a neighbour router's output port does (router
+  document, Clock gating): ``hold_pm`` is the registered ``pm.sleep_req``; while it is high the
+  credits of both request VCs are masked, so no flit is sent; ``pm.sleep_ack`` rises in the
+  cycle after a cycle with ``sleep_req`` and ``hold_pm`` high and the output register empty in
+  that cycle and the one before; ``pm.wake`` rises in the cycle after a cycle with
+  ``sleep_req`` high and a flit ready on some request VC. A flit is sent at the earliest in the
+  cycle after the router withdraws ``sleep_req``.
+
 Reset
 -----
 
@@ -603,6 +626,14 @@ worst path                           from the offered-entry register of the writ
                                      buffer's R order list (``u_rob.u_order_r.next_q``); 32
                                      cells in series, buffers included
 ===================================  ===========================================================
+
+With the quiesce hold and the sleep handshake (section "Quiesce hold and sleep handshake"; the
+wrapper brings ``hold``, ``idle``, ``req_pending`` and the handshake out as ports),
+``bash syn/synth.sh ini_ni`` on 2026-12-20: 67,851 cells, 15,609.6 um2, worst setup slack
++106.2 ps (from the R release priority register ``u_rob.u_rel_r.prio_q`` to the R order list's
+one-hot head, 27 cells): the +80 ps floor is met. A first version that ANDed the hold after
+the AxREADY register gave +52.4 ps on the allocation path; the hold now enters the AxREADY
+register's next value, so AxREADY is one flop as before.
 
 Registered ID compares (section "ID tracker"): ``bash syn/synth.sh ini_ni`` gives 68,090 cells
 (54,765 in the reorder buffer), 15,575.3 um2 and +184.7 ps; worst path from the read request

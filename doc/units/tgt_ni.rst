@@ -548,6 +548,22 @@ so 16-beat reads streamed back to back leave ``RREADY`` high on 16/17 of the cyc
 VCs together carry a flit per cycle (server-mesh), and two ARIDs interleaved beat by beat each
 keep one packet per read.
 
+Drain flag and sleep handshake
+------------------------------
+
+Ports added: ``idle`` (out, register) and ``pm`` (``bsn_pm_if``, modport ``nbr``: the target
+NI is the transmitter of the local router's input link L, its response flits).
+
+* ``idle`` (registered): no AR, AW or W valid at the AXI manager port, no response flit ready
+  (no header, beat or B waiting), output register empty, no request flit arriving and no credit
+  return pending. The tracker itself is not read: every transaction starts at an initiator NI
+  and ends there with its last response, so once every initiator NI is idle (no reorder slot
+  allocated) every transaction that reached a target NI has been answered, and what remains is
+  what these port-level terms show. Target NIs take no hold: they finish what reached them.
+* Sleep handshake: as the initiator NI (initiator NI document, Quiesce hold and sleep
+  handshake), on the response VCs' credits; ``wake`` rises when a response flit (header, beat
+  or B) is ready to send.
+
 Error handling
 --------------
 
@@ -740,6 +756,11 @@ the top level, coverage with exclusions as a make target, formal proofs, placeme
 
 Synthesis results (make synth)
 ------------------------------
+
+With the drain flag and the sleep handshake (section "Drain flag and sleep handshake"; the
+wrapper brings ``idle`` and the handshake out as ports), ``bash syn/synth.sh tgt_ni`` on
+2026-12-20: 60,326 cells, 8,548.3 um2, worst setup slack +368.3 ps (from the R skid buffer's
+data register to a tracker entry's head register, 27 cells): the +80 ps floor is met.
 
 Run: ``make synth`` (``syn/synth.sh``, unit ``tgt_ni``). ``bsn_tgt_ni`` at server-mesh
 parameters, the memory target at node (1, 0): 128-bit flits and AXI data, ``TGT_ID_W`` 8, 32

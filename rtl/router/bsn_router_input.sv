@@ -61,7 +61,11 @@ module bsn_router_input
     output logic          [            FLIT_W-1:0] st_data,
     output logic          [          FLIT_W/8-1:0] st_side,
     // Switch traversal: data parity and poison of the flit ({poison, dpar}, carried unchanged)
-    output logic          [           2*PAR_N-1:0] st_prot
+    output logic          [           2*PAR_N-1:0] st_prot,
+    // Idle: no flit on the link, every VC IDLE with an empty FIFO, no credit return pending;
+    // and per VC a packet at the front (state not IDLE), for the clock gating's wake
+    output logic                                   port_idle,
+    output logic          [           NUM_VCS-1:0] vc_open
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
@@ -456,5 +460,17 @@ module bsn_router_input
 
   assign in_link.crd_valid = crd_valid_q;
   assign in_link.crd_vc    = crd_vc_q;
+
+  for (genvar v = 0; v < NUM_VCS; v++) begin : g_open
+    assign vc_open[v] = (vc_state[v] != VC_IDLE);
+  end
+
+  // Idle for the clock-gating controller: nothing arriving, nothing buffered or owed upstream.
+  always_comb begin
+    port_idle = !in_link.valid && !crd_valid_q && (rd_vc_q == '0);
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      if ((vc_state[v] != VC_IDLE) || (vc_count[v] != '0)) port_idle = 1'b0;
+    end
+  end
 
 endmodule

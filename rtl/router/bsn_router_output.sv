@@ -51,7 +51,9 @@ module bsn_router_output
     input  logic          [            FLIT_W-1:0] st_data    [NUM_PORTS],
     input  logic          [          FLIT_W/8-1:0] st_side    [NUM_PORTS],
     // Their data parity and poison, {poison, dpar}
-    input  logic          [           2*PAR_N-1:0] st_prot    [NUM_PORTS]
+    input  logic          [           2*PAR_N-1:0] st_prot    [NUM_PORTS],
+    // A flit of this port in switch traversal or in the output register (clock gating)
+    output logic                                   busy
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
@@ -137,6 +139,7 @@ module bsn_router_output
   end
 
   assign out_link.valid  = out_valid_q;
+  assign busy            = xbar_valid || out_valid_q;
   assign out_link.ftype  = out_ftype_q;
   assign out_link.vc     = out_vc_q;
   assign out_link.data   = out_data_q;

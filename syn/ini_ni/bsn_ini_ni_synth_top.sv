@@ -85,7 +85,14 @@ module bsn_ini_ni_synth_top
     output decerr_event_t                 decerr_info,
     // Error protection
     input  logic                          dpar_en,
-    output logic                          dpar_err
+    output logic                          dpar_err,
+    // Fabric quiesce hold and drain status; sleep handshake of the local router's input link
+    input  logic                          hold,
+    output logic                          idle,
+    output logic                          req_pending,
+    input  logic                          pm_sleep_req,
+    output logic                          pm_sleep_ack,
+    output logic                          pm_wake
 );
 
   bsn_axi_if #(
@@ -186,7 +193,13 @@ module bsn_ini_ni_synth_top
       .decerr_valid(decerr_valid),
       .decerr_info (decerr_info),
       .dpar_en     (dpar_en),
-      .dpar_err    (dpar_err)
+      .dpar_err    (dpar_err),
+      .hold        (hold),
+      .idle        (idle),
+      .req_pending (req_pending),
+      .pm_sleep_req(pm_sleep_req),
+      .pm_sleep_ack(pm_sleep_ack),
+      .pm_wake     (pm_wake)
   );
 
 endmodule
