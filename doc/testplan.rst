@@ -130,6 +130,26 @@ AXI5 atomics
   completes while an earlier one of its ID that it must wait for is outstanding (an atomic waits
   for every earlier one; every later one waits for an atomic, except a read after an
   AtomicStore).
+Error protection (poison, parity, header errors, timeout)
+  From the error-protection document and the AMBA AXI5 poison signalling (one bit per 64 data
+  bits). The harnesses join a ``bsn_axi_poison_if`` to each port's ``ini_wpoison`` /
+  ``ini_rpoison`` or ``tgt_wpoison`` / ``tgt_rpoison`` (a 32-bit or 64-bit initiator drives the
+  inverse of bit 0 on its ignored upper bit). Writes poison a random share of the granules that
+  carry a strobed byte (``bsn_axi_txn.wpois``); subordinates poison the 64-bit memory granules
+  that a hash of the granule address and a seed selects (``bsn_axi_poison``), so the model knows
+  the poison of every byte a read returns without pairing target bursts with initiator bursts
+  (the seed changes only while nothing is outstanding). Checked in tests that turn poison on:
+  each target W granule carries exactly the OR of the poison of the initiator granules whose
+  strobed bytes it holds (the model pops a poison bit with every expected byte, in beat order),
+  plus an injected parity error on the first NI beat of the write named by the test; each
+  initiator R granule with an active lane carries exactly the poison of the memory granule its
+  lanes lie in (32-bit beats: the 64-bit granule; a 128-bit port behind the downsizer: the
+  64-bit beat that filled it), plus an injected error on the bytes of the first target beat;
+  SLVERR and DECERR beats carry none; bit 1 of a 32-bit or 64-bit port is zero. Error log,
+  counters, interrupt and injection registers are read over APB with the register package's
+  names, polled until the snapshot has the value or a bound of polls passes. A transaction an
+  error completes locally (header error, timeout) expects SLVERR, no request at a subordinate
+  and, for a write, no byte written (end-of-test memory comparison).
 Regulated bandwidth
   ``bsn_qos_acct`` keeps every admission (address handshake at the initiator port, with its
   bytes ``(len + 1) << size`` and the transactions of its direction then outstanding), every
@@ -340,6 +360,54 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        return them reversed, with interleaved R, so that R and B of atomics return out of order
        through the reorder buffer; the test requires reordered responses
      - as amo_rand
+   * - ``poison_rw``
+     - AXI5 poison end to end: random reads and writes from every initiator (the 32-bit
+       asynchronous one included) to every target with backpressure, WPOISON on 30 percent of
+       the written granules (``+wpois_pct``), RPOISON on 30 percent of the memory granules
+       (``+rpois_pct``), two phases with different read-poison patterns; at the end no error
+       logged or counted and no error-protection status bit set (poison in is not a parity
+       error). The second list line (``+wpois_pct=0 +rpois_pct=0``, seed 2) is the random
+       traffic with no error: no poison out anywhere and no log entry. The test fails if poison
+       was asked for and none was seen
+     - poison per granule at the initiator R ports and target W ports, poisoned and clean
+       (``cg_pois_r``, ``cg_pois_w``)
+   * - ``par_inject``
+     - ``RAS_INJ`` flips one data parity bit (every granule of the flit), once: at each initiator
+       NI on the first W beat of a directed write (target WPOISON on that granule of that beat,
+       data and BRESP unchanged, log ``DATA_W`` at the target node, port L), at the target NI on
+       the first R beat of a directed read from each initiator (RPOISON on the bytes of that
+       granule at the initiator port, through the adapter; log ``DATA_R`` at the initiator
+       node); DONE after the flit, not before; per-kind counters (one, the rest zero);
+       ``IRQ_STATUS.DPAR`` with its enable raises ``irq``, W1C clears it; a write of one to
+       ``RAS_LOG.VALID`` clears log and counters; random traffic after it logs nothing
+     - as poison_rw
+   * - ``hdr_timeout``
+     - ``RAS_INJ`` flips ``hpar`` of the next request header of each initiator NI, on a directed
+       read and then a directed write to a random target, with the response timeout at
+       prescaler 31, bound 6: first log ``HDR_RTR`` at the initiator's router, port L; counters
+       ``HDR_RTR`` = routers on the XY path, ``HDR_TGT`` = 1, ``TIMEOUT`` = 1; nothing at the
+       subordinate, no byte written; SLVERR at the initiator between 192 and 224 cycles after the
+       address handshake (plus 60 for the port's crossing); ``IRQ_STATUS`` HPAR and TIMEOUT;
+       then random traffic from every initiator completes against the model (the fabric keeps
+       running)
+     - response SLVERR per direction
+   * - ``rsp_timeout``
+     - A slow page per target (reads answered after 3,000 cycles); per initiator and two
+       settings (prescaler 15, bound 9; prescaler 63, bound 3) a read there completes with
+       SLVERR within the specified window; ``ROB_ENTRIES + 4`` reads of the same ID to ordinary
+       pages follow at once (the timed-out slot is reserved again before the late response
+       arrives) and complete OKAY with the model's data; the late response is dropped and
+       counted (``TIMEOUT`` and ``LATE`` one each, first log ``TIMEOUT`` at the initiator node,
+       port L, ``IRQ_STATUS`` TIMEOUT and LATE); with ``TO_EN`` = 0 and with ``BOUND`` = 0 the
+       slow read completes OKAY and nothing is logged
+     - response SLVERR on reads
+   * - ``ras_regs``
+     - The 0x500-0x5ff block from the register description (``sw/bsn_regs.tsv`` read at time
+       zero): reset values, RW fields take random values and nothing else, RO and W1C registers
+       unchanged by writes of all ones, unmapped words of the block answer PSLVERR; the
+       error-protection bits of ``IRQ_STATUS`` clear at reset and of ``IRQ_ENABLE`` RW; then
+       traffic logs nothing. Injection is never armed
+     - none
 
 Coverage is collected with covergroups (plain crosses) and read from the coverage data file of
 each run (``build/<build>/cov_<test>.dat``) with ``verilator_coverage``; the model's

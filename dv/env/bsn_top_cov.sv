@@ -5,7 +5,8 @@
 // network-interface links; per initiator-target pair the direction x burst kind and a length
 // class, per initiator the QoS class x direction; exclusive outcomes per initiator-target pair
 // (the target's kind, target NI monitor or pass-through, is fixed per target); atomics by kind,
-// operation, endianness, size, where they ran and response.
+// operation, endianness, size, where they ran and response; AXI5 poison per granule at the
+// initiator R and target W ports, poisoned and clean.
 class bsn_top_cov #(
     int unsigned NUM_INI = 12,
     int unsigned NUM_TGT = 4
@@ -170,6 +171,24 @@ class bsn_top_cov #(
     x_cmp_bytes: cross cp_cmp, cp_bytes;
   endgroup
 
+  // AXI5 poison per granule: RPOISON at the initiator ports (every granule the model checks) and
+  // WPOISON at the target ports, each granule poisoned and clean.
+  covergroup cg_pois_r with function sample (int unsigned ini, int unsigned gran, bit poisoned);
+    cp_ini: coverpoint ini {bins ini[] = {[0 : NUM_INI - 1]};}
+    cp_gran: coverpoint gran {bins g0 = {0}; bins g1 = {1};}
+    cp_pois: coverpoint poisoned {bins clean = {0}; bins poisoned = {1};}
+    x_ini_pois: cross cp_ini, cp_pois;
+    x_gran_pois: cross cp_gran, cp_pois;
+  endgroup
+
+  covergroup cg_pois_w with function sample (int unsigned tgt, int unsigned gran, bit poisoned);
+    cp_tgt: coverpoint tgt {bins tgt[] = {[0 : NUM_TGT - 1]};}
+    cp_gran: coverpoint gran {bins g0 = {0}; bins g1 = {1};}
+    cp_pois: coverpoint poisoned {bins clean = {0}; bins poisoned = {1};}
+    x_tgt_pois: cross cp_tgt, cp_pois;
+    x_gran_pois: cross cp_gran, cp_pois;
+  endgroup
+
   int unsigned flit_bytes;
 
   function new(int unsigned flit_bytes);
@@ -184,6 +203,14 @@ class bsn_top_cov #(
     cg_excl         = new();
     cg_amo          = new();
     cg_amo_sc       = new();
+    cg_pois_r       = new();
+    cg_pois_w       = new();
+  endfunction
+
+  virtual function void sample_poison(bit tgt_side, int unsigned port, int unsigned gran,
+                                      bit poisoned);
+    if (tgt_side) cg_pois_w.sample(port, gran, poisoned);
+    else cg_pois_r.sample(port, gran, poisoned);
   endfunction
 
   virtual function void sample_issue(bsn_axi_txn t, int unsigned depth);

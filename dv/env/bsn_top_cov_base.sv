@@ -14,4 +14,9 @@ virtual class bsn_top_cov_base;
   // A packet seen on a network-interface link.
   pure virtual function void sample_flit(bit is_tgt, bit is_out, int unsigned pkt_type,
                                          int unsigned vc, int unsigned flits);
+  // A granule of an R beat at an initiator port (tgt_side 0) or of a W beat at a target port
+  // (tgt_side 1) whose poison the model checked.
+  virtual function void sample_poison(bit tgt_side, int unsigned port, int unsigned gran,
+                                      bit poisoned);
+  endfunction
 endclass

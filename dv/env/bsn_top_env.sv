@@ -5,23 +5,25 @@
 // watchdog. It offers the tests: start(), traffic sequences per initiator, error pages, reset
 // under traffic, wait for idle, and the end-of-test checks.
 class bsn_top_env;
-  string                   name                = "env";
-  bsn_noc_cfg              cfg;
-  bsn_fabric_model         model;
-  bsn_top_scoreboard       sb;
-  bsn_top_cov_base         cov;
-  bsn_top_watchdog         wd;
-  bsn_axi_mgr_agent        ini           [];
-  bsn_axi_sub_agent        tgt           [];
-  bsn_apb_agent            apb;
-  bsn_qos_prog             qos;
-  bsn_ni_flit_mon          flit_mons     [$ ];
-  bsn_clk_vif_t            noc_cif;
-  bsn_clk_vif_t            ini_cif       [];
-  virtual bsn_tb_ctl_if    ctl_vif;
-  int unsigned             pages_per_pair      = 8;
-  protected bit            started;
-  protected bsn_atop_vif_t tgt_atop      [];
+  string                     name                = "env";
+  bsn_noc_cfg                cfg;
+  bsn_fabric_model           model;
+  bsn_top_scoreboard         sb;
+  bsn_top_cov_base           cov;
+  bsn_top_watchdog           wd;
+  bsn_axi_mgr_agent          ini           [];
+  bsn_axi_sub_agent          tgt           [];
+  bsn_apb_agent              apb;
+  bsn_qos_prog               qos;
+  bsn_ni_flit_mon            flit_mons     [$ ];
+  bsn_clk_vif_t              noc_cif;
+  bsn_clk_vif_t              ini_cif       [];
+  virtual bsn_tb_ctl_if      ctl_vif;
+  int unsigned               pages_per_pair      = 8;
+  protected bit              started;
+  protected bsn_atop_vif_t   tgt_atop      [];
+  protected bsn_poison_vif_t ini_pois      [];
+  protected bsn_poison_vif_t tgt_pois      [];
 
   function new(bsn_noc_cfg cfg, bsn_top_cov_base cov, bsn_axi_vif_t ini_vif[],
                bsn_clk_vif_t ini_cif[], bsn_axi_vif_t tgt_vif[], bsn_clk_vif_t tgt_cif[],
@@ -57,6 +59,27 @@ class bsn_top_env;
   function void set_atop_vifs(bsn_atop_vif_t ini_v[], bsn_atop_vif_t tgt_v[]);
     foreach (ini[i]) if (i < ini_v.size()) ini[i].set_atop(ini_v[i]);
     tgt_atop = tgt_v;
+  endfunction
+
+  // The AXI5 poison signals of the initiator and target ports, from the harness. The drivers
+  // drive theirs at once (zero poison unless a test asks for it); the monitors sample them and
+  // the model checks them only in tests with poison (use_poison()): a top without poison ports
+  // leaves the outputs undriven.
+  function void set_poison_vifs(bsn_poison_vif_t ini_v[], bsn_poison_vif_t tgt_v[]);
+    ini_pois = ini_v;
+    tgt_pois = tgt_v;
+    foreach (ini[i]) if (i < ini_v.size()) ini[i].drv.pois_vif = ini_v[i];
+    foreach (tgt[t]) if (t < tgt_v.size()) tgt[t].drv.pois_vif = tgt_v[t];
+  endfunction
+
+  // Poison on: the subordinates poison r_pct percent of the read granules, the model checks
+  // WPOISON at every target port and RPOISON at every initiator port (the sequences set the
+  // write poison of their transactions, bsn_axi_txn.wpois_pct).
+  function void use_poison(int unsigned r_pct);
+    bsn_axi_poison::r_pct = r_pct;
+    model.pois_chk        = 1'b1;
+    foreach (ini[i]) if (i < ini_pois.size()) ini[i].set_poison(ini_pois[i]);
+    foreach (tgt[t]) if (t < tgt_pois.size()) tgt[t].set_poison(tgt_pois[t]);
   endfunction
 
   function void use_atomics();

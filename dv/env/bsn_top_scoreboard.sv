@@ -5,7 +5,8 @@
 // outstanding transaction of its ID (AXI order per ID, R and B separately; different IDs in any
 // order, R beats of different IDs possibly interleaved). It checks RRESP / BRESP against the
 // model's expectation, read data on the active byte lanes against the model's image (for OKAY
-// and EXOKAY beats), zero upper lanes of a narrow port, and RLAST exactly on the last beat.
+// and EXOKAY beats), zero upper lanes of a narrow port, RLAST exactly on the last beat, and,
+// when the model checks poison, RPOISON of every beat against the model.
 class bsn_top_scoreboard extends bsn_axi_listener;
   string name = "scoreboard";
   bsn_fabric_model model;
@@ -89,7 +90,12 @@ class bsn_top_scoreboard extends bsn_axi_listener;
 
   virtual function void on_w_beat(bsn_axi_mon m, bsn_axi_txn t, int unsigned beat);
     last_activity = $time;
-    if (m.is_target) model.tgt_w_beat(m.port, t, beat);
+    if (m.is_target) begin
+      model.tgt_w_beat(m.port, t, beat);
+      if (model.pois_chk)
+        for (int unsigned g = 0; g < bsn_axi_poison::grans(t.bus_bytes); g++)
+        cov.sample_poison(1'b1, m.port, g, t.wpois[beat][g]);
+    end
   endfunction
 
   // The last W beat of a write at an initiator port: the end of its write burst for the
@@ -145,6 +151,23 @@ class bsn_top_scoreboard extends bsn_axi_listener;
             ));
         break;
       end
+    end
+    if (model.pois_chk && !model.is_amo(t) && n <= model.r_last(t)) begin
+      bit [1:0] care;
+      bit [1:0] exp_p = model.exp_rpoison(t, n, resp, care);
+      if (((m.r_poison ^ exp_p) & care) != 0)
+        err($sformatf(
+            "initiator %0d: beat %0d of %s: RPOISON %02b, expected %02b (granules checked %02b)",
+            m.port,
+            n,
+            t.sprint(),
+            m.r_poison,
+            exp_p,
+            care
+            ));
+      model.n_pois_r += $countones(m.r_poison);
+      for (int unsigned g = 0; g < 2; g++)
+      if (care[g]) cov.sample_poison(1'b0, m.port, g, exp_p[g]);
     end
     if (t.bus_bytes < TB_DATA_W / 8 && (data >> (t.bus_bytes * 8)) != 0)
       err($sformatf(

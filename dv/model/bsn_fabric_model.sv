@@ -15,6 +15,9 @@
 //   attributes (QoS, protection, lock, cache) of an outstanding initiator transaction that covers
 //   the access (to whole target bus words, as a width converter may pack a burst), every written
 //   byte equal to the byte its initiator strobed there, in beat order; at B, all have arrived.
+// - AXI5 poison (pois_chk): every target W granule carries the OR of the WPOISON of the
+//   initiator granules whose strobed bytes it holds (plus an injected parity error on the first
+//   NI beat), and every initiator R granule the poison the subordinates gave its bytes.
 // - End of test: nothing outstanding, and every subordinate memory equal to the image.
 // - Regulated bandwidth and outstanding limits per initiator: bsn_qos_acct, at the end.
 // Per-ID order is checked by the scoreboard against the order of admission and acceptance.
@@ -45,6 +48,14 @@ class bsn_fabric_model;
   // exclusive of one block are never outstanding together (their order decides the outcome).
   int unsigned blk_ex[tb_addr_t];
   int unsigned blk_wr[tb_addr_t];
+
+  // AXI5 poison checks (error-protection specification): WPOISON at the target ports against
+  // the poison of the initiator beats whose bytes they carry, RPOISON at the initiator ports
+  // (scoreboard, exp_rpoison). Off in tests that do not drive poison.
+  bit pois_chk;
+  int unsigned tgt_w_seen[int unsigned];  // target W beats seen per initiator write (uid)
+  int unsigned n_pois_w;  // poisoned granules seen at target W
+  int unsigned n_pois_r;  // poisoned granules seen at initiator R
 
   int unsigned n_tgt_rd;
   int unsigned n_tgt_wr;
@@ -358,7 +369,7 @@ class bsn_fabric_model;
         for (int unsigned l = 0; l < t.bus_bytes; l++)
         if (t.strb[n][l]) begin
           tb_addr_t a = bsn_axi_txn::lane_addr(ba, l, t.bus_bytes);
-          t.exp_push(a, t.data[n][l*8+:8]);
+          t.exp_push(a, t.data[n][l*8+:8], n < t.wpois.size() && t.wpois[n][ini_gran(t, l)]);
           t.fin_bytes[a] = t.data[n][l*8+:8];
         end
       end
@@ -406,6 +417,7 @@ class bsn_fabric_model;
         break;
       end
     out_all.delete(t.uid);
+    tgt_w_seen.delete(t.uid);
     if (ini_out[t.ini] != 0) ini_out[t.ini]--;
     t.t_done = $time;
   endfunction
@@ -491,6 +503,35 @@ class bsn_fabric_model;
     for (int unsigned l = 0; l < t.bus_bytes; l++)
     if (mask[l]) d[l*8+:8] = image.read(bsn_axi_txn::lane_addr(ba, l, t.bus_bytes));
     return d;
+  endfunction
+
+  // ---- Poison ---------------------------------------------------------------------------------
+  // Granule of byte lane l of initiator t's port (a 32-bit or 64-bit port has one).
+  function int unsigned ini_gran(bsn_axi_txn t, int unsigned l);
+    return (t.bus_bytes <= 8) ? 0 : l / 8;
+  endfunction
+
+  // Expected RPOISON of beat n of read t at its initiator port, with the RRESP seen: every
+  // granule of the port with an active lane takes the poison that the subordinate gave the
+  // 64-bit granule of memory those lanes lie in, plus an injected error on the bytes
+  // inj_lo..inj_hi; a beat that is not OKAY or EXOKAY, and a granule with no active lane on a
+  // 32-bit or 64-bit port, carries none. care: the granules whose value is specified.
+  function bit [1:0] exp_rpoison(bsn_axi_txn t, int unsigned n, bit [1:0] resp,
+                                 output bit [1:0] care);
+    bit       [1:0] p = '0;
+    tb_strb_t       mask;
+    tb_addr_t       ba = bsn_axi_txn::beat_addr(t.addr, t.len, t.size, t.burst, n);
+    void'(exp_rdata(t, n, mask));
+    care = (t.bus_bytes <= 8) ? 2'b11 : 2'b00;
+    for (int unsigned l = 0; l < t.bus_bytes; l++)
+    if (mask[l]) begin
+      tb_addr_t    a = bsn_axi_txn::lane_addr(ba, l, t.bus_bytes);
+      int unsigned g = ini_gran(t, l);
+      care[g] = 1'b1;
+      if (!(resp inside {RESP_OKAY_C, RESP_EXOKAY_C})) continue;
+      if (bsn_axi_poison::r_hit(a) || (a >= t.inj_lo && a <= t.inj_hi)) p[g] = 1'b1;
+    end
+    return p;
   endfunction
 
   // ---- Target port events -----------------------------------------------------------------------
@@ -631,6 +672,8 @@ class bsn_fabric_model;
   function void tgt_w_beat(int unsigned tgt, bsn_axi_txn aw, int unsigned n);
     tb_addr_t ba = bsn_axi_txn::beat_addr(aw.addr, aw.len, aw.size, aw.burst, n);
     tb_strb_t lanes = bsn_axi_txn::lane_mask(aw.addr, aw.len, aw.size, aw.burst, n, aw.bus_bytes);
+    bit [1:0] exp_p = '0;
+    bsn_axi_txn owner = null;
     // A one-transfer AtomicCompare strobes its whole container, below its address too.
     if (bsn_axi_amo_alu::is_compare(aw.atop) && aw.len == 0) begin
       tb_addr_t cont = aw.addr & ~((tb_addr_t'(1) << aw.size) - 1);
@@ -650,6 +693,7 @@ class bsn_fabric_model;
       bsn_axi_txn       o;
       bit         [7:0] v;
       bit         [7:0] e;
+      bit               p;
       if (!aw.strb[n][l]) continue;
       a = bsn_axi_txn::lane_addr(ba, l, aw.bus_bytes);
       v = aw.data[n][l*8+:8];
@@ -659,7 +703,8 @@ class bsn_fabric_model;
         continue;
       end
       o = line_wr[a>>LINE_SH];
-      if (!o.exp_pop(a, e)) begin
+      if (owner == null) owner = o;
+      if (!o.exp_pop(a, e, p)) begin
         err($sformatf(
             "target %0d: byte %010h written but not strobed (or written twice) by %s",
             tgt,
@@ -679,6 +724,32 @@ class bsn_fabric_model;
             o.sprint()
             ));
       n_bytes_chk++;
+      // The target bus granule of this byte carries the poison of the initiator granule.
+      if (p) exp_p[l/8] = 1'b1;
+    end
+    if (owner != null) begin
+      int unsigned k = tgt_w_seen.exists(owner.uid) ? tgt_w_seen[owner.uid] : 0;
+      if (k == 0 && owner.inj_gran >= 0) exp_p[owner.inj_gran] = 1'b1;
+      tgt_w_seen[owner.uid] = k + 1;
+    end
+    if (pois_chk) begin
+      for (int unsigned g = 0; g < bsn_axi_poison::grans(aw.bus_bytes); g++) begin
+        if (aw.wpois[n][g]) n_pois_w++;
+        if (aw.wpois[n][g] != exp_p[g])
+          err($sformatf(
+              "target %0d: W beat %0d of %s: WPOISON[%0d] = %0d, expected %0d (%s)",
+              tgt,
+              n,
+              aw.sprint(),
+              g,
+              aw.wpois[n][g],
+              exp_p[g],
+              owner == null ? "no strobed byte" : owner.sprint()
+              ));
+      end
+      if (aw.bus_bytes <= 8 && aw.wpois[n][1])
+        err($sformatf(
+            "target %0d: W beat %0d of %s: WPOISON[1] set on a 64-bit port", tgt, n, aw.sprint()));
     end
   endfunction
 

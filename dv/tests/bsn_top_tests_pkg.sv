@@ -34,6 +34,12 @@ package bsn_top_tests_pkg;
   `include "bsn_test_amo_unique_id.sv"
   `include "bsn_test_amo_decerr.sv"
   `include "bsn_test_amo_ooo.sv"
+  `include "bsn_test_ras_base.sv"
+  `include "bsn_test_poison_rw.sv"
+  `include "bsn_test_par_inject.sv"
+  `include "bsn_test_hdr_timeout.sv"
+  `include "bsn_test_rsp_timeout.sv"
+  `include "bsn_test_ras_regs.sv"
 `ifdef BSN_SW_DRIVER
   `include "bsn_test_sw_driver.sv"
 `endif
@@ -139,6 +145,26 @@ package bsn_top_tests_pkg;
       end
       "amo_ooo": begin
         bsn_test_amo_ooo t = new(env);
+        return t;
+      end
+      "poison_rw": begin
+        bsn_test_poison_rw t = new(env);
+        return t;
+      end
+      "par_inject": begin
+        bsn_test_par_inject t = new(env);
+        return t;
+      end
+      "hdr_timeout": begin
+        bsn_test_hdr_timeout t = new(env);
+        return t;
+      end
+      "rsp_timeout": begin
+        bsn_test_rsp_timeout t = new(env);
+        return t;
+      end
+      "ras_regs": begin
+        bsn_test_ras_regs t = new(env);
         return t;
       end
 `ifdef BSN_SW_DRIVER

@@ -1,8 +1,10 @@
 // bsn_axi_agent_pkg: the AXI4 manager and subordinate agents of the class-based environment.
 // Every agent works on a bsn_axi_if with 40-bit addresses, 128-bit data and 16-bit IDs; a
 // narrower port uses the low byte lanes (bus_bytes) and the low ID bits; AWATOP travels on a
-// bsn_axi_atop_if beside it (declared here, outside the package, as an interface must be).
+// bsn_axi_atop_if and WPOISON / RPOISON on a bsn_axi_poison_if beside it (declared here, outside
+// the package, as an interface must be).
 `include "bsn_axi_atop_if.sv"
+`include "bsn_axi_poison_if.sv"
 package bsn_axi_agent_pkg;
   import bsn_tb_common_pkg::*;
 
@@ -18,6 +20,7 @@ package bsn_axi_agent_pkg;
   ) bsn_axi_vif_t;
 
   typedef virtual bsn_axi_atop_if bsn_atop_vif_t;
+  typedef virtual bsn_axi_poison_if bsn_poison_vif_t;
 
   typedef bit [TB_ADDR_W-1:0] tb_addr_t;
   typedef bit [TB_DATA_W-1:0] tb_data_t;
@@ -56,6 +59,7 @@ package bsn_axi_agent_pkg;
   typedef class bsn_axi_mon;
 
   `include "bsn_axi_amo_alu.sv"
+  `include "bsn_axi_poison.sv"
   `include "bsn_axi_txn.sv"
   `include "bsn_axi_timing.sv"
   `include "bsn_axi_mem.sv"

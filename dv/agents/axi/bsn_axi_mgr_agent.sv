@@ -20,6 +20,12 @@ class bsn_axi_mgr_agent;
     mon.atop_vif = v;
   endfunction
 
+  // The port's AXI5 poison signals.
+  function void set_poison(bsn_poison_vif_t v);
+    drv.pois_vif = v;
+    mon.pois_vif = v;
+  endfunction
+
   function void send(bsn_axi_txn t);
     drv.send(t);
   endfunction

@@ -3,12 +3,14 @@
 // order (by default a write's W beats may start in the cycle its AW goes valid; with
 // w_before_aw they may also lead it), with the VALID gaps and READY levels of its timing knobs.
 // Timing: it samples the handshakes at the rising edge (values before the edge) and drives the
-// next values with nonblocking assignments at that edge, like a flop. While rst is high it drives
-// every VALID and READY low and drops its queues.
+// next values with nonblocking assignments at that edge, like a flop. WPOISON (AXI5) goes with
+// each W beat from the transaction's wpois, when the port has a poison interface. While rst is
+// high it drives every VALID and READY low and drops its queues.
 class bsn_axi_mgr_driver;
   string                 name;
   bsn_axi_vif_t          vif;
   bsn_atop_vif_t         atop_vif;  // AWATOP of the port, null: the port has no atomics
+  bsn_poison_vif_t       pois_vif;  // WPOISON / RPOISON of the port, null: none
   bsn_clk_vif_t          cif;
   bsn_axi_timing         tim;
   int unsigned           bus_bytes;
@@ -77,6 +79,7 @@ class bsn_axi_mgr_driver;
 
   protected task idle();
     if (atop_vif != null) atop_vif.awatop <= 6'd0;
+    if (pois_vif != null) pois_vif.wpoison <= 2'b00;
     vif.awvalid <= 1'b0;
     vif.wvalid  <= 1'b0;
     vif.arvalid <= 1'b0;
@@ -156,6 +159,8 @@ class bsn_axi_mgr_driver;
       vif.wstrb  <= cur_w.strb[w_beat];
       vif.wlast  <= (w_beat == cur_w.len);
       vif.wvalid <= 1'b1;
+      if (pois_vif != null)
+        pois_vif.wpoison <= (w_beat < cur_w.wpois.size()) ? cur_w.wpois[w_beat] : 2'b00;
     end else vif.wvalid <= 1'b0;
     // Address read channel.
     if (cur_ar != null && vif.arvalid && vif.arready) begin

@@ -1,8 +1,10 @@
 // bsn_axi_mon: passive monitor of one AXI4 port (initiator side or target side).
 // Function: samples the five channels at every rising edge of the port clock (values before the
 // edge, as the flops see them), rebuilds AW+W writes (W beats belong to AWs in AW order, and may
-// arrive before their AW) and reports handshakes to its listeners. It checks the handshake rules
-// of the AMBA AXI4 specification, section "Basic read and write transactions": once VALID is
+// arrive before their AW) and reports handshakes to its listeners. With a poison interface it
+// keeps each W beat's WPOISON in the write (wpois) and each R beat's RPOISON in r_poison. It
+// checks the handshake rules of the AMBA AXI4 specification, section "Basic read and write
+// transactions" (poison is part of the payload): once VALID is
 // high it stays high with a stable payload until READY; no X on VALID after reset; WLAST on the
 // last beat only. It also reports, per channel, how long each VALID waited for READY.
 class bsn_axi_mon;
@@ -12,6 +14,8 @@ class bsn_axi_mon;
   int unsigned bus_bytes;
   bsn_axi_vif_t vif;
   bsn_atop_vif_t atop_vif;  // AWATOP of the port, null: none (reads as zero)
+  bsn_poison_vif_t pois_vif;  // WPOISON / RPOISON of the port, null: none (read as zero)
+  bit [1:0] r_poison;  // RPOISON of the R beat being reported to the listeners
   bsn_clk_vif_t cif;
   bsn_axi_listener listeners[$];
 
@@ -19,6 +23,7 @@ class bsn_axi_mon;
   protected tb_data_t early_data[$];  // W beats that came before their AW
   protected tb_strb_t early_strb[$];
   protected bit early_last[$];
+  protected bit [1:0] early_pois[$];
   // Previous-cycle state for the stability checks.
   protected bit aw_wait;
   protected bit w_wait;
@@ -58,6 +63,7 @@ class bsn_axi_mon;
     early_data.delete();
     early_strb.delete();
     early_last.delete();
+    early_pois.delete();
     aw_wait = 0;
     w_wait  = 0;
     ar_wait = 0;
@@ -99,6 +105,18 @@ class bsn_axi_mon;
     return $isunknown(atop_vif.awatop) ? 6'd0 : atop_vif.awatop;
   endfunction
 
+  // WPOISON and RPOISON on the port (an undriven or unknown signal reads as all set, so that a
+  // poison check fails on it).
+  function bit [1:0] wpoison();
+    if (pois_vif == null) return 2'b00;
+    return $isunknown(pois_vif.wpoison) ? 2'b11 : pois_vif.wpoison;
+  endfunction
+
+  function bit [1:0] rpoison();
+    if (pois_vif == null) return 2'b00;
+    return $isunknown(pois_vif.rpoison) ? 2'b11 : pois_vif.rpoison;
+  endfunction
+
   protected function bit [127:0] ar_payload();
     return {
       vif.arid,
@@ -115,11 +133,11 @@ class bsn_axi_mon;
 
   protected function bit [159:0] w_payload();
     tb_strb_t m = tb_strb_t'((1 << bus_bytes) - 1);
-    return {vif.wdata & data_mask(), vif.wstrb & m, vif.wlast};
+    return {vif.wdata & data_mask(), vif.wstrb & m, vif.wlast, wpoison()};
   endfunction
 
   protected function bit [159:0] r_payload();
-    return {vif.rid, vif.rdata, vif.rresp, vif.rlast};
+    return {vif.rid, vif.rdata, vif.rresp, vif.rlast, rpoison()};
   endfunction
 
   protected function tb_data_t data_mask();
@@ -192,6 +210,7 @@ class bsn_axi_mon;
       t.atop  = atop();
       t.data  = new[int'(t.len) + 1];
       t.strb  = new[int'(t.len) + 1];
+      t.wpois = new[int'(t.len) + 1];
     end else begin
       t.dir   = AXI_RD;
       t.id    = vif.arid;
@@ -209,11 +228,12 @@ class bsn_axi_mon;
   endfunction
 
   // Attach one W beat to the oldest write that still takes beats.
-  protected function void w_beat(tb_data_t d, tb_strb_t s, bit last);
+  protected function void w_beat(tb_data_t d, tb_strb_t s, bit last, bit [1:0] p);
     bsn_axi_txn  t = aw_pend[0];
     int unsigned n = t.beat_idx;
-    t.data[n] = d;
-    t.strb[n] = s;
+    t.data[n]  = d;
+    t.strb[n]  = s;
+    t.wpois[n] = p;
     if (last != (n == t.len))
       err($sformatf("WLAST=%0d on beat %0d of a %0d-beat write (%s)", last, n, t.len + 1, t.sprint()
           ));
@@ -248,15 +268,17 @@ class bsn_axi_mon;
       aw_pend.push_back(t);
       foreach (listeners[i]) listeners[i].on_aw(this, t);
       while (early_data.size() != 0 && aw_pend.size() != 0)
-      w_beat(early_data.pop_front(), early_strb.pop_front(), early_last.pop_front());
+      w_beat(early_data.pop_front(), early_strb.pop_front(), early_last.pop_front(),
+             early_pois.pop_front());
     end
     if (vif.wvalid && vif.wready) begin
       n_w++;
-      if (aw_pend.size() != 0) w_beat(vif.wdata & data_mask(), vif.wstrb, vif.wlast);
+      if (aw_pend.size() != 0) w_beat(vif.wdata & data_mask(), vif.wstrb, vif.wlast, wpoison());
       else begin
         early_data.push_back(vif.wdata & data_mask());
         early_strb.push_back(vif.wstrb);
         early_last.push_back(vif.wlast);
+        early_pois.push_back(wpoison());
       end
     end
     if (vif.arvalid && vif.arready) begin
@@ -266,6 +288,7 @@ class bsn_axi_mon;
     end
     if (vif.rvalid && vif.rready) begin
       n_r++;
+      r_poison = rpoison();
       foreach (listeners[i]) listeners[i].on_r(this, vif.rid, vif.rdata, vif.rresp, vif.rlast);
     end
     if (vif.bvalid && vif.bready) begin

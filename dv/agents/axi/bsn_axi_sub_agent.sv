@@ -23,6 +23,12 @@ class bsn_axi_sub_agent;
     mon.atop_vif = v;
   endfunction
 
+  // The port's AXI5 poison signals: RPOISON driven from bsn_axi_poison::r_hit.
+  function void set_poison(bsn_poison_vif_t v);
+    drv.pois_vif = v;
+    mon.pois_vif = v;
+  endfunction
+
   task start();
     fork
       drv.run();

@@ -11,12 +11,14 @@
 // every write that changes memory, from any ID, clears every reservation it overlaps. AXI5
 // atomics (AWATOP): executed on the memory when the last W beat is in (bsn_axi_amo_alu), the
 // result written, B and, for AtomicLoad, Swap and Compare, the original bytes on R (RID = AWID).
+// AXI5 RPOISON: each data beat of a read poisons the granules that bsn_axi_poison::r_hit names.
 // Timing: samples handshakes at the rising edge and drives with nonblocking assignments; a
 // request accepted at edge t can answer at edge t (VALID visible from t on) with zero latency.
 class bsn_axi_sub_driver;
   string name;
   bsn_axi_vif_t vif;
   bsn_atop_vif_t atop_vif;  // AWATOP of the port, null: none (no atomics)
+  bsn_poison_vif_t pois_vif;  // WPOISON / RPOISON of the port, null: none
   bsn_clk_vif_t cif;
   bsn_axi_sub_knobs knobs;
   bsn_axi_mem mem;
@@ -93,7 +95,19 @@ class bsn_axi_sub_driver;
     vif.wready  <= 1'b0;
     vif.rvalid  <= 1'b0;
     vif.bvalid  <= 1'b0;
+    if (pois_vif != null) pois_vif.rpoison <= 2'b00;
   endtask
+
+  // RPOISON of a read data beat at address a: the granules of the bus word whose r_hit is set;
+  // an error response and an atomic's data carry none.
+  protected function bit [1:0] r_poison(tb_addr_t a, bit [1:0] resp, bit is_atomic);
+    bit       [1:0] p = '0;
+    tb_addr_t       base = a & ~tb_addr_t'(bus_bytes - 1);
+    if (is_atomic || !(resp inside {RESP_OKAY_C, RESP_EXOKAY_C})) return p;
+    for (int unsigned g = 0; g < bsn_axi_poison::grans(bus_bytes); g++)
+    p[g] = bsn_axi_poison::r_hit(base + tb_addr_t'(8 * g));
+    return p;
+  endfunction
 
   protected function int unsigned latency();
     return $urandom_range(knobs.lat_max, knobs.lat_min);
@@ -153,12 +167,15 @@ class bsn_axi_sub_driver;
     if (resp == RESP_EXOKAY_C) resv_set(t.id, lo, hi);
     t.rdata = new[int'(t.len) + 1];
     t.rresp = new[int'(t.len) + 1];
+    t.rpois = new[int'(t.len) + 1];
     for (int unsigned n = 0; n <= t.len; n++) begin
-      t.rdata[n] =
-          mem.read_word(bsn_axi_txn::beat_addr(t.addr, t.len, t.size, t.burst, n), bus_bytes);
+      tb_addr_t ba = bsn_axi_txn::beat_addr(t.addr, t.len, t.size, t.burst, n);
+      t.rdata[n] = mem.read_word(ba, bus_bytes);
       t.rresp[n] = resp;
+      t.rpois[n] = r_poison(ba, resp, 1'b0);
     end
-    t.due = cyc + latency();
+    t.due = cyc +
+        (knobs.slow_page.exists(t.addr[39:12]) ? knobs.slow_page[t.addr[39:12]] : latency());
     rd_list.push_back(t);
     n_rd++;
   endfunction
@@ -328,6 +345,8 @@ class bsn_axi_sub_driver;
     vif.rresp  <= t.rresp[t.beat_idx];
     vif.rlast  <= (t.beat_idx == t.len);
     vif.rvalid <= 1'b1;
+    if (pois_vif != null)
+      pois_vif.rpoison <= (t.beat_idx < t.rpois.size()) ? t.rpois[t.beat_idx] : 2'b00;
   endtask
 
   protected task drive_b();

@@ -2,7 +2,8 @@
 // Function: response latency range, response order across IDs (per ID the AXI order always
 // holds), read-data interleaving, batching (hold responses until several are ready, to return
 // them reversed), error pages (4 KB pages answered with SLVERR), outstanding limits and channel
-// timing. Zero-wait: READY always high, first response beat in the cycle after the request.
+// timing, and slow pages whose reads answer after a set latency. Zero-wait: READY always high,
+// first response beat in the cycle after the request.
 class bsn_axi_sub_knobs;
   int unsigned lat_min = 0;  // cycles from request (AR, or last W beat) to response
   int unsigned lat_max = 20;
@@ -15,6 +16,9 @@ class bsn_axi_sub_knobs;
   bit excl_en = 1'b1;  // exclusive access monitor
   bit w_before_aw = 1'b0;  // accept W beats before their AW
   bit err_page[bit [27:0]];  // address bits [39:12] of the SLVERR pages
+  // Reads of these pages (address bits [39:12]) answer after the given latency in cycles
+  // instead of a random one (a late response past the initiator NI's timeout).
+  int unsigned slow_page[bit [27:0]];
   bsn_axi_timing tim;
 
   function new();

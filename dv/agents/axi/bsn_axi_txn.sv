@@ -21,6 +21,7 @@ class bsn_axi_txn;
   int unsigned       unaligned_pct    = 30;  // INCR / FIXED start not aligned to the size
   int unsigned       partial_strb_pct = 20;  // write beats with random strobes
   int unsigned       max_len          = 255;  // INCR length limit (len field)
+  int unsigned       wpois_pct        = 0;  // write beat granules with WPOISON set
   bit          [3:0] qos_lo           = 4'd0;
   bit          [3:0] qos_hi           = 4'd15;
 
@@ -54,11 +55,15 @@ class bsn_axi_txn;
   bit [11:0] page_ofs;  // start inside its 4 KB page (post_randomize)
   tb_data_t data[];  // write data per beat, lanes as on the bus
   tb_strb_t strb[];
+  // AXI5 WPOISON per beat, bit g for granule g (a 32-bit or 64-bit port: bit 0); only a granule
+  // with a strobed byte is poisoned, so every poisoned granule carries data to the subordinate.
+  bit [1:0] wpois[];
 
   // ---- Observed responses ----------------------------------------------------------------------
   tb_data_t rdata[];
   bit [1:0] rresp[];
   bit [1:0] bresp;
+  bit [1:0] rpois[];  // RPOISON per R beat
   int unsigned beat_idx;  // next beat to drive, receive or check
 
   // ---- Bookkeeping and expectations (reference model) -----------------------------------------
@@ -75,6 +80,7 @@ class bsn_axi_txn;
   // Strobed bytes per address in beat order (a FIXED burst writes an address once per beat):
   // exp_val[{k, address}] is the k-th; exp_cnt counts them, exp_head is the next to arrive.
   bit [7:0] exp_val[bit [44:0]];
+  bit exp_pois[bit [44:0]];  // the k-th strobed byte of an address came from a poisoned granule
   int unsigned exp_cnt[tb_addr_t];
   int unsigned exp_head[tb_addr_t];
   bit [7:0] fin_bytes[tb_addr_t];  // last strobed byte per address (an atomic: its result)
@@ -87,6 +93,12 @@ class bsn_axi_txn;
   longint t_addr;
   longint t_first;
   longint t_done;
+  // An injected data parity error on this transaction's first NI beat (error-injection test):
+  // a write expects WPOISON on granule inj_gran of its first beat at the target; a read expects
+  // RPOISON on the bytes inj_lo..inj_hi (the injected granule of the first target beat).
+  int inj_gran = -1;
+  tb_addr_t inj_lo = 1;
+  tb_addr_t inj_hi = 0;
 
   function new();
     uid = next_uid++;
@@ -165,12 +177,29 @@ class bsn_axi_txn;
   // them or a random subset.
   function void fill_write_data();
     bit partial = ($urandom_range(99) < partial_strb_pct);
-    data = new[int'(len) + 1];
-    strb = new[int'(len) + 1];
+    data  = new[int'(len) + 1];
+    strb  = new[int'(len) + 1];
+    wpois = new[int'(len) + 1];
     for (int unsigned n = 0; n <= len; n++) begin
       for (int w = 0; w < TB_DATA_W / 32; w++) data[n][w*32+:32] = $urandom();
       strb[n] = lane_mask(addr, len, size, burst, n, bus_bytes);
       if (partial) strb[n] &= tb_strb_t'({$urandom(), $urandom()});
+    end
+    fill_poison();
+  endfunction
+
+  // WPOISON of every beat: each granule with a strobed byte is poisoned at wpois_pct.
+  function void fill_poison();
+    int unsigned gb = (bus_bytes < 8) ? bus_bytes : 8;
+    wpois = new[data.size()];
+    foreach (wpois[n]) begin
+      wpois[n] = '0;
+      if (wpois_pct == 0) continue;
+      for (int unsigned g = 0; g < bsn_axi_poison::grans(bus_bytes); g++)
+      if (((strb[n] >> (g * gb)) & tb_strb_t'((1 << gb) - 1)) != 0 && $urandom_range(
+              99
+          ) < wpois_pct)
+        wpois[n][g] = 1'b1;
     end
   endfunction
 
@@ -263,6 +292,7 @@ class bsn_axi_txn;
     t.unaligned_pct    = unaligned_pct;
     t.partial_strb_pct = partial_strb_pct;
     t.max_len          = max_len;
+    t.wpois_pct        = wpois_pct;
     t.qos_lo           = qos_lo;
     t.qos_hi           = qos_hi;
     t.copy_req(this);
@@ -270,6 +300,7 @@ class bsn_axi_txn;
     t.ini      = ini;
     t.data     = data;
     t.strb     = strb;
+    t.wpois    = wpois;
     return t;
   endfunction
 
@@ -291,22 +322,26 @@ class bsn_axi_txn;
 
   function void exp_clear();
     exp_val.delete();
+    exp_pois.delete();
     exp_cnt.delete();
     exp_head.delete();
   endfunction
 
-  function void exp_push(tb_addr_t a, bit [7:0] v);
+  function void exp_push(tb_addr_t a, bit [7:0] v, bit p = 1'b0);
     int unsigned k = exp_cnt.exists(a) ? exp_cnt[a] : 0;
     exp_val[{5'(k), a}] = v;
-    exp_cnt[a]          = k + 1;
+    if (p) exp_pois[{5'(k), a}] = 1'b1;
+    exp_cnt[a] = k + 1;
   endfunction
 
   // Next expected byte at address a; returns 0 if none is left.
-  function bit exp_pop(tb_addr_t a, output bit [7:0] v);
+  function bit exp_pop(tb_addr_t a, output bit [7:0] v, output bit p);
     int unsigned h = exp_head.exists(a) ? exp_head[a] : 0;
     v = '0;
+    p = 1'b0;
     if (!exp_cnt.exists(a) || h >= exp_cnt[a]) return 1'b0;
     v           = exp_val[{5'(h), a}];
+    p           = exp_pois.exists({5'(h), a});
     exp_head[a] = h + 1;
     return 1'b1;
   endfunction

@@ -4,7 +4,8 @@
 // (10 ns), asserts every reset together at time zero and on a test's request, connects one
 // bsn_axi_if per initiator and per target to the flat top ports (a narrow port on the low
 // lanes; the unused upper input lanes carry inverted data, so a port that used them would fail),
-// the APB interface, builds the environment and runs the test named by +test=<name>.
+// the AXI5 poison signals beside each port (bsn_axi_poison_if), the APB interface, builds the
+// environment and runs the test named by +test=<name>.
 module bsn_tb_top_edge;
   import bsn_pkg::*;
   import bsn_tb_common_pkg::*;
@@ -203,14 +204,17 @@ module bsn_tb_top_edge;
   bsn_axi_atop_if ini_atop_if[NUM_INI] ();
   bsn_atop_vif_t ini_atop_vifs[NUM_INI];
   bsn_clk_vif_t  ini_cifs     [NUM_INI];
+  bsn_axi_poison_if ini_pois_if[NUM_INI] ();
+  bsn_poison_vif_t ini_pois_vifs[NUM_INI];
 
   for (genvar i = 0; i < NUM_INI; i++) begin : g_ini
     localparam int unsigned NODE = bsn_cfg_edge_pair_pkg::INI_NODES[i];
     localparam int unsigned W = axi_width_bits(NODE_TABLE[NODE].axi_width);
     localparam bit SYNC = NODE_TABLE[NODE].sync;
     localparam int unsigned CLK_IDX = bsn_cfg_edge_pair_pkg::AGENT_CLK_IDX[i];
-    logic [  MAX_AXI_W-1:0] wdata_pad;
-    logic [MAX_AXI_W/8-1:0] wstrb_pad;
+    logic [   MAX_AXI_W-1:0] wdata_pad;
+    logic [ MAX_AXI_W/8-1:0] wstrb_pad;
+    logic [MAX_AXI_W/64-1:0] wpoison_pad;
 
     assign ini_cif[i].clk = SYNC ? noc_clk : agent_clk[CLK_IDX];
     assign ini_cif[i].rst = SYNC ? noc_tb_rst : agent_tb_rst[CLK_IDX];
@@ -223,51 +227,59 @@ module bsn_tb_top_edge;
       for (int b = W / 8; b < MAX_AXI_W / 8; b++) wstrb_pad[b] = ~ini_if[i].wstrb[b%(W/8)];
     end
 
-    assign ini_awid[i]       = ini_if[i].awid[AXI_ID_W-1:0];
-    assign ini_awaddr[i]     = ini_if[i].awaddr;
-    assign ini_awlen[i]      = ini_if[i].awlen;
-    assign ini_awsize[i]     = ini_if[i].awsize;
-    assign ini_awburst[i]    = ini_if[i].awburst;
-    assign ini_awlock[i]     = ini_if[i].awlock;
-    assign ini_awcache[i]    = ini_if[i].awcache;
-    assign ini_awprot[i]     = ini_if[i].awprot;
-    assign ini_awqos[i]      = ini_if[i].awqos;
-    assign ini_awatop[i]     = ini_atop_if[i].awatop;
-    assign ini_awvalid[i]    = ini_if[i].awvalid;
-    assign ini_if[i].awready = ini_awready[i];
-    assign ini_wdata[i]      = wdata_pad;
-    assign ini_wstrb[i]      = wstrb_pad;
-    // Poison is not driven by the agents of this environment.
-    assign ini_wpoison[i]    = '0;
-    assign ini_wlast[i]      = ini_if[i].wlast;
-    assign ini_wvalid[i]     = ini_if[i].wvalid;
-    assign ini_if[i].wready  = ini_wready[i];
-    assign ini_if[i].bid     = TB_ID_W'(ini_bid[i]);
-    assign ini_if[i].bresp   = ini_bresp[i];
-    assign ini_if[i].bvalid  = ini_bvalid[i];
-    assign ini_bready[i]     = ini_if[i].bready;
-    assign ini_arid[i]       = ini_if[i].arid[AXI_ID_W-1:0];
-    assign ini_araddr[i]     = ini_if[i].araddr;
-    assign ini_arlen[i]      = ini_if[i].arlen;
-    assign ini_arsize[i]     = ini_if[i].arsize;
-    assign ini_arburst[i]    = ini_if[i].arburst;
-    assign ini_arlock[i]     = ini_if[i].arlock;
-    assign ini_arcache[i]    = ini_if[i].arcache;
-    assign ini_arprot[i]     = ini_if[i].arprot;
-    assign ini_arqos[i]      = ini_if[i].arqos;
-    assign ini_arvalid[i]    = ini_if[i].arvalid;
-    assign ini_if[i].arready = ini_arready[i];
-    assign ini_if[i].rid     = TB_ID_W'(ini_rid[i]);
-    assign ini_if[i].rdata   = ini_rdata[i];
-    assign ini_if[i].rresp   = ini_rresp[i];
-    assign ini_if[i].rlast   = ini_rlast[i];
-    assign ini_if[i].rvalid  = ini_rvalid[i];
-    assign ini_rready[i]     = ini_if[i].rready;
+    // Poison: a 32-bit or 64-bit port uses bit 0; its upper input bit carries the inverse (must
+    // be ignored). RPOISON goes back to the port's poison interface.
+    always_comb begin
+      wpoison_pad = ini_pois_if[i].wpoison;
+      if (W < MAX_AXI_W) wpoison_pad[1] = ~ini_pois_if[i].wpoison[0];
+    end
+    assign ini_pois_if[i].rpoison = ini_rpoison[i];
+
+    assign ini_awid[i]            = ini_if[i].awid[AXI_ID_W-1:0];
+    assign ini_awaddr[i]          = ini_if[i].awaddr;
+    assign ini_awlen[i]           = ini_if[i].awlen;
+    assign ini_awsize[i]          = ini_if[i].awsize;
+    assign ini_awburst[i]         = ini_if[i].awburst;
+    assign ini_awlock[i]          = ini_if[i].awlock;
+    assign ini_awcache[i]         = ini_if[i].awcache;
+    assign ini_awprot[i]          = ini_if[i].awprot;
+    assign ini_awqos[i]           = ini_if[i].awqos;
+    assign ini_awatop[i]          = ini_atop_if[i].awatop;
+    assign ini_awvalid[i]         = ini_if[i].awvalid;
+    assign ini_if[i].awready      = ini_awready[i];
+    assign ini_wdata[i]           = wdata_pad;
+    assign ini_wstrb[i]           = wstrb_pad;
+    assign ini_wpoison[i]         = wpoison_pad;
+    assign ini_wlast[i]           = ini_if[i].wlast;
+    assign ini_wvalid[i]          = ini_if[i].wvalid;
+    assign ini_if[i].wready       = ini_wready[i];
+    assign ini_if[i].bid          = TB_ID_W'(ini_bid[i]);
+    assign ini_if[i].bresp        = ini_bresp[i];
+    assign ini_if[i].bvalid       = ini_bvalid[i];
+    assign ini_bready[i]          = ini_if[i].bready;
+    assign ini_arid[i]            = ini_if[i].arid[AXI_ID_W-1:0];
+    assign ini_araddr[i]          = ini_if[i].araddr;
+    assign ini_arlen[i]           = ini_if[i].arlen;
+    assign ini_arsize[i]          = ini_if[i].arsize;
+    assign ini_arburst[i]         = ini_if[i].arburst;
+    assign ini_arlock[i]          = ini_if[i].arlock;
+    assign ini_arcache[i]         = ini_if[i].arcache;
+    assign ini_arprot[i]          = ini_if[i].arprot;
+    assign ini_arqos[i]           = ini_if[i].arqos;
+    assign ini_arvalid[i]         = ini_if[i].arvalid;
+    assign ini_if[i].arready      = ini_arready[i];
+    assign ini_if[i].rid          = TB_ID_W'(ini_rid[i]);
+    assign ini_if[i].rdata        = ini_rdata[i];
+    assign ini_if[i].rresp        = ini_rresp[i];
+    assign ini_if[i].rlast        = ini_rlast[i];
+    assign ini_if[i].rvalid       = ini_rvalid[i];
+    assign ini_rready[i]          = ini_if[i].rready;
 
     initial begin
       ini_vifs[i]      = ini_if[i];
       ini_atop_vifs[i] = ini_atop_if[i];
       ini_cifs[i]      = ini_cif[i];
+      ini_pois_vifs[i] = ini_pois_if[i];
     end
   end
 
@@ -282,53 +294,60 @@ module bsn_tb_top_edge;
   bsn_axi_atop_if tgt_atop_if[NUM_TGT] ();
   bsn_atop_vif_t tgt_atop_vifs[NUM_TGT];
   bsn_clk_vif_t  tgt_cifs     [NUM_TGT];
+  bsn_axi_poison_if tgt_pois_if[NUM_TGT] ();
+  bsn_poison_vif_t tgt_pois_vifs[NUM_TGT];
 
   for (genvar t = 0; t < NUM_TGT; t++) begin : g_tgt
-    assign tgt_cif[t].clk    = noc_clk;
-    assign tgt_cif[t].rst    = noc_tb_rst;
-    assign tgt_if[t].awid    = TB_ID_W'(tgt_awid[t]);
-    assign tgt_if[t].awaddr  = tgt_awaddr[t];
-    assign tgt_if[t].awlen   = tgt_awlen[t];
-    assign tgt_if[t].awsize  = tgt_awsize[t];
-    assign tgt_if[t].awburst = tgt_awburst[t];
-    assign tgt_if[t].awlock  = tgt_awlock[t];
-    assign tgt_if[t].awcache = tgt_awcache[t];
-    assign tgt_if[t].awprot  = tgt_awprot[t];
-    assign tgt_if[t].awqos   = tgt_awqos[t];
-    assign tgt_if[t].awvalid = tgt_awvalid[t];
-    assign tgt_awready[t]    = tgt_if[t].awready;
-    assign tgt_if[t].wdata   = TB_DATA_W'(tgt_wdata[t]);
-    assign tgt_if[t].wstrb   = TB_STRB_W'(tgt_wstrb[t]);
-    assign tgt_if[t].wlast   = tgt_wlast[t];
-    assign tgt_if[t].wvalid  = tgt_wvalid[t];
-    assign tgt_wready[t]     = tgt_if[t].wready;
-    assign tgt_bid[t]        = tgt_if[t].bid[TGT_ID_W-1:0];
-    assign tgt_bresp[t]      = tgt_if[t].bresp;
-    assign tgt_bvalid[t]     = tgt_if[t].bvalid;
-    assign tgt_if[t].bready  = tgt_bready[t];
-    assign tgt_if[t].arid    = TB_ID_W'(tgt_arid[t]);
-    assign tgt_if[t].araddr  = tgt_araddr[t];
-    assign tgt_if[t].arlen   = tgt_arlen[t];
-    assign tgt_if[t].arsize  = tgt_arsize[t];
-    assign tgt_if[t].arburst = tgt_arburst[t];
-    assign tgt_if[t].arlock  = tgt_arlock[t];
-    assign tgt_if[t].arcache = tgt_arcache[t];
-    assign tgt_if[t].arprot  = tgt_arprot[t];
-    assign tgt_if[t].arqos   = tgt_arqos[t];
-    assign tgt_if[t].arvalid = tgt_arvalid[t];
-    assign tgt_arready[t]    = tgt_if[t].arready;
-    assign tgt_rid[t]        = tgt_if[t].rid[TGT_ID_W-1:0];
-    assign tgt_rdata[t]      = tgt_if[t].rdata[FLIT_W-1:0];
-    assign tgt_rresp[t]      = tgt_if[t].rresp;
-    assign tgt_rpoison[t]    = '0;
-    assign tgt_rlast[t]      = tgt_if[t].rlast;
-    assign tgt_rvalid[t]     = tgt_if[t].rvalid;
-    assign tgt_if[t].rready  = tgt_rready[t];
+    assign tgt_cif[t].clk         = noc_clk;
+    assign tgt_cif[t].rst         = noc_tb_rst;
+    assign tgt_if[t].awid         = TB_ID_W'(tgt_awid[t]);
+    assign tgt_if[t].awaddr       = tgt_awaddr[t];
+    assign tgt_if[t].awlen        = tgt_awlen[t];
+    assign tgt_if[t].awsize       = tgt_awsize[t];
+    assign tgt_if[t].awburst      = tgt_awburst[t];
+    assign tgt_if[t].awlock       = tgt_awlock[t];
+    assign tgt_if[t].awcache      = tgt_awcache[t];
+    assign tgt_if[t].awprot       = tgt_awprot[t];
+    assign tgt_if[t].awqos        = tgt_awqos[t];
+    assign tgt_if[t].awvalid      = tgt_awvalid[t];
+    assign tgt_awready[t]         = tgt_if[t].awready;
+    assign tgt_if[t].wdata        = TB_DATA_W'(tgt_wdata[t]);
+    assign tgt_if[t].wstrb        = TB_STRB_W'(tgt_wstrb[t]);
+    assign tgt_if[t].wlast        = tgt_wlast[t];
+    assign tgt_if[t].wvalid       = tgt_wvalid[t];
+    assign tgt_wready[t]          = tgt_if[t].wready;
+    assign tgt_bid[t]             = tgt_if[t].bid[TGT_ID_W-1:0];
+    assign tgt_bresp[t]           = tgt_if[t].bresp;
+    assign tgt_bvalid[t]          = tgt_if[t].bvalid;
+    assign tgt_if[t].bready       = tgt_bready[t];
+    assign tgt_if[t].arid         = TB_ID_W'(tgt_arid[t]);
+    assign tgt_if[t].araddr       = tgt_araddr[t];
+    assign tgt_if[t].arlen        = tgt_arlen[t];
+    assign tgt_if[t].arsize       = tgt_arsize[t];
+    assign tgt_if[t].arburst      = tgt_arburst[t];
+    assign tgt_if[t].arlock       = tgt_arlock[t];
+    assign tgt_if[t].arcache      = tgt_arcache[t];
+    assign tgt_if[t].arprot       = tgt_arprot[t];
+    assign tgt_if[t].arqos        = tgt_arqos[t];
+    assign tgt_if[t].arvalid      = tgt_arvalid[t];
+    assign tgt_arready[t]         = tgt_if[t].arready;
+    assign tgt_rid[t]             = tgt_if[t].rid[TGT_ID_W-1:0];
+    assign tgt_rdata[t]           = tgt_if[t].rdata[FLIT_W-1:0];
+    assign tgt_rresp[t]           = tgt_if[t].rresp;
+    assign tgt_rpoison[t]         = tgt_pois_if[t].rpoison[FLIT_W/64-1:0];
+    assign tgt_rlast[t]           = tgt_if[t].rlast;
+    assign tgt_rvalid[t]          = tgt_if[t].rvalid;
+    assign tgt_if[t].rready       = tgt_rready[t];
+
+
+    // WPOISON to the port's poison interface.
+    assign tgt_pois_if[t].wpoison = 2'(tgt_wpoison[t]);
 
     initial begin
       tgt_vifs[t]      = tgt_if[t];
       tgt_atop_vifs[t] = tgt_atop_if[t];
       tgt_cifs[t]      = tgt_cif[t];
+      tgt_pois_vifs[t] = tgt_pois_if[t];
     end
   end
 
@@ -388,6 +407,13 @@ module bsn_tb_top_edge;
       foreach (ia[i]) ia[i] = ini_atop_vifs[i];
       foreach (ta[t]) ta[t] = tgt_atop_vifs[t];
       env.set_atop_vifs(ia, ta);
+    end
+    begin
+      bsn_poison_vif_t ip[] = new[NUM_INI];
+      bsn_poison_vif_t tp[] = new[NUM_TGT];
+      foreach (ip[i]) ip[i] = ini_pois_vifs[i];
+      foreach (tp[t]) tp[t] = tgt_pois_vifs[t];
+      env.set_poison_vifs(ip, tp);
     end
     test = create_test(tname, env);
     if (test == null) begin

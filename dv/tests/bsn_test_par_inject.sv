@@ -1,0 +1,88 @@
+// par_inject: the error-injection register flips one data parity bit, once, and the fabric
+// detects it where the data leaves (error-protection specification, data parity and error
+// injection). For every initiator and every granule of the flit: (1) armed at the initiator's
+// NI, the next W beat it sends (the first beat of one directed write to a random target) has a
+// wrong parity bit on that granule; the target port shows WPOISON on that granule of that beat
+// and on nothing else, data and BRESP unchanged; DONE is set; the log holds DATA_W at the target
+// node, port L; the DATA_W counter is one and every other zero; IRQ_STATUS.DPAR is set, raises
+// irq with its enable and clears by W1C; a write of one to RAS_LOG.VALID clears log and
+// counters. (2) armed at the target NI, its next R beat (the first beat of one directed read
+// from the initiator) has the flip; the initiator port shows RPOISON on the bytes of that
+// granule, RDATA and RRESP unchanged; the log holds DATA_R at the initiator node. A re-ARM
+// clears DONE. The model checks data, poison and responses of both transactions.
+class bsn_test_par_inject extends bsn_test_ras_base;
+  function new(bsn_top_env env);
+    super.new("par_inject", env, 1);
+  endfunction
+
+  virtual function void configure();
+    env.use_poison(0);
+  endfunction
+
+  task one_case(int unsigned ini, int unsigned tgt, int unsigned gran, bit is_write);
+    bsn_top_traffic_seq s;
+    bsn_axi_txn t;
+    bit ok;
+    longint cyc;
+    int unsigned exp[NUM_KINDS] = '{default: 0};
+    int unsigned ini_node = cfg.ini_nodes[ini];
+    int unsigned tgt_node = cfg.tgt_nodes[tgt];
+    int unsigned fb = cfg.flit_w / 8;
+    string what = $sformatf(
+        "%s injection, initiator %0d, target %0d, granule %0d", is_write ? "W" : "R", ini, tgt, gran
+    );
+    ras_clear();
+    check_counts({what, ", after the clear"}, exp);
+    make_one(ini, tgt, is_write ? AXI_WR : AXI_RD, 8'($urandom_range(3)), s, t, ok);
+    if (!ok) return;
+    if (is_write) t.inj_gran = int'(gran);
+    else begin
+      // The first R beat at the target is the flit-wide word that holds the start address.
+      t.inj_lo = (t.addr & ~tb_addr_t'(fb - 1)) + tb_addr_t'(8 * gran);
+      t.inj_hi = t.inj_lo + 7;
+    end
+    inj_arm(is_write ? ini_node : tgt_node, INJ_DPAR, gran);
+    send_wait(s, t, cyc);
+    env.wait_idle(400000, 20);
+    inj_check_done(what);
+    check_log(what, is_write ? KIND_DATA_W : KIND_DATA_R, is_write ? tgt_node : ini_node, 0);
+    exp[is_write?KIND_DATA_W : KIND_DATA_R] = 1;
+    check_counts(what, exp);
+    check_irq(what, 32'(1) << bsn_regs_pkg::IRQ_STATUS_DPAR_LSB);
+    // The clear of the log clears every counter too.
+    wr(bsn_regs_pkg::REG_RAS_LOG, 32'(1) << bsn_regs_pkg::RAS_LOG_VALID_LSB);
+    noc_cycles(40);
+    begin
+      bit          [31:0] d;
+      int unsigned        zero[NUM_KINDS] = '{default: 0};
+      rd(bsn_regs_pkg::REG_RAS_LOG, d);
+      if (d[bsn_regs_pkg::RAS_LOG_VALID_LSB])
+        bsn_tb_log::error(name, $sformatf("%s: RAS_LOG %08h still valid after its clear", what, d));
+      check_counts({what, ", after the log clear"}, zero);
+    end
+  endtask
+
+  virtual task body();
+    int unsigned par_n = cfg.flit_w / 64;
+    for (int unsigned i = 0; i < cfg.num_ini; i++)
+      for (int unsigned g = 0; g < par_n; g++) begin
+        int unsigned tgt;
+        if (!ini_selected(i)) continue;
+        tgt = $urandom_range(cfg.num_tgt - 1);
+        one_case(i, tgt, g, 1'b1);
+        one_case(i, tgt, g, 1'b0);
+      end
+    // Traffic after the injections: nothing is poisoned and nothing logged.
+    begin
+      bsn_top_traffic_seq        seqs[$];
+      bit                 [31:0] d;
+      all_traffic(10, seqs);
+      foreach (seqs[i]) seqs[i].proto.excl_pct = 0;
+      run_seqs(seqs);
+      env.wait_idle();
+      rd(bsn_regs_pkg::REG_RAS_LOG, d);
+      if (d[bsn_regs_pkg::RAS_LOG_VALID_LSB])
+        bsn_tb_log::error(name, $sformatf("RAS_LOG %08h after traffic with nothing armed", d));
+    end
+  endtask
+endclass
