@@ -34,6 +34,12 @@ Failing tests and missed targets
 * ``tgt_ni_smoke rsp_third_id`` (edge-pair) and ``rsp_b_open``: the bench's lane model is unsure
   on more than its limit of 10 percent of the beats (422 of 1,536; 619 of 1,600): weaknesses of
   the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
+* ``top_edge par_inject``, ``hdr_timeout``, ``rsp_timeout`` (and the same ``top_server``
+  lines, not run here): error injection, header protection and the response timeout are not
+  built yet, so the armed flip changes nothing and the slow or corrupted transaction completes
+  OKAY where the error-protection document gives SLVERR by the timeout, a log entry, counts and
+  interrupts (``make test LIST=top``; error-protection rows of the top-level test plan).
+  ``poison_rw`` (both lines) and ``ras_regs`` pass at edge-pair; at server-mesh not run.
 * ``make synth``: the server-mesh router meets its +50 ps floor by 0.6 ps (+50.6 ps with its
   coordinate straps as inputs, ``bash syn/synth.sh router``).
 * ``make pnr`` (edge-pair, unit by unit): regblock laid out and passing (setup +5,073.8 ps, hold

@@ -145,7 +145,9 @@ Error protection (poison, parity, header errors, timeout)
   initiator R granule with an active lane carries exactly the poison of the memory granule its
   lanes lie in (32-bit beats: the 64-bit granule; a 128-bit port behind the downsizer: the
   64-bit beat that filled it), plus an injected error on the bytes of the first target beat;
-  SLVERR and DECERR beats carry none; bit 1 of a 32-bit or 64-bit port is zero. Error log,
+  SLVERR and DECERR beats carry none; bit 1 of a 32-bit or 64-bit port is zero; a granule with
+  no active lane of a 128-bit port may carry poison only where its memory granule is poisoned
+  (so with no poison in, every RPOISON output is zero). Error log,
   counters, interrupt and injection registers are read over APB with the register package's
   names, polled until the snapshot has the value or a bound of polls passes. A transaction an
   error completes locally (header error, timeout) expects SLVERR, no request at a subordinate
@@ -382,14 +384,18 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        ``RAS_LOG.VALID`` clears log and counters; random traffic after it logs nothing
      - as poison_rw
    * - ``hdr_timeout``
-     - ``RAS_INJ`` flips ``hpar`` of the next request header of each initiator NI, on a directed
-       read and then a directed write to a random target, with the response timeout at
-       prescaler 31, bound 6: first log ``HDR_RTR`` at the initiator's router, port L; counters
-       ``HDR_RTR`` = routers on the XY path, ``HDR_TGT`` = 1, ``TIMEOUT`` = 1; nothing at the
-       subordinate, no byte written; SLVERR at the initiator between 192 and 224 cycles after the
-       address handshake (plus 60 for the port's crossing); ``IRQ_STATUS`` HPAR and TIMEOUT;
-       then random traffic from every initiator completes against the model (the fabric keeps
-       running)
+     - ``RAS_INJ`` flips one header parity bit before a directed read and then a directed write
+       from each initiator to a random target, the response timeout at prescaler 31, bound 6;
+       three cases: request ``hpar`` (first log ``HDR_RTR`` at the initiator's router, port L;
+       ``HDR_RTR`` = routers on the XY path, ``HDR_TGT`` = 1; nothing at the subordinate, no
+       byte written), request ``tpar`` (routers do not check it: ``HDR_TGT`` at the target node
+       logged and counted once; nothing at the subordinate), response ``hpar`` armed at the
+       target NI (the subordinate served the access, a write's bytes land; first log
+       ``HDR_RTR`` at the target node, ``HDR_RTR`` = routers on the minimal path, ``HDR_INI`` =
+       1). Each completes with SLVERR at the initiator between 192 and 224 cycles after the
+       address handshake (plus 60 for the port's crossing), ``TIMEOUT`` = 1, ``IRQ_STATUS``
+       HPAR and TIMEOUT, DONE; then random traffic from every initiator completes against the
+       model (the fabric keeps running)
      - response SLVERR per direction
    * - ``rsp_timeout``
      - A slow page per target (reads answered after 3,000 cycles); per initiator and two

@@ -154,16 +154,18 @@ class bsn_top_scoreboard extends bsn_axi_listener;
     end
     if (model.pois_chk && !model.is_amo(t) && n <= model.r_last(t)) begin
       bit [1:0] care;
-      bit [1:0] exp_p = model.exp_rpoison(t, n, resp, care);
-      if (((m.r_poison ^ exp_p) & care) != 0)
+      bit [1:0] may;
+      bit [1:0] exp_p = model.exp_rpoison(t, n, resp, care, may);
+      if (((m.r_poison ^ exp_p) & care) != 0 || (m.r_poison & ~care & ~may) != 0)
         err($sformatf(
-            "initiator %0d: beat %0d of %s: RPOISON %02b, expected %02b (granules checked %02b)",
+            "initiator %0d: beat %0d of %s: RPOISON %02b, expected %02b (checked %02b, may %02b)",
             m.port,
             n,
             t.sprint(),
             m.r_poison,
             exp_p,
-            care
+            care,
+            may
             ));
       model.n_pois_r += $countones(m.r_poison);
       for (int unsigned g = 0; g < 2; g++)

@@ -515,14 +515,22 @@ class bsn_fabric_model;
   // granule of the port with an active lane takes the poison that the subordinate gave the
   // 64-bit granule of memory those lanes lie in, plus an injected error on the bytes
   // inj_lo..inj_hi; a beat that is not OKAY or EXOKAY, and a granule with no active lane on a
-  // 32-bit or 64-bit port, carries none. care: the granules whose value is specified.
+  // 32-bit or 64-bit port, carries none. care: the granules whose value is specified. may: the
+  // granules with no active lane on a 128-bit port that may carry poison (their memory granule
+  // is poisoned); with no poison in, every RPOISON output is zero.
   function bit [1:0] exp_rpoison(bsn_axi_txn t, int unsigned n, bit [1:0] resp,
-                                 output bit [1:0] care);
+                                 output bit [1:0] care, output bit [1:0] may);
     bit       [1:0] p = '0;
     tb_strb_t       mask;
     tb_addr_t       ba = bsn_axi_txn::beat_addr(t.addr, t.len, t.size, t.burst, n);
     void'(exp_rdata(t, n, mask));
     care = (t.bus_bytes <= 8) ? 2'b11 : 2'b00;
+    may  = 2'b00;
+    if (t.bus_bytes > 8 && (resp inside {RESP_OKAY_C, RESP_EXOKAY_C}))
+      for (int unsigned g = 0; g < 2; g++) begin
+        tb_addr_t a = (ba & ~tb_addr_t'(t.bus_bytes - 1)) + tb_addr_t'(8 * g);
+        may[g] = bsn_axi_poison::r_hit(a) || (a + 7 >= t.inj_lo && a <= t.inj_hi);
+      end
     for (int unsigned l = 0; l < t.bus_bytes; l++)
     if (mask[l]) begin
       tb_addr_t    a = bsn_axi_txn::lane_addr(ba, l, t.bus_bytes);

@@ -1,27 +1,48 @@
-// hdr_timeout: a header parity error on a request (error-protection specification, header
-// protection and response timeout). With the response timeout on (a short prescaler and bound),
-// the injection register flips hpar of the next request header of one initiator NI; one
-// directed read (then, in a second case, one directed write) from that initiator to a random
-// target follows. Expected: the header error is logged first at the initiator's router, input
-// port L (HDR_RTR); every router on the XY path counts it (the route rewrite keeps the bad
-// parity) and the target NI counts it once (HDR_TGT) and sinks the packet: the subordinate sees
-// no request and no byte is written. The transaction completes at the initiator with SLVERR by
-// the timeout, between BOUND x (PRESCALE + 1) and (BOUND + 1) x (PRESCALE + 1) noc_clk cycles
-// after its reservation (plus the port's crossing), and one TIMEOUT is counted; IRQ_STATUS
-// HPAR and TIMEOUT are set and clear by W1C. The fabric keeps running: random traffic from
-// every initiator after each case completes against the model.
+// hdr_timeout: header parity errors (error-protection specification, header protection and
+// response timeout). With the response timeout on (prescaler 31, bound 6), the injection
+// register flips one header parity bit, once, before one directed read and then one directed
+// write from each initiator to a random target, in three cases:
+// - hpar of the request header (armed at the initiator NI): logged first at the initiator's
+//   router, input port L (HDR_RTR); every router on the XY path counts it (the route rewrite
+//   keeps the bad parity) and the target NI counts it once (HDR_TGT) and sinks the packet: the
+//   subordinate sees no request and no byte is written;
+// - tpar of the request header (armed at the initiator NI): routers do not check tpar; the
+//   target NI logs and counts it (HDR_TGT at the target node, port L) and sinks the packet;
+// - hpar of the response header (armed at the target NI): the subordinate has served the
+//   request (a write's bytes are written); the first router on the way back logs HDR_RTR at
+//   the target node, port L, every router on the minimal path counts it, the initiator NI
+//   counts it (HDR_INI) and drops the response.
+// In every case the transaction completes at the initiator with SLVERR by the timeout, between
+// BOUND x (PRESCALE + 1) and (BOUND + 1) x (PRESCALE + 1) noc_clk cycles after its reservation
+// (plus the port's crossing), one TIMEOUT is counted, IRQ_STATUS HPAR and TIMEOUT are set and
+// clear by W1C, DONE is set; then random traffic from every initiator completes against the
+// model (the fabric keeps running).
 class bsn_test_hdr_timeout extends bsn_test_ras_base;
   localparam int unsigned PRESCALE = 31;
   localparam int unsigned BOUND = 6;
   // Cycles allowed between the NI's expiry and the initiator port's handshake, and between the
   // port's address handshake and the reservation (clock crossing and adapter stages).
   localparam int unsigned PORT_SLACK = 60;
+  // Cases.
+  localparam int unsigned REQ_HPAR = 0;
+  localparam int unsigned REQ_TPAR = 1;
+  localparam int unsigned RSP_HPAR = 2;
 
   function new(bsn_top_env env);
     super.new("hdr_timeout", env, 12);
   endfunction
 
-  task one_case(int unsigned ini, int unsigned tgt, bit is_write);
+  function string case_name(int unsigned mode, bit is_write);
+    string d = "read";
+    if (is_write) d = "write";
+    case (mode)
+      REQ_HPAR: return {"request hpar error on a ", d};
+      REQ_TPAR: return {"request tpar error on a ", d};
+      default:  return {"response hpar error on a ", d};
+    endcase
+  endfunction
+
+  task one_case(int unsigned ini, int unsigned tgt, bit is_write, int unsigned mode);
     bsn_top_traffic_seq s;
     bsn_axi_txn t;
     bit ok;
@@ -33,15 +54,17 @@ class bsn_test_hdr_timeout extends bsn_test_ras_base;
     int unsigned n_tgt_wr = env.model.n_tgt_wr;
     int unsigned lo = BOUND * (PRESCALE + 1);
     int unsigned hi = (BOUND + 1) * (PRESCALE + 1) + PORT_SLACK;
-    string what = $sformatf(
-        "hpar error on a %s, initiator %0d, target %0d", is_write ? "write" : "read", ini, tgt
-    );
+    bit at_sub = (mode == RSP_HPAR);
+    string what = $sformatf("%s, initiator %0d, target %0d", case_name(mode, is_write), ini, tgt);
     ras_clear();
     set_timeout(1'b1, PRESCALE, BOUND);
     make_one(ini, tgt, is_write ? AXI_WR : AXI_RD, 8'($urandom_range(3)), s, t, ok);
     if (!ok) return;
-    expect_local_slverr(t);
-    inj_arm(ini_node, INJ_HPAR, 0);
+    // A request error: nothing reaches the subordinate; a response error: the subordinate has
+    // done the access (a write's bytes land), only the response is lost.
+    if (at_sub) t.exp_resp = RESP_SLVERR_C;
+    else expect_local_slverr(t);
+    inj_arm(at_sub ? tgt_node : ini_node, (mode == REQ_TPAR) ? INJ_TPAR : INJ_HPAR, 0);
     send_wait(s, t, cyc);
     env.wait_idle(400000, 20);
     inj_check_done(what);
@@ -56,11 +79,27 @@ class bsn_test_hdr_timeout extends bsn_test_ras_base;
                         hi
                         ));
     else bsn_tb_log::info(name, $sformatf("%s: SLVERR after %0d cycles", what, cyc));
-    if (env.model.n_tgt_rd != n_tgt_rd || env.model.n_tgt_wr != n_tgt_wr)
+    if (!at_sub && (env.model.n_tgt_rd != n_tgt_rd || env.model.n_tgt_wr != n_tgt_wr))
       bsn_tb_log::error(name, $sformatf("%s: the request reached the subordinate", what));
-    check_log(what, KIND_HDR_RTR, ini_node, 0);
-    exp[KIND_HDR_RTR] = xy_routers(ini_node, tgt_node);
-    exp[KIND_HDR_TGT] = 1;
+    if (at_sub && env.model.n_tgt_rd + env.model.n_tgt_wr == n_tgt_rd + n_tgt_wr)
+      bsn_tb_log::error(name, $sformatf("%s: the request never reached the subordinate", what));
+    case (mode)
+      REQ_HPAR: begin
+        check_log(what, KIND_HDR_RTR, ini_node, 0);
+        exp[KIND_HDR_RTR] = xy_routers(ini_node, tgt_node);
+        exp[KIND_HDR_TGT] = 1;
+      end
+      REQ_TPAR: begin
+        check_log(what, KIND_HDR_TGT, tgt_node, 0);
+        exp[KIND_HDR_TGT] = 1;
+      end
+      default: begin
+        check_log(what, KIND_HDR_RTR, tgt_node, 0);
+        // A minimal path passes the same number of routers as the XY path.
+        exp[KIND_HDR_RTR] = xy_routers(tgt_node, ini_node);
+        exp[KIND_HDR_INI] = 1;
+      end
+    endcase
     exp[KIND_TIMEOUT] = 1;
     check_counts(what, exp);
     check_irq(what,
@@ -78,12 +117,13 @@ class bsn_test_hdr_timeout extends bsn_test_ras_base;
   endtask
 
   virtual task body();
-    for (int unsigned i = 0; i < cfg.num_ini; i++) begin
-      int unsigned tgt;
-      if (!ini_selected(i)) continue;
-      tgt = $urandom_range(cfg.num_tgt - 1);
-      one_case(i, tgt, 1'b0);
-      one_case(i, tgt, 1'b1);
-    end
+    for (int unsigned mode = REQ_HPAR; mode <= RSP_HPAR; mode++)
+      for (int unsigned i = 0; i < cfg.num_ini; i++) begin
+        int unsigned tgt;
+        if (!ini_selected(i)) continue;
+        tgt = $urandom_range(cfg.num_tgt - 1);
+        one_case(i, tgt, 1'b0, mode);
+        one_case(i, tgt, 1'b1, mode);
+      end
   endtask
 endclass

@@ -28,9 +28,11 @@ class bsn_test_par_inject extends bsn_test_ras_base;
     int unsigned ini_node = cfg.ini_nodes[ini];
     int unsigned tgt_node = cfg.tgt_nodes[tgt];
     int unsigned fb = cfg.flit_w / 8;
+    string ch = "R";
     string what = $sformatf(
-        "%s injection, initiator %0d, target %0d, granule %0d", is_write ? "W" : "R", ini, tgt, gran
+        "%s injection, initiator %0d, target %0d, granule %0d", ch, ini, tgt, gran
     );
+    if (is_write) what = {"W", what.substr(1, what.len() - 1)};
     ras_clear();
     check_counts({what, ", after the clear"}, exp);
     make_one(ini, tgt, is_write ? AXI_WR : AXI_RD, 8'($urandom_range(3)), s, t, ok);

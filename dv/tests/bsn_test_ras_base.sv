@@ -112,7 +112,7 @@ virtual class bsn_test_ras_base extends bsn_top_test;
     v = d[bsn_regs_pkg::RAS_LOG_VC_LSB+:bsn_regs_pkg::RAS_LOG_VC_W];
     if (!d[bsn_regs_pkg::RAS_LOG_VALID_LSB] || k != kind || n != node || p != port)
       bsn_tb_log::error(name, $sformatf(
-                        "%s: log %08h (valid %0d kind %0d node %0d port %0d vc %0d), expected %s/%0d/%0d",
+                        "%s: %08h (valid %0d kind %0d node %0d port %0d vc %0d), not %s %0d %0d",
                         what,
                         d,
                         d[bsn_regs_pkg::RAS_LOG_VALID_LSB],

@@ -325,6 +325,7 @@ module bsn_tb_top_server;
     assign tgt_if[t].awcache      = tgt_awcache[t];
     assign tgt_if[t].awprot       = tgt_awprot[t];
     assign tgt_if[t].awqos        = tgt_awqos[t];
+    assign tgt_atop_if[t].awatop  = tgt_awatop[t];
     assign tgt_if[t].awvalid      = tgt_awvalid[t];
     assign tgt_awready[t]         = tgt_if[t].awready;
     assign tgt_if[t].wdata        = TB_DATA_W'(tgt_wdata[t]);
