@@ -746,6 +746,29 @@ Run on ``top_edge`` only (``build/top_edge/sim +test=<t> +verilator+seed+1
   checker ran on the random state before reset; seed 1's "B frees more than one tracker entry"
   does not recur after the tracker fix (not rerun on the tree before it). Server-mesh not run.
 
+Error protection
+~~~~~~~~~~~~~~~~
+
+Run on ``top_edge`` only (``build/top_edge/sim +test=<t> +verilator+rand+reset+2``, the list's
+arguments, seed 1 unless given, two at a time; pass rule of ``dv/scripts/run_tests.sh``), on
+the data-parity and poison RTL of the error-protection work merged at cbc7b39 (header
+protection, the response timeout and error injection not yet built). The server-mesh lines were
+not run (no 16-router build).
+
+* ``ras_regs`` passes. ``poison_rw`` fails at seeds 1 to 4 (seed 3: 120 transactions per
+  initiator, 30 percent poison, 2,069 poisoned granules checked at target W and 1,532 at
+  initiator R; seed 4: 70 and 60 percent, 4,088 and 3,268), every error on RPOISON of a granule
+  with no active lane of the 128-bit initiator behind the downsizer (known issues); the
+  no-poison line (seed 2) has one such granule. Every active granule, data and response of
+  those runs is right. On the earlier commit d555765 with the first version of the check
+  (granules without active lanes not checked) all four passed; the no-poison run then counted
+  one poisoned granule, which led to the stricter check.
+* ``par_inject``, ``hdr_timeout`` and ``rsp_timeout`` fail as expected on RTL without
+  injection, header protection and the timeout: the armed flips change nothing and the slow
+  read completes OKAY after 3,000 cycles; their traffic phases raise no other error.
+* The other ``top_edge`` lines of ``top.list`` and ``top_random.list`` on the same build pass,
+  but ``amo_rand`` (known failure).
+
 Code coverage
 -------------
 
