@@ -13,6 +13,7 @@ Basalt-NoC documentation
    units/tgt_ni
    units/adapter
    units/qos_regulator
+   units/mcast
    registers
    integration
    layout

@@ -64,7 +64,7 @@ Bits      Width  Field          Meaning
 15:13     3      dst_y          destination row
 18:16     3      src_x          source column
 21:19     3      src_y          source row
-22        1      mcast          reserved for multicast (destination set follows), zero
+22        1      mcast          1: multicast packet (``mcast_route_hdr_t``, section Multicast)
 23        1      hpar           header protection: even parity over bits 22:0 (zero until built)
 ========  =====  =============  ===============================================================
 
@@ -120,7 +120,8 @@ Code   Type                Flits
 4      atomic request      header (``atop`` non-zero, ``rtag``), then its W beats, as a write
 5      reserved            not used: an atomic is answered with a read response (tag
                            ``rtag``) and a write response (tag)
-6      reserved            multicast invalidation (next release)
+6      multicast write     one header flit (``mcast_hdr_t``), then at most ``VC_DEPTH-1``
+                           W beats (section Multicast for cache invalidations)
 7-15   reserved
 =====  ==================  ========================================================
 
@@ -130,7 +131,8 @@ and its data. One data beat per flit at the NI's bus width, which equals the fli
 Provisions for the next release
 -------------------------------
 
-Multicast uses ``mcast`` and packet type 6 with a destination set in the reserved request bits.
+Multicast uses ``mcast`` and packet type 6 with its own one-flit header (section Multicast for
+cache invalidations).
 AXI5 atomics use packet type 4, ``atop`` and ``rtag``; their responses are ordinary read and
 write responses (initiator NI and target NI sections, "AXI5 atomics"). End-to-end parity adds one parity bit per 64
 payload bits and a poison bit per 64 payload bits to the link; ``hpar`` and ``tpar`` protect the

@@ -86,4 +86,19 @@ package bsn_cfg_edge_pair_pkg;
       }
   };
 
+  // Multicast window: MCAST_GROUPS slots of 2 ** MCAST_SLOT_LOG2 bytes; a write into slot g goes
+  // to the destination set of group g (register MCAST_GROUP[g]). The window lies outside every
+  // region above.
+  localparam addr_t MCAST_BASE = addr_t'(40'h00_4000_0000);
+
+  // Core-cluster tiles with an invalidation port (the three initiator tiles):
+  // bit n = node id n. Invalidation port index -> node id.
+  localparam mcast_mask_t INV_NODE_MASK = mcast_mask_t'(16'h0007);
+  localparam int unsigned NUM_INV = 3;
+  localparam node_id_t [NUM_INV-1:0] INV_NODES = '{
+      node_id_t'(2),  // [2]
+      node_id_t'(1),  // [1]
+      node_id_t'(0)  // [0]
+  };
+
 endpackage

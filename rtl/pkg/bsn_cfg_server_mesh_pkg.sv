@@ -220,4 +220,26 @@ package bsn_cfg_server_mesh_pkg;
       }
   };
 
+  // Multicast window: MCAST_GROUPS slots of 2 ** MCAST_SLOT_LOG2 bytes; a write into slot g goes
+  // to the destination set of group g (register MCAST_GROUP[g]). The window lies outside every
+  // region above.
+  localparam addr_t MCAST_BASE = addr_t'(40'h20_0000_0000);
+
+  // Core-cluster tiles with an invalidation port (the ten 128-bit core-cluster tiles):
+  // bit n = node id n. Invalidation port index -> node id.
+  localparam mcast_mask_t INV_NODE_MASK = mcast_mask_t'(16'h9ff0);
+  localparam int unsigned NUM_INV = 10;
+  localparam node_id_t [NUM_INV-1:0] INV_NODES = '{
+      node_id_t'(15),  // [9]
+      node_id_t'(12),  // [8]
+      node_id_t'(11),  // [7]
+      node_id_t'(10),  // [6]
+      node_id_t'(9),  // [5]
+      node_id_t'(8),  // [4]
+      node_id_t'(7),  // [3]
+      node_id_t'(6),  // [2]
+      node_id_t'(5),  // [1]
+      node_id_t'(4)  // [0]
+  };
+
 endpackage

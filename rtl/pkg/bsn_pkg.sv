@@ -82,7 +82,7 @@ package bsn_pkg;
     PKT_WR_RSP     = 4'd3,  // one flit
     PKT_ATOMIC_REQ = 4'd4,  // reserved: AXI5 atomic request (header, then W beats)
     PKT_ATOMIC_RSP = 4'd5,  // reserved: AXI5 atomic response (B, then R beats)
-    PKT_MCAST_INV  = 4'd6   // reserved: multicast invalidation (destination set in header)
+    PKT_MCAST_INV  = 4'd6   // multicast invalidation write (mcast_hdr_t, then its W beats)
   } pkt_type_e;
 
   // ---------------------------------------------------------------------------------------------
@@ -132,7 +132,7 @@ package bsn_pkg;
   typedef struct packed {
     logic hpar;  // header protection: even parity over the other routing fields (zero until
                  // header protection is built)
-    logic mcast;  // reserved: multicast destination set follows (next release), zero
+    logic mcast;  // 1: multicast packet, read as mcast_route_hdr_t (destination set follows)
     coord_t src_y;
     coord_t src_x;
     coord_t dst_y;
@@ -189,6 +189,50 @@ package bsn_pkg;
 
   localparam int unsigned RSP_HDR_USED_W = 64;
 
+  // ---------------------------------------------------------------------------------------------
+  // Multicast invalidation header. It takes one flit at every flit width (64 bits used), so that
+  // a multicast packet of one header flit and at most VC_DEPTH-1 beats fits one input VC whole.
+  // The routing fields keep the unicast positions, except that the destination coordinates are
+  // replaced by the output port set at the router that holds the flit (lookahead result). The
+  // destination set is a node bit mask (bit n: node id n) that each branch carries only its
+  // part of. Target address: the offset inside the group slot, in MCAST_OFS_LSB units.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned MCAST_MASK_W = 16;  // destination set: nodes 0..15
+  localparam int unsigned MCAST_OFS_W = 6;  // slot offset, address bits [MCAST_OFS_LSB +: 6]
+  localparam int unsigned MCAST_OFS_LSB = 3;  // 8-byte granules
+  localparam int unsigned MCAST_SLOT_LOG2 = MCAST_OFS_W + MCAST_OFS_LSB;  // 512-byte slots
+  localparam int unsigned MCAST_GROUPS = 8;  // group slots in the multicast window
+  localparam int unsigned MCAST_GROUP_W = $clog2(MCAST_GROUPS);
+  localparam int unsigned MCAST_LEN_W = 2;  // beats - 1; the limit is VC_DEPTH - 1 beats
+  localparam int unsigned MCAST_HDR_USED_W = 64;
+
+  typedef logic [MCAST_MASK_W-1:0] mcast_mask_t;
+
+  typedef struct packed {
+    logic                   hpar;      // header protection, as in route_hdr_t
+    logic                   mcast;     // 1
+    coord_t                 src_y;
+    coord_t                 src_x;
+    logic                   rsvd;      // zero
+    logic [NUM_PORTS-1:0]   ports;     // output ports at this router, bit = port_e
+    port_e                  route;     // zero (PORT_L); the port set above stands for it
+    logic [QOS_LEVEL_W-1:0] qos;
+    vnet_e                  vnet;      // VNET_REQ
+    pkt_type_e              pkt_type;  // PKT_MCAST_INV
+  } mcast_route_hdr_t;
+
+  typedef struct packed {
+    logic [63:0]            rsvd_hi;   // never sent: zero
+    logic [MCAST_LEN_W-1:0] len;       // beats - 1
+    logic [MCAST_OFS_W-1:0] ofs;       // slot offset, address bits [MCAST_OFS_LSB +: MCAST_OFS_W]
+    mcast_mask_t            dst_mask;  // destination set of this branch
+    txn_hdr_t               txn;
+    mcast_route_hdr_t       rt;
+  } mcast_hdr_t;
+
+  // Position of the destination set in the first flit (read by the routers).
+  localparam int unsigned MCAST_MASK_LSB = ROUTE_HDR_W + TXN_HDR_W;  // 40
+
   // Number of flits a request header takes at a given flit width.
   function automatic int unsigned req_hdr_flits(int unsigned flit_w);
     return (flit_w >= HDR_W) ? 1 : (HDR_W + flit_w - 1) / flit_w;
@@ -243,6 +287,12 @@ package bsn_pkg;
   // Kind of a logged error (ERR_STATUS.KIND).
   localparam logic [ERR_KIND_W-1:0] ERR_KIND_DECERR = 4'd0;  // decode error, answered DECERR
   localparam logic [ERR_KIND_W-1:0] ERR_KIND_EXCL = 4'd1;  // exclusive refused, answered SLVERR
+  // Multicast window errors: a read (DECERR); a write past the multicast limit, a non-INCR
+  // write of more than one beat, an exclusive or an atomic (SLVERR); a group with an empty set
+  // (DECERR).
+  localparam logic [ERR_KIND_W-1:0] ERR_KIND_MCAST_RD = 4'd12;
+  localparam logic [ERR_KIND_W-1:0] ERR_KIND_MCAST_FMT = 4'd13;
+  localparam logic [ERR_KIND_W-1:0] ERR_KIND_MCAST_EMPTY = 4'd14;
 
   typedef struct packed {
     logic [ERR_KIND_W-1:0] kind;      // ERR_KIND_DECERR or ERR_KIND_EXCL
@@ -314,6 +364,32 @@ package bsn_pkg;
     if (dst_y < cur_y) m[PORT_S] = 1'b1;
     if (m == '0) m[PORT_L] = 1'b1;
     return m;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Multicast route functions (XY tree). Node n sits at (n % mesh_x, n / mesh_x); mesh_x is a
+  // parameter, so the node coordinates are constants and only the router's own coordinates are
+  // signals. A destination is reached through the port that XY routing gives it, so the branch
+  // masks of the five ports partition the destination set: no destination gets two copies.
+  // ---------------------------------------------------------------------------------------------
+  // Destinations of mask that leave the router at (cur_x, cur_y) through port p.
+  function automatic mcast_mask_t mcast_branch_mask(int unsigned mesh_x, coord_t cur_x,
+                                                    coord_t cur_y, port_e p, mcast_mask_t mask);
+    mcast_mask_t m;
+    for (int unsigned n = 0; n < MCAST_MASK_W; n++) begin
+      m[n] = mask[n] && (xy_route(cur_x, cur_y, coord_t'(n % mesh_x), coord_t'(n / mesh_x)) == p);
+    end
+    return m;
+  endfunction
+
+  // Output port set at the router at (cur_x, cur_y) of a packet whose destination set is mask.
+  function automatic logic [NUM_PORTS-1:0] mcast_port_set(int unsigned mesh_x, coord_t cur_x,
+                                                          coord_t cur_y, mcast_mask_t mask);
+    logic [NUM_PORTS-1:0] ps;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      ps[p] = |mcast_branch_mask(mesh_x, cur_x, cur_y, port_e'(p), mask);
+    end
+    return ps;
   endfunction
 
 endpackage

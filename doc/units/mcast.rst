@@ -1,0 +1,220 @@
+Multicast for cache invalidations
+=================================
+
+A write into the multicast window goes to a programmed set of core-cluster tiles: the initiator
+NI sends one packet with the destination set, the routers of the request network replicate it
+along the dimension-ordered (XY) tree, every destination's invalidation port performs the write,
+and the reorder buffer gathers the B responses into one B with the worst response. This section
+is the specification that the RTL and the tests are written from; section Status says what is
+built and what was run.
+
+Address window and groups
+-------------------------
+
+Each configuration package holds, beside its region table, the multicast window and the nodes
+with an invalidation port:
+
+=====================  ==========================  =============================================
+Constant               server-mesh                 edge-pair
+=====================  ==========================  =============================================
+``MCAST_BASE``         ``0x20_0000_0000``          ``0x00_4000_0000``
+window                 4 KB, 8 slots of 512 B      4 KB, 8 slots of 512 B
+``INV_NODE_MASK``      ``0x9ff0``: nodes 4-12, 15  ``0x0007``: nodes 0, 1, 2
+``NUM_INV``            10                          3
+``INV_NODES``          port i -> node, ascending   port i -> node, ascending
+=====================  ==========================  =============================================
+
+A window has ``MCAST_GROUPS`` = 8 slots of ``2 ** MCAST_SLOT_LOG2`` = 512 bytes (``bsn_pkg``).
+The window lies outside every region of the region table (checked at elaboration). An address
+``a`` is in the window when ``a[39:12] == MCAST_BASE[39:12]``; its group is ``g = a[11:9]`` and
+its slot offset ``a[8:0]``. The slot offset, aligned down to 8 bytes (``MCAST_OFS_LSB`` = 3,
+``MCAST_OFS_W`` = 6 bits in the header), is the address at every destination's invalidation
+port; which bytes of the 8-byte granule are written is in the W strobes, so no written byte
+changes its place. Group g's destination set is ``MCAST_GROUP[g].MASK & INV_NODE_MASK`` (bit n
+= node id n); a node may be in any number of groups, and the initiator's own tile may be in the
+set.
+
+Registers
+---------
+
+In the multicast range of the register map (``sw/bsn_regs.tsv``, table in Registers):
+
+- ``MCAST_GROUP[g]`` at ``0x780 + 4 g``, g = 0..7, RW: ``MASK`` [15:0], reset 0 (every group
+  empty). Bits of nodes without an invalidation port are ignored and read as zero.
+- ``MCAST_STATUS`` at ``0x7c0``, RO: ``PENDING`` [0], a group write not yet in effect at every
+  initiator NI.
+- ``IRQ_STATUS.MCAST_ERR`` [12] (W1C) and ``IRQ_ENABLE.MCAST_ERR`` [12]: set by every refused
+  multicast access (error cases below); bits 13 to 15 are reserved for multicast.
+- The error log (``ERR_STATUS``) takes multicast errors like decode errors (the first error since
+  the last clear, with address, ID, direction, initiator) with their own kinds: 12
+  ``ERR_KIND_MCAST_RD``, 13 ``ERR_KIND_MCAST_FMT``, 14 ``ERR_KIND_MCAST_EMPTY``.
+
+The eight masks cross from ``apb_clk`` to ``noc_clk`` in the register block's control handshake
+bundle, beside the congestion base; every initiator NI reads the one ``noc_clk`` copy.
+``PENDING`` is high from the APB write until the new masks are in the ``noc_clk`` copy. A
+multicast write takes the mask of its group in its address-decode cycle. Reprogramming a group
+between writes: software writes ``MCAST_GROUP[g]``, polls ``MCAST_STATUS.PENDING`` low, and only
+then issues the next write to the group; a write whose AW was accepted before takes the old or
+the new set, never a mix. The driver's ``bsn_mcast_set_group`` does the write and the poll.
+
+Multicast packet
+----------------
+
+Packet type ``PKT_MCAST_INV`` (6), request network, header ``mcast_hdr_t`` (``bsn_pkg``). The
+header takes one flit at every flit width (bits [63:0]; above bit 63 zero at 128-bit flits), so
+the destination set is in the first flit that the routers read, and a packet of the header and
+at most ``VC_DEPTH-1`` beats fits one input VC whole. The W beats follow as body flits, one per
+beat at the flit width with WSTRB in the sideband, the last as the tail (the header alone is never
+sent: a write has at least one beat).
+
+=======  =====  ==========  ===============================================================
+Bits     Width  Field       Meaning
+=======  =====  ==========  ===============================================================
+3:0      4      pkt_type    ``PKT_MCAST_INV``
+4        1      vnet        0 (request)
+6:5      2      qos         QoS level, as for a unicast request
+9:7      3      route       zero (the port set below stands for it)
+14:10    5      ports       output ports at the router that holds the flit, bit = port
+                            number (L 0, N 1, E 2, S 3, W 4); lookahead result
+15       1      rsvd        zero
+21:16    6      src_x/y     source node, as in ``route_hdr_t``
+22       1      mcast       1
+23       1      hpar        header protection, as in ``route_hdr_t``
+39:24    16     txn         ``txn_hdr_t``: tag, stream, gen, tpar, as for a unicast write
+55:40    16     dst_mask    destination set of this branch (bit n = node id n)
+61:56    6      ofs         slot offset bits [8:3]
+63:62    2      len         beats - 1 (at most ``VC_DEPTH-2``)
+=======  =====  ==========  ===============================================================
+
+The routing fields keep their unicast positions except that the destination coordinates are the
+port set (``mcast_route_hdr_t``). At every invalidation port the write is issued with AWADDR =
+``ofs << 3`` (zero-extended), AWLEN = ``len``, AWSIZE = the flit width, AWBURST INCR, AWCACHE 0,
+AWPROT 0, AWQOS = ``{qos, 2'b00}``.
+
+Initiator NI
+------------
+
+- Decode: the window compare runs beside the region compares in the decode cycle and takes
+  precedence (the window lies outside every region). A window hit takes its group's set from the
+  ``noc_clk`` copy of the masks.
+- Limit and error cases (each logged with its kind, ``IRQ_STATUS.MCAST_ERR`` set):
+
+  =================================================  ========  ======================
+  Case                                               Response  Kind
+  =================================================  ========  ======================
+  a read in the window                               DECERR    ``ERR_KIND_MCAST_RD``
+  a write of more than ``VC_DEPTH-1`` beats at the   SLVERR    ``ERR_KIND_MCAST_FMT``
+  NI (flit width, after an upsizer or downsizer),
+  or non-INCR past one beat, or running past its
+  slot, or exclusive (AWLOCK), or atomic (AWATOP)
+  a write to a group whose set is empty              DECERR    ``ERR_KIND_MCAST_EMPTY``
+  =================================================  ========  ======================
+
+  A read gets its len+1 DECERR beats locally, as an unmapped read; a refused write has its W
+  beats accepted and dropped and then gets its B, in ID order, as an unmapped write. No refused
+  access reaches the network. The limit is one beat at edge-pair and three at server-mesh; a
+  128-bit agent's one-beat write through the edge-pair downsizer is two flit-width beats and is
+  refused.
+- Packet build: one packet per write; ``dst_mask`` = the group's set, ``ports`` =
+  ``mcast_port_set`` at the NI's own node (the first router's port set), ``ofs`` and ``len`` from
+  AW; the request VC, ID tracking and pinning, remap table entry and reorder space as for any
+  write; W beats follow as they arrive. The regulator (agent side) sees one AW and charges it once.
+- B gathering: the reorder buffer slot of the write is allocated with a B count, the number of
+  destinations (popcount of the set, 1 for every other write); each B with the slot's tag merges
+  its response (DECERR over SLVERR over OKAY) and decrements the count; the slot completes when the
+  count reaches zero, and its one B is released in AXI order per ID with the initiator's other
+  writes. The count is held per slot in flops (5 bits); no B is released early.
+- Unrolling: input ``fault_map_any`` (high while the node-bypass fault map is not empty; the fault
+  map only changes while the fabric is quiesced, so no multicast is in flight when it does). While
+  it is high at a window write's decode, the NI sends one unicast ``PKT_WR_REQ`` per destination,
+  in ascending node order, to that node's invalidation port: header address = the slot offset as
+  above, len, size = flit width, INCR; the W beats are held in the NI's multicast beat buffer
+  (``VC_DEPTH-1`` beats) and replayed for every copy; every copy carries the one tag, so the B
+  gathering is the same. A unicast copy follows the detour routing of node bypass; no multicast
+  packet meets a detour.
+
+Router: replication along the XY tree
+-------------------------------------
+
+Request network only (a multicast header on the response network is a design error that the
+bound checker reports).
+
+- Branches. At router (x, y) destination n leaves through ``xy_route((x, y), n)``; the branch
+  mask of port p is ``mcast_branch_mask``: the destinations that XY routing sends through p. The
+  five branch masks partition the set, so every destination is reached on exactly one path (the
+  XY path from the source) and gets one copy. The header's ``ports`` are the ports with a
+  non-empty branch mask.
+- Lookahead. When branch p's head leaves (switch traversal), its header is rewritten: ``dst_mask``
+  = the branch mask of p, ``ports`` = ``mcast_port_set`` at the neighbour through p (zero for the
+  local port). Both come from the front head, the registered branch port and the straps, beside
+  the unicast lookahead rewrite; nothing is in series with allocation.
+- Whole-packet buffering (virtual cut-through). A multicast packet is at most ``VC_DEPTH`` flits,
+  so it fits its input VC whole, and its upstream never waits on its branches. The input VC holds
+  a pending-branch set (loaded from ``ports`` with the head) and serves one branch at a time, in
+  the order E, W, N, S, L: the branch acquires its output VC (VC allocation on its port, same VC
+  number as for unicast) and switch slots, and sends the packet's flits from the buffer's read
+  position without removing them (the read position advances; no credit goes upstream). After
+  that branch's tail, the read position returns to the head and the next pending branch
+  requests. The last pending branch reads as a unicast packet does: each flit leaves the buffer
+  and returns its credit, so the input VC and its credits are freed only after the last branch
+  has sent each flit, and the tail of the last branch releases the VC.
+- A blocked branch never holds the others: a branch that loses VC allocation gives its request
+  to the next pending branch in the next cycle (round-robin over the pending set), so the first
+  branch to get an output VC is served first. Each branch uses its own output VC and its credit
+  counter; a branch stalled on credits after it started holds only its own output VC.
+- Timing. A head written into an empty VC requests its first branch in the next cycle, as a
+  unicast head; the next branch requests in the cycle of the previous branch's tail read, so the
+  branches of one packet leave back to back. A multicast head queued behind a tail requests one
+  cycle after its ROUTING cycle (it does not request in ROUTING). A packet with k branches and f
+  flits occupies its input port's switch slots for k x f cycles. Unicast timing, the credit loop
+  and the zero-load 4 cycles per hop are unchanged.
+- Deadlock freedom. Every branch is a hop of the XY route from the source to each of its
+  destinations, so the channel dependencies that multicast adds are edges of the XY channel
+  dependency graph, which is acyclic (x hops before y hops, each monotone). Wormhole replication
+  can deadlock because a packet holds output VCs of some branches while it waits for another
+  branch, across packets in a cycle; here a branch holds an output VC only while it sends a packet
+  that is wholly in the buffer, so it never waits for another branch, and the input VC waits only
+  for output VCs further along XY. The destination's invalidation NI sinks a whole request packet
+  once it has a tracker entry and write data space, and its B has reserved space at the reorder
+  buffer, so ejection never waits on the request network.
+
+Invalidation port (target side)
+-------------------------------
+
+Every node in ``INV_NODE_MASK`` has an invalidation NI (``bsn_inv_ni``) and a write-only AXI4
+manager port, top-level ports ``inv_aw*``, ``inv_w*``, ``inv_b*`` (packed arrays indexed by
+invalidation port, at the maximum tile width; a narrower tile uses the low lanes), on the tile's
+agent clock (or ``noc_clk`` when the tile is synchronous), through the write channels of the
+width and clock adapter (a downsizer when the tile is narrower than the flit, an upsizer when it
+is wider, asynchronous FIFOs when it is asynchronous).
+
+- Ejection: request packets (``PKT_MCAST_INV``, or the unrolled ``PKT_WR_REQ``) from both request
+  VCs of the tile's local link; a packet is accepted whole, when a tracker entry and write data
+  space for ``VC_DEPTH-1`` beats are free (packet-boundary backpressure).
+- AXI: one AWID (invalidations complete in order); up to 4 outstanding writes; B in order. The
+  B becomes a one-flit ``PKT_WR_RSP`` to the request's source with its txn fields and BRESP,
+  injected on the response VCs of the local link.
+- Tile link multiplexer (``bsn_tile_link_mux``): between the router's local port and the tile's
+  two NIs. Ejected flits and credits go to the NI by virtual network: request network to the
+  invalidation NI, response network to the initiator NI. Injection: one flit per cycle, round-robin
+  between the NIs per flit (packets of different VCs interleave on a link); the NI not served
+  holds its flit (stall input to its link register). Credits of each VC belong to the NI that
+  sends on it; credits returned by the two NIs in one cycle are queued and go one per cycle.
+- Node bypass: the tile link multiplexer sits between the NIs and the bypass multiplexer, so the
+  bypass multiplexer switches the one multiplexed link and a bypassed tile keeps its
+  invalidation port on its neighbour's router.
+
+Checkers and cover points
+-------------------------
+
+``bsn_router_mcast_chk`` (bound into every router input): a multicast head is on a request VC;
+its ``ports`` equal ``mcast_port_set`` of its mask at this router; every branch in the pending set
+is served once (the pending set only loses bits, one per branch tail); the VC does not return a
+credit while a branch other than the last is being served, and returns one per flit in the last;
+the buffer is not released before the last branch's tail. Cover: branches per packet (1 to 5),
+all five output ports at once, a branch that lost VC allocation while another was served.
+
+Status
+------
+
+See the end of this section, updated with the RTL.
