@@ -2,26 +2,32 @@
 // Function: one AXI manager agent per initiator port, one AXI subordinate agent per target
 // port, the APB agent, the reference model, the scoreboard (listener of every AXI monitor), the
 // coverage collector, one flit monitor per registered network-interface probe, and the
-// watchdog. It offers the tests: start(), traffic sequences per initiator, error pages, reset
-// under traffic, wait for idle, and the end-of-test checks.
+// watchdog; on a top that has them (the harness calls set_qch / set_inv_ports), the Q-Channel
+// agent and one AXI subordinate agent per invalidation port with the multicast listener. It
+// offers the tests: start(), traffic sequences per initiator, error pages, reset under traffic,
+// wait for idle, and the end-of-test checks.
 class bsn_top_env;
-  string                   name                = "env";
-  bsn_noc_cfg              cfg;
-  bsn_fabric_model         model;
-  bsn_top_scoreboard       sb;
-  bsn_top_cov_base         cov;
-  bsn_top_watchdog         wd;
-  bsn_axi_mgr_agent        ini           [];
-  bsn_axi_sub_agent        tgt           [];
-  bsn_apb_agent            apb;
-  bsn_qos_prog             qos;
-  bsn_ni_flit_mon          flit_mons     [$ ];
-  bsn_clk_vif_t            noc_cif;
-  bsn_clk_vif_t            ini_cif       [];
-  virtual bsn_tb_ctl_if    ctl_vif;
-  int unsigned             pages_per_pair      = 8;
-  protected bit            started;
-  protected bsn_atop_vif_t tgt_atop      [];
+  string name = "env";
+  bsn_noc_cfg cfg;
+  bsn_fabric_model model;
+  bsn_top_scoreboard sb;
+  bsn_top_cov_base cov;
+  bsn_top_watchdog wd;
+  bsn_axi_mgr_agent ini[];
+  bsn_axi_sub_agent tgt[];
+  bsn_apb_agent apb;
+  bsn_qos_prog qos;
+  bsn_ni_flit_mon flit_mons[$];
+  bsn_clk_vif_t noc_cif;
+  bsn_clk_vif_t ini_cif[];
+  virtual bsn_tb_ctl_if ctl_vif;
+  int unsigned pages_per_pair = 8;
+  protected bit started;
+  protected bsn_atop_vif_t tgt_atop[];
+  bsn_qch_agent qch;  // null: the top has no Q-Channel
+  bsn_axi_sub_agent inv[];  // invalidation ports, by index
+  bsn_mcast_sb mcast_sb;
+  bsn_quiesce_watch qwatch;  // with the Q-Channel
 
   function new(bsn_noc_cfg cfg, bsn_top_cov_base cov, bsn_axi_vif_t ini_vif[],
                bsn_clk_vif_t ini_cif[], bsn_axi_vif_t tgt_vif[], bsn_clk_vif_t tgt_cif[],
@@ -45,9 +51,36 @@ class bsn_top_env;
       tgt[t].mon.add_listener(sb);
       model.tgt_mem[t] = tgt[t].mem;
     end
-    apb = new("apb", apb_vif, apb_cif);
-    qos = new(apb, model.qos);
-    wd  = new(noc_cif, sb, model);
+    apb      = new("apb", apb_vif, apb_cif);
+    qos      = new(apb, model.qos);
+    wd       = new(noc_cif, sb, model);
+    mcast_sb = new(model.mcast);
+  endfunction
+
+  // The Q-Channel of the top, from the harness.
+  function void set_qch(bsn_qch_vif_t v);
+    qch    = new("qch", v);
+    qwatch = new(qch.mon, cfg);
+    foreach (ini[i]) ini[i].mon.add_listener(qwatch);
+    foreach (tgt[t]) tgt[t].mon.add_listener(qwatch);
+  endfunction
+
+  // The invalidation ports of the top (write-only AXI managers of the fabric), from the harness:
+  // port k at node nodes[k], bytes[k] wide.
+  function void set_inv_ports(bsn_axi_vif_t v[], bsn_clk_vif_t c[], int unsigned bytes[]);
+    inv = new[v.size()];
+    foreach (inv[k]) begin
+      inv[k] = new($sformatf("inv%0d", k), k, bytes[k], v[k], c[k]);
+      inv[k].mon.add_listener(mcast_sb);
+    end
+  endfunction
+
+  // The invalidation port of node dest answers SLVERR for every copy (its subordinate sees slot
+  // offsets only, all in its page 0).
+  function void set_inv_slverr(int unsigned dest);
+    int k = model.mcast.inv_index(dest);
+    model.mcast.dest_err[dest] = 1'b1;
+    if (k >= 0 && k < inv.size()) inv[k].knobs.err_page[28'd0] = 1'b1;
   endfunction
 
   // The AWATOP signals of the initiator and target ports, from the harness. The manager agents
@@ -71,6 +104,8 @@ class bsn_top_env;
     model.build_pools(pages_per_pair);
     foreach (ini[i]) ini[i].start();
     foreach (tgt[t]) tgt[t].start();
+    foreach (inv[k]) inv[k].start();
+    if (qch != null) qch.start();
     apb.start();
     #1;
     foreach (bsn_tb_probe_reg::vifs[k]) begin
@@ -145,6 +180,7 @@ class bsn_top_env;
     int unsigned n = model.outstanding() + sb.outstanding();
     foreach (ini[i]) n += ini[i].drv.pending();
     foreach (tgt[t]) n += tgt[t].drv.pending();
+    foreach (inv[k]) n += inv[k].drv.pending();
     return n;
   endfunction
 
@@ -174,6 +210,11 @@ class bsn_top_env;
     foreach (tgt[t])
     if (tgt[t].mon.open_writes() != 0)
       bsn_tb_log::error(name, $sformatf("target %0d: write data incomplete at the end", t));
+    foreach (inv[k])
+    if (inv[k].mon.open_writes() != 0)
+      bsn_tb_log::error(name, $sformatf("invalidation port %0d: write data incomplete at the end", k
+                        ));
+    if (qch != null) qch.mon.final_check();
     foreach (flit_mons[k]) flit_mons[k].final_check();
   endfunction
 
@@ -184,6 +225,8 @@ class bsn_top_env;
              $time, name, sb.n_rd, sb.n_wr, sb.n_r_beats, model.n_tgt_rd);
     $display("INFO  %0t %s: %0d writes, %0d written bytes checked; %0d NI flit monitors, %0d flits",
              $time, name, model.n_tgt_wr, model.n_bytes_chk, flit_mons.size(), nt);
+    if (model.mcast.enabled) model.mcast.report();
+    if (qch != null) qch.mon.report();
     $display("INFO  %0t %s: router flit monitors: %0d heads checked hop by hop", $time, name,
              bsn_link_pkg::bsn_link_hop_chk::get().heads);
     if (sb.n_amo != 0 || model.n_excl_ambig() != 0)

@@ -7,13 +7,17 @@ package bsn_top_env_pkg;
   import bsn_axi_agent_pkg::*;
   import bsn_apb_agent_pkg::*;
   import bsn_model_pkg::*;
+  import bsn_qch_agent_pkg::*;
 
   `include "bsn_top_cov_base.sv"
   `include "bsn_top_cov.sv"
   `include "bsn_top_scoreboard.sv"
+  `include "bsn_mcast_sb.sv"
+  `include "bsn_quiesce_watch.sv"
   `include "bsn_tb_flit_port.sv"
   `include "bsn_ni_flit_mon.sv"
   `include "bsn_top_traffic_seq.sv"
+  `include "bsn_mcast_seq.sv"
   `include "bsn_top_watchdog.sv"
   `include "bsn_qos_prog.sv"
   `include "bsn_top_split_mon.sv"

@@ -17,6 +17,9 @@
 //   byte equal to the byte its initiator strobed there, in beat order; at B, all have arrived.
 // - End of test: nothing outstanding, and every subordinate memory equal to the image.
 // - Regulated bandwidth and outstanding limits per initiator: bsn_qos_acct, at the end.
+// - Multicast: an access in the multicast window is admitted by bsn_mcast_model (destination
+//   set of its group, one copy per destination, the worst response, the error cases); it
+//   reaches no memory target and leaves the image unchanged.
 // Per-ID order is checked by the scoreboard against the order of admission and acceptance.
 class bsn_fabric_model;
   string name = "model";
@@ -41,6 +44,7 @@ class bsn_fabric_model;
   bsn_axi_txn out_all[int unsigned];  // every admitted, uncompleted txn by uid
   int unsigned ini_out[];  // admitted and uncompleted per initiator
   bsn_excl_model excl;
+  bsn_mcast_model mcast;
   // Outstanding exclusive accesses to monitor targets per 128-byte block: a write and an
   // exclusive of one block are never outstanding together (their order decides the outcome).
   int unsigned blk_ex[tb_addr_t];
@@ -60,6 +64,7 @@ class bsn_fabric_model;
     tgt_mem  = new[cfg.num_tgt];
     ini_out  = new[cfg.num_ini];
     excl     = new(cfg);
+    mcast    = new();
     foreach (ini_out[i]) ini_out[i] = 0;
     qos.reset_flush();
   endfunction
@@ -106,8 +111,10 @@ class bsn_fabric_model;
       add_page(top, seen);
       if (cfg.regions[r].size_log2 > 12) begin
         // Just outside the region: unmapped unless another region covers it.
-        if (decode(top + 4096) < 0) unmapped_pages.push_back(top + 4096);
-        if (base != 0 && decode(base - 4096) < 0) unmapped_pages.push_back(base - 4096);
+        if (decode(top + 4096) < 0 && !mcast.in_window(top + 4096))
+          unmapped_pages.push_back(top + 4096);
+        if (base != 0 && decode(base - 4096) < 0 && !mcast.in_window(base - 4096))
+          unmapped_pages.push_back(base - 4096);
       end
     end
     while (tries < 100000) begin
@@ -133,13 +140,13 @@ class bsn_fabric_model;
     end
     while (unmapped_pages.size() < 16) begin
       tb_addr_t a = tb_addr_t'({$urandom(), $urandom()}) & ~tb_addr_t'(12'hfff);
-      if (decode(a) < 0) unmapped_pages.push_back(a);
+      if (decode(a) < 0 && !mcast.in_window(a)) unmapped_pages.push_back(a);
     end
   endfunction
 
   protected function void add_page(tb_addr_t pg, ref bit seen[tb_addr_t]);
     int t = decode(pg);
-    if (t < 0 || seen.exists(pg)) return;
+    if (t < 0 || seen.exists(pg) || mcast.in_window(pg)) return;
     seen[pg] = 1'b1;
     tgt_pages[t].push_back(pg);
   endfunction
@@ -164,6 +171,7 @@ class bsn_fabric_model;
 
   // Withdraw an admitted transaction that was never sent.
   function void cancel(bsn_axi_txn t);
+    mcast.cancel(t);
     if (t.dir == AXI_WR && pend_wr.exists(t.ini))
       foreach (pend_wr[t.ini][k])
       if (pend_wr[t.ini][k] == t) begin
@@ -294,6 +302,7 @@ class bsn_fabric_model;
   function bit try_reserve(bsn_axi_txn t);
     tb_addr_t lo;
     tb_addr_t hi;
+    if (mcast.in_window(t.addr)) return mcast_reserve(t);
     t.get_footprint(lo, hi);
     t.tgt          = decode(t.addr);
     t.excl_mon_tgt = (t.tgt >= 0) ? cfg.tgt_excl_mon(t.tgt) : 1'b0;
@@ -371,7 +380,28 @@ class bsn_fabric_model;
     out_all[t.uid] = t;
     ini_out[t.ini]++;
     return 1'b1;
-  endfunction  // Drop the waiting-write marks of t (admitted, or given up).
+  endfunction
+
+  // Admission of an access in the multicast window: no memory target, no line of the image.
+  protected function bit mcast_reserve(bsn_axi_txn t);
+    t.excl_mon_tgt = 1'b0;
+    t.fin_bytes.delete();
+    t.amo_old.delete();
+    t.amo_unit_tgt  = 1'b0;
+    t.rsp_left      = 0;
+    t.tgt_skip      = 1'b0;
+    t.tgt_write_opt = 1'b0;
+    if (!mcast.admit(t)) return 1'b0;
+    t.t_gen  = $time;
+    t.t_done = 0;
+    if (t.dir == AXI_WR) pend_wr[t.ini].push_back(t);
+    else pend_rd[t.ini].push_back(t);
+    out_all[t.uid] = t;
+    ini_out[t.ini]++;
+    return 1'b1;
+  endfunction
+
+  // Drop the waiting-write marks of t (admitted, or given up).
   function void clear_intent(bsn_axi_txn t);
     tb_addr_t lo;
     tb_addr_t hi;
@@ -464,7 +494,7 @@ class bsn_fabric_model;
             t.tgt
             ));
       if (t.updates_mem) foreach (t.fin_bytes[a]) image.write(a, t.fin_bytes[a]);
-    end
+    end else mcast.b_done(t);
     qos.done(t.ini, 1'b1);
     if (!is_amo(t) || amo_part_done(t)) retire(t);
   endfunction
@@ -701,6 +731,7 @@ class bsn_fabric_model;
     line_intent.delete();
     line_wr.delete();
     excl.flush();
+    mcast.flush();
     blk_ex.delete();
     blk_wr.delete();
     foreach (ini_out[i]) ini_out[i] = 0;
@@ -760,6 +791,7 @@ class bsn_fabric_model;
       end
     end
     if (bad != 0) err($sformatf("end of test: %0d memory bytes differ from the model", bad));
+    mcast.final_check();
     // Regulated bandwidth and outstanding limits of every initiator with a programmed set.
     void'(qos.check());
   endfunction

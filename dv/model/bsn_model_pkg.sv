@@ -8,5 +8,7 @@ package bsn_model_pkg;
   `include "bsn_qos_acct.sv"
   `include "bsn_excl_entry.sv"
   `include "bsn_excl_model.sv"
+  `include "bsn_mcast_rec.sv"
+  `include "bsn_mcast_model.sv"
   `include "bsn_fabric_model.sv"
 endpackage

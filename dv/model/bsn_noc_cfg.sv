@@ -27,6 +27,12 @@ class bsn_noc_cfg;
   int unsigned        mem_nodes                                                 [];
   int unsigned        agent_clk_idx                                             [];
   bsn_pkg::region_t   regions                                                   [];
+  // Multicast: window base (4 KB, MCAST_GROUPS slots) and the nodes with an invalidation port
+  // by port index.
+  tb_addr_t           mcast_base;
+  int unsigned        mcast_log2;
+  int unsigned        mcast_groups;
+  int unsigned        inv_nodes                                                 [];
 
   static function bsn_noc_cfg server_mesh(bit [31:0] sync_nodes = '0);
     bsn_noc_cfg c = new();
@@ -64,6 +70,11 @@ class bsn_noc_cfg;
     foreach (c.mem_nodes[m]) c.mem_nodes[m] = bsn_cfg_server_mesh_pkg::MEM_NODES[m];
     c.regions = new[c.num_regions];
     foreach (c.regions[r]) c.regions[r] = bsn_cfg_server_mesh_pkg::REGION_TABLE[r];
+    c.mcast_base   = tb_addr_t'(bsn_cfg_server_mesh_pkg::MCAST_BASE);
+    c.mcast_log2   = bsn_pkg::MCAST_SLOT_LOG2 + $clog2(bsn_pkg::MCAST_GROUPS);
+    c.mcast_groups = bsn_pkg::MCAST_GROUPS;
+    c.inv_nodes    = new[bsn_cfg_server_mesh_pkg::NUM_INV];
+    foreach (c.inv_nodes[k]) c.inv_nodes[k] = bsn_cfg_server_mesh_pkg::INV_NODES[k];
     return c;
   endfunction
 
@@ -100,6 +111,11 @@ class bsn_noc_cfg;
     foreach (c.mem_nodes[m]) c.mem_nodes[m] = bsn_cfg_edge_pair_pkg::MEM_NODES[m];
     c.regions = new[c.num_regions];
     foreach (c.regions[r]) c.regions[r] = bsn_cfg_edge_pair_pkg::REGION_TABLE[r];
+    c.mcast_base   = tb_addr_t'(bsn_cfg_edge_pair_pkg::MCAST_BASE);
+    c.mcast_log2   = bsn_pkg::MCAST_SLOT_LOG2 + $clog2(bsn_pkg::MCAST_GROUPS);
+    c.mcast_groups = bsn_pkg::MCAST_GROUPS;
+    c.inv_nodes    = new[bsn_cfg_edge_pair_pkg::NUM_INV];
+    foreach (c.inv_nodes[k]) c.inv_nodes[k] = bsn_cfg_edge_pair_pkg::INV_NODES[k];
     return c;
   endfunction
 

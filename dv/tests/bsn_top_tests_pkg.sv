@@ -6,6 +6,7 @@ package bsn_top_tests_pkg;
   import bsn_apb_agent_pkg::*;
   import bsn_model_pkg::*;
   import bsn_top_env_pkg::*;
+  import bsn_qch_agent_pkg::*;
 
   `include "bsn_top_test.sv"
   `include "bsn_test_rand_rw.sv"
@@ -34,6 +35,17 @@ package bsn_top_tests_pkg;
   `include "bsn_test_amo_unique_id.sv"
   `include "bsn_test_amo_decerr.sv"
   `include "bsn_test_amo_ooo.sv"
+  `include "bsn_test_pm_base.sv"
+  `include "bsn_test_cg_rand.sv"
+  `include "bsn_test_cg_race.sv"
+  `include "bsn_test_cg_off.sv"
+  `include "bsn_test_qch_drain.sv"
+  `include "bsn_test_qch_deny.sv"
+  `include "bsn_test_qch_active.sv"
+  `include "bsn_test_mcast_base.sv"
+  `include "bsn_test_mcast_groups.sv"
+  `include "bsn_test_mcast_errors.sv"
+  `include "bsn_test_mcast_mixed.sv"
 `ifdef BSN_SW_DRIVER
   `include "bsn_test_sw_driver.sv"
 `endif
@@ -139,6 +151,42 @@ package bsn_top_tests_pkg;
       end
       "amo_ooo": begin
         bsn_test_amo_ooo t = new(env);
+        return t;
+      end
+      "cg_rand": begin
+        bsn_test_cg_rand t = new(env);
+        return t;
+      end
+      "cg_race": begin
+        bsn_test_cg_race t = new(env);
+        return t;
+      end
+      "cg_off": begin
+        bsn_test_cg_off t = new(env);
+        return t;
+      end
+      "qch_drain": begin
+        bsn_test_qch_drain t = new(env);
+        return t;
+      end
+      "qch_deny": begin
+        bsn_test_qch_deny t = new(env);
+        return t;
+      end
+      "qch_active": begin
+        bsn_test_qch_active t = new(env);
+        return t;
+      end
+      "mcast_groups": begin
+        bsn_test_mcast_groups t = new(env);
+        return t;
+      end
+      "mcast_errors": begin
+        bsn_test_mcast_errors t = new(env);
+        return t;
+      end
+      "mcast_mixed": begin
+        bsn_test_mcast_mixed t = new(env);
         return t;
       end
 `ifdef BSN_SW_DRIVER

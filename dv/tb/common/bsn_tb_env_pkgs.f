@@ -14,6 +14,7 @@ dv/agents/common/bsn_tb_common_pkg.sv
 dv/tb/common/bsn_tb_router_pkg.sv
 dv/agents/axi/bsn_axi_agent_pkg.sv
 dv/agents/apb/bsn_apb_agent_pkg.sv
+-f dv/agents/qch/bsn_qch.f
 dv/model/bsn_model_pkg.sv
 dv/env/bsn_top_env_pkg.sv
 dv/tests/bsn_top_tests_pkg.sv

@@ -1,6 +1,7 @@
 // bsn_tb_router_probe: bound into every bsn_router (bsn_tb_router_probe_bind.sv); reports to
 // the recorder (bsn_tb_router_rec) every flit on every input and output link and every credit
-// returned on an output link, with a cycle count local to this router. Nothing is reported
+// returned on an output link, with a cycle count local to this router, and its link activity
+// to bsn_tb_router_act. Nothing is reported
 // before the first reset; a reset drops the router's state in the recorder. Only reads links and
 // the router's position straps.
 module bsn_tb_router_probe
@@ -46,7 +47,19 @@ module bsn_tb_router_probe
     if (rst) begin
       reset_seen <= 1'b1;
       bsn_tb_router_rec::get().reset_router(pos_y * int'(MESH_X) + pos_x);
+      bsn_tb_router_act::get().reset_router(pos_y * int'(MESH_X) + pos_x);
     end
+  end
+
+  // Link activity for the clock-gating tests: any flit or credit on any port of this router.
+  logic [NUM_PORTS-1:0] port_act;
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_act
+    assign port_act[p] = in_link[p].valid || out_link[p].valid || in_link[p].crd_valid ||
+        out_link[p].crd_valid;
+  end
+  always @(posedge clk) begin
+    if (!rst && reset_seen && (|port_act))
+      bsn_tb_router_act::get().touch(pos_y * int'(MESH_X) + pos_x, $time);
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
