@@ -43,6 +43,17 @@ library. Every class sits in its own file; packages include them.
   set and the time of the commit write, and polls ``QOS_COMMIT`` until the set is applied
   (``PENDING`` clear, ``EPOCH`` advanced); ``bsn_top_split_mon`` follows the request packets of
   one initiator NI by tag and gives the arrival order and mesh path of their responses.
+``dv/agents/qch/`` (``bsn_qch_agent_pkg``)
+  Q-Channel agent: a clock-controller driver of QREQn on its own clock with a two-flop
+  synchronizer of the device's answers (``request()``, ``exit()``), and a monitor on the device
+  clock that checks every step against the AMBA Low Power Interface rules (QREQn falls only in
+  Q_RUN and rises only in Q_STOPPED or Q_DENIED, QACCEPTn and QDENY each change only from their
+  states, one signal per step, no undefined state) and records each state's entry cycle and
+  QACTIVE; ``dv/assert/bsn_qch_port_chk.sv`` holds the same rules as concurrent SVA on the top's
+  ports. The multicast reference model (``bsn_mcast_model``, in the fabric model) decodes the
+  window and groups, expects one copy per destination and the worst B, and knows the error
+  cases; ``bsn_mcast_sb`` feeds it the invalidation ports' monitors; ``bsn_quiesce_watch`` checks
+  silence while quiesced; ``bsn_tb_router_act`` records every router's link activity.
 ``dv/tb/top_server/``, ``dv/tb/top_edge/``
   Harnesses: the shipped top, ``noc_clk`` (1.6 ns), one ``agent_clk`` per asynchronous initiator
   (2.5 ns plus 14 ps times the clock index, each with its own phase, so no two are related),
@@ -340,6 +351,68 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        return them reversed, with interleaved R, so that R and B of atomics return out of order
        through the reorder buffer; the test requires reordered responses
      - as amo_rand
+   * - ``cg_rand``
+     - Router clock gating (router document, clock gating) at the shortest idle time
+       (``PM_IDLE`` = 1, read back): random reads and writes with random gaps from every
+       initiator, model and flit monitors checking every transaction and credit; every router's
+       gated-cycle count (``PM_CNT_SEL`` / ``PM_CNT_VALUE``) over the traffic and over a
+       3,000-cycle idle window is at most what its link activity allows (the router probes record
+       every flit and credit; a gap of L cycles allows L - T); in the idle window every router
+       gates for all but T + 32 cycles; traffic after it wakes them
+     - gated cycles per router (printed)
+   * - ``cg_race``
+     - A sleep request racing an arriving flit: on an idle fabric each initiator waits 0 to
+       T + 40 cycles (T = 8) before one single-beat read or write, so its flits meet every router
+       of the path in every phase of the handshake (RUN, REQ, SLEEP, RELEASE); every fourth step
+       two initiators send together (two transmitters waking one router); the same sweep with
+       gating off gives the reference latency; the wake cost per initiator is at most 3 cycles
+       per router of the request and response paths (plus 2 at an asynchronous port)
+     - wake cost per initiator (printed)
+   * - ``cg_off``
+     - Gating off (``PM_IDLE`` reset 0, and written 0): random traffic and idle windows leave every
+       gated-cycle counter unchanged; each initiator's zero-load read latency is the same out of
+       reset and after the write of 0 (within 2 cycles at an asynchronous port)
+     - zero-load latency per initiator (printed)
+   * - ``qch_drain``
+     - Q-Channel (integration guide, fabric quiesce) under random traffic, deny bound 0: five
+       requests at random times, each accepted; at the accept no transaction is outstanding at a
+       port without an adapter and no subordinate holds one; in Q_STOPPED no handshake at a
+       target port or a port without an adapter (quiesce watcher); after the exit traffic resumes.
+       The Q-Channel monitor and ``bsn_qch_port_chk`` check every step of the handshake
+     - requests accepted, handshakes in Q_REQUEST (printed)
+   * - ``qch_deny``
+     - Slow subordinates, requests waiting at every initiator, ``DENY_BOUND`` = 64: the request is
+       denied no earlier than 64 cycles after QREQn fell; on the exit (Q_CONTINUE to Q_RUN) the
+       traffic completes; then with bound 0 an idle fabric accepts and traffic runs after the exit
+     - deny time (printed)
+   * - ``qch_active``
+     - Per initiator, a read and a write presented while Q_STOPPED: held (AxREADY low at a port
+       without an adapter, no response at any), ``qactive`` high within 64 cycles,
+       ``QCH_STATUS`` QUIESCED with QACTIVE; nothing pending: ``qactive`` low; after the exit
+       the request completes, ``qactive`` falls and ``QCH_STATUS`` shows RUN
+     - QACTIVE delay per initiator (printed)
+   * - ``mcast_groups``
+     - Multicast (multicast document): the group registers (reset 0, bits of nodes without an
+       invalidation port read as zero, ``MCAST_STATUS.PENDING`` polled after each write); then
+       rounds of group programming (a single destination, every invalidation node, and at
+       edge-pair every non-empty set) with writes from every initiator to every group; the model
+       expects one copy per destination at its slot offset (address aligned down to 8, bytes in
+       place, AWBURST INCR, AWCACHE 0, AWPROT 0, AWQOS of the QoS level) and one B per write
+     - copies per invalidation port, writes per set size (printed)
+   * - ``mcast_errors``
+     - From every initiator: a read in the window (DECERR on every beat, ``ERR_KIND_MCAST_RD``),
+       a write one flit beat past the limit (through the downsizer, a single 128-bit beat at
+       edge-pair; SLVERR, ``ERR_KIND_MCAST_FMT``), a write to an empty group (DECERR,
+       ``ERR_KIND_MCAST_EMPTY``): error log (kind, direction, initiator, address), no copy at any
+       invalidation port; a valid multicast after each
+     - error kinds
+   * - ``mcast_mixed``
+     - Multicast writes (30 percent) among random reads and writes of every initiator with shared
+       IDs (multicast B in AXI order with the initiator's other writes), backpressure at
+       initiators, subordinates and invalidation ports; in the second phase one destination
+       answers SLVERR (every gathered B of a set that holds it is SLVERR); a group reprogrammed
+       between phases; watchdog on
+     - multicast counts (printed)
 
 Coverage is collected with covergroups (plain crosses) and read from the coverage data file of
 each run (``build/<build>/cov_<test>.dat``) with ``verilator_coverage``; the model's

@@ -7,7 +7,8 @@
 // fabric quiesce): its FIFOs may still take requests and hand out responses there. Each
 // forbidden event is an error with the port and the channel. It also counts the address
 // handshakes seen at initiator ports in Q_REQUEST (the NIs take requests until the hold, a few
-// cycles after QREQn falls) and the response handshakes there (transactions completing).
+// cycles after QREQn falls) and the response handshakes there (transactions completing); at a
+// direct port an address handshake later than hold_lat cycles into Q_REQUEST is an error.
 // Latency: none (called in the handshake cycle). Handshakes: observes only.
 class bsn_quiesce_watch extends bsn_axi_listener;
   string name = "quiesce_watch";
@@ -16,6 +17,11 @@ class bsn_quiesce_watch extends bsn_axi_listener;
   int unsigned n_req_addr;  // address handshakes at initiator ports in Q_REQUEST
   int unsigned n_req_rsp;  // R beats and B at initiator ports in Q_REQUEST
   bit direct[];  // per initiator: the port is the NI's own (adapter bypassed)
+  // Cycles from QREQn low at the port to AxREADY low at a direct port: two synchronizer flops,
+  // the cycle to DRAIN, the hold register and AxREADY's register, with one cycle of margin for
+  // the asynchronous QREQn.
+  int unsigned hold_lat = 6;
+  int unsigned n_late_addr;  // address handshakes at direct ports later than that in Q_REQUEST
 
   function new(bsn_qch_mon qmon, bsn_noc_cfg cfg);
     this.qmon = qmon;
@@ -35,6 +41,16 @@ class bsn_quiesce_watch extends bsn_axi_listener;
     end else if (qmon.state == Q_REQUEST && !m.is_target) begin
       if (is_addr) n_req_addr++;
       else n_req_rsp++;
+      if (is_addr && direct[m.port] && qmon.in_state_cycles() > hold_lat) begin
+        n_late_addr++;
+        bsn_tb_log::error(name, $sformatf(
+                          "initiator %0d: %s handshake %0d cycles into the drain (hold after %0d)",
+                          m.port,
+                          ch,
+                          qmon.in_state_cycles(),
+                          hold_lat
+                          ));
+      end
     end
   endfunction
 

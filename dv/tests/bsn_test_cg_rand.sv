@@ -52,6 +52,12 @@ class bsn_test_cg_rand extends bsn_test_pm_base;
     read_gated_all(c1);
     void'(check_gated_bound(c0, c1, t0, $time, SLACK, "random traffic"));
     noc_cycles(WINDOW);
+    begin
+      bit [15:0] asleep;
+      read_asleep(asleep);
+      if (asleep != 16'((1 << cfg.num_nodes) - 1))
+        bsn_tb_log::error(name, $sformatf("PM_STATUS.ASLEEP %04h in the idle window", asleep));
+    end
     t2 = $time;
     read_gated_all(c2);
     void'(check_gated_bound(c1, c2, t1, $time, SLACK, "idle window"));

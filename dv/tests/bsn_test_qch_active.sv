@@ -42,9 +42,14 @@ class bsn_test_qch_active extends bsn_test_pm_base;
           if (r == QCH_DENIED) q_exit();
           continue;
         end
-        noc_cycles(HOLD);
-        if (env.qch.mon.active_stopped_cycles != 0 && d == 0 && i == 0)
-          bsn_tb_log::error(name, "QACTIVE high while quiesced with no request pending");
+        for (int unsigned c = 0; c < HOLD; c++) begin
+          if (env.qch.mon.vif.qactive !== 1'b0 && c >= 8) begin
+            bsn_tb_log::error(name, $sformatf(
+                              "initiator %0d: QACTIVE high while quiesced, nothing pending", i));
+            break;
+          end
+          noc_cycles(1);
+        end
         check_status(1'b1, 1'b0, "quiesced, nothing pending");
         t = s.directed(
             d == 0 ? AXI_RD : AXI_WR,

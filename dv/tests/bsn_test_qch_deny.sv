@@ -54,6 +54,25 @@ class bsn_test_qch_deny extends bsn_test_pm_base;
           BOUND
       );
     n0 = env.sb.n_rd + env.sb.n_wr;
+    begin
+      bit [31:0] st;
+      bit [31:0] irq;
+      bit        e;
+      read_q_status(st);
+      env.apb.read(bsn_regs_pkg::REG_IRQ_STATUS, irq, e);
+      if (q_state(
+              st
+          ) != 3 || st[bsn_regs_pkg::QCH_STATUS_DENIES_LSB+:8] != 8'd1 ||
+              !irq[bsn_regs_pkg::IRQ_STATUS_QDENIED_LSB])
+        bsn_tb_log::error(name, $sformatf(
+                          {
+                            "after the denial: QCH_STATUS %08h (DENIED, one denial expected), ",
+                            "IRQ_STATUS %08h"
+                          },
+                          st,
+                          irq
+                          ));
+    end
     q_exit();
     while (!done) noc_cycles(1);
     if (env.sb.n_rd + env.sb.n_wr == n0) bsn_tb_log::error(name, "no traffic after the denial");

@@ -1,11 +1,11 @@
-// qch_drain: Q-Channel quiescence under random traffic, accepted after the drain. With the deny
-// bound at its largest, every initiator runs random reads and writes while the clock controller
+// qch_drain: Q-Channel quiescence under random traffic, accepted after the drain. With no deny
+// bound (0: never deny), every initiator runs random reads and writes while the clock controller
 // requests quiescence several times at random moments. Each request must be accepted; at the
 // accept nothing is outstanding in the fabric (every transaction accepted at an initiator port
 // without an adapter has completed, and no subordinate holds a request; behind an adapter a
 // response may still be in the adapter); while Q_STOPPED the quiesce watcher sees no handshake
-// at the target ports and the ports without an adapter; after the exit traffic resumes. The model checks every transaction and
-// the Q-Channel monitor and checker every step of the handshake.
+// at the target ports and the ports without an adapter; after the exit traffic resumes. The
+// model checks every transaction, the Q-Channel monitor and checker every step of the handshake.
 class bsn_test_qch_drain extends bsn_test_pm_base;
   localparam int unsigned ROUNDS = 5;
   localparam int unsigned HOLD = 300;  // noc_clk cycles in Q_STOPPED
@@ -40,10 +40,16 @@ class bsn_test_qch_drain extends bsn_test_pm_base;
   endfunction
 
   virtual task body();
-    bsn_top_traffic_seq seqs [$];
-    bit                 done;
+    bsn_top_traffic_seq        seqs [$];
+    bit                        done;
+    bit                 [31:0] st0;
+    bit                 [31:0] st1;
+    bit                 [31:0] irq;
+    bit                        e;
     if (!have_qch()) return;
     measure_period();
+    read_q_status(st0);
+    env.apb.write(bsn_regs_pkg::REG_IRQ_STATUS, 32'hffff_ffff, e);
     set_q_bound(0);
     all_traffic(txns, seqs);
     foreach (seqs[i]) seqs[i].gap_max = 8;
@@ -85,6 +91,20 @@ class bsn_test_qch_drain extends bsn_test_pm_base;
       else if (!done) bsn_tb_log::error(name, $sformatf("round %0d: no traffic after the exit", k));
     end
     while (!done) noc_cycles(1);
+    // QCH_STATUS.ACCEPTS counts the accepts; IRQ_STATUS.QUIESCED is set, QDENIED is not.
+    read_q_status(st1);
+    env.apb.read(bsn_regs_pkg::REG_IRQ_STATUS, irq, e);
+    if (8'(st1[15:8] - st0[15:8]) != 8'(n_accepted))
+      bsn_tb_log::error(name, $sformatf(
+                        "QCH_STATUS.ACCEPTS went from %0d to %0d over %0d accepts",
+                        st0[15:8],
+                        st1[15:8],
+                        n_accepted
+                        ));
+    if (n_accepted != 0 && !irq[bsn_regs_pkg::IRQ_STATUS_QUIESCED_LSB])
+      bsn_tb_log::error(name, "IRQ_STATUS.QUIESCED not set after accepted requests");
+    if (irq[bsn_regs_pkg::IRQ_STATUS_QDENIED_LSB])
+      bsn_tb_log::error(name, "IRQ_STATUS.QDENIED set with no denial");
   endtask
 
   virtual function void check();

@@ -42,6 +42,7 @@ package bsn_top_tests_pkg;
   `include "bsn_test_qch_drain.sv"
   `include "bsn_test_qch_deny.sv"
   `include "bsn_test_qch_active.sv"
+  `include "bsn_test_qch_reset.sv"
   `include "bsn_test_mcast_base.sv"
   `include "bsn_test_mcast_groups.sv"
   `include "bsn_test_mcast_errors.sv"
@@ -175,6 +176,10 @@ package bsn_top_tests_pkg;
       end
       "qch_active": begin
         bsn_test_qch_active t = new(env);
+        return t;
+      end
+      "qch_reset": begin
+        bsn_test_qch_reset t = new(env);
         return t;
       end
       "mcast_groups": begin

@@ -6,7 +6,8 @@
 // Q_CONTINUE; at most one of the three changes between two samples (each is a register of its
 // domain and the other side needs a synchronizer before it answers); the two undefined
 // combinations never appear. With check_reset set (the reset test), the device must hold
-// QACCEPTn and QDENY low while in reset, as the specification requires of a device.
+// QACCEPTn and QDENY low while in reset, as the specification requires of a device (checked
+// from the fifth cycle of the reset: the device's reset synchronizer delays it).
 // It records the time of every state entry (request, accept, deny, exit, return to run), counts
 // handshakes, tracks QACTIVE while stopped, and calls the optional callbacks of a test.
 // Latency: none; a rule is checked in the cycle its step is seen.
@@ -75,14 +76,16 @@ class bsn_qch_mon;
   endfunction
 
   task run();
-    logic [2:0] p = 3'bxxx;
+    logic        [2:0] p = 3'bxxx;
+    int unsigned       rst_cycles = 0;
     forever begin
       logic [2:0] s;
       @(posedge vif.dev_clk);
       cycle++;
       s = {vif.qreqn, vif.qacceptn, vif.qdeny};
       if (vif.dev_rst === 1'b1) begin
-        if (check_reset && (vif.qacceptn !== 1'b0 || vif.qdeny !== 1'b0))
+        rst_cycles++;
+        if (check_reset && rst_cycles > 4 && (vif.qacceptn !== 1'b0 || vif.qdeny !== 1'b0))
           err($sformatf("QACCEPTn=%b QDENY=%b in reset (both must be low)", vif.qacceptn, vif.qdeny
               ));
         p        = 3'bxxx;
@@ -91,6 +94,7 @@ class bsn_qch_mon;
         active_q = 1'b0;
         continue;
       end
+      rst_cycles = 0;
       if ($isunknown(s)) begin
         err($sformatf("QREQn/QACCEPTn/QDENY unknown: %b", s));
         continue;
