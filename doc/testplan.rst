@@ -391,6 +391,12 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        ``QCH_STATUS`` QUIESCED with QACTIVE; nothing pending: ``qactive`` low; after the exit
        the request completes, ``qactive`` falls and ``QCH_STATUS`` shows RUN
      - QACTIVE delay per initiator (printed)
+   * - ``qch_reset``
+     - Reset of every domain under traffic with QREQn high: in reset the device drives QACCEPTn
+       and QDENY low (AMBA Low Power Interface specification, device reset; checked from the fifth
+       reset cycle), after it the channel passes Q_EXIT to Q_RUN; a request after the reset is
+       accepted and traffic runs after its exit
+     - reset values, Q_EXIT seen
    * - ``mcast_groups``
      - Multicast (multicast document): the group registers (reset 0, bits of nodes without an
        invalidation port read as zero, ``MCAST_STATUS.PENDING`` polled after each write); then
