@@ -10,7 +10,7 @@ interface bsn_qch_if;
   logic ctl_rst;
   logic dev_clk;
   logic dev_rst;
-  logic qreqn;  // controller: low requests quiescence
+  logic qreqn = 1'b1;  // controller: low requests quiescence (high from time zero)
   logic qacceptn;  // device: low accepts (Q_STOPPED)
   logic qdeny;  // device: high denies (Q_DENIED)
   logic qactive;  // device: high while it has work (here: agent requests held while quiesced)
