@@ -63,9 +63,10 @@ class bsn_test_mcast_groups extends bsn_test_mcast_base;
   virtual task body();
     bsn_mcast_seq seqs   [$];
     int unsigned  rounds;
-    if (!have_inv_ports()) return;
     measure_period();
+    // The registers first: they are checked on a top without invalidation ports too.
     check_regs();
+    if (!have_inv_ports()) return;
     rounds = (cfg.inv_nodes.size() <= 6) ?
         ((1 << cfg.inv_nodes.size()) + cfg.mcast_groups - 1) / (cfg.mcast_groups - 2) + 1 : 3;
     if (rounds < cfg.inv_nodes.size()) rounds = cfg.inv_nodes.size();

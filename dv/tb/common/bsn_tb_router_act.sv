@@ -13,6 +13,8 @@ class bsn_tb_router_act;
   longint gap_lo[int][$];  // per node: idle gaps, start and end times
   longint gap_hi[int][$];
   longint n_active[int];  // per node: active cycles
+  // Gaps up to this length (ps) are not kept: no gated cycle fits in them at any idle time.
+  longint gap_min = 2000;
 
   static function bsn_tb_router_act get();
     if (inst == null) inst = new();
@@ -21,7 +23,7 @@ class bsn_tb_router_act;
 
   function void touch(int node, longint t);
     if (last_ps.exists(node) && last_ps[node] == t) return;
-    if (last_ps.exists(node)) begin
+    if (last_ps.exists(node) && t - last_ps[node] > gap_min) begin
       gap_lo[node].push_back(last_ps[node]);
       gap_hi[node].push_back(t);
     end
