@@ -9,5 +9,6 @@ rtl/regs/bsn_regs_pkg.sv
 -f dv/tb/common/bsn_tb_env_pkgs.f
 +incdir+dv/agents/link
 dv/agents/link/bsn_link_pkg.sv
+dv/assert/bsn_qch_port_chk.sv
 dv/tb/top_edge/bsn_tb_top_edge.sv
 --top-module bsn_tb_top_edge
