@@ -218,9 +218,10 @@ module bsn_tb_top_edge;
   assign qch_if.qactive  = qactive;
 
   // The Q-Channel rules on the top's ports.
+  // Checked from the end of the first reset (rst_n is low from time zero).
   bsn_qch_port_chk u_qch_chk (
       .clk     (noc_clk),
-      .rst     (noc_tb_rst),
+      .rst     (!rst_n || noc_tb_rst),
       .qreqn   (qreq_n),
       .qacceptn(qaccept_n),
       .qdeny   (qdeny),
