@@ -14,6 +14,7 @@ Basalt-NoC documentation
    units/adapter
    units/qos_regulator
    units/ras
+   units/mcast
    registers
    integration
    layout

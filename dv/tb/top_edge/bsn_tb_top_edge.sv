@@ -192,14 +192,46 @@ module bsn_tb_top_edge;
 
   wire                                 irq;
   assign ctl_if.irq = irq;
-  // Q-Channel: the test drives the request; the outputs are copied for it to observe.
-  wire qreq_n = ctl_if.qreq_n;
+  // Q-Channel: a test drives the request through ctl_if or the Q-Channel agent (qch_if), both
+  // high when idle; the outputs are copied for it to observe.
+  wire qreq_n = ctl_if.qreq_n & qch_if.qreqn;
   wire qaccept_n;
   wire qdeny;
   wire qactive;
   assign ctl_if.qaccept_n = qaccept_n;
   assign ctl_if.qdeny     = qdeny;
   assign ctl_if.qactive   = qactive;
+
+  // ---- Q-Channel: the SoC's clock controller on its own clock (about 3.1 ns, asynchronous) ----
+  localparam int unsigned QCH_HALF = 1553;
+  logic qch_clk;
+  logic qch_tb_rst;
+  initial begin
+    qch_clk = 1'b0;
+    #(97);
+    forever #(QCH_HALF) qch_clk = ~qch_clk;
+  end
+  always @(posedge qch_clk) qch_tb_rst <= !rst_n;
+
+  bsn_qch_if qch_if ();
+  assign qch_if.ctl_clk  = qch_clk;
+  assign qch_if.ctl_rst  = qch_tb_rst;
+  assign qch_if.dev_clk  = noc_clk;
+  assign qch_if.dev_rst  = noc_tb_rst;
+  assign qch_if.qacceptn = qaccept_n;
+  assign qch_if.qdeny    = qdeny;
+  assign qch_if.qactive  = qactive;
+
+  // The Q-Channel rules on the top's ports.
+  // Checked from the end of the first reset (rst_n is low from time zero).
+  bsn_qch_port_chk u_qch_chk (
+      .clk     (noc_clk),
+      .rst     (!rst_n || noc_tb_rst),
+      .qreqn   (qreq_n),
+      .qacceptn(qaccept_n),
+      .qdeny   (qdeny),
+      .qactive (qactive)
+  );
 
   // ---- Initiator ports ----
   bsn_axi_if #(
@@ -424,6 +456,7 @@ module bsn_tb_top_edge;
       foreach (tp[t]) tp[t] = tgt_pois_vifs[t];
       env.set_poison_vifs(ip, tp);
     end
+    env.set_qch(qch_if);
     test = create_test(tname, env);
     if (test == null) begin
       $display("ERROR: unknown test '%s'", tname);
