@@ -11,6 +11,7 @@
 # The first lines (starting with #) give each unit's candidate count and its share of TOTAL
 # mutants, in proportion to the candidates (largest remainder).
 # Usage: draw_mutants.sh [N [TOTAL]]   (N: candidates printed per unit, default 12; TOTAL: 30)
+# dv/scripts/draw_mutants.py takes its lines from this order and picks their faults.
 set -eu
 cd "$(dirname "$0")/../.."
 n=${1:-12}
