@@ -18,6 +18,9 @@
 # theirs). Prints one line per mutant, the counts and the run's wall and CPU time; exits non-zero
 # if a row is invalid, a survivor has neither a passing proof nor a waiver, or more than two rows
 # are waived.
+# Before the run the rows are moved to the lines that now hold their old text (mutant_lines.py
+# --fix on a copy of the table); a row whose line is gone is invalid, and one whose test is a
+# known failure is skipped. With MUT_UPDATE=1 the moved line numbers are written too.
 # C++ compiles go through ccache (Verilator's OBJCACHE; cache in build/ccache), so a mutant
 # compiles only the C++ units that its line changes; the C++ output is cut into MUT_GROUPS units.
 # Usage: run_mutants.sh [ID...]   (default: every row)
@@ -69,8 +72,17 @@ if [ "${MUT_CCACHE:-1}" != 0 ]; then
   export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-4G}
 fi
 
+# Line numbers move whenever the RTL changes: the run uses a copy of the table whose rows are
+# moved to the one line of their file that holds their exact old text
+# (dv/scripts/mutant_lines.py --fix, no base). A row whose old text is on no line (GONE) or on
+# several (AMBIGUOUS) keeps its number, fails the substitution and is reported invalid; it is
+# redrawn with dv/scripts/draw_mutants.py.
+cp "$table" "$work/table.tsv"
+python3 dv/scripts/mutant_lines.py --fix --table "$work/table.tsv" > "$work/lines.txt" 2>&1
+grep -E '^M[0-9]+ (MOVED|GONE|AMBIGUOUS)' "$work/lines.txt" | sed 's/^/run_mutants: /'
+awk '$2 == "GONE" || $2 == "AMBIGUOUS" {print $1}' "$work/lines.txt" > "$work/gone.txt"
 # Table rows without comments: id file line class old new build test status note
-rows=$(grep -v '^#' "$table" | awk -F'\t' 'NF')
+rows=$(grep -v '^#' "$work/table.tsv" | awk -F'\t' 'NF')
 bad=$(echo "$rows" | awk -F'\t' '{e = 0; for (i = 1; i <= 9; i++) if ($i == "") e = 1}
   $3 !~ /^[0-9]+$/ || $9 !~ /^(not run|killed|survived|equivalent|waived|invalid)$/ {e = 1}
   NF < 9 || NF > 10 || e {print "  " $1}')
@@ -88,7 +100,23 @@ for id in "${ids[@]}"; do
   echo "$rows" | awk -F'\t' -v i="$id" '$1 == i {f = 1} END {exit !f}' \
     || { echo "run_mutants: no row $id"; exit 2; }
 done
-printf '%s\n' "${ids[@]}" > "$work/ids.txt"
+# A row whose test is a known failure (dv/tests/known_failures.list) is not run: its unit's
+# tests do not pass, so no verdict could be drawn. It is reported as skipped.
+known=$(sed -e 's/#.*//' dv/tests/known_failures.list 2>/dev/null | awk 'NF >= 2 {print $1, $2}')
+skipped=()
+run_ids=()
+for id in "${ids[@]}"; do
+  pair=$(echo "$rows" | awk -F'\t' -v i="$id" '$1 == i {split($8, t, " "); print $7, t[1]}')
+  if [ -n "$known" ] && grep -qxF "$pair" <<< "$known"; then
+    skipped+=("$id")
+    echo "run_mutants: $id skipped: its test ($pair) is a known failure"
+  else
+    run_ids+=("$id")
+  fi
+done
+ids=("${run_ids[@]}")
+: > "$work/ids.txt"
+[ ${#ids[@]} -eq 0 ] || printf '%s\n' "${ids[@]}" > "$work/ids.txt"
 # No result of an earlier run may stand for this one.
 if [ "$report_only" != 1 ]; then
   for id in "${ids[@]}"; do rm -rf "${work:?}/$id"; done
@@ -223,6 +251,11 @@ mutant_one() {
   copy_tree "$dir/tree"
   # The line must still hold the old text exactly once, or the table is stale.
   if ! python3 "$work/subst.py" "$dir/tree/$file" "$line" "$old" "$new"; then
+    if grep -qx "$id" "$work/gone.txt"; then
+      echo "INVALID:line gone (old text not on exactly one line of $file; redraw with" \
+        "dv/scripts/draw_mutants.py)" > "$dir/result"
+      return 0
+    fi
     echo "INVALID:stale table ($file:$line does not hold the old text exactly once)" \
       > "$dir/result"
     return 0
@@ -307,14 +340,16 @@ while read -r id; do
 done < "$work/ids.txt"
 # The table with this run's statuses (the rows not selected keep theirs).
 awk -F'\t' -v OFS='\t' 'NR == FNR {s[$1] = $2; next}
-  !/^#/ && ($1 in s) {$9 = s[$1]} {print}' "$work/status.tsv" "$table" > "$work/mutants.tsv"
+  !/^#/ && ($1 in s) {$9 = s[$1]} {print}' "$work/status.tsv" "$work/table.tsv" \
+  > "$work/mutants.tsv"
 if [ "${MUT_UPDATE:-0}" = 1 ]; then
   cp "$work/mutants.tsv" "$table"
   echo "run_mutants: statuses written to $table"
 fi
 total=$(wc -l < "$work/ids.txt")
 echo "run_mutants: $total mutants: $killed killed, $equiv proved equivalent, $waived waived," \
-  "$survived survived without proof or waiver, $invalid invalid, $notrun not run"
+  "$survived survived without proof or waiver, $invalid invalid, $notrun not run," \
+  "${#skipped[@]} skipped (known failure)"
 if [ "$waived" -gt 2 ]; then
   echo "run_mutants: $waived rows waived, at most 2 allowed"
   failures=$((failures + 1))
