@@ -10,7 +10,8 @@
 // Tests (+test=): smoke_latency (one read at zero load: head flit to first R beat), smoke_stream
 // (eight 16-beat reads of one stream, the first answered last: R beats per cycle from the RAM),
 // smoke_random (random traffic with R and B backpressure), smoke_reset (reset in the middle of
-// random traffic, then random traffic again). TEST PASSED or TEST FAILED, with a cycle watchdog.
+// random traffic, then random traffic again). TEST PASSED or TEST FAILED, with a cycle watchdog
+// from time zero (the stimulus waits for free slots, so a stall ends in cycles there too).
 module bsn_rob_smoke_tb;
   import bsn_pkg::*;
 
@@ -479,6 +480,15 @@ module bsn_rob_smoke_tb;
     end
   endtask
 
+  // Cycle watchdog over the whole test from time zero, the stimulus included: a sequence that
+  // waits for the design (a free slot before the next transaction) ends here in cycles too.
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("ERROR: watchdog: not complete after %0d cycles", WatchdogCycles);
+    $display("TEST FAILED");
+    $finish;
+  end
+
   initial begin
     bit done;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke_random";
@@ -557,16 +567,8 @@ module bsn_rob_smoke_tb;
       end
     endcase
     done = 1'b0;
-    fork
-      begin
-        while (!all_done()) @(posedge clk);
-        done = 1'b1;
-      end
-      begin
-        repeat (WatchdogCycles) @(posedge clk);
-        $display("ERROR: watchdog: not complete after %0d cycles", WatchdogCycles);
-      end
-    join_any
+    while (!all_done()) @(posedge clk);
+    done = 1'b1;
     repeat (5) @(posedge clk);
     if (!slot_if.free_valid) begin
       $display("ERROR: no free slot after completion");
