@@ -53,9 +53,10 @@ Features not yet built
 * End-to-end parity with poison, header protection, the initiator NI response timeout and error
   injection: not built (registers 0x500-0x5ff and the header fields ``hpar``, ``tpar`` and
   ``gen`` are reserved and read as zero).
-* ``make mutants`` is not in CI and has not run since the RTL changes of the credit loop, the
-  response lanes, the straps, exclusive accesses and atomics; the table's lines were moved with
-  the edits where a tool did it, not redrawn (``python3 dv/scripts/mutant_lines.py``).
+* ``make mutants`` (in CI) has run on this tree for M04, M17 and M31 only (all killed); a run of
+  all 30 rows was stopped in its unmutated phase on the loaded machine, so the other 27 rows
+  carry the statuses of the run before the latest RTL changes, and the cost of the mutant stage
+  of CI on all rows is not measured (``make mutants``; README, CI time).
 * ``make coverage`` is not in CI and has not run on the server-mesh builds; last figures on the
   unit lists and edge-pair tops: lines 97.1 percent, branches 94.4 percent
   (``make coverage-report``), before this release's RTL changes.

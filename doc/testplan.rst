@@ -1103,27 +1103,80 @@ Ranks taken: router 1 to 6; ni 1 to 6, 9 and 12; rob 1, 2, 12 and 15; adapter 1 
 and 3; regs 1 to 3; common 1 and 35 (ranks 2 to 34 of common are all control: pointers,
 counters, flags). The line numbers refer to that tree, and to later trees as corrected below.
 
+Rows still missing: drawn by a script
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rule: every row drawn or run so far stays, survivors included, even where the shares among
+units have become uneven; the table is never redrawn. A row leaves it only when its line is gone
+(its old text is on no line of its file) or when it does not build; it stays as a comment line
+``# left: <id> <file>:<line> (<reason>; class, unit)``, so its id is never used again. Later
+draws only add rows, with new ids after the highest one. A drawn row is committed (a commit of
+its own) before any run of it.
+
+``python3 dv/scripts/draw_mutants.py [--no-build ID]... [--write]`` applies the rule: it moves
+the rows whose line has moved (their exact old text on exactly one line of the file), retires
+the gone rows and those named by ``--no-build`` (a run's ``build failed`` verdict), and then
+draws, for each unit, as many control and as many datapath rows as the first draw gave it
+(router 3 and 3, ni 4 and 4, rob 2 and 2, adapter 3 and 2, qos 1 and 1, regs 1 and 2, common 1
+and 1: 15 control, 15 datapath) less the rows the unit still has. For a missing row it walks the
+unit's candidates in the order of ``draw_mutants.sh`` (``shuf --random-source=<(yes 17)`` over
+the current tree) and takes the first line that
+
+* is not a row already;
+* is of the row's class: control for a condition (``if``), a case item or an assignment to a
+  signal whose name names control (valid, ready, last, grant, request, state, count, pointer,
+  credit, full, empty, favoured, age, pending, busy, push, pop, select, lock, hold, stall, open,
+  close, done, start, acknowledge, enable, issue, allocate, free, retire, commit, clear, head,
+  tail, wait); datapath otherwise;
+* has a code text (the line without indentation and comment, which becomes the old text) that
+  occurs on no other line of its file, so that it can be followed when lines move;
+* has a build: among ``dv/builds/*.f`` (not the 16-router or gate-level builds) the one with
+  the fewest source files that holds the file and has a listed test; the row's test is that
+  build's first listed test with ``rand`` in its name, else its first listed test, never a known
+  failure;
+* has a site for one of the operators below.
+
+Operators (the fixed list; every site of every operator on the line is listed in this order, the
+list is put in the order of ``shuf`` with the same random source, and the first site is the
+fault):
+
+``eq-swap``
+  ``==`` and ``!=`` exchanged.
+``rel-swap``
+  a relation replaced by its complement (``<`` and ``>=``, ``>`` and ``<=``), right of the
+  assignment or in a condition.
+``and-or``
+  ``&&`` and ``||`` exchanged.
+``negate``
+  an ``if`` condition, or the right side of an assignment to a control signal, negated
+  (``!(...)``).
+``const``
+  a constant ``1'b0`` and ``1'b1``, or ``'0`` and ``'1``, exchanged (on a reset branch this is
+  the reset value flip).
+``off-by-one``
+  a ``+ n`` made ``- n`` and the reverse, or a constant bit index ``[k]`` made ``[k-1]`` (``[1]``
+  for ``[0]``).
+``hold``
+  a register's non-blocking update replaced by its own value (the register keeps its state).
+``sibling``
+  a ``name_d`` read as ``name_q`` or the reverse (the other stage of the same signal, so of the
+  same width).
+
+New rows get the status ``not run`` and the note ``drawn: <unit> rank <r>, operator <op>``.
+
 Lines that later RTL changes move or remove
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A row applies only where its line still holds its old text exactly once; otherwise the run
-reports it invalid (stale). ``python3 dv/scripts/mutant_lines.py --base <commit>``, with the
-commit that the table's line numbers refer to, follows every row's line through ``git diff``
-to the current tree and prints per row ``OK`` (the line holds the old text exactly once),
-``MOVED`` (the line is unchanged and has a new number), ``GONE`` (a change edited or removed the
-line; the note lists the lines that now hold the old text once) or ``STALE`` (the line did not
-hold the old text at the base either); without ``--base`` it searches the file for the old text
-(``MOVED`` to the one line that holds it once, ``AMBIGUOUS`` with several, ``GONE`` with none).
-``--fix`` writes the new line numbers of the moved rows into the table (same text). It exits
-non-zero while any row is not ``OK``.
-
-A row whose line is gone is redrawn from the same unit with the same fixed random source: on
-the current tree ``bash dv/scripts/draw_mutants.sh 60`` lists every unit's candidates in the
-order of ``shuf --random-source=<(yes 17)``, and the row takes the first line of its unit, in
-that order, that is of the row's class (control or datapath) and is not already a row of the
-table. It keeps its id; file, line, old and new text, build (the smallest that holds the new
-line) and test (a listed test of that build) are new, its status is ``not run`` until it has
-run.
+A row applies only where its line still holds its old text exactly once. ``make mutants``
+first moves the rows of a copy of the table (``python3 dv/scripts/mutant_lines.py --fix``, no
+base): a row whose line no longer holds its old text is moved to the one line of its file that
+holds it exactly once. A row whose old text is on no line (``GONE``) or on several
+(``AMBIGUOUS``) is reported invalid, so the run fails until ``draw_mutants.py`` has redrawn it
+and the new table is committed; a landing that only moves lines does not break the run. With
+``MUT_UPDATE=1`` the moved numbers are written into the table with the statuses.
+``python3 dv/scripts/mutant_lines.py --base <commit>`` follows every row's line through ``git
+diff`` from the commit that the numbers refer to and reports ``OK``, ``MOVED``, ``GONE`` or
+``STALE`` (the line did not hold the old text at the base either).
 
 The table
 ~~~~~~~~~
@@ -1153,7 +1206,16 @@ cycle watchdogs print it too) or an assertion, ``$error`` or ``$fatal`` stops it
 when the test prints exactly one ``TEST PASSED``. A build error, a crash, a missing ``TEST``
 line or the wall-clock limit (``TEST_TIMEOUT``, 1800 s) is not a kill: the row is invalid and the
 run fails. Two builds or mutants run at a time (``MUT_PAR``, at most 2), each with two compile
-jobs, and a build starts only when 4 GB stay free beside its expected peak.
+jobs, and a build starts only when 4 GB stay free beside its expected peak. A row whose test is
+listed in ``dv/tests/known_failures.list`` is skipped and counted as skipped: its unit's tests do
+not pass, so no verdict could be drawn (no row is in that case today). The run prints one line
+per row and the counts (killed, proved equivalent, waived, survived, invalid, not run,
+skipped); it fails on an invalid row, a survivor with neither a passing proof nor a waiver, or
+more than two waivers.
+
+CI: ``bash .ci/run`` runs ``make lint test elab formal mutants``, so the mutants run after the
+tests have passed, on every row of every unit (none is skipped), and a failing row fails CI;
+``.ci/run`` installs the Debian package ``ccache`` where it is missing.
 
 A survivor with a proof ``dv/mutants/equiv/<id>.f`` (the sources and the top of the unit, with
 the argument in its header) is proved in the same job: Yosys reads the top from the product
@@ -1174,6 +1236,45 @@ and the CPU time of everything it ran.
 
 Results as run
 ~~~~~~~~~~~~~~
+
+This tree (the commit that drew M31, with the moved line numbers)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Two runs of ``make mutants`` on this tree, on the shared 8-core, 24 GB machine under seven
+other engineers' builds and a layout run (load average 16 to 31, ``MemAvailable`` between 0 and
+6 GB, so builds waited for memory and for a build slot):
+
+* All 30 rows, M04, M17 and M31 first: stopped by hand after 22 minutes, in the unmutated
+  phase, because at that rate it could not end in the time available. Done by then: 7 of the 13 unmutated builds, and every test of theirs passed
+  (``router_edge`` ``single_hop``, ``age_bound``, ``coop_priority``; ``router_smoke_ep``
+  ``smoke``; ``cong_mon`` ``random``; ``rob_smoke_ep`` ``smoke_random``; ``adapter_smoke``
+  ``adapter_rand``). No mutant had run.
+* ``make mutants IDS="M04 M17 M31" MUT_UPDATE=1``: ``3 mutants: 3 killed, 0 proved equivalent, 0
+  waived, 0 survived without proof or waiver, 0 invalid, 0 not run, 0 skipped``, ``MUTANTS
+  PASSED``; 824 s of wall time (13 min 44 s by ``/usr/bin/time``, most of it waiting for free
+  memory) and 288 CPU-seconds (257 user, 31 system), the C++ cache holding the three unmutated
+  builds from the stopped run. Mutant builds 108 to 135 s of wall time.
+
+  - M04 (age bound: every request lifted): killed by ``router_edge age_bound``, longest
+    low-QoS wait 1 cycle against ``SA_AGE_BOUND`` 16 (on the design 17 cycles, bound 28).
+  - M17 (the RAM entry's slot-end flag taken from RLAST): killed by ``rob_smoke_ep
+    smoke_random`` through the bench's cycle watchdog (``not complete after 400000 cycles``,
+    3.4 s of wall time). Why the earlier run saw no end: simulation time did advance, but the
+    bench started its watchdog only after the stimulus, and the stimulus waits for free slots
+    before each transaction; with this mutant no free slot was offered any more, the stimulus
+    waited forever and no watchdog was running. The bench's watchdog now runs from time zero
+    (testbench only; the design and the 400,000-cycle limit are unchanged), and the bench's
+    other tests pass with it (``rob_smoke`` list: 9 passed).
+  - M31 (the upsizer's B ready inverted, drawn by ``draw_mutants.py``): killed by
+    ``adapter_smoke adapter_rand``, the adapter checker's ``a_agent_b_outstanding``.
+
+The other 27 rows have not run on this tree (their statuses are those of the earlier run, on the
+tree before the later RTL changes); a run of M01, M02, M03, M05, M06,
+M15, M16 and M18 was started after it and had not ended when this was written. No row is
+waived; M27 is proved equivalent (earlier run).
+
+Earlier run (before the RLAST gating and the later RTL changes)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Run with ``make mutants`` (all 30 rows, two at a time, two compile jobs each) on this branch's
 tree before the later RTL changes of the router, NIs, reorder buffer, QoS regulator and adapter,
@@ -1212,7 +1313,7 @@ Mutants with a result when this section was written (build and test wall times o
   the simulation does not reach it (its time stops advancing, or runs far slower): a wall-clock
   limit there is no kill. Run by hand on the same mutant build: ``smoke_latency`` and
   ``smoke_stream`` pass (the mutant survives them), ``smoke_reset`` also ran past 100 s without
-  a line. Not analysed further yet.
+  a line (analysed since: the watchdog did not run during the stimulus, see above).
   The run was ended there by stopping that test (the row is ``invalid``: exit without a
   ``TEST`` line).
 * Killed, the rest: M22 (``adapter_128_64_sync narrow``), M23 (``errors``), M24 (``qos_32

@@ -77,7 +77,7 @@ block. The RTL is written for 625 MHz on ASAP7 and simulated in Verilator 5.052.
 The test command (what CI runs, through `.ci/run`):
 
 ```
-make lint test elab formal
+make lint test elab formal mutants
 ```
 
 - `make lint`: Verilator `-Wall` and slang on each shipped top (waivers with reasons in
@@ -97,15 +97,18 @@ make lint test elab formal
   on an idle machine.
 - `make mutants [IDS="M01 M02"]`: the one-line RTL faults of `dv/mutants/mutants.tsv`, each on
   its own copy of the tree, against the test named in its row, after every build and test of
-  the table has passed unmutated; a survivor with a proof in `dv/mutants/equiv/` is proved
-  equivalent in the same run (Yosys, the flattened top, seconds); C++ compiles go through
-  ccache (cache in `build/ccache`; the Debian package `ccache` must be installed, or
-  `MUT_CCACHE=0`); `MUT_UPDATE=1` writes the run's statuses into the table. `doc/testplan.rst`,
-  Mutation testing. Not part of CI. Run on all 30 rows before the latest RTL changes: 27 killed,
-  M27 proved equivalent in the run (14 s), M04 survived (its test has since been strengthened),
-  M17 invalid (its test stops advancing before the bench's watchdog); 60 minutes of wall time
-  and 3,269 CPU-seconds on the loaded shared machine (known issue). `python3 dv/scripts/mutant_lines.py --base <commit>` checks the table's
-  lines against the tree after RTL changes.
+  the table has passed unmutated; rows are first moved to the lines that now hold their old text
+  (`dv/scripts/mutant_lines.py --fix` on a copy), a row whose line is gone is invalid, a row
+  whose test is a known failure is skipped; a survivor with a proof in `dv/mutants/equiv/` is
+  proved equivalent in the same run (Yosys, the flattened top, seconds); C++ compiles go through
+  ccache (cache in `build/ccache`; the Debian package `ccache`, which `.ci/run` installs where
+  it is missing, or `MUT_CCACHE=0`); `MUT_UPDATE=1` writes the run's statuses into the table.
+  Rows still missing are drawn, line and fault from a fixed list of operators, by
+  `python3 dv/scripts/draw_mutants.py` (`doc/testplan.rst`, Mutation testing). Part of CI
+  (`.ci/run`). Run on this tree: M04, M17 and M31 (3 killed, 824 s of wall time and 288
+  CPU-seconds on the loaded shared machine, load average 16 to 31); a run of all 30 rows was
+  stopped after 22 minutes in its unmutated phase (7 of 13 builds, all their tests passed), so
+  the other 27 rows carry the statuses of the run before the latest RTL changes (known issue).
 - `make coverage [LIST=<name>]`: line and branch coverage of the RTL on coverage builds under
   `build/cov/` (one data file per test, merged and reported per file and unit folder; fails
   below 90 percent). Not part of CI. Run on the unit lists and the edge-pair top tests only:
@@ -147,7 +150,13 @@ How the run is spread over the machine:
   `dv/tests/lists/top_random.list` runs the top-level random test on four seeds.
 
 CI time. The requirements aim at ten minutes, and half an hour for the full sign-off set; the
-run is above both. Measured on 2026-12-20: `bash .ci/run` (`make lint test elab formal`) on a
+run is above both. `.ci/run` now also runs `make mutants` after `make formal`; its cost on
+all 30 rows of this tree is not measured (the one full run was stopped, see `make mutants`
+above). Measured: `make mutants` on all 30 rows before the latest RTL changes, 60 minutes of
+wall time and 3,269 CPU-seconds (load average 30 to 50); `make mutants IDS="M04 M17 M31"` on
+this tree, 824 s and 288 CPU-seconds (load average 16 to 31, builds waiting for free memory).
+Neither was measured on an idle machine or on two cores. The figures below are of the run
+without `make mutants`. Measured on 2026-12-20: `bash .ci/run` (`make lint test elab formal`) on a
 clean clone with an empty HOME, on the 8-core, 24 GB machine while one layout (two threads) and
 one other engineer's builds and tests ran beside it (load average 7 to 16), took 48 minutes 36
 seconds of wall time and 241 CPU-minutes (user and system): 258 tests passed and 0 failed, 9
