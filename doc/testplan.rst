@@ -1269,9 +1269,9 @@ other engineers' builds and a layout run (load average 16 to 31, ``MemAvailable`
     ``adapter_smoke adapter_rand``, the adapter checker's ``a_agent_b_outstanding``.
 
 The other 27 rows have not run on this tree (their statuses are those of the earlier run, on the
-tree before the later RTL changes); a run of M01, M02, M03, M05, M06,
-M15, M16 and M18 was started after it and had not ended when this was written. No row is
-waived; M27 is proved equivalent (earlier run).
+tree before the later RTL changes); a run of M01, M02, M03, M05, M06, M15, M16 and M18 was
+queued after it and withdrawn unrun, having got no build slot in ten minutes. No row is waived;
+M27 is proved equivalent (earlier run).
 
 Earlier run (before the RLAST gating and the later RTL changes)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
