@@ -156,13 +156,14 @@ def main():
         src = open(f[1]).read().split("\n") if os.path.exists(f[1]) else []
         holds = [i + 1 for i, t in enumerate(src) if t.count(f[4]) == 1]
         line = int(f[2])
-        gone = not (1 <= line <= len(src) and src[line - 1].count(f[4]) == 1) and not holds
+        on_line = 1 <= line <= len(src) and src[line - 1].count(f[4]) == 1
+        gone = not on_line and not holds
         if gone or f[0] in args.no_build:
             why = "its line is gone" if gone else "it does not build"
             out[n] = f"# left: {f[0]} {f[1]}:{f[2]} ({why}; class {f[3]}, unit {unit_of(f[1])})"
             print(f"{f[0]} leaves the table: {why}")
             continue
-        if len(holds) == 1 and holds[0] != line and src[line - 1].count(f[4]) != 1:
+        if not on_line and len(holds) == 1:
             f[2] = str(holds[0])
             out[n] = "\t".join(f)
             print(f"{f[0]} moved to {f[1]}:{f[2]}")
