@@ -34,6 +34,24 @@ Failing tests and missed targets
 * ``tgt_ni_smoke rsp_third_id`` (edge-pair) and ``rsp_b_open``: the bench's lane model is unsure
   on more than its limit of 10 percent of the beats (422 of 1,536; 619 of 1,600): weaknesses of
   the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
+* ``mcast_groups``, ``mcast_errors``, ``mcast_mixed`` (both tops): the multicast RTL is not on
+  the merged branches (its specification is): the tops have no invalidation ports, so each test
+  stops with "cannot run" (``mcast_groups`` checks the group registers first); ``make test``,
+  top tests ``mcast_*``.
+* ``top_edge qch_reset``: the fabric drives ``qaccept_n`` high in reset, as the integration
+  guide says (it leaves reset in Q_RUN), where the AMBA Low Power Interface specification has a
+  device drive QACCEPTn and QDENY low in reset and pass Q_EXIT; the test checks the latter and
+  fails from the fifth reset cycle (seed 1; ``make test``, top test ``qch_reset``). The
+  specification or the RTL has to change.
+* ``top_edge`` ``qch_drain``, ``qch_active``, ``qch_deny``, ``cg_rand``, ``cg_race``, ``cg_off``:
+  run once on the merged clock-gating RTL (seed 1); each failed only on a false error of the
+  Q-Channel monitor at the end of the first reset (it relied on an unknown value in a two-state
+  simulation), ``qch_deny`` also on a status read before the snapshot showed DENIED; both
+  testbench faults are fixed and not re-run. Figures of that run: deny 68 cycles after QREQn fell
+  (bound 64), ``qactive`` 4, 5 and 11 cycles after a request while quiesced (initiators 0, 1, 2),
+  every router gated 3,488 to 3,562 of the 3,000-cycle idle window plus the reads around it at
+  ``PM_IDLE`` = 1, zero-load reads 34, 33 and 42 cycles with gating off, equal out of reset and
+  after writing 0 (``make test``, top tests of the clock-gating rows). Not run at server-mesh.
 * ``make synth``: the server-mesh router meets its +50 ps floor by 0.6 ps (+50.6 ps with its
   coordinate straps as inputs, ``bash syn/synth.sh router``).
 * ``make pnr`` (edge-pair, unit by unit): regblock laid out and passing (setup +5,073.8 ps, hold

@@ -82,9 +82,12 @@ class bsn_test_cg_race extends bsn_test_pm_base;
       int unsigned n = 2 * path_routers(cfg.ini_nodes[i], cfg.tgt_nodes[0]);
       // An asynchronous port's latency varies with its clock phase by up to two cycles.
       longint      bound = longint'(WAKE_PER_ROUTER * n + (cfg.ini_sync(i) ? 0 : 2)) * period;
-      $display({"MEASURE cg_race initiator %0d worst read %0d cycles with gating off, %0d with ",
-                "idle time %0d (wake cost %0d cycles, bound %0d)"}, i, lat_off[i] / period,
-                 lat_on[i] / period, IDLE, (lat_on[i] - lat_off[i]) / period, bound / period);
+      $display(
+          "%s",
+          $sformatf(
+              {"MEASURE cg_race initiator %0d worst read %0d cycles with gating off, %0d with ",
+               "idle time %0d (wake cost %0d cycles, bound %0d)"}, i, lat_off[i] / period,
+                lat_on[i] / period, IDLE, (lat_on[i] - lat_off[i]) / period, bound / period));
       if (lat_on[i] - lat_off[i] > bound)
         bsn_tb_log::error(name, $sformatf(
                           "initiator %0d: wake cost %0d cycles above %0d (3 per router of %0d)",

@@ -55,10 +55,17 @@ class bsn_test_qch_deny extends bsn_test_pm_base;
       );
     n0 = env.sb.n_rd + env.sb.n_wr;
     begin
-      bit [31:0] st;
-      bit [31:0] irq;
-      bit        e;
-      read_q_status(st);
+      bit          [31:0] st;
+      bit          [31:0] irq;
+      bit                 e;
+      int unsigned        polls = 0;
+      // The status is a snapshot that reaches apb_clk some cycles after the denial.
+      do begin
+        read_q_status(st);
+        polls++;
+      end while (q_state(
+          st
+      ) != 3 && polls < 20);
       env.apb.read(bsn_regs_pkg::REG_IRQ_STATUS, irq, e);
       if (q_state(
               st

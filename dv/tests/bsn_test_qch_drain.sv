@@ -108,9 +108,12 @@ class bsn_test_qch_drain extends bsn_test_pm_base;
   endtask
 
   virtual function void check();
-    $display({"MEASURE qch_drain %0d requests accepted, %0d resumed; %0d address and %0d response ",
-              "handshakes in Q_REQUEST"}, n_accepted, n_resumed, env.qwatch.n_req_addr,
-               env.qwatch.n_req_rsp);
+    $display(
+        "%s",
+        $sformatf(
+            {"MEASURE qch_drain %0d requests accepted, %0d resumed; %0d address and %0d response ",
+             "handshakes in Q_REQUEST"}, n_accepted, n_resumed, env.qwatch.n_req_addr,
+              env.qwatch.n_req_rsp));
     if (n_accepted == 0) bsn_tb_log::error(name, "no quiescence request was accepted");
   endfunction
 endclass

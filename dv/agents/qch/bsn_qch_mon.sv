@@ -76,7 +76,11 @@ class bsn_qch_mon;
   endfunction
 
   task run();
-    logic        [2:0] p = 3'bxxx;
+    // The previous sample, valid from the second sample after the first reset (the simulation is
+    // two-state: an unknown value cannot mark it).
+    logic        [2:0] p = 3'b110;
+    bit                p_valid = 1'b0;
+    bit                reset_seen = 1'b0;
     int unsigned       rst_cycles = 0;
     forever begin
       logic [2:0] s;
@@ -88,13 +92,15 @@ class bsn_qch_mon;
         if (check_reset && rst_cycles > 4 && (vif.qacceptn !== 1'b0 || vif.qdeny !== 1'b0))
           err($sformatf("QACCEPTn=%b QDENY=%b in reset (both must be low)", vif.qacceptn, vif.qdeny
               ));
-        p        = 3'bxxx;
-        prev     = Q_ILLEGAL;
-        state    = Q_ILLEGAL;
-        active_q = 1'b0;
+        p_valid    = 1'b0;
+        reset_seen = 1'b1;
+        prev       = Q_ILLEGAL;
+        state      = Q_ILLEGAL;
+        active_q   = 1'b0;
         continue;
       end
       rst_cycles = 0;
+      if (!reset_seen) continue;
       if ($isunknown(s)) begin
         err($sformatf("QREQn/QACCEPTn/QDENY unknown: %b", s));
         continue;
@@ -103,14 +109,14 @@ class bsn_qch_mon;
       state = qch_state(s[2], s[1], s[0]);
       if (state == Q_ILLEGAL)
         err($sformatf("undefined Q-Channel state %b (QREQn QACCEPTn QDENY)", s));
-      if (!$isunknown(p)) begin
+      if (p_valid) begin
         string why = step_rule(p, s);
         if (why != "")
           err($sformatf("step %s -> %s: %s", qch_state(p[2], p[1], p[0]).name(), state.name(), why
               ));
       end
-      if (p !== s) begin
-        prev = $isunknown(p) ? Q_ILLEGAL : qch_state(p[2], p[1], p[0]);
+      if (!p_valid || p !== s) begin
+        prev = p_valid ? qch_state(p[2], p[1], p[0]) : Q_ILLEGAL;
         enter(state);
         if (state == Q_RUN) seen_run = 1'b1;
       end
@@ -120,6 +126,7 @@ class bsn_qch_mon;
       end
       active_q = vif.qactive;
       p        = s;
+      p_valid  = 1'b1;
     end
   endtask
 
