@@ -7,25 +7,25 @@
 // offers the tests: start(), traffic sequences per initiator, error pages, reset under traffic,
 // wait for idle, and the end-of-test checks.
 class bsn_top_env;
-  string                     name                = "env";
-  bsn_noc_cfg                cfg;
-  bsn_fabric_model           model;
-  bsn_top_scoreboard         sb;
-  bsn_top_cov_base           cov;
-  bsn_top_watchdog           wd;
-  bsn_axi_mgr_agent          ini           [];
-  bsn_axi_sub_agent          tgt           [];
-  bsn_apb_agent              apb;
-  bsn_qos_prog               qos;
-  bsn_ni_flit_mon            flit_mons     [$ ];
-  bsn_clk_vif_t              noc_cif;
-  bsn_clk_vif_t              ini_cif       [];
-  virtual bsn_tb_ctl_if      ctl_vif;
-  int unsigned               pages_per_pair      = 8;
-  protected bit              started;
-  protected bsn_atop_vif_t   tgt_atop      [];
-  protected bsn_poison_vif_t ini_pois      [];
-  protected bsn_poison_vif_t tgt_pois      [];
+  string name = "env";
+  bsn_noc_cfg cfg;
+  bsn_fabric_model model;
+  bsn_top_scoreboard sb;
+  bsn_top_cov_base cov;
+  bsn_top_watchdog wd;
+  bsn_axi_mgr_agent ini[];
+  bsn_axi_sub_agent tgt[];
+  bsn_apb_agent apb;
+  bsn_qos_prog qos;
+  bsn_ni_flit_mon flit_mons[$];
+  bsn_clk_vif_t noc_cif;
+  bsn_clk_vif_t ini_cif[];
+  virtual bsn_tb_ctl_if ctl_vif;
+  int unsigned pages_per_pair = 8;
+  protected bit started;
+  protected bsn_atop_vif_t tgt_atop[];
+  protected bsn_poison_vif_t ini_pois[];
+  protected bsn_poison_vif_t tgt_pois[];
   bsn_qch_agent qch;  // null: the top has no Q-Channel
   bsn_axi_sub_agent inv[];  // invalidation ports, by index
   bsn_mcast_sb mcast_sb;
