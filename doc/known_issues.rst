@@ -12,8 +12,8 @@ Failing tests and missed targets
   in phases 1 and 2 against the test's floor of 0.80 (was 0.643), R waiting for the target NI
   0.115; the customer's figures pass in the same run: 100.1 percent of the 25 percent share,
   mean read latency 144.5 ns against 219.3 ns, batch switch-allocation wait 2 cycles against 36
-  (``make test``, top test ``hotspot``). Its phase-2 bytes-carried measure reads zero at
-  server-mesh (its listener matched no target read; it works at edge-pair): not analysed.
+  (``make test``, top test ``hotspot``). Phase 2's batch share: 99.8 percent of the 4.298 B/ns
+  that the target's beats carried for the batch initiators (floor 95 percent).
 * ``top_server same_id_reversed``: initiator 2 reaches 56 reads accepted at once where the test's
   precondition asks for 60 (``ROB_ENTRIES - 4``; initiators 0 and 7 reach 22 and 60); the check
   of the scenario, not of the data, fails; not analysed (``make test``, top test
@@ -71,32 +71,40 @@ Failing tests and missed targets
   every router gated 3,488 to 3,562 of the 3,000-cycle idle window plus the reads around it at
   ``PM_IDLE`` = 1, zero-load reads 34, 33 and 42 cycles with gating off, equal out of reset and
   after writing 0 (``make test``, top tests of the clock-gating rows). Not run at server-mesh.
-* ``make synth``: the server-mesh router meets its +50 ps floor by 0.6 ps (+50.6 ps with its
-  coordinate straps as inputs, ``bash syn/synth.sh router``).
+* ``make synth``: the server-mesh router with clock gating and data parity: +69.7 ps against its
+  +50 ps floor measured with clock gating alone; not synthesized again after the merge with data
+  parity (``bash syn/synth.sh router``). The adapters were not synthesized again after the
+  downsizer's AtomicCompare change and the poison paths.
 * ``make pnr`` (edge-pair, unit by unit): regblock laid out and passing (setup +5,073.8 ps, hold
   +41.6 ps at worst, DRC 0, 66 minutes) before this release's register changes; adapter stopped
   in detailed routing when the shared machine ran out of memory; adapter_sync not finished when this was written;
   router, tgt_ni, ini_ni and qos not laid out on this RTL (layout document).
 * ``make pnr-gate`` ``gate_edge_reset`` has not run since RLAST and WLAST were gated with their
   VALID (it failed on both before).
-* CI time: ``bash .ci/run`` took 48 minutes 36 seconds and 241 CPU-minutes on 8 cores (README); not measured on two cores, where
-  the estimate from the measured CPU time exceeds the 100-minute aim.
+* CI time: ``bash .ci/run`` took 48 minutes 36 seconds and 241 CPU-minutes on 8 cores before
+  this release's merges and ``make mutants`` (README); not measured on two cores, where that CPU
+  time exceeds the 100-minute aim. Verilator 5.052 emits the scheduled code of a module per
+  instance even when the module is not inlined: one five-port router for all 16 tiles (measured
+  by building ``top_server`` that way) made 224 MB of router C++ against 206 MB for the nine port
+  variants, so sharing one router module does not cut the 16-router builds.
 
 Features not yet built
 ----------------------
 
-* Node bypass with detour XY routing and multicast invalidations (architecture, next release):
-  not started.
-* Error protection (units/ras): data parity and poison are built; header protection (``hpar``
-  and ``tpar`` generation, the router header check and route filter, the NI header sinks), the
-  initiator NI response timeout with the ``gen`` bit, and error injection are specified and have
-  their registers (``RAS_CTRL.HPAR_EN``, ``RAS_CTRL.TO_EN``, ``RAS_TO``, ``RAS_INJ``) without
-  effect: the header, timeout and late counters stay zero and ``RAS_INJ.DONE`` stays 0. No test
-  of the error protection exists yet (``make test``, none listed).
-* Router clock gating and the Q-Channel quiesce: RTL, registers, driver and bound checkers built;
-  only the designer's bring-up test ``top_edge pm_smoke`` runs; the feature's tests of the issue
-  (every handshake phase, both mesh sizes, both tops, the server-mesh figures) are not yet
-  written, and nothing of it has run at server-mesh (``make test``).
+* Node bypass with detour XY routing: not in this tree (its specification and RTL were built
+  beside clock gating and not merged; the mesh needs the two combined).
+* Multicast invalidations: specified (``units/mcast``, registers 0x780-0x7ff, the header type in
+  ``bsn_pkg``); router replication, the initiator NI side, the invalidation ports and B
+  gathering are not in this tree.
+* Error protection (units/ras): data parity and poison are built and tested (``poison_rw``,
+  ``ras_regs``); header protection (``hpar`` and ``tpar`` generation, the router header check
+  and route filter, the NI header sinks), the initiator NI response timeout with the ``gen`` bit,
+  and error injection are specified and have their registers (``RAS_CTRL.HPAR_EN``,
+  ``RAS_CTRL.TO_EN``, ``RAS_TO``, ``RAS_INJ``) without effect in this tree; their tests fail
+  (listed above).
+* Router clock gating and the Q-Channel quiesce: built and tested at both tops (``pm_smoke``,
+  ``cg_*``, ``qch_*``); the server-mesh figures of the issue (zero-load latency per hop with
+  gating off, wake cost, gated share at low load) are not measured.
 * Fabric quiesce drain: the width and clock adapters are not part of the drain condition; on a
   synchronous port a response beat already handed from the NI to its adapter waits there while
   ``noc_clk`` is stopped (integration guide, Fabric quiesce).

@@ -55,7 +55,14 @@ block. The RTL is written for 625 MHz on ASAP7 and simulated in Verilator 5.052.
   stall and read-data space in the reorder buffer at the initiator NI; at the target NI passed to
   the subordinate (edge-pair) or executed by the NI's atomic unit (server-mesh memory targets:
   read, pipelined ALU, write, with the page held). Tested end to end at edge-pair (random mixes,
-  unique-ID stall, DECERR, out-of-order returns); one downsizer case is a known failure.
+  unique-ID stall, DECERR, out-of-order returns); a one-transfer AtomicCompare wider than a
+  downsized port is carried as one WRAP burst over its whole window.
+- Data parity and AXI5 poison end to end: one even-parity bit and one poison bit per 64-bit
+  granule on every link, generated where data enters (W at the initiator NI, R at the target NI),
+  carried through routers, FIFOs, the write data buffer and the reorder buffer RAM, checked where
+  data leaves; a parity error poisons its granules and is logged (error-protection registers at
+  0x500, interrupt bits 3 to 6); WPOISON/RPOISON at every port, mapped by the width adapters.
+  Header protection, the response timeout and error injection are specified, not built.
 - Router clock gating: an integrated clock gate per router (ASAP7 ICG cell) under a gating
   controller on the ungated clock; after a programmable idle time a router with every buffer
   empty and every credit back asks its neighbours and its NI to hold their flits (sleep/wake
@@ -65,8 +72,9 @@ block. The RTL is written for 625 MHz on ASAP7 and simulated in Verilator 5.052.
   hold new AXI requests, outstanding transactions complete, the fabric drains, then accept, or
   deny after a programmed bound; per-router gated-cycle counters and quiesce status registers.
 - APB4 register block: identification, error log (decode errors, refused exclusives), target
-  low-class cap, congestion base and read-out, one block of regulator registers per initiator, interrupt (decode error, counter
-  saturation, urgency escalation).
+  low-class cap, congestion base and read-out, one block of regulator registers per initiator,
+  error-protection log and counters, clock-gating and quiesce settings and status, interrupt
+  (decode error, counter saturation, urgency escalation, parity, quiesce).
 
 ## Configurations
 
