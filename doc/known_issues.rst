@@ -47,16 +47,6 @@ Failing tests and missed targets
   OKAY where the error-protection document gives SLVERR by the timeout, a log entry, counts and
   interrupts (``make test LIST=top``; error-protection rows of the top-level test plan).
   ``ras_regs`` passes at edge-pair; at server-mesh not run.
-* ``top_edge poison_rw`` (both list lines; seeds 1 to 4 fail): the 128-bit initiator behind
-  the downsizer drives RPOISON on the granule of a beat that has no active lane. With no poison
-  in anywhere (seed 2, the second list line) granule 0 of the first beat of an unaligned read is
-  poisoned, against the error-protection document's "with no error and no poison in, every
-  WPOISON and RPOISON output is zero"; at seeds 1, 3 and 4 the poison of the active granule is
-  also on the other one (the test allows a granule without active lanes only the poison of its
-  own memory granule; the document gives a granule the poison of the beat that filled its
-  lanes, which a downsizer that repeats a 64-bit beat on both halves may read otherwise). Data,
-  responses and every active granule are right (``make test LIST=top``, top test
-  ``poison_rw``).
 * ``make synth``: the server-mesh router meets its +50 ps floor by 0.6 ps (+50.6 ps with its
   coordinate straps as inputs, ``bash syn/synth.sh router``).
 * ``make pnr`` (edge-pair, unit by unit): regblock laid out and passing (setup +5,073.8 ps, hold

@@ -755,14 +755,13 @@ the data-parity and poison RTL of the error-protection work merged at cbc7b39 (h
 protection, the response timeout and error injection not yet built). The server-mesh lines were
 not run (no 16-router build).
 
-* ``ras_regs`` passes. ``poison_rw`` fails at seeds 1 to 4 (seed 3: 120 transactions per
-  initiator, 30 percent poison, 2,069 poisoned granules checked at target W and 1,532 at
-  initiator R; seed 4: 70 and 60 percent, 4,088 and 3,268), every error on RPOISON of a granule
-  with no active lane of the 128-bit initiator behind the downsizer (known issues); the
-  no-poison line (seed 2) has one such granule. Every active granule, data and response of
-  those runs is right. On the earlier commit d555765 with the first version of the check
-  (granules without active lanes not checked) all four passed; the no-poison run then counted
-  one poisoned granule, which led to the stricter check.
+* ``ras_regs`` passes. ``poison_rw`` failed at seeds 1 to 4 on that RTL: RPOISON on a granule
+  with no active lane of the 128-bit initiator behind the downsizer. With the downsizer's rule
+  (a granule without active lanes carries poison 0, adapter document) it passes at seeds 1 to 8
+  through ``dv/scripts/run_tests.sh``: the two list lines (seed 1: 883 poisoned granules checked
+  at target W, 759 at initiator R; seed 2, no poison: 0 and 0), seed 3 with ``+txns=120``
+  (2,069 and 1,462), seed 4 at 70 and 60 percent (965 and 1,389), seeds 3 to 6 at the list's
+  arguments and seeds 7 and 8 with no poison.
 * ``par_inject``, ``hdr_timeout`` and ``rsp_timeout`` fail as expected on RTL without
   injection, header protection and the timeout: the armed flips change nothing and the slow
   read completes OKAY after 3,000 cycles; their traffic phases raise no other error.

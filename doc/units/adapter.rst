@@ -195,9 +195,18 @@ One poison bit per 64 data bits, at least one (AXI5). Upsizer: the poison of eve
 merged into an NI beat is OR'd into the granule that holds its lanes (a 32-bit agent's two slots
 share a granule), and each agent R beat takes the poison of the NI granule of its slot. Downsizer:
 each NI W beat takes the poison of the agent granule of its slot, and an agent R granule is the OR
-of the NI beats merged into it (kept per read with the partly merged data). The asynchronous
-FIFOs carry poison with the data of W and R; a synchronous port's bypass and equal widths pass it
-as wires.
+of the NI beats of this agent beat merged into it (kept per read, reset and cleared at each agent
+beat end). A granule without active lanes on a beat (unaligned start, narrow or half-width burst)
+carries poison 0 on both converters: AXI5 poison describes the data of active lanes. The
+asynchronous FIFOs carry poison with the data of W and R; a synchronous port's bypass and equal
+widths pass it as wires.
+
+Run for the granule rule: ``make test LIST=adapter`` 45 passed (the unit benches drive no
+poison); ``top_edge poison_rw`` passes at seeds 1 to 8 and the other ``top_edge`` lines of
+``top.list`` and ``top_random.list`` pass except their known failures (test plan).
+``bash syn/synth.sh adapter_128_64`` (the edge-pair downsizer, both clocks at 1.6 ns, not a
+default unit): agent_clk slack +521.7 ps (AWATOP to the read tracker; +572.4 ps before the
+change on the same path), noc_clk +913.2 ps.
 
 
 ID handling and ordering

@@ -72,9 +72,11 @@ Poison across the width adapter (AXI5: one poison bit per 64 data bits, at least
 * 64-bit agent port at the same NI width: poison passes bit for bit.
 * 128-bit agent port to a 64-bit NI (downsizer): W: each 64-bit beat takes the poison bit of the
   granule of the wide beat it came from. R: the wide beat's granule g takes the poison of the
-  64-bit beat that filled its lanes.
+  64-bit beat that filled its lanes; a granule without active lanes on that beat has poison 0.
 * The asynchronous FIFOs carry poison with the data; a synchronous port's bypass passes it.
 * A narrow 64-bit transfer on a 128-bit port keeps the poison of the granule its lanes lie in.
+* A granule without active lanes on a beat carries poison 0 (AXI5 poison describes the data of
+  active lanes), at every converter and in both directions.
 
 Poison that enters at an initiator's WPOISON arrives at the target port's WPOISON on the same
 granules of the same beats; RPOISON from a subordinate arrives at the agent's RPOISON on the same

@@ -16,7 +16,8 @@
 // Ordering: responses of different IDs may come in any order and R beats may interleave; the
 // response trackers keep each outstanding request's progress and match responses by ID.
 // Poison (one bit per 64 data bits): an NI W beat takes the poison of the agent granule its
-// lanes lie in; an agent R granule is poisoned when an NI beat merged into it was.
+// lanes lie in; an agent R granule is poisoned when an NI beat merged into it was; a granule
+// without active lanes on the beat carries no poison.
 module bsn_axi_downsizer #(
     parameter int unsigned AGENT_W     = 128,
     parameter int unsigned NI_W        = 64,
@@ -526,15 +527,22 @@ module bsn_axi_downsizer #(
   end
 
   // Agent beat: the current NI beat in its slot (in every slot for a narrow burst), the slots
-  // below the top one from the beats kept earlier.
+  // below the top one from the beats kept earlier. Poison only on slots with active lanes: the
+  // current beat's slot and the slots kept for this agent beat (cleared at each agent beat end),
+  // so a slot outside the beat's lanes (unaligned start, narrow or half-width burst) carries 0.
   always_comb begin
     for (int unsigned s = 0; s < Ratio; s++) begin
       if (!r_info.wide || (r_slot == slot_t'(s)) || (s == Ratio - 1)) begin
         r_data[s*NI_W+:NI_W] = r_in.data;
-        r_slot_poison[s]     = r_in.poison;
       end else begin
         r_data[s*NI_W+:NI_W] = r_part[s*NI_W+:NI_W];
-        r_slot_poison[s]     = r_part_poison[s];
+      end
+      if (r_slot == slot_t'(s)) begin
+        r_slot_poison[s] = r_in.poison;
+      end else if (s < Ratio - 1) begin
+        r_slot_poison[s] = r_part_poison[s];
+      end else begin
+        r_slot_poison[s] = 1'b0;
       end
     end
   end
@@ -553,7 +561,24 @@ module bsn_axi_downsizer #(
       for (int unsigned s = 0; s < Ratio - 1; s++) begin
         if (r_take && r_sel[j] && !r_beat_end && (r_slot == slot_t'(s))) begin
           r_part_q[j][s*NI_W+:NI_W] <= r_in.data;
-          r_part_poison_q[j][s]     <= r_in.poison;
+        end
+      end
+    end
+  end
+
+  // Kept poison: set with the kept beat, cleared when the entry's agent beat ends, reset to 0
+  // (a slot not filled in the current agent beat reads 0).
+  always_ff @(posedge clk) begin
+    for (int unsigned j = 0; j < TRK_ENTRIES; j++) begin
+      if (rst) begin
+        r_part_poison_q[j] <= '0;
+      end else if (r_take && r_sel[j]) begin
+        for (int unsigned s = 0; s < Ratio - 1; s++) begin
+          if (r_beat_end) begin
+            r_part_poison_q[j][s] <= 1'b0;
+          end else if (r_slot == slot_t'(s)) begin
+            r_part_poison_q[j][s] <= r_in.poison;
+          end
         end
       end
     end
