@@ -115,8 +115,10 @@ Exclusive accesses
   order; a replacement is decided only when the entry to replace was certainly set before
   every other one (otherwise the model keeps every candidate entry and accepts either outcome of
   the exclusive writes it cannot decide, resolved at B; directed tests fail if that ever
-  happens). An exclusive that is not one packet and one 128-byte aligned block is refused by the
-  initiator NI with SLVERR.
+  happens). A thread's exclusive read waits while an exclusive write of that thread is
+  outstanding at its target: AXI orders no read after a write, so the read can reach the target
+  first and move the reservation, failing the write. An exclusive that is not one packet and one
+  128-byte aligned block is refused by the initiator NI with SLVERR.
 AXI5 atomics
   From the initiator NI document's encoding and data layout (``bsn_axi_amo_alu``, used by the
   model and by the subordinate agent that executes atomics at a pass-through target): an atomic
@@ -317,6 +319,12 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        comparison), and the error log (cleared before each) holds the access with
        ``ERR_STATUS.KIND`` = 1, its direction, initiator, address, ID and a count of one
      - SLVERR on refused exclusive reads and writes, error kind 1
+   * - ``excl_overtake``
+     - Every initiator, every target, AXI ID 0: an exclusive pair of 64 bytes (16 beats of 4
+       bytes where the port has them) whose write is followed at once by the thread's next
+       exclusive read, of another 128-byte block, and its write, with long VALID stalls at the
+       managers (the first W beat often after that AR); both writes EXOKAY, memory updated
+     - exclusive write EXOKAY per initiator-target pair
    * - ``amo_rand``
      - AXI5 atomics (every kind, operation, endianness and value size within the initiator NI's
        limits, AtomicCompare matching and not) mixed with ordinary reads and writes of the same

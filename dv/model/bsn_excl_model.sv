@@ -17,7 +17,8 @@
 // read completed before the others' were admitted) and, at a pass-through target, with no other
 // exclusive outstanding there; a read that replaces a thread's entry and an exclusive write of
 // that thread are not admitted together (blocked()), since which of them reaches the target
-// first decides the write. Otherwise it keeps every entry it cannot rule out (more than the
+// first decides the write; nor are an exclusive write and the next exclusive read of its own
+// thread, for the same reason. Otherwise it keeps every entry it cannot rule out (more than the
 // table holds): while it holds more, an exclusive write whose thread it holds with a matching
 // reservation may succeed or fail (resolved at its B, a failure removing the entry).
 class bsn_excl_model;
@@ -100,6 +101,9 @@ class bsn_excl_model;
   function bit blocked(int tgt, bsn_axi_txn t);
     int v;
     if (t.dir == AXI_WR) return evict.exists(key_of(tgt, t));
+    // AXI orders no read after a write: a thread's next exclusive read can reach the target
+    // before its outstanding exclusive write and move the reservation, failing that write.
+    if (wr_out.exists(key_of(tgt, t))) return 1'b1;
     v = victim(tgt, t);
     return v >= 0 && wr_out.exists(tgt * 65536 + ent[tgt][v].thread);
   endfunction

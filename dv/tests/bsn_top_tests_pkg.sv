@@ -30,6 +30,7 @@ package bsn_top_tests_pkg;
   `include "bsn_test_excl_fill.sv"
   `include "bsn_test_excl_adapters.sv"
   `include "bsn_test_excl_refused.sv"
+  `include "bsn_test_excl_overtake.sv"
   `include "bsn_test_amo_rand.sv"
   `include "bsn_test_amo_unique_id.sv"
   `include "bsn_test_amo_decerr.sv"
@@ -103,6 +104,10 @@ package bsn_top_tests_pkg;
       end
       "excl_basic": begin
         bsn_test_excl_basic t = new(env);
+        return t;
+      end
+      "excl_overtake": begin
+        bsn_test_excl_overtake t = new(env);
         return t;
       end
       "excl_compete": begin
