@@ -20,19 +20,15 @@ Failing tests and missed targets
   ``same_id_reversed``).
 * ``top_server rand_rw`` seeds 1, 2 and 4 (seed 3 passes): an exclusive write is answered OKAY
   where the model expects EXOKAY (seeds 1 and 2 at pass-through target 0, seed 4 at monitor
-  target 1; memory consistent with the OKAY); design or model, not analysed (``make test``, top
+  target 1; memory consistent with the OKAY). Cause: the model, which let a thread's next
+  exclusive read go while its exclusive write was outstanding; the read can reach the target
+  first (AXI orders no read after a write) and move the reservation. The model now holds that
+  read (test ``excl_overtake``); the ``top_server`` rerun is not yet done (``make test``, top
   test ``rand_rw``).
 * ``top_edge amo_rand``: the downsizer splits a one-transfer 16-byte AtomicCompare at an address
   aligned to 8 only upward from its address, so 8 bytes of its outbound data never reach the
   target (1 of 83 atomics at seed 1): data corruption of that case; AXI5 wants a wrap
   (``make test``, top test ``amo_rand``).
-* ``regblock qos_snap`` and ``regblock_edge qos_snap`` (seed 1): a read of ``QOS_COMMIT`` shows
-  ``CLEAR_PENDING`` 0 before the regulator has applied the clear (one read of the ten after one
-  block's CLEAR). The register map now holds the error-protection registers (0x500-0x5ff), which
-  the test's register sweeps read, so its random sequence differs; the same error occurs on the
-  tree before them at other seeds (build ``regblock`` at ``+verilator+seed+2``, 3 and 5; seed 1
-  passes there). Cause (the clear handshake of ``bsn_qos_regs`` or the bench's regulator model)
-  not found (``make test LIST=regblock``).
 * ``tgt_ni_smoke rsp_hold_close``: after a gap of exactly ``RSP_HOLD_MAX`` = 8 idle R cycles the
   response lane keeps its packet open (4 and 5 of 60 reads) where the target NI document closes
   it; a one-line RTL fix passed the unit tests but made ``top_edge rand_rw`` seeds 1 and 4 fail

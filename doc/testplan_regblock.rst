@@ -230,8 +230,16 @@ Features, tests and checks
      -
    * - Counter snapshots; a clear zeroes the counters at once, stale snapshots dropped
      - ``qos_snap``: random counters per block read back; ``CLEAR`` with the regulator applying it
-       300 cycles later while it keeps sending the old counters: ``CLEAR_PENDING`` 1 and the
-       counters zero on ten reads during the delay, 0 and zero after, newer counters read after
+       1000 cycles later while it keeps sending the old counters: ``CLEAR_PENDING`` 1 and the
+       counters zero on ten reads during the delay, 0 and zero after, newer counters read after.
+       The ten reads take up to about 460 ``apb_clk`` cycles with random idle gaps; with the
+       earlier delay of 300 the last read could come after the clear was applied and a snapshot
+       showed it, where ``CLEAR_PENDING`` 0 is right (register document: it reads 1 until a
+       snapshot's ``clear_epoch`` equals the clears handed over), and the test failed on it
+       (seed 1; seeds 2, 3, 5 before the error-protection registers). The test now also
+       demands 1 only while its regulator model has not applied the clear. Run: the
+       ``regblock`` list at seeds 1 to 8 on both builds, 176 of 176 pass
+       (``dv/scripts/run_tests.sh``)
      -
    * - ``QOS_STATUS.SAT`` / ``URG``, ``IRQ_STATUS`` bits 1 and 2 with their enables
      - ``qos_snap``: per block and for all eight ``IRQ_ENABLE`` values, a new saturation flag and

@@ -52,16 +52,24 @@ class bsn_regblock_tb_test_qos_snap extends bsn_regblock_tb_test;
     bsn_regblock_tb_reg        r;
     logic               [31:0] v;
     qos_cnt_t                  c;
+    int unsigned               n0;
     r = env.map.get(rn("QOS_COMMIT", i));
     c = rand_cnt();
     env.qos[i].set_snap(c, '0, env.qos[i].snap.urg_events);
     settle_check($sformatf("block %0d counters", i));
-    // The regulator applies the clear only after 300 cycles and keeps sending old counters.
-    env.qos[i].clear_apply = 300;
+    // The regulator applies the clear only after 1000 cycles and keeps sending old counters.
+    // The ten reads below take at most about 460 apb_clk cycles (five reads of up to 6 cycles
+    // with their idle gaps and 15 cycles of wait each), so all of them fall before it.
+    env.qos[i].clear_apply = 1000;
+    n0                     = env.qos[i].n_clears;
     env.write_reg(r.name, r.field_mask("CLEAR"));
     for (int k = 0; k < 10; k++) begin
       env.read_reg(r.name, v);
-      if (r.get(v, "CLEAR_PENDING") != 1)
+      // CLEAR_PENDING is 1 until a snapshot shows the clear applied: it must read 1 while the
+      // regulator has not applied it; once applied it may read either until the next snapshot.
+      if (env.qos[i].clears_applied > n0) begin
+        tb_info($sformatf("block %0d: read %0d of QOS_COMMIT after the clear was applied", i, k));
+      end else if (r.get(v, "CLEAR_PENDING") != 1)
         tb_error($sformatf(
                  "block %0d: CLEAR_PENDING %0d before the clear was applied",
                  i,
