@@ -679,6 +679,11 @@ Run on ``top_edge`` only (``build/top_edge/sim +test=<t> +verilator+seed+1
   (known failures). ``rand_rw`` seeds 2 and 3 had stopped at 0.8 ns because the exclusive-table
   checker ran on the random state before reset; seed 1's "B frees more than one tracker entry"
   does not recur after the tracker fix (not rerun on the tree before it). Server-mesh not run.
+* The model's hold of a thread's exclusive read behind its own outstanding exclusive write
+  (main at cbc7b39): without it, ``excl_overtake`` fails at seeds 1, 2 and 3 (a 64-byte
+  exclusive write with ID 0 answered OKAY, not issued, where the model expected EXOKAY, as in
+  ``top_server rand_rw``) and ``rand_rw +txns=300`` at seeds 1 and 2; with it those pass, as do
+  the other ``excl_*`` tests and ``rand_rw`` seeds 1 to 4 of the lists. Server-mesh not run.
 
 Code coverage
 -------------
