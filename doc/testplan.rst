@@ -699,9 +699,12 @@ unless the list gives one, every list line as the list states it:
   ``+hs_throttle=1`` (batch initiator 1's READY low through phase 2's window): the target's beats
   still carried 0.097 B/ns for initiator 1 (its outstanding reads, into its reorder buffer)
   while its port took 0.000; rest 0.387 of 0.472 B/ns, 82.0 percent, and the check fails as it
-  must. Not run: the corrected check on ``top_server`` (the listed test) and its throttled run
-  (``+hs_throttle=2``); the 16-router build waited for the machine's build slot and did not
-  start, so there is no server-mesh figure of the corrected check yet.
+  must. On ``top_server`` (the listed test, seed 1), after the listener's R hook was given the
+  testbench ID type (with an 8-bit ID it did not override the monitor's hook and counted
+  nothing): rest 4.290 of 4.298 B/ns (99.8 percent, passes). Throttled (``+hs_throttle=2``):
+  100.4 percent (4.908 of 4.888 B/ns), R busy 0.780: the nine other batch initiators take what
+  the throttled one leaves, so no target bandwidth is unused and the check passes; at
+  server-mesh a single throttled initiator does not show the failing case.
  the high-priority initiator takes
   4.973 B/ns, 198.9 percent of its share (it must take more than its share), target R busy 0.660,
   its mean read latency 333.6 ns.
