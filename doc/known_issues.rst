@@ -87,7 +87,10 @@ Features not yet built
   and error injection are specified and have their registers (``RAS_CTRL.HPAR_EN``,
   ``RAS_CTRL.TO_EN``, ``RAS_TO``, ``RAS_INJ``) without effect in this tree; their tests fail
   (listed above).
-* Router clock gating and the Q-Channel quiesce: built and tested at both tops (``pm_smoke``,
+* Server-mesh lines of the new tests: ``poison_rw``, ``ras_regs``, ``cg_rand``, ``cg_race``,
+  ``cg_off``, ``qch_drain``, ``qch_deny`` and ``qch_active`` run at edge-pair only; they have not
+  run on ``top_server`` and join ``top.list`` there after a first server-mesh run.
+* Router clock gating and the Q-Channel quiesce: built and tested at edge-pair (``pm_smoke``,
   ``cg_*``, ``qch_*``); the server-mesh figures of the issue (zero-load latency per hop with
   gating off, wake cost, gated share at low load) are not measured.
 * Fabric quiesce drain: the width and clock adapters are not part of the drain condition; on a
