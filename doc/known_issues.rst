@@ -96,7 +96,8 @@ Features not yet built
 * Fabric quiesce drain: the width and clock adapters are not part of the drain condition; on a
   synchronous port a response beat already handed from the NI to its adapter waits there while
   ``noc_clk`` is stopped (integration guide, Fabric quiesce).
-* ``make mutants`` (in CI) has run on this tree for M04, M17 and M31 only (all killed); a run of
+* ``make mutants`` is not in CI: the clean-clone run with it would not finish within the time
+  CI allows here; it has run on this tree for M04, M17 and M31 only (all killed); a run of
   all 30 rows was stopped in its unmutated phase on the loaded machine, so the other 27 rows
   carry the statuses of the run before the latest RTL changes, and the cost of the mutant stage
   of CI on all rows is not measured (``make mutants``; README, CI time).

@@ -1404,9 +1404,9 @@ per row and the counts (killed, proved equivalent, waived, survived, invalid, no
 skipped); it fails on an invalid row, a survivor with neither a passing proof nor a waiver, or
 more than two waivers.
 
-CI: ``bash .ci/run`` runs ``make lint test elab formal mutants``, so the mutants run after the
-tests have passed, on every row of every unit (none is skipped), and a failing row fails CI;
-``.ci/run`` installs the Debian package ``ccache`` where it is missing.
+CI: ``bash .ci/run`` runs ``make lint test elab formal``; ``make mutants`` is not in it in this
+release, because the clean-clone run with it would not finish within the time CI allows on this
+machine (known issue). Run by hand, it needs the Debian package ``ccache``.
 
 A survivor with a proof ``dv/mutants/equiv/<id>.f`` (the sources and the top of the unit, with
 the argument in its header) is proved in the same job: Yosys reads the top from the product

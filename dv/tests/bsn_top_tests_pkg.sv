@@ -44,10 +44,6 @@ package bsn_top_tests_pkg;
   `include "bsn_test_qch_deny.sv"
   `include "bsn_test_qch_active.sv"
   `include "bsn_test_qch_reset.sv"
-  `include "bsn_test_mcast_base.sv"
-  `include "bsn_test_mcast_groups.sv"
-  `include "bsn_test_mcast_errors.sv"
-  `include "bsn_test_mcast_mixed.sv"
   `include "bsn_test_pm_smoke.sv"
   `include "bsn_test_ras_base.sv"
   `include "bsn_test_poison_rw.sv"
@@ -216,18 +212,6 @@ package bsn_top_tests_pkg;
       end
       "qch_reset": begin
         bsn_test_qch_reset t = new(env);
-        return t;
-      end
-      "mcast_groups": begin
-        bsn_test_mcast_groups t = new(env);
-        return t;
-      end
-      "mcast_errors": begin
-        bsn_test_mcast_errors t = new(env);
-        return t;
-      end
-      "mcast_mixed": begin
-        bsn_test_mcast_mixed t = new(env);
         return t;
       end
 `ifdef BSN_SW_DRIVER

@@ -86,7 +86,7 @@ class bsn_qch_mon;
       logic [2:0] s;
       @(posedge vif.dev_clk);
       cycle++;
-      s = {vif.qreqn, vif.qacceptn, vif.qdeny};
+      s = {vif.qreqn_port, vif.qacceptn, vif.qdeny};
       if (vif.dev_rst === 1'b1) begin
         rst_cycles++;
         if (check_reset && rst_cycles > 4 && (vif.qacceptn !== 1'b0 || vif.qdeny !== 1'b0))

@@ -230,13 +230,14 @@ module bsn_tb_top_server;
   always @(posedge qch_clk) qch_tb_rst <= !rst_n;
 
   bsn_qch_if qch_if ();
-  assign qch_if.ctl_clk  = qch_clk;
-  assign qch_if.ctl_rst  = qch_tb_rst;
-  assign qch_if.dev_clk  = noc_clk;
-  assign qch_if.dev_rst  = noc_tb_rst;
-  assign qch_if.qacceptn = qaccept_n;
-  assign qch_if.qdeny    = qdeny;
-  assign qch_if.qactive  = qactive;
+  assign qch_if.ctl_clk    = qch_clk;
+  assign qch_if.ctl_rst    = qch_tb_rst;
+  assign qch_if.dev_clk    = noc_clk;
+  assign qch_if.dev_rst    = noc_tb_rst;
+  assign qch_if.qreqn_port = qreq_n;
+  assign qch_if.qacceptn   = qaccept_n;
+  assign qch_if.qdeny      = qdeny;
+  assign qch_if.qactive    = qactive;
 
   // The Q-Channel rules on the top's ports.
   // Checked from the end of the first reset (rst_n is low from time zero).

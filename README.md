@@ -93,7 +93,7 @@ block. The RTL is written for 625 MHz on ASAP7 and simulated in Verilator 5.052.
 The test command (what CI runs, through `.ci/run`):
 
 ```
-make lint test elab formal mutants
+make lint test elab formal
 ```
 
 - `make lint`: Verilator `-Wall` and slang on each shipped top (waivers with reasons in
@@ -120,8 +120,9 @@ make lint test elab formal mutants
   ccache (cache in `build/ccache`; the Debian package `ccache`, which `.ci/run` installs where
   it is missing, or `MUT_CCACHE=0`); `MUT_UPDATE=1` writes the run's statuses into the table.
   Rows still missing are drawn, line and fault from a fixed list of operators, by
-  `python3 dv/scripts/draw_mutants.py` (`doc/testplan.rst`, Mutation testing). Part of CI
-  (`.ci/run`). Run on this tree: M04, M17 and M31 (3 killed, 824 s of wall time and 288
+  `python3 dv/scripts/draw_mutants.py` (`doc/testplan.rst`, Mutation testing). Not part of
+  CI in this release: with it, the clean-clone run would not finish within the time CI allows
+  on this machine (known issue). Run on this tree: M04, M17 and M31 (3 killed, 824 s of wall time and 288
   CPU-seconds on the loaded shared machine, load average 16 to 31); a run of all 30 rows was
   stopped after 22 minutes in its unmutated phase (7 of 13 builds, all their tests passed), so
   the other 27 rows carry the statuses of the run before the latest RTL changes (known issue).
@@ -166,9 +167,8 @@ How the run is spread over the machine:
   `dv/tests/lists/top_random.list` runs the top-level random test on four seeds.
 
 CI time. The requirements aim at ten minutes, and half an hour for the full sign-off set; the
-run is above both. `.ci/run` now also runs `make mutants` after `make formal`; its cost on
-all 30 rows of this tree is not measured (the one full run was stopped, see `make mutants`
-above). Measured: `make mutants` on all 30 rows before the latest RTL changes, 60 minutes of
+run is above both. `make mutants` is not in `.ci/run`; its cost on all 30 rows of this tree is
+not measured (the one full run was stopped, see `make mutants` above). Measured: `make mutants` on all 30 rows before the latest RTL changes, 60 minutes of
 wall time and 3,269 CPU-seconds (load average 30 to 50); `make mutants IDS="M04 M17 M31"` on
 this tree, 824 s and 288 CPU-seconds (load average 16 to 31, builds waiting for free memory).
 Neither was measured on an idle machine or on two cores. The figures below are of the run
