@@ -39,10 +39,6 @@ Failing tests and missed targets
   OKAY where the error-protection document gives SLVERR by the timeout, a log entry, counts and
   interrupts (``make test LIST=top``; error-protection rows of the top-level test plan).
   ``ras_regs`` passes at edge-pair; at server-mesh not run.
-* ``mcast_groups``, ``mcast_errors``, ``mcast_mixed`` (both tops): the multicast RTL is not on
-  the merged branches (its specification is): the tops have no invalidation ports, so each test
-  stops with "cannot run" (``mcast_groups`` checks the group registers first); ``make test``,
-  top tests ``mcast_*``.
 * ``top_edge qch_reset``: the fabric drives ``qaccept_n`` high in reset, as the integration
   guide says (it leaves reset in Q_RUN), where the AMBA Low Power Interface specification has a
   device drive QACCEPTn and QDENY low in reset and pass Q_EXIT; the test checks the latter and
@@ -78,9 +74,9 @@ Features not yet built
 
 * Node bypass with detour XY routing: not in this tree (its specification and RTL were built
   beside clock gating and not merged; the mesh needs the two combined).
-* Multicast invalidations: specified (``units/mcast``, registers 0x780-0x7ff, the header type in
-  ``bsn_pkg``); router replication, the initiator NI side, the invalidation ports and B
-  gathering are not in this tree.
+* Multicast invalidations: specified (``units/mcast``, the window in the address tables and the
+  header type in ``bsn_pkg``); its registers, router replication, the initiator NI side, the
+  invalidation ports, B gathering and its tests are not in this tree.
 * Error protection (units/ras): data parity and poison are built and tested (``poison_rw``,
   ``ras_regs``); header protection (``hpar`` and ``tpar`` generation, the router header check
   and route filter, the NI header sinks), the initiator NI response timeout with the ``gen`` bit,
