@@ -39,6 +39,10 @@ Failing tests and missed targets
   OKAY where the error-protection document gives SLVERR by the timeout, a log entry, counts and
   interrupts (``make test LIST=top``; error-protection rows of the top-level test plan).
   ``ras_regs`` passes at edge-pair; at server-mesh not run.
+* ``top_edge pm_smoke``: failed in a clean-clone run on the Q-Channel monitor's check
+  (QACCEPTn fell outside Q_REQUEST) while the test drove QREQn through the harness control; the
+  monitor watched only its own agent's QREQn and now observes the port; not re-run (``make
+  test``, top test ``pm_smoke``).
 * ``top_edge qch_reset``: the fabric drives ``qaccept_n`` high in reset, as the integration
   guide says (it leaves reset in Q_RUN), where the AMBA Low Power Interface specification has a
   device drive QACCEPTn and QDENY low in reset and pass Q_EXIT; the test checks the latter and

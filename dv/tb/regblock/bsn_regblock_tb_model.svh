@@ -242,6 +242,12 @@ class bsn_regblock_tb_model;
         if (!sel_quiet) return 1'b0;
         exp = cong_read(r);
       end
+      "PM_CNT_SEL": begin
+        // SNAP_NODE (read only) names the router of the latest gated-cycle snapshot, taken on
+        // noc_clk with the selection: NODE once the crossing has settled, open before.
+        if (!sel_quiet) return 1'b0;
+        exp = r.put(rw_val[r.name], "SNAP_NODE", r.get(rw_val[r.name], "NODE"));
+      end
       "ERR_STATUS": exp = err_status_value();
       "ERR_ADDR_LO", "ERR_ADDR_HI", "ERR_ID": begin
         if (log_valid) begin
@@ -280,7 +286,7 @@ class bsn_regblock_tb_model;
         int    i;
         rw_val[r.name] = strb_merge(rw_val[r.name], wdata, strb) & r.rw_mask();
         i              = blk_of(r.name, base);
-        if (r.name == "CONG_SEL") sel_quiet = 1'b0;
+        if (r.name == "CONG_SEL" || r.name == "PM_CNT_SEL") sel_quiet = 1'b0;
         if (i >= 0 && base == "QOS_COMMIT") begin
           if ((ones & r.field_mask("COMMIT")) != 0) begin
             commits_written[i]++;
