@@ -18,13 +18,6 @@ Failing tests and missed targets
   precondition asks for 60 (``ROB_ENTRIES - 4``; initiators 0 and 7 reach 22 and 60); the check
   of the scenario, not of the data, fails; not analysed (``make test``, top test
   ``same_id_reversed``).
-* ``top_server rand_rw`` seeds 1, 2 and 4 (seed 3 passes): an exclusive write is answered OKAY
-  where the model expects EXOKAY (seeds 1 and 2 at pass-through target 0, seed 4 at monitor
-  target 1; memory consistent with the OKAY). Cause: the model, which let a thread's next
-  exclusive read go while its exclusive write was outstanding; the read can reach the target
-  first (AXI orders no read after a write) and move the reservation. The model now holds that
-  read (test ``excl_overtake``); the ``top_server`` rerun is not yet done (``make test``, top
-  test ``rand_rw``).
 * ``tgt_ni_smoke rsp_hold_close``: after a gap of exactly ``RSP_HOLD_MAX`` = 8 idle R cycles the
   response lane keeps its packet open (4 and 5 of 60 reads) where the target NI document closes
   it; a one-line RTL fix passed the unit tests but made ``top_edge rand_rw`` seeds 1 and 4 fail
@@ -39,27 +32,15 @@ Failing tests and missed targets
   OKAY where the error-protection document gives SLVERR by the timeout, a log entry, counts and
   interrupts (``make test LIST=top``; error-protection rows of the top-level test plan).
   ``ras_regs`` passes at edge-pair; at server-mesh not run.
-* ``top_edge pm_smoke``: failed in a clean-clone run on the Q-Channel monitor's check
-  (QACCEPTn fell outside Q_REQUEST) while the test drove QREQn through the harness control; the
-  monitor watched only its own agent's QREQn and now observes the port; not re-run (``make
-  test``, top test ``pm_smoke``).
 * ``top_edge qch_reset``: the fabric drives ``qaccept_n`` high in reset, as the integration
   guide says (it leaves reset in Q_RUN), where the AMBA Low Power Interface specification has a
   device drive QACCEPTn and QDENY low in reset and pass Q_EXIT; the test checks the latter and
   fails from the fifth reset cycle (seed 1; ``make test``, top test ``qch_reset``). The
   specification or the RTL has to change.
-* ``top_edge`` ``qch_drain``, ``qch_active``, ``qch_deny``, ``cg_rand``, ``cg_race``, ``cg_off``:
-  run once on the merged clock-gating RTL (seed 1); each failed only on a false error of the
-  Q-Channel monitor at the end of the first reset (it relied on an unknown value in a two-state
-  simulation), ``qch_deny`` also on a status read before the snapshot showed DENIED; both
-  testbench faults are fixed and not re-run. Figures of that run: deny 68 cycles after QREQn fell
-  (bound 64), ``qactive`` 4, 5 and 11 cycles after a request while quiesced (initiators 0, 1, 2),
-  every router gated 3,488 to 3,562 of the 3,000-cycle idle window plus the reads around it at
-  ``PM_IDLE`` = 1, zero-load reads 34, 33 and 42 cycles with gating off, equal out of reset and
-  after writing 0 (``make test``, top tests of the clock-gating rows). Not run at server-mesh.
-* ``make synth``: the server-mesh router with clock gating and data parity: +69.7 ps against its
-  +50 ps floor measured with clock gating alone; not synthesized again after the merge with data
-  parity (``bash syn/synth.sh router``).
+* ``make synth`` (server-mesh, slow corner, before placement): the router +99.8 ps (floor
+  +80 ps met) and the initiator NI with its reorder buffer +74.8 ps, short of its +80 ps floor;
+  worst path from the read request's stream select (``u_rd_req``) into the B order queue of the
+  reorder buffer (``bash syn/synth.sh ini_ni``).
 * ``make pnr`` (edge-pair, unit by unit): regblock laid out and passing (setup +5,073.8 ps, hold
   +41.6 ps at worst, DRC 0, 66 minutes) before this release's register changes; adapter stopped
   in detailed routing when the shared machine ran out of memory; adapter_sync not finished when this was written;

@@ -47,4 +47,61 @@ package bsn_ras_pkg;
     vc_t      vc;
   } ras_loc_t;
 
+  // Header protection (packet header, low bits first): hpar (bit HPAR_BIT) is the even parity of
+  // the routing bits below it, so the routing bits [HPAR_BIT:0] of a good header have even
+  // parity; tpar (bit TPAR_BIT) is the even parity of the header bits above the routing fields
+  // other than tpar itself: [HDR_W-1:ROUTE_HDR_W] of a request, [RSP_HDR_USED_W-1:ROUTE_HDR_W]
+  // of a response (the upper half of a response header is never sent).
+  localparam int unsigned HPAR_BIT = ROUTE_HDR_W - 1;  // 23
+  localparam int unsigned TPAR_BIT = ROUTE_HDR_W + 11;  // 35, txn_hdr_t.tpar
+
+  // hpar of a header whose routing bits below HPAR_BIT are r.
+  function automatic logic hdr_hpar(logic [HPAR_BIT-1:0] r);
+    return ^r;
+  endfunction
+
+  // tpar of a header h (its tpar bit is ignored); is_rsp selects the response extent.
+  function automatic logic hdr_tpar(logic [HDR_W-1:0] h, logic is_rsp);
+    logic [HDR_W-1:0] m;
+    m                  = h;
+    m[TPAR_BIT]        = 1'b0;
+    m[ROUTE_HDR_W-1:0] = '0;
+    if (is_rsp) m[HDR_W-1:RSP_HDR_USED_W] = '0;
+    return ^m;
+  endfunction
+
+  // The header h with both protection bits generated.
+  function automatic logic [HDR_W-1:0] hdr_protect(logic [HDR_W-1:0] h, logic is_rsp);
+    logic [HDR_W-1:0] p;
+    p           = h;
+    p[HPAR_BIT] = hdr_hpar(h[HPAR_BIT-1:0]);
+    p[TPAR_BIT] = hdr_tpar(h, is_rsp);
+    return p;
+  endfunction
+
+  // Checks: 1 when the routing bits [HPAR_BIT:0] (as every router reads them) are good, and when
+  // the tpar of the whole header h is good.
+  function automatic logic hdr_routing_ok(logic [HPAR_BIT:0] r);
+    return ~^r;
+  endfunction
+
+  function automatic logic hdr_tpar_ok(logic [HDR_W-1:0] h, logic is_rsp);
+    return h[TPAR_BIT] == hdr_tpar(h, is_rsp);
+  endfunction
+
+  // hpar of a head whose route field a router rewrites: the incoming hpar corrected by the parity
+  // of the old and the new route, so an error elsewhere in the routing bits is still seen later.
+  function automatic logic hdr_hpar_reroute(logic hpar_in, port_e old_route, port_e new_route);
+    return hpar_in ^ (^old_route) ^ (^new_route);
+  endfunction
+
+  // Error injection request to one NI (bsn_noc qualifies ARM with the NI's node): flip, once, the
+  // chosen generated bit of the next flit of that kind the NI sends.
+  localparam int unsigned INJ_KIND_W = 2;
+  typedef enum logic [INJ_KIND_W-1:0] {
+    INJ_DPAR = 2'd0,  // data parity of granule gran of the next data beat (W or R)
+    INJ_HPAR = 2'd1,  // hpar of the next header
+    INJ_TPAR = 2'd2   // tpar of the next header
+  } inj_kind_e;
+
 endpackage
