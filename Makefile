@@ -1,4 +1,4 @@
-# Basalt-NoC build entry points. CI runs: make lint test elab formal
+# Basalt-NoC build entry points. CI runs: make lint test coverage-report elab formal
 SHELL      := /bin/bash
 JOBS       ?= $(shell nproc)
 VERILATOR  ?= verilator
@@ -23,19 +23,22 @@ SIM_OPT    ?= $(if $(filter $(B),$(SIM_O0_BUILDS)),-O0,-O1)
 SIM_FLAGS   = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) \
               -CFLAGS "$(SIM_OPT)" --output-split 20000
-# Line and branch coverage of the RTL, only in the coverage builds (COV=1, under build/cov/): the
-# testbench, agents, checkers and models are left out (dv/coverage/scope.vlt); excluded RTL
-# regions carry their reasons (dv/coverage/exclusions.vlt). The registration of every coverage
-# point is one function per model; split into pieces of 2000 statements it compiles in minutes.
+# Line and branch coverage of the RTL in every simulation build (COV=1, the default), so that
+# make test writes the coverage data and no second set of builds is needed: the testbench,
+# agents, checkers and models are left out (dv/coverage/scope.vlt); excluded RTL regions carry
+# their reasons (dv/coverage/exclusions.vlt). The registration of every coverage point is one
+# function per model; split into pieces of 2000 statements it compiles in minutes. COV=0 builds
+# without coverage under build/nocov/ (the mutation runs, and cost comparisons).
+COV        ?= 1
 COV_FLAGS  := --coverage-line --output-split-cfuncs 2000 dv/coverage/scope.vlt \
               dv/coverage/exclusions.vlt
-BUILD_DIR   = build$(if $(COV),/cov)
+BUILD_DIR   = build$(if $(filter 0,$(COV)),/nocov)
 
 .PHONY: regs-check sw-check synth mutants pnr pnr-gate
 .PHONY: all lint lint-verilator lint-slang format-check format test build elab formal clean
 .PHONY: coverage coverage-report
 
-all: lint test elab
+all: lint test coverage-report elab
 
 # The parts of lint, and each top within a part, run in parallel; each part's output stays together.
 lint:
@@ -70,29 +73,32 @@ format-check:
 format:
 	@$(VERIBLE) --flagfile=lint/verible-format.flags --inplace $(SV_FILES)
 
-# make build B=<build> [COV=1]: one Verilator simulation build from dv/builds/<build>.f, in
-# build/<build>, or with coverage in build/cov/<build>
+# make build B=<build> [COV=0]: one Verilator simulation build from dv/builds/<build>.f, with
+# line and branch coverage in build/<build>, or with COV=0 without coverage in build/nocov/<build>
 build:
 	@test -n "$(B)" || { echo "usage: make build B=<build>"; exit 2; }
 	@mkdir -p $(BUILD_DIR)/$(B)
-	$(VERILATOR) $(SIM_FLAGS) $(if $(COV),$(COV_FLAGS)) -f dv/builds/$(B).f --Mdir $(BUILD_DIR)/$(B) \
+	$(VERILATOR) $(SIM_FLAGS) $(if $(filter 1,$(COV)),$(COV_FLAGS)) -f dv/builds/$(B).f --Mdir $(BUILD_DIR)/$(B) \
 	  -o sim
 
-# make test [LIST=<area>]: every test of every list, or of one list
+# make test [LIST=<area>]: every test of every list, or of one list; each test writes its own
+# coverage data file beside its log (build/logs/coverage_files.list names them)
 test:
 	@bash dv/scripts/run_tests.sh $(LIST)
 
-# make coverage [LIST=<area>]: every test of every list (or of one list) on the coverage builds,
-# each writing its own data file, then the report; fails when a test or the report fails.
+# make coverage [LIST=<area>]: make test, then the report of its data; fails when a test or the
+# report fails.
 coverage:
-	@rc=0; COV=1 bash dv/scripts/run_tests.sh $(LIST) || rc=1; \
+	@rc=0; bash dv/scripts/run_tests.sh $(LIST) || rc=1; \
 	  $(MAKE) -s coverage-report || rc=1; exit $$rc
 
-# make coverage-report: merge the data files of the last make coverage run, annotate the sources,
-# print line and branch coverage per RTL file and unit folder; fails below 90 percent.
+# make coverage-report: merge the data files of the last make test (or make coverage) run,
+# annotate the sources, print line and branch coverage per RTL file and unit folder and the
+# covergroup bins; fails below 90 percent in a unit folder or in total, or on a bin missed
+# without a reason.
 coverage-report:
-	@python3 dv/scripts/coverage_report.py build/cov/logs/coverage_files.list build/cov/report \
-	  dv/coverage/exclusions.vlt
+	@python3 dv/scripts/coverage_report.py build/logs/coverage_files.list build/report \
+	  dv/coverage/exclusions.vlt dv/coverage/cover_missed.txt
 
 # Each top elaborates in parallel. The integrated clock gate (bsn_clk_gate) is read as a black
 # box: its latch is the intended one of the technology cell (the ASAP7 wrapper instantiates the

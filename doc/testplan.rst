@@ -869,29 +869,33 @@ Code coverage
 Flow
 ~~~~
 
-``make coverage`` runs every test of every list, as ``make test`` does (same runner, same seeds
-and plusargs, same known failures), on a second set of simulation builds under
-``build/cov/<build>``, made by ``make build B=<build> COV=1``. These builds add ``COV_FLAGS``:
-Verilator's ``--coverage-line``, the configuration files ``dv/coverage/scope.vlt`` (every file
-under ``dv/`` is left out, so only ``rtl/`` is instrumented: no testbench, agent, checker or
-model) and ``dv/coverage/exclusions.vlt``, and ``--output-split-cfuncs 2000`` (without it the
-one generated function that registers every coverage point of a top compiles for more than half
-an hour). ``make coverage LIST=<name>`` runs one list.
+Every simulation build carries line and branch coverage of the RTL: ``make build`` adds
+``COV_FLAGS`` (the default ``COV=1``): Verilator's ``--coverage-line``, the configuration files
+``dv/coverage/scope.vlt`` (every file under ``dv/`` is left out, so only ``rtl/`` is
+instrumented: no testbench, agent, checker or model) and ``dv/coverage/exclusions.vlt``, and
+``--output-split-cfuncs 2000`` (without it the one generated function that registers every
+coverage point of a top compiles for more than half an hour). So ``make test`` writes the
+coverage data and CI needs no second set of builds (cost below). ``make build B=<build> COV=0``
+builds without coverage under ``build/nocov/<build>``; the mutation runs use those builds.
 
-Every test writes its own data file beside its log, ``build/cov/logs/<build>__<test>.dat`` (with
-the seed suffix of its log where the list gives one; this file wins over a coverage file the list
-line names), removed before the test starts; the runner lists the files of the run in
-``build/cov/logs/coverage_files.list``. ``make coverage-report`` (which ``make coverage`` runs
-after the tests) merges them with ``verilator_coverage --write`` into
-``build/cov/report/merged.dat``, writes the lcov file ``merged.info`` (``--write-info``), the
+Every test of ``make test`` writes its own data file beside its log,
+``build/logs/<build>__<test>.dat`` (with the seed suffix of its log where the list gives one;
+this file wins over a coverage file the list line names), removed before the test starts; the
+runner lists the files of the run in ``build/logs/coverage_files.list``. ``make
+coverage-report`` (CI runs it after ``make test``; ``make coverage [LIST=<name>]`` is ``make
+test`` followed by it) merges them with ``verilator_coverage --write`` into
+``build/report/merged.dat``, writes the lcov file ``merged.info`` (``--write-info``), the
 annotated sources ``annotated/`` (``--annotate``, ``--annotate-min 1``) and the missed branches
 ``missed_branches.txt``, and prints a table of lines and branches per RTL file and per unit
-folder (``dv/scripts/coverage_report.py``). It fails when a test of the run left no data file,
-when two tests name one file, when ``verilator_coverage`` fails, when a line of its data or lcov
-output cannot be parsed, when a unit folder (``rtl/adapter``, ``common``, ``ni``, ``qos``,
-``regs``, ``router``, ``top``) has no data, when an exclusion has no reason or its first line no
-longer holds the text it names, or when the total of lines or of branches is below 90 percent.
-``make coverage`` also fails when a test fails that is not a listed known failure.
+folder and the covergroup bins (``dv/scripts/coverage_report.py``). It fails when a test of the
+run left no data file, when two tests name one file, when ``verilator_coverage`` fails, when a
+line of its data or lcov output cannot be parsed, when a unit folder (``rtl/adapter``,
+``common``, ``ni``, ``qos``, ``regs``, ``router``, ``top``) has no data, when an exclusion has no
+reason or its first line no longer holds the text it names, when a unit folder or the total is
+below 90 percent of its lines or of its branches, or when a covergroup bin is missed and not
+listed with its reason in ``dv/coverage/cover_missed.txt``. The report covers the tests of the
+last run only: after ``make test LIST=<name>`` it reports that list and fails on the unit
+folders the list does not reach.
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -913,39 +917,62 @@ Merging
   a line or branch is covered when any test of either configuration or of a unit testbench ran
   it.
 Cover points
-  The covergroup bins (type ``user``, top builds only) are counted by the report in one line,
-  merged over all builds, and are not part of the line and branch figures; the test plan's cover
-  points are counted per build in the results above (``make test``).
+  The test plan's cover points are the covergroup bins of the top-level environment (type
+  ``covergroup``, named ``<covergroup>.<coverpoint or cross>.<bin>``); the report also counts
+  the bound checkers' cover properties (type ``user``, named ``<file>:<property>``). Each is
+  merged by name over every build and instance and is not part of the line and branch figures.
+  A point with a zero count must be listed in ``dv/coverage/cover_missed.txt`` with its reason
+  (one ``<name> # <reason>`` line); one that is not fails the report. A listed point that a run
+  hits is printed, so that the list can be kept short.
 
 Cost of coverage in the builds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured on the shared 8-core machine under load from other builds, each pair built at the same
-time with a two-job compile, without and with the coverage flags:
+The question was whether the test builds can carry coverage, or whether coverage needs its own
+second set of builds. Measured on 2026-12-20 on the shared 8-core machine under load from other
+engineers' builds and a layout (load average 19 to 23), each pair (``make build COV=0`` and
+``make build COV=1``) built at the same time with a two-job compile; CPU is user and system time
+of ``make build`` and its children:
 
-=========================================  ===========  ===========  ==========
-Build                                      without      with         change
-=========================================  ===========  ===========  ==========
-``router``, without function splitting     522 s        908 s        +74 %
-``top_edge``, without function splitting   1,204 s      stopped at   over +180 %
-                                                        3,400 s
-``rob``, with ``--output-split-cfuncs``    298 s        311 s        +4 %
-=========================================  ===========  ===========  ==========
+=============  ==========================  ==========================  ===============
+Build          without coverage            with coverage               change (CPU)
+=============  ==========================  ==========================  ===============
+``router``     244 s wall, 165 CPU-s       453 s wall, 232 CPU-s       +40 %
+``top_edge``   1,560 s wall, 619 CPU-s     1,926 s wall, 922 CPU-s     +49 %
+=============  ==========================  ==========================  ===============
 
-Run time, user CPU seconds of one test on the same pair of builds: ``router random_all`` 1.93
-and 2.38 (+23 %), ``rob random_ooo`` 5.91 and 6.98 (+18 %), ``rob r_backpressure`` 14.82 and
-19.05 (+29 %). The ``top_edge`` coverage build without splitting spent over 36 minutes in the
-C++ compile of the one function that registers the coverage points. The added run time, 18 to 29
-percent, is above the 15 percent that would let every ``make test`` build carry coverage, so
-coverage has its own build set under ``build/cov/`` and ``make test`` is unchanged. Not
-measured: a 16-router build with and without coverage (at most one such build may run at a time
-here); the ``top_server`` coverage build, at a three-job compile, held 9.8 GB when it was
-stopped after 49 minutes, still compiling, as the machine ran out of memory.
+The ``rob`` pair of that run is void (the two builds wrote one folder and the compiler was
+stopped for lack of memory); it was not repeated. Run time, user and system CPU seconds of one
+test, two runs each, without and with coverage, on the same builds: ``router random_all`` 1.65
+and 2.26 against 3.12 and 2.37; ``router adaptive_random`` 0.88 and 0.84 against 1.34 and 1.22
+(+52 %); ``router reset_traffic`` 0.31 and 0.27 against 0.55 and 0.49 (+79 %); ``router
+age_bound`` 0.06 against 0.21 and 0.19 (the fixed cost of registering the points and writing the
+data file, about 0.15 s); ``top_edge reset_traffic`` 6.36 and 8.12 against 11.44 and 12.94
+(+68 %); ``top_edge narrow_split`` 6.16 and 6.75 against 8.79 and 7.95 (+30 %); ``top_edge
+zero_load_rw`` 0.81 and 0.73 against 1.46 and 1.19 (+72 %); ``top_edge rand_rw +txns=200``, the
+longest, one run each: 46.79 against 46.83 (the class-based testbench takes nearly all of its
+time). These are single runs on a loaded machine, so each figure is uncertain by some tens of
+percent.
+
+Decision: every test build carries coverage. Coverage is part of CI, so the choice is between
+the test builds with coverage (each build about 40 to 50 percent more compile CPU, each short
+test up to about 80 percent more run time, the long random tests hardly any) and a second set
+of coverage builds beside the test builds (every build compiled twice, the second time with the
+same 40 to 50 percent more, and every test run twice). Whatever the mix of builds and tests, the
+second set costs more than the whole addition of the first: it repeats the full build and run
+on top of that addition. The CPU split of a CI run between builds and tests was not measured;
+if three quarters of the last run's 241 CPU-minutes were builds, the test builds with coverage
+would add about 115 CPU-minutes, a second set about 355. Not measured: a 16-router build and its tests with
+coverage; the last ``top_server`` coverage build (three-job compile, before the router and NIs
+were kept out of the inlining) held 9.8 GB when it was stopped after 49 minutes, still
+compiling, as the machine ran out of memory, so the memory figures of the runner
+(``dv/scripts/run_tests.sh``, 7 GB per 16-router build) are unconfirmed for coverage builds
+(known issue).
 
 Results
 ~~~~~~~
 
-Measured on this branch, not yet in one full run: ``make coverage-report`` over the data files
+Earlier figures, on separate coverage builds before this release's RTL: ``make coverage-report`` over the data files
 of 176 tests, run on the coverage builds by the coverage runner (``COV=1``): every test of the
 lists ``router``, ``rob``, ``tgt_ni_smoke``, ``ini_ni_smoke``, ``regblock``, ``qos``,
 ``adapter``, ``cong_mon``, ``common`` and ``rob_smoke`` (162 tests, all passed), and the 14

@@ -9,11 +9,15 @@ source line that a line or branch point spans; hit when its count is above zero)
 the decision arms among the data file's points in rtl/ files: type "branch" (the then and else
 arm of an if, the else counted also when not written, the two sides of a ?:) and the type
 "line" points of an else-if chain's first arm ("elsif") and of each case item ("case"); one per
-source position and arm, counted over every instance of every build. Fails when a data file is
-missing, a tool fails, a line of its output cannot be parsed, a unit folder has no data, an
-exclusion has no reason or no longer matches its source line, or the total of lines or branches
-is below the minimum.
-Usage: coverage_report.py LIST OUT_DIR EXCLUSIONS
+source position and arm, counted over every instance of every build. Cover points: the
+covergroup bins of the test plan (type "covergroup", named <covergroup>.<coverpoint or
+cross>.<bin>) and the checkers' cover properties (type "user", named <file>:<property>), each
+merged over every build and instance; a point with a zero count must be listed in the file of
+missed points with its reason. Fails when a data file is missing, a tool fails, a line of its
+output cannot be parsed, a unit folder has no data, an exclusion has no reason or no longer
+matches its source line, a unit folder or the total of lines or branches is below the minimum,
+or a cover point is missed and not listed with a reason.
+Usage: coverage_report.py LIST OUT_DIR EXCLUSIONS MISSED_POINTS
 """
 
 import collections
@@ -27,7 +31,9 @@ UNITS = ["rtl/adapter", "rtl/common", "rtl/ni", "rtl/qos", "rtl/regs", "rtl/rout
 BRANCH_TYPE = "branch"
 BRANCH_LINE_ARMS = ("elsif", "case")
 LINE_TYPES = ("line", "branch")
-COVERGROUP_TYPES = ("covergroup", "user")
+COVERGROUP_TYPE = "covergroup"
+COVER_PROPERTY_TYPE = "user"
+ANON_CG_PREFIX = "__vlAnonCG_"
 MINIMUM = 90.0  # required line and branch coverage, percent
 
 
@@ -102,9 +108,40 @@ def read_exclusions(path):
     return entries
 
 
+def read_missed(path):
+    """Listed missed cover points: name -> reason; one '<name> # <reason>' per line."""
+    if not os.path.isfile(path):
+        fail(f"file of missed cover points {path} missing")
+    listed = {}
+    with open(path, encoding="utf-8") as fh:
+        for num, raw in enumerate(fh, 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, sep, reason = line.partition(" # ")
+            if not sep or not reason.strip() or len(name.split()) != 1:
+                fail(f"{path}:{num}: not '<cover point> # <reason>': {line}")
+            if name in listed:
+                fail(f"{path}:{num}: {name} listed twice")
+            listed[name] = reason.strip()
+    return listed
+
+
+def cover_name(keys):
+    """The cover point's name, the same in every build and instance."""
+    if keys["t"] == COVERGROUP_TYPE:
+        name = keys.get("h", "")
+        if name.startswith(ANON_CG_PREFIX):
+            name = name[len(ANON_CG_PREFIX):]
+        return name
+    return f"{os.path.basename(keys['f'])}:{keys.get('o', '')}"
+
+
 def parse_dat(path):
-    """Points of the merged data file: (file, line, column, arm) -> (type, count)."""
+    """Points of the merged data file: (file, line, column, arm) -> (type, count); cover points:
+    (type, name) -> count."""
     points = collections.defaultdict(lambda: [None, 0])
+    covers = collections.Counter()
     other = collections.Counter()
     rec_re = re.compile(r"^C '(.*)' (\d+)$")
     with open(path, encoding="utf-8", errors="surrogateescape") as fh:
@@ -125,10 +162,12 @@ def parse_dat(path):
                 keys[name] = value
             if not {"f", "l", "t"} <= keys.keys():
                 fail(f"{path}:{num}: point without file, line or type")
-            if keys["t"] in COVERGROUP_TYPES:
-                # Covergroup bins of the test plan's cover points: reported, not counted here.
-                other["bins"] += 1
-                other["bins hit"] += int(match.group(2)) > 0
+            if keys["t"] in (COVERGROUP_TYPE, COVER_PROPERTY_TYPE):
+                # Cover points: reported apart, not part of the line and branch figures.
+                name = cover_name(keys)
+                if not name or name.endswith(":"):
+                    fail(f"{path}:{num}: cover point without a name")
+                covers[(keys["t"], name)] += int(match.group(2))
                 continue
             if not keys["f"].startswith("rtl/"):
                 other["outside rtl/"] += 1
@@ -142,7 +181,30 @@ def parse_dat(path):
             is_branch = keys["t"] == BRANCH_TYPE or keys["o"] in BRANCH_LINE_ARMS
             points[key][0] = BRANCH_TYPE if is_branch else keys["t"]
             points[key][1] += int(match.group(2))
-    return points, other
+    return points, covers, other
+
+
+def report_covers(covers, listed, path):
+    """Print the cover points per type and every missed one; the names of the missed points
+    without a listed reason."""
+    unlisted = []
+    titles = {COVERGROUP_TYPE: "covergroup bins (test plan)",
+              COVER_PROPERTY_TYPE: "checker cover properties"}
+    for ptype, title in titles.items():
+        names = sorted(n for t, n in covers if t == ptype)
+        missed = [n for n in names if covers[(ptype, n)] == 0]
+        print(f"coverage: {title}, merged over all builds: {len(names) - len(missed)} of "
+              f"{len(names)} hit")
+        for name in missed:
+            if name in listed:
+                print(f"  missed {name}: {listed[name]}")
+            else:
+                print(f"  missed {name}: NO REASON LISTED in {path}")
+                unlisted.append(name)
+    hit_listed = sorted(n for t, n in covers if covers[(t, n)] > 0 and n in listed)
+    if hit_listed:
+        print(f"coverage: listed in {path} but hit in this run: " + " ".join(hit_listed))
+    return unlisted
 
 
 def parse_info(path):
@@ -172,12 +234,13 @@ def pct(hit, total):
 
 
 def main(argv):
-    if len(argv) != 4:
-        fail("usage: coverage_report.py LIST OUT_DIR EXCLUSIONS")
-    list_path, out_dir, excl_path = argv[1:4]
+    if len(argv) != 5:
+        fail("usage: coverage_report.py LIST OUT_DIR EXCLUSIONS MISSED_POINTS")
+    list_path, out_dir, excl_path, missed_path = argv[1:5]
     minimum = MINIMUM
     dats = read_list(list_path)
     exclusions = read_exclusions(excl_path)
+    listed = read_missed(missed_path)
     os.makedirs(out_dir, exist_ok=True)
     merged = os.path.join(out_dir, "merged.dat")
     info = os.path.join(out_dir, "merged.info")
@@ -185,7 +248,7 @@ def main(argv):
     run(["verilator_coverage", "--write", merged] + dats)
     run(["verilator_coverage", "--write-info", info, merged])
     run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged])
-    points, other = parse_dat(merged)
+    points, covers, other = parse_dat(merged)
     lines = parse_info(info)
     if not points or not lines:
         fail("no RTL coverage points in the data files (built without the coverage flags?)")
@@ -233,9 +296,7 @@ def main(argv):
     print(f"coverage: {len(exclusions)} excluded regions (reasons in {excl_path})")
     for src, first, last, reason in exclusions:
         print(f"  {src}:{first}-{last}: {reason}")
-    if other["bins"]:
-        print(f"coverage: covergroup bins (merged over all builds, not part of the line and "
-              f"branch figures): {other.pop('bins hit')} of {other.pop('bins')} hit")
+    unlisted = report_covers(covers, listed, missed_path)
     if any(other.values()):
         print("coverage: points not counted: "
               + ", ".join(f"{n} {t}" for t, n in sorted(other.items()) if n))
@@ -246,8 +307,15 @@ def main(argv):
           f"branches {pct(bh, bt):.1f} % ({bh} of {bt})")
     if absent:
         fail("no coverage data for unit folders " + " ".join(absent))
+    low = [f"{unit} (lines {pct(row[0], row[1]):.1f} %, branches {pct(row[2], row[3]):.1f} %)"
+           for unit, row in sorted(units.items())
+           if pct(row[0], row[1]) < minimum or pct(row[2], row[3]) < minimum]
     if pct(lh, lt) < minimum or pct(bh, bt) < minimum:
-        fail(f"lines {pct(lh, lt):.1f} % or branches {pct(bh, bt):.1f} % below {minimum:.0f} %")
+        low.append(f"total (lines {pct(lh, lt):.1f} %, branches {pct(bh, bt):.1f} %)")
+    if low:
+        fail(f"below {minimum:.0f} %: " + "; ".join(low))
+    if unlisted:
+        fail(f"{len(unlisted)} cover points missed without a reason in {missed_path}")
     print("coverage: PASSED")
     return 0
 

@@ -27,7 +27,9 @@
 # Environment: MUT_PAR (mutants at a time, at most 2), MUT_JOBS (compile jobs per build, 2),
 # MUT_GROUPS (C++ units per build, 8), MUT_UPDATE, MUT_REPORT=1 (no runs: report what the last
 # runs left in build/mutants; a row without a result is "not run" and fails), MUT_CCACHE=0 (no
-# ccache), TEST_TIMEOUT (seconds per test, 1800), BUILD_TIMEOUT (seconds per build, 3600),
+# ccache), TEST_TIMEOUT (seconds per test, 1800; a mutant's test gets at least 20 times the wall
+# time of its unmutated run, so that the bench's cycle watchdog, not the wall clock, ends a
+# mutant that only runs slower), BUILD_TIMEOUT (seconds per build, 3600),
 # PROOF_TIMEOUT (seconds per proof, 600).
 set -u
 # The whole run is one function, read in full before it starts, so an edit of this file
@@ -154,31 +156,34 @@ copy_tree() {
 
 # Build $2 in copy $1; log to $3. Returns non-zero on a build error or time-out.
 # --output-groups only sets how many C++ units the build compiles (for ccache); the simulation
-# flags are the Makefile's.
+# flags are the Makefile's, without code coverage (COV=0: the build is build/nocov/<build>).
 build_in() {
   local need=$mem_small
   [[ $2 =~ $large_re ]] && need=$mem_large
   [ "$2" = common ] && need=$mem_common
   wait_mem $((mem_reserve + need))
-  timeout "$build_timeout" make -s -C "$1" build B="$2" JOBS="$jobs" \
+  timeout "$build_timeout" make -s -C "$1" build B="$2" COV=0 JOBS="$jobs" \
     VERILATOR="verilator --output-groups $groups" > "$3" 2>&1
 }
 
-# Run test "$3" (name and plusargs) of build $2 in copy $1; log to $4. Prints the verdict:
-# PASSED, FAILED (a kill) or INVALID:<reason>.
+# Run test "$3" (name and plusargs) of build $2 in copy $1 with a wall-clock limit of $5 seconds;
+# log to $4, wall time to $4.time. Prints the verdict: PASSED, FAILED (a kill) or
+# INVALID:<reason>.
 run_in() {
-  local dir=$1 b=$2 t args rc
+  local dir=$1 b=$2 t args rc limit=$5 t0
   read -r t args <<< "$3"
+  t0=$(date +%s)
   # shellcheck disable=SC2086
-  (cd "$dir" && timeout "$test_timeout" "build/$b/sim" +test="$t" +verilator+seed+1 \
+  (cd "$dir" && timeout "$limit" "build/nocov/$b/sim" +test="$t" +verilator+seed+1 \
     +verilator+rand+reset+2 $args) > "$4" 2>&1
   rc=$?
+  echo $(($(date +%s) - t0)) > "$4.time"
   local npass nfail nerr
   npass=$(grep -c '^TEST PASSED' "$4")
   nfail=$(grep -c '^TEST FAILED' "$4")
   nerr=$(grep -c -e '%Error' -e '%Fatal' -e 'Assertion failed' "$4")
   if [ "$rc" -eq 124 ]; then
-    echo "INVALID:wall-clock limit of ${test_timeout} s"
+    echo "INVALID:wall-clock limit of ${limit} s"
   elif [ "$nfail" -gt 0 ]; then
     echo FAILED
   elif [ "$nerr" -gt 0 ] && { [ "$rc" -ne 0 ] || [ "$npass" -gt 0 ]; }; then
@@ -226,7 +231,7 @@ base_group() {
   awk -F'\t' -v b="$b" '$1 == b {print $2}' "$work/base/pairs.tsv" | while read -r t; do
     key=$(echo "${b}__${t}" | tr -c 'A-Za-z0-9_.=+\n-' '_')
     if [ -f "$dir/.built" ]; then
-      v=$(run_in "$dir" "$b" "$t" "$work/base/$key.log")
+      v=$(run_in "$dir" "$b" "$t" "$work/base/$key.log" "$test_timeout")
     else
       v="INVALID:unmutated build failed ($dir/build.log)"
     fi
@@ -265,11 +270,17 @@ mutant_one() {
     return 0
   fi
   t1=$(date +%s)
-  v=$(run_in "$dir/tree" "$b" "$t" "$dir/test.log")
+  # The limit: TEST_TIMEOUT, or 20 times the unmutated run's wall time when that is longer.
+  local key limit base_s
+  key=$(echo "${b}__${t}" | tr -c 'A-Za-z0-9_.=+\n-' '_')
+  base_s=$(cat "$work/base/$key.log.time" 2>/dev/null || echo 0)
+  limit=$test_timeout
+  [ $((20 * base_s)) -le "$limit" ] || limit=$((20 * base_s))
+  v=$(run_in "$dir/tree" "$b" "$t" "$dir/test.log" "$limit")
   t2=$(date +%s)
   echo "build $((t1 - t0)) s, test $((t2 - t1)) s" > "$dir/times"
   # The build output is large; the logs stay.
-  rm -rf "$dir/tree/build/$b"
+  rm -rf "$dir/tree/build/nocov/$b"
   if [ "$v" = PASSED ] && [ -f "dv/mutants/equiv/$id.f" ]; then
     if prove_in "$id" "$dir/tree" "$dir/proof.log"; then
       v=EQUIVALENT

@@ -7,9 +7,10 @@
 # the tests of a build start, in parallel, as soon as that build is done.
 # A list line may give its own seed as +verilator+seed+<n>; otherwise the seed is 1. A test's
 # own seed plusarg +seed=<n> also names the log, so several seeds of one test keep apart logs.
-# With COV=1 (make coverage) the builds are the coverage builds under build/cov/, and every test
-# writes its own coverage data file beside its log (overriding a file its list line names);
-# build/cov/logs/coverage_files.list names the data files of the run.
+# The builds carry line and branch coverage (the Makefile's COV=1, the default): every test writes
+# its own coverage data file beside its log (overriding a file its list line names), and
+# build/logs/coverage_files.list names the data files of the run, for make coverage-report.
+# With COV=0 the builds are those without coverage, under build/nocov/, and no data is written.
 # Usage: run_tests.sh [LIST...]   (list names under dv/tests/lists/, default: all)
 # Environment overrides: JOBS (cores), BUILD_PAR, BUILD_JOBS, LARGE_PAR, LARGE_JOBS, TEST_JOBS,
 # TEST_TIMEOUT (seconds per test).
@@ -53,8 +54,9 @@ fi
 for f in "${lists[@]}"; do
   [ -f "$f" ] || { echo "missing test list: $f"; exit 2; }
 done
-cov=${COV:-}
-sim_root=build${cov:+/cov}
+cov=${COV:-1}
+sim_root=build
+if [ "$cov" != 1 ]; then cov=; sim_root=build/nocov; fi
 logs=$sim_root/logs
 mkdir -p "$logs"
 # This run's test table and results, apart from any other run in the same tree.
@@ -76,7 +78,7 @@ build_group() {
     t0=$SECONDS
     j=$build_jobs
     if [[ $b =~ $large_re ]]; then j=$large_jobs; fi
-    if make -s build B="$b" JOBS="$j" ${cov:+COV=1} > "$logs/build_$b.log" 2>&1; then
+    if make -s build B="$b" JOBS="$j" COV="${cov:-0}" > "$logs/build_$b.log" 2>&1; then
       echo ok > "$run/build_$b"
       echo "built $b in $((SECONDS - t0)) s" >&2
     else

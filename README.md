@@ -93,7 +93,7 @@ block. The RTL is written for 625 MHz on ASAP7 and simulated in Verilator 5.052.
 The test command (what CI runs, through `.ci/run`):
 
 ```
-make lint test elab formal
+make lint test coverage-report elab formal
 ```
 
 - `make lint`: Verilator `-Wall` and slang on each shipped top (waivers with reasons in
@@ -126,10 +126,14 @@ make lint test elab formal
   CPU-seconds on the loaded shared machine, load average 16 to 31); a run of all 30 rows was
   stopped after 22 minutes in its unmutated phase (7 of 13 builds, all their tests passed), so
   the other 27 rows carry the statuses of the run before the latest RTL changes (known issue).
-- `make coverage [LIST=<name>]`: line and branch coverage of the RTL on coverage builds under
-  `build/cov/` (one data file per test, merged and reported per file and unit folder; fails
-  below 90 percent). Not part of CI. Run on the unit lists and the edge-pair top tests only:
-  lines 97.1 percent, branches 94.4 percent; not on the server-mesh builds.
+- `make coverage-report`: line and branch coverage of the RTL from the data files of the last
+  `make test` run: every simulation build carries `--coverage-line` (`COV=1`, the default;
+  `COV=0` builds without it under `build/nocov/`), so CI needs no second set of builds; one data
+  file per test, merged and reported per file and unit folder, with the covergroup bins and the
+  checkers' cover properties; fails below 90 percent of lines or branches in a unit folder or in
+  total, and on a cover point missed without a reason in `dv/coverage/cover_missed.txt`.
+  `make coverage [LIST=<name>]` is `make test` followed by the report (`doc/testplan.rst`, Code
+  coverage, for the figures and the cost).
 - `make pnr [UNITS=...]` and `make pnr-gate`: the OpenROAD flow on edge-pair, unit by unit (the
   whole top synthesizes to 188,685 cells), checking routing, DRC and setup and hold slack at both
   corners (`doc/layout.rst`). `make pnr-gate` (also the end of `make pnr`) checks the synthesized
