@@ -71,7 +71,6 @@ module bsn_axi_burst_split #(
   localparam int unsigned PageW = 12;  // 4 KB page offset bits
   localparam int unsigned PartLsb = NiLog + 8;  // address bit of a 256-beat part step
   localparam logic [7:0] LenMax = 8'hff;
-  localparam logic [5:0] AtopCompare = 6'b11_0001;
 
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [NbW-1:0] nb_t;
@@ -134,7 +133,7 @@ module bsn_axi_burst_split #(
   assign wrap_a_m1  = 8'((~wrap_ofs & wrap_m1) >> NiLog);
   assign wrap_b_m1  = 8'(wrap_ofs >> NiLog) - 8'd1;
   assign plan_wide  = (in_size > 3'(NiLog));
-  assign plan_whole = plan_wide && (in_atop == AtopCompare) && (in_len == 8'd0) && (skip != '0);
+  assign plan_whole = plan_wide && (in_atop == ATOP_COMPARE) && (in_len == 8'd0) && (skip != '0);
 
   // Part 0, the number of parts and the first later part.
   always_comb begin

@@ -48,7 +48,6 @@ module bsn_axi_downsizer #(
   localparam int unsigned SlotW = $clog2(Ratio);
   localparam int unsigned PartW = AGENT_W - NI_W;  // partly merged R data kept per read
   localparam int unsigned WinfoDepth = 4;
-  localparam logic [5:0] AtopCompare = 6'b11_0001;
   localparam int unsigned AgentPoisonW = bsn_ras_pkg::grans(AGENT_W);
   // NI slots per 64-bit agent granule (two 32-bit NI beats share one granule).
   localparam int unsigned SlotsPerGranLog = (NI_W < 64) ? 1 : 0;
@@ -193,7 +192,7 @@ module bsn_axi_downsizer #(
   assign aw_amo_r_fire = aw_fire && agent.awatop[5];
   assign agent.arready = ar_split_ready && rtrk_ready && !aw_amo_r;
   assign ar_fire       = agent.arvalid && agent.arready;
-  assign aw_amo_cmp    = (agent.awatop == AtopCompare);
+  assign aw_amo_cmp    = (agent.awatop == ATOP_COMPARE);
   assign aw_amo_rlen   = aw_amo_cmp ? (agent.awlen >> 1) : agent.awlen;
   assign aw_amo_rsize  = (aw_amo_cmp && agent.awlen == 8'd0) ? agent.awsize - 3'd1 : agent.awsize;
 

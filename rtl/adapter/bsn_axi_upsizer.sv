@@ -158,7 +158,6 @@ module bsn_axi_upsizer #(
     return c;
   endfunction
 
-  localparam logic [5:0] AtopCompare = 6'b11_0001;
 
   req_t                                 aw_in;
   logic                                 aw_amo;
@@ -220,7 +219,7 @@ module bsn_axi_upsizer #(
   assign agent.arready = ar_skid_ready && rtrk_ready && !aw_amo_r;
   assign ar_fire = agent.arvalid && agent.arready;
   // R burst of an atomic: Load and Swap as many transfers as the AW, Compare half as many.
-  assign aw_amo_rlen = (agent.awatop == AtopCompare) ? (agent.awlen >> 1) : agent.awlen;
+  assign aw_amo_rlen = (agent.awatop == ATOP_COMPARE) ? (agent.awlen >> 1) : agent.awlen;
 
   bsn_skid_buf #(
       .WIDTH($bits(req_t))

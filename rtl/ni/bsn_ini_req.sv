@@ -118,7 +118,6 @@ module bsn_ini_req #(
   localparam int unsigned PageOfsW = 12;  // AXI bursts never cross a 4 KB page
   localparam int unsigned PartIdxW = 4;  // up to 16 parts of 16 beats (AxLEN[7:4])
   localparam logic [PageOfsW-1:0] PartStepBase = PageOfsW'(MAX_PKT_BEATS);  // beats per part
-  localparam logic [5:0] AtopCompare = 6'b11_0001;
 
   // Address request as held in the input FIFO.
   typedef struct packed {
@@ -314,7 +313,7 @@ module bsn_ini_req #(
 
   always_comb begin
     if (rslot) begin
-      part_len = (cur.atop == AtopCompare) ? (cur.len[3:0] >> 1) : cur.len[3:0];
+      part_len = (cur.atop == ATOP_COMPARE) ? (cur.len[3:0] >> 1) : cur.len[3:0];
     end else if (cur_amo || part_last) begin
       part_len = cur.len[3:0];
     end else begin

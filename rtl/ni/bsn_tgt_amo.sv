@@ -41,8 +41,6 @@ module bsn_tgt_amo #(
   localparam int unsigned WsrcDepth = 4;
   localparam int unsigned OwCntW = $clog2(TRK_ENTRIES + 1) + 1;
   localparam int unsigned PoisonW = bsn_ras_pkg::grans(DATA_W);
-  localparam logic [5:0] AtopSwap = 6'b11_0000;
-  localparam logic [5:0] AtopCompare = 6'b11_0001;
 
   if (DATA_W != 64 && DATA_W != 128) begin : g_bad_w
     $error("bsn_tgt_amo: DATA_W must be 64 or 128");
@@ -495,8 +493,8 @@ module bsn_tgt_amo #(
 
   assign aw_len  = int_axi.awlen;
   assign aw_size = int_axi.awsize;
-  assign amo_cmp = (int_axi.awatop == AtopCompare);
-  assign amo_rw1 = (int_axi.awatop[5:4] != 2'b11) || (int_axi.awatop == AtopSwap);
+  assign amo_cmp = (int_axi.awatop == ATOP_COMPARE);
+  assign amo_rw1 = (int_axi.awatop[5:4] != 2'b11) || (int_axi.awatop == ATOP_SWAP);
 
   always_comb begin
     amo_ok   = 1'b0;

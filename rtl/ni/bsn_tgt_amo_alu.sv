@@ -42,11 +42,6 @@ module bsn_tgt_amo_alu #(
     $error("bsn_tgt_amo_alu: DATA_W must be 64 or 128");
   end
 
-  // AWATOP fields
-  localparam logic [1:0] AtopStore = 2'b01;
-  localparam logic [1:0] AtopLoad = 2'b10;
-  localparam logic [5:0] AtopSwap = 6'b11_0000;
-  localparam logic [5:0] AtopCompare = 6'b11_0001;
 
   typedef enum logic [2:0] {
     OP_ADD  = 3'd0,
@@ -105,23 +100,24 @@ module bsn_tgt_amo_alu #(
   logic               sign_d;
 
   always_comb begin
-    if (in_atop == AtopCompare) begin
+    if (in_atop == bsn_pkg::ATOP_COMPARE) begin
       in_kind = KIND_COMPARE;
-    end else if (in_atop == AtopSwap) begin
+    end else if (in_atop == bsn_pkg::ATOP_SWAP) begin
       in_kind = KIND_SWAP;
     end else begin
       in_kind = KIND_ARITH;
     end
   end
 
-  assign in_big    = (in_atop[5:4] == AtopStore || in_atop[5:4] == AtopLoad) && in_atop[3];
+  assign in_big    = (in_atop[5:4] == bsn_pkg::ATOP_STORE || in_atop[5:4] == bsn_pkg::ATOP_LOAD)
+                   && in_atop[3];
   assign in_signed = (amo_op_e'(in_atop[2:0]) == OP_SMAX) || (amo_op_e'(in_atop[2:0]) == OP_SMIN);
-  assign mask      = byte_mask(in_vlog);
+  assign mask = byte_mask(in_vlog);
   // The swap value is the other half of the container of twice the value's size.
-  assign swp_coff  = in_coff ^ ((LANE_W + 1)'(1) << in_vlog);
-  assign old_sh    = in_old >> (8 * in_off);
-  assign d_sh      = DATA_W'(in_cont >> (8 * in_coff));
-  assign swp_sh    = DATA_W'(in_cont >> (8 * swp_coff));
+  assign swp_coff = in_coff ^ ((LANE_W + 1)'(1) << in_vlog);
+  assign old_sh = in_old >> (8 * in_off);
+  assign d_sh = DATA_W'(in_cont >> (8 * in_coff));
+  assign swp_sh = DATA_W'(in_cont >> (8 * swp_coff));
 
   always_comb begin
     old_al = old_sh & mask;

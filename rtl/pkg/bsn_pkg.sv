@@ -258,6 +258,13 @@ package bsn_pkg;
     return 32 << w;
   endfunction
 
+  // AXI5 AWATOP encodings: AWATOP[5:4] selects the class (AtomicStore, AtomicLoad); the
+  // single-operation atomics are whole codes.
+  localparam logic [1:0] ATOP_STORE = 2'b01;  // AWATOP[5:4] of AtomicStore
+  localparam logic [1:0] ATOP_LOAD = 2'b10;  // AWATOP[5:4] of AtomicLoad
+  localparam logic [5:0] ATOP_SWAP = 6'b11_0000;  // AtomicSwap
+  localparam logic [5:0] ATOP_COMPARE = 6'b11_0001;  // AtomicCompare
+
   typedef struct packed {
     ni_kind_e   kind;
     axi_width_e axi_width;  // agent-side AXI data width (initiators); targets use FLIT_W
