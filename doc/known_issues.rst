@@ -77,14 +77,14 @@ Features not yet built
 * Fabric quiesce drain: the width and clock adapters are not part of the drain condition; on a
   synchronous port a response beat already handed from the NI to its adapter waits there while
   ``noc_clk`` is stopped (integration guide, Fabric quiesce).
-* ``make mutants`` is not in CI: the clean-clone run with it would not finish within the time
-  CI allows here; it has run on this tree for M04, M17 and M31 only (all killed); a run of
-  all 30 rows was stopped in its unmutated phase on the loaded machine, so the other 27 rows
-  carry the statuses of the run before the latest RTL changes, and the cost of the mutant stage
-  of CI on all rows is not measured (``make mutants``; README, CI time).
-* ``make coverage`` is not in CI and has not run on the server-mesh builds; last figures on the
-  unit lists and edge-pair tops: lines 97.1 percent, branches 94.4 percent
-  (``make coverage-report``), before this release's RTL changes.
+* ``make mutants`` is not in CI: on all 30 rows it took 64 minutes of wall time and 2,710
+  CPU-seconds on one build slot of the loaded machine (``make mutants``; README, CI time), past
+  the half-hour aim of the whole CI run; a CI-sized form that reuses the test builds is not
+  built. That run gave 29 killed and M27 invalid (its proof's file list was stale; fixed, see the
+  test plan, Mutation testing, for its rerun). It ran on the tree before the AWATOP encodings
+  moved into ``bsn_pkg``, which moved the lines of M12, M22, M23 and M31 by one (text unchanged).
+  The rerun of M27 (with its proof), M12, M22, M23 and M31 on the merged tree had not run when
+  this was written (waiting for a build slot), so M27 stays invalid in the table.
 * ``make pnr-gate`` ``gate_top_edge`` (a top-level test on the synthesized edge-pair netlist) has
   never completed: its Verilator build of the flat netlist needs about 10.6 GB and 44 minutes.
 * Formal: no proof of the target NI's class arbiter inside ``bsn_tgt_eject`` (its cell

@@ -1418,12 +1418,16 @@ rows on an unmutated copy of the tracked files and runs each of its tests there;
 or the rows that use them are invalid. Then, for each row, it copies the tracked files (``git
 ls-files``) to ``build/mutants/<id>/tree``, checks that the line holds the old text exactly once
 (else the row is invalid: the table is stale), substitutes, builds with the Makefile's simulation
-flags (``make build B=<build> JOBS=2``) and runs the test with ``+verilator+seed+1
-+verilator+rand+reset+2``. A mutant is killed when the test prints ``TEST FAILED`` (the benches'
+flags without code coverage (``make build B=<build> COV=0 JOBS=2``, in ``build/nocov/``) and runs
+the test with ``+verilator+seed+1 +verilator+rand+reset+2``. A mutant is killed when the test prints ``TEST FAILED`` (the benches'
 cycle watchdogs print it too) or an assertion, ``$error`` or ``$fatal`` stops it; it survives
 when the test prints exactly one ``TEST PASSED``. A build error, a crash, a missing ``TEST``
-line or the wall-clock limit (``TEST_TIMEOUT``, 1800 s) is not a kill: the row is invalid and the
-run fails. Two builds or mutants run at a time (``MUT_PAR``, at most 2), each with two compile
+line or the wall-clock limit is not a kill: the row is invalid and the run fails. The limit is
+``TEST_TIMEOUT`` (1800 s), or 20 times the wall time of the row's unmutated test where that is
+longer, so that a mutant that only makes the bench run slower is ended by the bench's cycle
+watchdog (which prints ``TEST FAILED``), not by the wall clock: in the run below the longest
+unmutated test took under 10 s, and the one kill by a watchdog (M17, 400,000 cycles) came after
+8 s. Two builds or mutants run at a time (``MUT_PAR``, at most 2), each with two compile
 jobs, and a build starts only when 4 GB stay free beside its expected peak. A row whose test is
 listed in ``dv/tests/known_failures.list`` is skipped and counted as skipped: its unit's tests do
 not pass, so no verdict could be drawn (no row is in that case today). The run prints one line
@@ -1431,9 +1435,14 @@ per row and the counts (killed, proved equivalent, waived, survived, invalid, no
 skipped); it fails on an invalid row, a survivor with neither a passing proof nor a waiver, or
 more than two waivers.
 
-CI: ``bash .ci/run`` runs ``make lint test elab formal``; ``make mutants`` is not in it in this
-release, because the clean-clone run with it would not finish within the time CI allows on this
-machine (known issue). Run by hand, it needs the Debian package ``ccache``.
+CI: ``bash .ci/run`` runs ``make lint test coverage-report elab formal``; ``make mutants`` is not
+in it. Measured below, the stage on all 30 rows takes about an hour of wall time on one build
+slot of the loaded machine (two builds at a time, two compile jobs each), on top of a CI run
+that already takes 48 minutes against the half-hour aim (known issue). Not built: a CI-sized form
+that would reuse the builds of ``make test`` (the unmutated phase is a full build of 13 builds,
+about half of the stage) by building the mutants with the test builds' flags through a C++
+cache that ``make test`` fills. Run by hand, ``make mutants`` needs the Debian package
+``ccache``.
 
 A survivor with a proof ``dv/mutants/equiv/<id>.f`` (the sources and the top of the unit, with
 the argument in its header) is proved in the same job: Yosys reads the top from the product
@@ -1455,8 +1464,31 @@ and the CPU time of everything it ran.
 Results as run
 ~~~~~~~~~~~~~~
 
-This tree (the commit that drew M31, with the moved line numbers)
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+All 30 rows on this release's tree
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make mutants`` with ``MUT_PAR=2 MUT_JOBS=2 MUT_UPDATE=1``, through one build slot, on the
+tree before the AWATOP encodings moved into ``bsn_pkg`` (every row on its line, none moved), on
+the shared 8-core machine under other engineers' builds and a layout (load average 19 to 24):
+``30 mutants: 29 killed, 0 proved equivalent, 0 waived, 0 survived without proof or waiver, 1
+invalid, 0 not run, 0 skipped``. The unmutated phase (13 builds, 22 tests) passed. M27 survived
+``regblock_edge access`` as before, and its proof was invalid: its file list lacked the
+error-protection and clock-gating register files that the register block now instantiates, so
+Yosys stopped at elaboration. The list and the proof's wrapper now include them; the proof passes
+by hand on that tree (Yosys, 16,181 equivalence cells proved, 34 s), and ``make mutants
+IDS="M27 M12 M22 M23 M31"`` was run again on the merged tree (below). Cost, by
+``/usr/bin/time``: 64 minutes 1 second of wall time, 2,710 CPU-seconds (2,370 user, 340
+system), at most 0.49 GB resident per process; the unmutated phase took about 29 minutes, the
+30 mutants about 35 (mutant builds 22 to 376 s of wall time with the C++ cache filled, tests 0
+to 9 s). Kills: M01 (sideband of another node's packet), M04 (longest low-QoS wait 1 cycle,
+below ``SA_AGE_BOUND``), M05 (unknown packet at a sink), M08, M10 (read beat beyond the burst),
+M13 (AW fields differ from the header), M14 (read beat returned twice), M16 (B not expected),
+M17 (the bench's 400,000-cycle watchdog), M21 to M24, M28 and M30 by the benches' scoreboards
+and models; M02, M03, M06, M07, M09, M11, M12, M15, M18, M20, M25, M26, M29 and M31 by the bound
+checkers' assertions.
+
+Earlier run of M04, M17 and M31 (the commit that drew M31)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Two runs of ``make mutants`` on this tree, on the shared 8-core, 24 GB machine under seven
 other engineers' builds and a layout run (load average 16 to 31, ``MemAvailable`` between 0 and

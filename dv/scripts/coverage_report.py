@@ -250,6 +250,13 @@ def main(argv):
     run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged])
     points, covers, other = parse_dat(merged)
     lines = parse_info(info)
+    # The exclusions apply at build time; applied here too, a build made before an entry was
+    # added reports the same figures as one made after.
+    def excluded(src, lnum):
+        return any(src == e[0] and e[1] <= lnum <= e[2] for e in exclusions)
+    points = {k: v for k, v in points.items() if not excluded(k[0], k[1])}
+    lines = {f: {n: c for n, c in per.items() if not excluded(f, n)} for f, per in lines.items()}
+    lines = {f: per for f, per in lines.items() if per}
     if not points or not lines:
         fail("no RTL coverage points in the data files (built without the coverage flags?)")
     point_files = {key[0] for key in points}

@@ -117,15 +117,14 @@ make lint test coverage-report elab formal
   (`dv/scripts/mutant_lines.py --fix` on a copy), a row whose line is gone is invalid, a row
   whose test is a known failure is skipped; a survivor with a proof in `dv/mutants/equiv/` is
   proved equivalent in the same run (Yosys, the flattened top, seconds); C++ compiles go through
-  ccache (cache in `build/ccache`; the Debian package `ccache`, which `.ci/run` installs where
-  it is missing, or `MUT_CCACHE=0`); `MUT_UPDATE=1` writes the run's statuses into the table.
-  Rows still missing are drawn, line and fault from a fixed list of operators, by
-  `python3 dv/scripts/draw_mutants.py` (`doc/testplan.rst`, Mutation testing). Not part of
-  CI in this release: with it, the clean-clone run would not finish within the time CI allows
-  on this machine (known issue). Run on this tree: M04, M17 and M31 (3 killed, 824 s of wall time and 288
-  CPU-seconds on the loaded shared machine, load average 16 to 31); a run of all 30 rows was
-  stopped after 22 minutes in its unmutated phase (7 of 13 builds, all their tests passed), so
-  the other 27 rows carry the statuses of the run before the latest RTL changes (known issue).
+  ccache (cache in `build/ccache`; the Debian package `ccache`, or `MUT_CCACHE=0`); the mutant
+  builds carry no code coverage (`COV=0`); a mutant's test gets at least 20 times its unmutated
+  run time, so that the bench's cycle watchdog, not the wall clock, decides; `MUT_UPDATE=1`
+  writes the run's statuses into the table. Rows still missing are drawn, line and fault from a
+  fixed list of operators, by `python3 dv/scripts/draw_mutants.py` (`doc/testplan.rst`,
+  Mutation testing). Not part of CI: all 30 rows took 64 minutes of wall time and 2,710
+  CPU-seconds on one build slot of the loaded shared machine (29 killed, M27 invalid for a stale
+  proof file list, since fixed; known issue).
 - `make coverage-report`: line and branch coverage of the RTL from the data files of the last
   `make test` run: every simulation build carries `--coverage-line` (`COV=1`, the default;
   `COV=0` builds without it under `build/nocov/`), so CI needs no second set of builds; one data
@@ -171,10 +170,13 @@ How the run is spread over the machine:
   `dv/tests/lists/top_random.list` runs the top-level random test on four seeds.
 
 CI time. The requirements aim at ten minutes, and half an hour for the full sign-off set; the
-run is above both. `make mutants` is not in `.ci/run`; its cost on all 30 rows of this tree is
-not measured (the one full run was stopped, see `make mutants` above). Measured: `make mutants` on all 30 rows before the latest RTL changes, 60 minutes of
-wall time and 3,269 CPU-seconds (load average 30 to 50); `make mutants IDS="M04 M17 M31"` on
-this tree, 824 s and 288 CPU-seconds (load average 16 to 31, builds waiting for free memory).
+run is above both. `make mutants` is not in `.ci/run`: on all 30 rows of this release's tree
+it took 64 minutes of wall time and 2,710 CPU-seconds on one build slot (two builds at a time,
+two compile jobs each; load average 19 to 24), about 29 minutes of it the unmutated builds and
+tests. Earlier: all 30 rows before the latest RTL changes, 60 minutes and 3,269 CPU-seconds
+(load average 30 to 50). Since then `make test` also writes the coverage data (every build with
+`--coverage-line`, about 40 to 50 percent more compile CPU, `doc/testplan.rst`, Code coverage)
+and CI runs `make coverage-report`; no CI run with coverage in the builds has been timed.
 Neither was measured on an idle machine or on two cores. The figures below are of the run
 without `make mutants`. Measured on 2026-12-20: `bash .ci/run` (`make lint test elab formal`) on a
 clean clone with an empty HOME, on the 8-core, 24 GB machine while one layout (two threads) and
