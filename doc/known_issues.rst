@@ -85,6 +85,16 @@ Features not yet built
   moved into ``bsn_pkg``, which moved the lines of M12, M22, M23 and M31 by one (text unchanged).
   The rerun of M27 (with its proof), M12, M22, M23 and M31 on the merged tree had not run when
   this was written (waiting for a build slot), so M27 stays invalid in the table.
+* Coverage (``make coverage-report`` after ``make test``, now in CI) has not run over the
+  server-mesh builds. Over every other list (242 tests): lines 99.3 percent, branches 97.6
+  percent in total, but the report failed: ``rtl/adapter`` branches 89.8 percent on data from
+  builds of two trees (a merge moved lines in the three adapter files; a point on a moved line
+  counts twice), and 25 covergroup bins and checker cover properties missed without a listed
+  reason, most of them reachable only at server-mesh (test plan, Code coverage, Results). Until
+  a run over every list passes, CI fails at ``make coverage-report``.
+* Coverage in the 16-router builds is not measured: their memory (the runner plans 7 GB each)
+  and compile time with ``--coverage-line`` are unknown; an earlier ``top_server`` coverage
+  build held 9.8 GB before it was stopped.
 * ``make pnr-gate`` ``gate_top_edge`` (a top-level test on the synthesized edge-pair netlist) has
   never completed: its Verilator build of the flat netlist needs about 10.6 GB and 44 minutes.
 * Formal: no proof of the target NI's class arbiter inside ``bsn_tgt_eject`` (its cell
@@ -117,8 +127,10 @@ Weaknesses found by tests, probes or review
 * Initiator NI: its ID tracker's registered compares rely on the lookup naming the input entry it
   came from (checked by ``bsn_ini_id_trk_chk``); the compare flops are not reset.
 * Code coverage: Verilator 5.052 does not count an if or case arm of a function that ends in
-  ``return``; coverage in every test build costs 18 to 78 percent of test time (measured before
-  this release).
+  ``return``; such arms show as missed. Coverage in every test build costs about 40 to 50
+  percent more compile CPU (router, top_edge) and up to about 80 percent more run time on short
+  tests, hardly any on the long random ones; the ``rob`` pair was not measured (test plan, Code
+  coverage, Cost).
 * Width and clock adapter: the asynchronous upsizer's 19-entry response tracker bounds single-beat
   reads at 19 per round trip; an asynchronous downsizer (none ships) issues one NI beat per
   agent_clk cycle.

@@ -962,7 +962,8 @@ same 40 to 50 percent more, and every test run twice). Whatever the mix of build
 second set costs more than the whole addition of the first: it repeats the full build and run
 on top of that addition. The CPU split of a CI run between builds and tests was not measured;
 if three quarters of the last run's 241 CPU-minutes were builds, the test builds with coverage
-would add about 115 CPU-minutes, a second set about 355. Not measured: a 16-router build and its tests with
+would add about 115 CPU-minutes, a second set about 355.
+Not measured: a 16-router build and its tests with
 coverage; the last ``top_server`` coverage build (three-job compile, before the router and NIs
 were kept out of the inlining) held 9.8 GB when it was stopped after 49 minutes, still
 compiling, as the machine ran out of memory, so the memory figures of the runner
@@ -972,7 +973,62 @@ compiling, as the machine ran out of memory, so the memory figures of the runner
 Results
 ~~~~~~~
 
-Earlier figures, on separate coverage builds before this release's RTL: ``make coverage-report`` over the data files
+Run on 2026-12-20 with the test builds carrying coverage: every test of every list except those
+of the 16-router builds (``top_server``, ``top_server_sync``, ``mesh_server``, ``router_smoke``):
+242 tests on 27 builds, one build at a time with a four-job compile, four tests at a time, on the
+shared machine under other engineers' load (load average about 20): 235 passed, 0 failed, 7
+listed known failures failed. 62 minutes of wall time, 4,372 CPU-seconds (4,196 user, 176
+system), builds and tests together. Then ``make coverage-report`` over the 242 data files
+(``dv/scripts/coverage_report.py``, with the exclusion of the ASAP7 RAM wrapper's constant
+functions applied):
+
+==================  ========================  ========================
+Unit folder         lines hit                 branches hit
+==================  ========================  ========================
+``rtl/adapter``     320 of 324 (98.8 %)       176 of 196 (89.8 %)
+``rtl/common``      190 of 190 (100 %)        78 of 78 (100 %)
+``rtl/ni``          1,411 of 1,420 (99.4 %)   553 of 559 (98.9 %)
+``rtl/qos``         119 of 119 (100 %)        53 of 54 (98.1 %)
+``rtl/regs``        555 of 561 (98.9 %)       269 of 272 (98.9 %)
+``rtl/router``      488 of 491 (99.4 %)       220 of 223 (98.7 %)
+``rtl/tech/asap7``  20 of 20 (100 %)          12 of 12 (100 %)
+``rtl/top``         50 of 51 (98.0 %)         29 of 30 (96.7 %)
+total               3,153 of 3,176 (99.3 %)   1,390 of 1,424 (97.6 %)
+==================  ========================  ========================
+
+The report FAILED, for two reasons:
+
+* ``rtl/adapter`` branches at 89.8 percent, and these figures are not exact: the builds of the
+  lists ``adapter``, ``adapter_smoke``, ``amo_alu``, ``common``, ``cong_mon`` and
+  ``ini_ni_smoke`` (67 data files) were made before a merge that removed a line in each of the
+  three adapter files, ``bsn_ini_req``, ``bsn_tgt_amo`` and ``bsn_tgt_amo_alu``, the others after
+  it. In those files a point whose line moved is counted twice (once missed), which is why the
+  adapter folder shows 196 branches where its files hold about 110. A rerun of those lists on
+  one tree was queued and got no build slot before this was written.
+* 25 cover points missed without a listed reason (321 of 345 covergroup bins and 20 of 21
+  checker cover properties hit): outstanding depth 9 to 16 and 17 or more of one ID (edge-pair
+  holds at most ROB_ENTRIES = 8), atomics executed by the target NI's atomic unit, their SLVERR
+  and 16- and 32-byte operands, write poison on a second 64-bit granule, long target B and R
+  backpressure, and the router output checker's ``c_credit_same_cycle``. Most need the
+  server-mesh builds, which did not run; none is listed in ``dv/coverage/cover_missed.txt``,
+  because no reason is known yet that holds over all builds.
+
+Missed lines and branches elsewhere (``build/report/missed_branches.txt``): the function arms
+that Verilator 5.052 does not count (the adapters' ``lane_wrap_mask``, ``bsn_ini_inject``
+``hdr_flit``), ``bsn_qos_urg`` (the wait counter at saturation, 65,535 agent cycles of one held
+request), ``bsn_sa_in_arb`` and ``bsn_sa_out_arb`` (one arm each, as before), ``bsn_tgt_excl``
+and ``bsn_tgt_excl_io`` (8 lines, 5 branches), ``bsn_ras_regs`` (6 lines, 2 branches),
+``bsn_ras_log``, ``bsn_rtr_pm`` and ``bsn_qch_ctrl`` (one each). No test was added for them in
+this run.
+
+Not run: the server-mesh builds; the per-unit floor has therefore not been checked over every
+list. The coverage of the full ``make test`` (as CI runs it) has not been measured.
+
+Earlier results
+~~~~~~~~~~~~~~~
+
+Earlier figures, on separate coverage builds before this release's RTL: ``make
+coverage-report`` over the data files
 of 176 tests, run on the coverage builds by the coverage runner (``COV=1``): every test of the
 lists ``router``, ``rob``, ``tgt_ni_smoke``, ``ini_ni_smoke``, ``regblock``, ``qos``,
 ``adapter``, ``cong_mon``, ``common`` and ``rob_smoke`` (162 tests, all passed), and the 14
@@ -1419,7 +1475,8 @@ or the rows that use them are invalid. Then, for each row, it copies the tracked
 ls-files``) to ``build/mutants/<id>/tree``, checks that the line holds the old text exactly once
 (else the row is invalid: the table is stale), substitutes, builds with the Makefile's simulation
 flags without code coverage (``make build B=<build> COV=0 JOBS=2``, in ``build/nocov/``) and runs
-the test with ``+verilator+seed+1 +verilator+rand+reset+2``. A mutant is killed when the test prints ``TEST FAILED`` (the benches'
+the test with ``+verilator+seed+1 +verilator+rand+reset+2``.
+A mutant is killed when the test prints ``TEST FAILED`` (the benches'
 cycle watchdogs print it too) or an assertion, ``$error`` or ``$fatal`` stops it; it survives
 when the test prints exactly one ``TEST PASSED``. A build error, a crash, a missing ``TEST``
 line or the wall-clock limit is not a kill: the row is invalid and the run fails. The limit is

@@ -131,8 +131,11 @@ make lint test coverage-report elab formal
   file per test, merged and reported per file and unit folder, with the covergroup bins and the
   checkers' cover properties; fails below 90 percent of lines or branches in a unit folder or in
   total, and on a cover point missed without a reason in `dv/coverage/cover_missed.txt`.
-  `make coverage [LIST=<name>]` is `make test` followed by the report (`doc/testplan.rst`, Code
-  coverage, for the figures and the cost).
+  `make coverage [LIST=<name>]` is `make test` followed by the report. Run over every list but
+  the 16-router builds (242 tests): lines 99.3 percent, branches 97.6 percent in total; the
+  report failed (adapter branches 89.8 percent on data of builds of two trees, and 25 cover
+  points missed, most of them server-mesh ones; known issue). Figures and cost: `doc/testplan.rst`,
+  Code coverage.
 - `make pnr [UNITS=...]` and `make pnr-gate`: the OpenROAD flow on edge-pair, unit by unit (the
   whole top synthesizes to 188,685 cells), checking routing, DRC and setup and hold slack at both
   corners (`doc/layout.rst`). `make pnr-gate` (also the end of `make pnr`) checks the synthesized
