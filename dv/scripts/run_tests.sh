@@ -116,9 +116,16 @@ run_one() {
 }
 export -f build_group run_one
 
+# Build order, longest first, so that no long build and its tests start late and hold the end of
+# the run: the builds of long_first in that order (the 16-router builds, then the edge-pair top
+# and the 16-router bring-up build, the longest builds with their tests in the last measured full
+# run, README), then every other build in list order.
+long_first="top_server top_server_sync mesh_server top_edge router_smoke"
+builds=$(awk '{print $2}' "$run/tests.txt" | awk -v first="$long_first" '
+  BEGIN {n = split(first, f, " "); for (i = 1; i <= n; i++) rank[f[i]] = i}
+  !seen[$0]++ {print (($0 in rank) ? rank[$0] : n + NR), $0}' | sort -n -k1,1 | awk '{print $2}')
 # Build groups: the 16-router builds split over large_par sequential groups, started first as
 # they take longest; every other build is a group of its own.
-builds=$(awk '{print $2}' "$run/tests.txt" | awk '!seen[$0]++')
 large=$(echo "$builds" | grep -E "$large_re")
 {
   echo "$large" | awk -v p="$large_par" 'NF {g[NR % p] = g[NR % p] " " $0}

@@ -163,6 +163,11 @@ How the run is spread over the machine:
   measured): the tests already occupy every core, and the class-based testbench runs on one
   thread. Overrides: `JOBS`, `BUILD_PAR`,
   `BUILD_JOBS`, `LARGE_PAR`, `LARGE_JOBS`, `TEST_JOBS`, `TEST_TIMEOUT`.
+  Builds start longest first: `top_server`, `top_server_sync`, `mesh_server`, `top_edge` and
+  `router_smoke` (the longest builds with their tests in the last measured full run, below), then
+  the others in list order, so that no long build and its tests start at the end of the run (on
+  two cores every build runs alone). The effect of the order on the run's wall time is not
+  measured.
 - A list line may carry its own `+verilator+seed+<n>`; otherwise the seed is 1.
   `dv/tests/lists/top_random.list` runs the top-level random test on four seeds.
 
