@@ -52,7 +52,12 @@ Failing tests and missed targets
   time exceeds the 100-minute aim. Verilator 5.052 emits the scheduled code of a module per
   instance even when the module is not inlined: one five-port router for all 16 tiles (measured
   by building ``top_server`` that way) made 224 MB of router C++ against 206 MB for the nine port
-  variants, so sharing one router module does not cut the 16-router builds.
+  variants, so sharing one router module does not cut the 16-router builds. Hierarchical
+  verilation (each router parameter set compiled once as a library) does not build in Verilator
+  5.052 on this tree: a block cannot have interface ports, and with a packed-port node around
+  the router the blocks stop on the link agent's flit monitor bound into every router (a ``#1``
+  wait under ``--timing``; it also reports to checker objects that the whole testbench shares);
+  not measured (README, CI time).
 
 Features not yet built
 ----------------------

@@ -232,6 +232,24 @@ stays inlined: not inlined there, Verilator 5.052 runs the router tests wrong (t
 checkers report credits without flits), while the edge-pair mesh and top tests (`mesh_edge`,
 `top_edge`) and `router_smoke` pass with it, and so do the 16-router builds' tests (known
 issues list the exceptions, none of them a credit fault).
+Hierarchical verilation (`--hierarchical`, the router as a `hier_block`: each parameter set of
+the router verilated and compiled once as a library that its instances share) was tried on
+2026-12-20 and does not build on this tree in Verilator 5.052, for two reasons found in turn: a
+block cannot have interface ports (`Modport cannot be used at the hierarchical block boundary`,
+seen on a small case; the router's links are `bsn_link_if` arrays); and with a node module
+around the router that has the links as packed ports (router, clock gate and gating controller,
+as the router's synthesis wrapper holds them; lint and elab clean on both tops), the `mesh_edge`
+build (edge-pair mesh, four node blocks) stops in the verilation of every block with
+`Unsupported: --lib-create with --timing and delays`. The one delay that the block's sources
+hold outside SVA is in the link agent's flit monitor (`bsn_router_flit_mon`, bound into every
+router): its initial block waits `#1`; the monitor also reports every head flit to the
+testbench's per-hop and selection checkers, objects of the link package that the whole
+testbench shares, which a block compiled on its own would not share. A build without the
+monitor was not completed, so that this is the only obstacle is not shown. SVA cycle delays are
+not the cause as far as tried: in a small case a checker bound inside a block fires on a
+planted value, and a `|-> ##1` property in a bound checker builds (its firing not tried). Before
+the router can be a block, that monitor has to watch the node's ports from outside the block;
+the build-time gain of blocks is therefore not measured.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, SymbiYosys, GNU make, g++,
 Python 3.
