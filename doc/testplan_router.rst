@@ -269,6 +269,36 @@ Features, tests and cover points
        square, the others random; every square probed)
      - cycles with a full VC 3 cycle and flits moved meanwhile per VC (printed; at least one
        full cycle required); stall rounds, and square rounds, with a full cycle (``MEASURE``)
+   * - Clock gating, sleep/wake handshake (router document, clock-gating section): no flit or
+       credit lost in any phase of the handshake
+     - mesh bench, both mesh builds, with the NI side of every local handshake and the bench's
+       accounting of ``bsn_mesh_pm`` (every router, every cycle: no flit on an input link and
+       no credit on an output link in a gated cycle, no flit on a link whose ``sleep_ack`` is
+       high, no credit returned by or arriving at a router in REQ or SLEEP, the gated-cycle
+       counter equal to the gated edges of the router's clock and to its SLEEP cycles) and the
+       checkers of ``bsn_rtr_pm_chk``. ``pm_phases`` (idle time 2): two 3-flit packets from
+       router (1,1)'s own NI, its west neighbour's NI and node (0,0), the second delayed by 0
+       to T + 40 cycles, so that it reaches (1,1) busy, idle before the request, in REQ before
+       and after acknowledgements, gated and in RELEASE, with the local receiver returning
+       credits after 0 to 3 cycles. ``pm_wake2`` (idle time 1): with every router gated, the
+       west and south neighbours of (1,1) (offsets -2 to +2 cycles; (1,1) wakes exactly once
+       per round), then (1,1)'s own NI and its west neighbour (offsets -6 to +2)
+     - flits arriving in RUN after idle cycles, in REQ before any acknowledgement, in REQ or
+       RELEASE after some (not all) acknowledgements, in RELEASE; wakes rising while gated and while in REQ; two wakes in one cycle and in
+       adjacent cycles; a router's last credit returned within T + 2 cycles of its request; a
+       credit returning to a router while a receiver behind another of its ports requests
+       sleep (``pm coverage`` lines; each required by its test)
+   * - Clock gating under random traffic, shortest idle time; the figures of the feature
+     - ``pm_random`` (idle time 1, and 4 at seed 2; both mesh builds): low load (five-flit
+       packets, 0.05 flits per node and cycle offered) then the random traffic of
+       ``uniform_random`` with the three backpressure phases; scoreboard, accounting and
+       counters as above. ``zero_load_latency +pm_idle=1``: every router gated before each
+       packet; bound 4 * H + 3 + 3 * (H + 1) from the cycle the NI would have sent the head.
+       ``throughput +pm_idle=1`` (server-mesh): accepted throughput at least 0.45 flits per node
+       and cycle with gating on. ``zero_load_latency`` (gating off) keeps 4.00 cycles per hop
+     - gated share at low load (``MEASURE pm_gated_share_low_load``), wake cost per router
+       (``MEASURE wake_cost_per_router``), accepted throughput with gating
+       (``MEASURE uniform_throughput_gated``)
 
 Results of the 5-cycle credit loop tests
 ----------------------------------------

@@ -628,9 +628,35 @@ Clock gating, what was run (2026-12-20, this RTL; ``make test LIST=<list>`` line
   Q-Channel part is in the integration guide. Passes. The first run of it failed on the
   checker's no-flit-after-acknowledge property (a flit in switch traversal when the
   acknowledgement was computed); the acknowledgement condition above is the fix.
-* Not run: the server-mesh builds (``mesh_server``, ``top_server``, ``router``), the feature's
-  tests of the test plan (written separately), the wake latency as a measurement (the 3 cycles
-  above are the design's count, not a measured figure), coverage.
+* Mesh bench, server-mesh (``make test LIST=mesh``, build ``mesh_server``, seed 1 unless
+  given; the tests and the bench's accounting are in the router test plan), on this RTL:
+
+  ===========================================  ==============================================
+  Figure                                       Measured
+  ===========================================  ==============================================
+  zero-load head latency per hop, gating off   4.00 cycles (target at most 4), router head
+                                               latency 3 (``zero_load_latency``)
+  wake cost, every router on the path gated    3.00 cycles per router, worst of 144 packets
+                                               (specified 3); 7.00 cycles per hop
+                                               (``zero_load_latency +pm_idle=1``)
+  share of router cycles gated, uniform        0.472 at ``PM_IDLE`` 1, 0.452 at 4, 0.301 at
+  random, five-flit packets, 0.05 flits per    16 (``pm_random``, ``+pm_idle=4``,
+  node and cycle offered (0.049 to 0.051       ``+pm_idle=16``; edge-pair ``mesh_edge``: 0.545
+  delivered)                                   at 1, 0.549 at 4)
+  accepted throughput, five-flit uniform       0.595 flits per node and cycle with gating on
+  random at saturation                         at ``PM_IDLE`` 1 (no cycle gated), 0.571 off
+                                               (target at least 0.45; ``throughput``)
+  ===========================================  ==============================================
+
+  The share and throughput figures with gating on were read from a run of the bench revision
+  before the last one, whose ``MEASURE`` lines printed the values without their text (a format
+  fault of the bench, fixed since; not run again at server-mesh). The wake cost is counted from the cycle in which the NI would have
+  sent the head with every router awake. In every one of these runs every router's gated-cycle
+  counter equalled the gated edges of its clock and its SLEEP cycles as the bench counted them,
+  and no flit or credit met a gated cycle.
+* Not run: the router bench (``router``, ``router_edge``: it holds ``bsn_router`` without its
+  gating controller and clock gate, so the handshake is tested in the mesh bench only),
+  coverage.
 
 Reset
 -----

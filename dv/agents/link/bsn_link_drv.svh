@@ -7,7 +7,9 @@
 // packet and reported to the listeners (on_inject). Knobs: send_pct throttles injection,
 // vc_hold stops chosen VCs, idle_noise drives random type, VC, data and sideband while valid is
 // low. It records the interval from each flit to its credit (crd_int_min/max). Reset empties
-// the queues and restores the credits.
+// the queues and restores the credits. Clock gating: while pm_hold is set (the transmitter's
+// hold of the sleep handshake, set by the bench) every stored credit is masked, so nothing is
+// sent; flit_ready() tells whether a flit waits with a credit; sent is the last cycle's valid.
 class bsn_link_drv;
   string                           name;
   int                              link_id;
@@ -23,6 +25,8 @@ class bsn_link_drv;
   bit                              random_vc                   = 1'b1;
   bit                [NUM_VCS-1:0] vc_hold                     = '0;
   bit                              idle_noise                  = 1'b1;
+  bit                              pm_hold                     = 1'b0;
+  bit                              sent;
 
   int unsigned                     rr;
   longint unsigned                 flits_sent;
@@ -55,6 +59,14 @@ class bsn_link_drv;
     return n;
   endfunction
 
+  // A flit waits to be sent on some VC that holds a credit (the hold mask aside).
+  function bit flit_ready();
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (q[v].size() != 0 && credits[v] != 0 && !vc_hold[v]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function void flush();
     for (int v = 0; v < NUM_VCS; v++) begin
       q[v].delete();
@@ -72,6 +84,7 @@ class bsn_link_drv;
     link_flit_t  f;
     bsn_link_pkt p;
 
+    sent = 1'b0;
     if (rst) begin
       flush();
       f = idle_flit();
@@ -98,7 +111,7 @@ class bsn_link_drv;
       v = (rr + i) % NUM_VCS;
       if (q[v].size() != 0 && credits[v] != 0 && !vc_hold[v]) elig.push_back(v);
     end
-    if (elig.size() == 0 || ($urandom_range(99) >= send_pct)) begin
+    if (elig.size() == 0 || pm_hold || ($urandom_range(99) >= send_pct)) begin
       f = idle_flit();
       port.put_flit(1'b0, f);
       return;
@@ -128,6 +141,7 @@ class bsn_link_drv;
     end else begin
       pos[pick]++;
     end
+    sent = 1'b1;
     port.put_flit(1'b1, f);
   endfunction
 

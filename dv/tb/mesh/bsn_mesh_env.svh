@@ -6,12 +6,20 @@ class bsn_mesh_env extends bsn_link_env;
   int unsigned mesh_x;
   int unsigned mesh_y;
   int unsigned cong_base = CONG_BASE_RESET;  // driven to every router
+  bsn_mesh_pm pm;  // NI side of the sleep handshake, clock-gating accounting (idle_time)
 
   function new(int unsigned mesh_x, int unsigned mesh_y, int unsigned flit_w,
                int unsigned vc_depth);
     super.new(mesh_x * mesh_y, mesh_x * mesh_y, vc_depth, flit_w);
     this.mesh_x = mesh_x;
     this.mesh_y = mesh_y;
+    pm          = new(mesh_x * mesh_y);
+    if (!$value$plusargs("pm_idle=%d", pm.idle_time)) pm.idle_time = 0;
+  endfunction
+
+  // The NI transmitter model of node i drives the driver of its local input link.
+  function void add_pm(int i);
+    pm.drv[i] = drv[i];
   endfunction
 
   function int unsigned num_nodes();

@@ -2,9 +2,12 @@
 // default, edge-pair with BSN_TB_EDGE_PAIR defined), an NI-side driver on every local input
 // link and a receiver and monitor on every local output link (bsn_mesh_env), the link checkers
 // and flit monitors bound into every router, and the test named by +test=<name>. The bench
-// prints one final line TEST PASSED or TEST FAILED.
+// prints one final line TEST PASSED or TEST FAILED. Clock gating: idle_time from +pm_idle=<n>
+// (default 0: gating off) or the test; the NI side of every local sleep handshake and the
+// bench's accounting of every router's gated clock are bsn_mesh_pm's.
 module bsn_mesh_tb
   import bsn_pkg::*;
+  import bsn_router_pkg::*;
   import bsn_link_pkg::*;
   import bsn_mesh_tb_pkg::*;
 ();
@@ -32,6 +35,15 @@ module bsn_mesh_tb
   cong_t                               cong_base;
   cong_t [NumNodes-1:0][NUM_PORTS-1:0] cong_value;
 
+  logic  [        15:0]                idle_time;
+  logic  [NumNodes-1:0]                local_sleep_req;
+  logic  [NumNodes-1:0]                local_sleep_ack;
+  logic  [NumNodes-1:0]                local_wake;
+  logic  [NumNodes-1:0]                rtr_asleep;
+  logic  [NumNodes-1:0]                rtr_idle;
+  logic  [NumNodes-1:0][         31:0] gated_cnt;
+  logic                                gated_sat;
+
   bsn_link_if #(.FLIT_W(FLIT_W)) in_if[NumNodes] ();
   bsn_link_if #(.FLIT_W(FLIT_W)) out_if[NumNodes] ();
 
@@ -42,12 +54,21 @@ module bsn_mesh_tb
       .VC_DEPTH    (VC_DEPTH),
       .SA_AGE_BOUND(SA_AGE_BOUND)
   ) u_dut (
-      .clk       (clk),
-      .rst       (rst),
-      .local_in  (in_if),
-      .local_out (out_if),
-      .cong_base (cong_base),
-      .cong_value(cong_value)
+      .clk            (clk),
+      .rst            (rst),
+      .local_in       (in_if),
+      .local_out      (out_if),
+      .cong_base      (cong_base),
+      .cong_value     (cong_value),
+      .idle_time      (idle_time),
+      .cnt_clear      (1'b0),
+      .local_sleep_req(local_sleep_req),
+      .local_sleep_ack(local_sleep_ack),
+      .local_wake     (local_wake),
+      .rtr_asleep     (rtr_asleep),
+      .rtr_idle       (rtr_idle),
+      .gated_cnt      (gated_cnt),
+      .gated_sat      (gated_sat)
   );
 
   bsn_link_port_base in_port [NumNodes];
@@ -68,11 +89,68 @@ module bsn_mesh_tb
   initial clk = 1'b0;
   always #0.8 clk = ~clk;
 
-  // cong_value of every router is checked by its bound flit monitor.
+  // cong_value of every router is checked by its bound flit monitor. The NI side of each local
+  // sleep handshake is computed around the agents' tick (it masks the drivers' credits).
   always @(posedge clk) begin
+    logic [NumNodes-1:0] want;
+    logic [NumNodes-1:0] ack;
+    logic [NumNodes-1:0] wake;
     rst <= (env == null) || env.rst_req;
-    if (env != null) env.tick(rst);
-    cong_base <= cong_t'((env == null) ? CONG_BASE_RESET : env.cong_base);
+    want = '0;
+    ack  = '0;
+    wake = '0;
+    if (env != null) begin
+      for (int n = 0; n < NumNodes; n++) begin
+        bit w;
+        env.pm.ni_pre(n, rst, w);
+        want[n] = w;
+      end
+      env.tick(rst);
+      for (int n = 0; n < NumNodes; n++) begin
+        bit a;
+        bit k;
+        env.pm.ni_post(n, rst, local_sleep_req[n], want[n], a, k);
+        ack[n]  = a;
+        wake[n] = k;
+      end
+    end
+    local_sleep_ack <= ack;
+    local_wake      <= wake;
+    cong_base       <= cong_t'((env == null) ? CONG_BASE_RESET : env.cong_base);
+    idle_time       <= 16'((env == null) ? 0 : env.pm.idle_time);
+  end
+
+  // Clock-gating accounting of every router, in the middle of each cycle (the values its next
+  // gated edge would sample), and its gated clock's edges.
+  for (genvar n = 0; n < NumNodes; n++) begin : g_pm_obs
+    localparam logic [NUM_PORTS-1:0] Built = ports_built(MESH_X, MESH_Y, n % MESH_X, n / MESH_X);
+    always @(posedge u_dut.g_node[n].gclk) begin
+      if (env != null) env.pm.gclk_edge(n);
+    end
+    always @(negedge clk) begin
+      if (env != null) begin
+        env.pm.observe(n, rst, u_dut.rtr_clk_en[n], int'(u_dut.g_node[n].u_rtr_pm.state_q),
+                       int'(u_dut.g_node[n].u_rtr_pm.idle_cnt_q), {
+                       u_dut.g_node[n].rin[4].valid,
+                       u_dut.g_node[n].rin[3].valid,
+                       u_dut.g_node[n].rin[2].valid,
+                       u_dut.g_node[n].rin[1].valid,
+                       u_dut.g_node[n].rin[0].valid
+                       }, {
+                       u_dut.g_node[n].rin[4].crd_valid,
+                       u_dut.g_node[n].rin[3].crd_valid,
+                       u_dut.g_node[n].rin[2].crd_valid,
+                       u_dut.g_node[n].rin[1].crd_valid,
+                       u_dut.g_node[n].rin[0].crd_valid
+                       }, u_dut.g_node[n].in_sleep_ack, u_dut.g_node[n].in_wake, {
+                       u_dut.g_node[n].rout[4].crd_valid,
+                       u_dut.g_node[n].rout[3].crd_valid,
+                       u_dut.g_node[n].rout[2].crd_valid,
+                       u_dut.g_node[n].rout[1].crd_valid,
+                       u_dut.g_node[n].rout[0].crd_valid
+                       }, u_dut.g_node[n].u_rtr_pm.out_sleep_req, Built, gated_cnt[n]);
+      end
+    end
   end
 
   initial begin
@@ -84,6 +162,7 @@ module bsn_mesh_tb
     for (int n = 0; n < NumNodes; n++) begin
       env.add_in(n, $sformatf("node%0d_in", n), in_port[n]);
       env.add_out(n, $sformatf("node%0d_out", n), out_port[n]);
+      env.add_pm(n);
     end
     if (!$value$plusargs("test=%s", name)) name = "uniform_random";
     if ($value$plusargs("seed=%d", seed)) process::self().srandom(seed);
@@ -137,6 +216,21 @@ module bsn_mesh_tb
       end
       "deadlock_random": begin
         bsn_mesh_test_deadlock_random c;
+        c = new(env);
+        t = c;
+      end
+      "pm_phases": begin
+        bsn_mesh_test_pm_phases c;
+        c = new(env);
+        t = c;
+      end
+      "pm_wake2": begin
+        bsn_mesh_test_pm_wake2 c;
+        c = new(env);
+        t = c;
+      end
+      "pm_random": begin
+        bsn_mesh_test_pm_random c;
         c = new(env);
         t = c;
       end

@@ -3,6 +3,7 @@ package bsn_mesh_tb_pkg;
   import bsn_pkg::*;
   import bsn_link_pkg::*;
 
+  `include "bsn_mesh_pm.svh"
   `include "bsn_mesh_env.svh"
   `include "bsn_mesh_test.svh"
   `include "bsn_mesh_test_uniform_random.svh"
@@ -16,4 +17,7 @@ package bsn_mesh_tb_pkg;
   `include "bsn_mesh_test_adaptive_hotspot.svh"
   `include "bsn_mesh_test_deadlock_cycle.svh"
   `include "bsn_mesh_test_deadlock_random.svh"
+  `include "bsn_mesh_test_pm_phases.svh"
+  `include "bsn_mesh_test_pm_wake2.svh"
+  `include "bsn_mesh_test_pm_random.svh"
 endpackage

@@ -3,7 +3,9 @@
 // network at random per packet, the VC at random within it), the NI receivers return credits at
 // once. After WARMUP cycles the flits delivered at all local outputs over WINDOW cycles give the
 // accepted throughput per node and cycle; the target is at least 0.45. Then generation stops and
-// everything must drain and check.
+// everything must drain and check. With clock gating on (+pm_idle=<T>) the target is the same;
+// it prints the share of router cycles gated in the window and checks every router's gated-cycle
+// counter against the bench's count after the drain.
 class bsn_mesh_test_throughput extends bsn_mesh_test;
   localparam real TARGET = 0.45;
   int unsigned warmup      = 1000;
@@ -20,6 +22,9 @@ class bsn_mesh_test_throughput extends bsn_mesh_test;
     longint unsigned f0;
     longint unsigned f1;
     real             thr;
+    longint unsigned g0;
+    longint unsigned e0;
+    real             share;
     void'($value$plusargs("window=%d", window));
     cfg         = env.new_cfg();
     cfg.len_min = 5;
@@ -36,21 +41,31 @@ class bsn_mesh_test_throughput extends bsn_mesh_test;
       end
     join_none
     env.wait_cycles(warmup);
+    g0 = env.pm.gated_total();
+    e0 = env.pm.clk_edges;
     f0 = 0;
     foreach (env.mon[d]) f0 += env.mon[d].flits;
     env.wait_cycles(window);
     f1 = 0;
     foreach (env.mon[d]) f1 += env.mon[d].flits;
     generating = 1'b0;
-    thr        = real'(f1 - f0) / real'(window) / real'(env.num_nodes());
+    thr = real'(f1 - f0) / real'(window) / real'(env.num_nodes());
+    share = real'(env.pm.gated_total() - g0) / real'((env.pm.clk_edges - e0) * env.num_nodes());
     $display("throughput: %0d flits delivered in %0d cycles by %0d nodes", f1 - f0, window,
              env.num_nodes());
-    $display("MEASURE uniform_throughput=%0.3f flits/node/cycle (target >= %0.2f)", thr, TARGET);
+    if (env.pm.idle_time != 0) begin
+      $display(
+          "MEASURE uniform_throughput_gated=%0.3f flits/node/cycle (target >= %0.2f, T=%0d, %s)",
+          thr, TARGET, env.pm.idle_time, $sformatf("%0.3f of router cycles gated", share));
+    end else begin
+      $display("MEASURE uniform_throughput=%0.3f flits/node/cycle (target >= %0.2f)", thr, TARGET);
+    end
     if (thr < TARGET) begin
       tb_error($sformatf("throughput: %0.3f flits/node/cycle below the target %0.2f", thr, TARGET));
     end
     env.wait_cycles(2);
     env.drain(40000);
     env.check_idle_credits();
+    if (env.pm.idle_time != 0) pm_check_counts("throughput", share);
   endtask
 endclass

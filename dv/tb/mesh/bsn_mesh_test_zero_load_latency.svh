@@ -5,9 +5,15 @@
 // per-hop figure (least-squares slope of the worst latency over H) against the 4-cycle target,
 // the worst head latency of one router (input link to output link, from the bound flit monitor)
 // and the interval from a flit on a router-to-router link to its credit on that link.
+// With clock gating on (+pm_idle=<T>), every router is gated before each packet, so the packet
+// wakes each of the H + 1 routers on its path: the bound is 4 * H + 3 + WAKE_LAT * (H + 1), with
+// WAKE_LAT = 3 (router document, clock-gating section, wake latency); it prints the wake cost per
+// router (the worst excess over the ungated bound, divided by H + 1) and the per-hop figure;
+// latency is then counted from the cycle in which the NI would have sent the head ungated.
 class bsn_mesh_test_zero_load_latency extends bsn_mesh_test;
   localparam int HOP_LAT = 4;
   localparam int LAST_ROUTER_LAT = 3;
+  localparam int WAKE_LAT = 3;
   int unsigned pairs_per_dist = 6;
 
   function new(bsn_mesh_env env);
@@ -16,7 +22,7 @@ class bsn_mesh_test_zero_load_latency extends bsn_mesh_test;
 
   virtual task run();
     int unsigned     max_h;
-    longint          lat_of[int unsigned];
+    longint          lat_of   [int unsigned];
     real             sx;
     real             sy;
     real             sxx;
@@ -24,7 +30,11 @@ class bsn_mesh_test_zero_load_latency extends bsn_mesh_test;
     real             n;
     real             slope;
     bsn_link_hop_chk hc;
-    hc = bsn_link_hop_chk::get();
+    bit              gating;
+    real             wake_max;
+    gating   = (env.pm.idle_time != 0);
+    wake_max = 0.0;
+    hc       = bsn_link_hop_chk::get();
     hc.clear_stats();
     max_h = (env.mesh_x - 1) + (env.mesh_y - 1);
     env.set_rcv_delay(0, 0);
@@ -46,19 +56,33 @@ class bsn_mesh_test_zero_load_latency extends bsn_mesh_test;
         for (int v = 0; v < NUM_VCS; v++) begin
           bsn_link_pkt p;
           longint      lat;
+          longint      bound;
+          longint      t_send;
           p = env.make_pkt(src[j], dst[j], vc_t'(v), (v % 2 == 0) ? 1 : 3, $urandom_range(3));
+          if (gating) begin
+            bit ok;
+            pm_wait_all_asleep(1000, ok);
+            if (!ok) tb_error("zero_load_latency: not every router gated before a packet");
+          end
+          // The cycle in which the head would leave the NI with every router awake: the
+          // driver's next tick. Gated, the head leaves once its NI has woken the first router.
+          t_send = env.cycle + 1;
           env.drv[src[j]].push(p);
           env.drain(500);
           env.wait_cycles(8);
-          lat = p.arr_cycle - p.inj_cycle;
+          lat   = p.arr_cycle - (gating ? t_send : p.inj_cycle);
+          bound = longint'(HOP_LAT * h + LAST_ROUTER_LAT + (gating ? WAKE_LAT * (h + 1) : 0));
           if (lat > lat_of[h]) lat_of[h] = lat;
-          if (lat > longint'(HOP_LAT * h + LAST_ROUTER_LAT)) begin
+          if (gating && real'(lat - longint'(HOP_LAT * h + LAST_ROUTER_LAT)) / real'(h + 1) >
+              wake_max)
+            wake_max = real'(lat - longint'(HOP_LAT * h + LAST_ROUTER_LAT)) / real'(h + 1);
+          if (lat > bound) begin
             tb_error($sformatf(
                      "zero_load_latency: %s over %0d hops: head latency %0d, at most %0d",
                      p.sprint(),
                      h,
                      lat,
-                     HOP_LAT * h + LAST_ROUTER_LAT
+                     bound
                      ));
           end
         end
@@ -80,11 +104,29 @@ class bsn_mesh_test_zero_load_latency extends bsn_mesh_test;
     end
     if (n >= 2.0) slope = (n * sxy - sx * sy) / (n * sxx - sx * sx);
     else slope = sy - real'(LAST_ROUTER_LAT);
-    $display("MEASURE zero_load_head_latency_per_hop=%0.2f cycles (target <= %0d)", slope, HOP_LAT);
+    if (gating) begin
+      real share;
+      $display(
+          "MEASURE zero_load_head_latency_per_hop_gated=%0.2f cycles (every router gated, T=%0d)",
+          slope, env.pm.idle_time);
+      $display("MEASURE wake_cost_per_router=%0.2f cycles (worst; specified %0d)", wake_max,
+               WAKE_LAT);
+      if (wake_max > real'(WAKE_LAT) + 0.001) begin
+        tb_error($sformatf(
+                 "zero_load_latency: wake cost %0.2f cycles per router, specified %0d",
+                 wake_max,
+                 WAKE_LAT
+                 ));
+      end
+      pm_check_counts("zero_load_latency", share);
+    end else begin
+      $display("MEASURE zero_load_head_latency_per_hop=%0.2f cycles (target <= %0d)", slope,
+               HOP_LAT);
+    end
     $display("MEASURE router_head_latency_max=%0d cycles (zero load, per router)", hc.hop_lat_max);
     $display("MEASURE link_flit_to_credit=%0d..%0d cycles (zero load, router-to-router links)",
              hc.crd_int_min, hc.crd_int_max);
-    if (slope > real'(HOP_LAT) + 0.001) begin
+    if (!gating && slope > real'(HOP_LAT) + 0.001) begin
       tb_error($sformatf(
                "zero_load_latency: %0.2f cycles per hop, target at most %0d", slope, HOP_LAT));
     end

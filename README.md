@@ -242,8 +242,11 @@ Server-mesh unless stated; each figure names the make target and test that measu
 
 | Figure | Target | Measured | Where |
 |---|---|---|---|
-| zero-load head-flit latency per hop | <= 4 cycles | 4.00 cycles | `make test`, mesh_server `zero_load_latency` |
+| zero-load head-flit latency per hop (clock gating off, its reset state) | <= 4 cycles | 4.00 cycles | `make test`, mesh_server `zero_load_latency` |
 | uniform random traffic, five-flit packets, accepted | >= 0.45 flits/node/cycle | 0.571 | `make test`, mesh_server `throughput` |
+| the same with router clock gating on (`PM_IDLE` 1) | >= 0.45 flits/node/cycle | 0.595 | `make test`, mesh_server `throughput +pm_idle=1` |
+| router clock gating: wake cost per gated router on a packet's path (zero load) | 3 cycles (specification) | 3.00 | `make test`, mesh_server `zero_load_latency +pm_idle=1` |
+| router clock gating: share of router cycles gated, uniform random at 0.05 flits/node/cycle | none stated | 0.472 (`PM_IDLE` 1), 0.452 (4), 0.301 (16) | `make test`, mesh_server `pm_random` (`+pm_idle=4`, `+pm_idle=16`) |
 | one VC between two routers | 0.8 flits/cycle (test threshold; 4/5 on the 5-cycle loop) | 0.802 | `make test`, mesh_server `credit_loop` |
 | worst low-QoS wait in switch allocation under a high-QoS flood | bound 36 cycles | 17 cycles | `make test`, router `age_bound` |
 | zero-load AXI read, AR to first R, three hops, synchronous NI | <= 45 cycles | 41 cycles | `make test`, top_server_sync `zero_load_latency` |
