@@ -106,8 +106,24 @@ Ports (both tops, ``noc_clk`` domain): ``qreq_n`` in, ``qaccept_n`` out, ``qdeny
 ``qactive`` out: an AMBA Q-Channel (AMBA Low Power Interface Specification, Q-Channel) for the
 SoC's clock controller. ``qreq_n`` may change asynchronously; it enters through a common-cell
 two-flop synchronizer (``bsn_sync_2ff``, reset value high). ``qaccept_n``, ``qdeny`` and
-``qactive`` are registers on ``noc_clk``. ``qreq_n`` must be high while ``noc_rst_n`` is low and
-when reset ends (the device leaves reset in Q_RUN: ``qaccept_n`` high, ``qdeny`` low).
+``qactive`` are registers on ``noc_clk``.
+
+Reset (AMBA Low Power Interface Specification, Q-Channel, device reset): in reset the fabric
+drives ``qaccept_n`` and ``qdeny`` low (``qactive`` resets low; after reset it is high until
+the idle flags show the drained fabric). The controller may release the
+reset in either interface state:
+
+* ``qreq_n`` high (Q_EXIT): the synchronizer resets to a request, so the controller leaves reset
+  in DRAIN with ``hold`` high; the synchronized ``qreq_n`` shows high in the third cycle after
+  reset, and in the fourth the controller is in RUN and ``qaccept_n`` is high, which completes
+  Q_EXIT into Q_RUN. The
+  initiator NIs take no AXI request in the second to fourth cycles after reset.
+* ``qreq_n`` low (Q_STOPPED): ``qaccept_n`` stays low until ``qreq_n`` rises; the controller
+  drains the empty fabric into QUIESCED (4 cycles after reset, ``fab_quiesced`` high) and cannot
+  deny. An AXI request presented in the first cycle after reset can still be taken (the
+  initiator NIs' AxREADY registers reset high; ``hold`` takes effect from the second cycle): it
+  is carried and completes once ``noc_clk`` runs, so an agent must not issue requests while its
+  fabric leaves reset in Q_STOPPED.
 
 The controller (``bsn_qch_ctrl`` in ``bsn_noc``) has four states; ``QCH_STATUS.STATE`` shows
 them. A request is the synchronized ``qreq_n`` low or ``QCH_CTRL.SW_REQ`` = 1 (software quiesce,
@@ -165,8 +181,8 @@ high, completed after the exit), then requests a quiesce under random traffic wi
 ``DENY_BOUND`` 64 (denied at seeds 1 and 2, so an accept under traffic is not yet exercised;
 released cleanly, traffic completes against the model);
 ``QCH_STATUS`` then shows one accept and one deny. The Q-Channel checker (``bsn_qch_chk``) and
-the hold checker are bound in every top-level build. Not run: a clock stop while quiesced, the
-server-mesh top, the feature's tests of the test plan.
+the hold checker are bound in every top-level build. The clock stop while quiesced and the
+reset rule are run by the top-level tests ``qch_clkstop`` and ``qch_reset`` (test plan).
 
 Router clock gating (``PM_IDLE.CYCLES``, reset 0: off) works independently of the Q-Channel:
 each router gates its own clock after the programmed idle time through the sleep/wake handshake

@@ -479,6 +479,16 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        reset cycle), after it the channel passes Q_EXIT to Q_RUN; a request after the reset is
        accepted and traffic runs after its exit
      - reset values, Q_EXIT seen
+   * - ``qch_clkstop``
+     - Q-Channel with a clock stop (integration guide, fabric quiesce: stopping and restarting
+       ``noc_clk`` in QUIESCED loses nothing), both tops: random traffic of every initiator with
+       router clock gating on (``PM_IDLE`` 4), three requests at random times, each accepted;
+       in Q_STOPPED the harness stops ``noc_clk`` (held low from a falling edge,
+       ``ctl_if.noc_clk_stop``) for 500 periods of time and restarts it; no ``noc_clk`` edge
+       while stopped, QACCEPTn and QDENY low, the interface still in Q_STOPPED 50 cycles after
+       the restart; after the exit traffic resumes; the model checks every transaction, the
+       Q-Channel monitor and checkers every step
+     - clock stops, resumed rounds (printed)
    * - ``mcast_groups``
      - Multicast (multicast document): the group registers (reset 0, bits of nodes without an
        invalidation port read as zero, ``MCAST_STATUS.PENDING`` polled after each write); then

@@ -44,6 +44,7 @@ package bsn_top_tests_pkg;
   `include "bsn_test_qch_deny.sv"
   `include "bsn_test_qch_active.sv"
   `include "bsn_test_qch_reset.sv"
+  `include "bsn_test_qch_clkstop.sv"
   `include "bsn_test_pm_smoke.sv"
   `include "bsn_test_ras_base.sv"
   `include "bsn_test_poison_rw.sv"
@@ -212,6 +213,10 @@ package bsn_top_tests_pkg;
       end
       "qch_reset": begin
         bsn_test_qch_reset t = new(env);
+        return t;
+      end
+      "qch_clkstop": begin
+        bsn_test_qch_clkstop t = new(env);
         return t;
       end
 `ifdef BSN_SW_DRIVER

@@ -9,8 +9,11 @@
 // Latency: qreq_n to DRAIN 3 cycles (2 synchronizer, 1 state); drained is the AND of the
 // registered idle flags, registered once, and counts only from the third DRAIN cycle (the first
 // flags that cover every cycle after the NIs' AxREADY fell); QUIESCED follows one cycle later.
+// Reset: qaccept_n and qdeny are low in reset and the state is DRAIN with the request taken as
+// present, so the device leaves reset in Q_EXIT (qreq_n high: qaccept_n rises once the
+// synchronizer shows it, then Q_RUN) or stays in Q_STOPPED (qreq_n low).
 // Handshakes: Q-Channel four-phase (qreq_n / qaccept_n, or qreq_n / qdeny); qreq_n must stay
-// low until accept or deny and high during reset. qaccept_n, qdeny and qactive are registers.
+// low until accept or deny. qaccept_n, qdeny and qactive are registers.
 module bsn_qch_ctrl #(
     parameter int unsigned NUM_INI   = 12,
     parameter int unsigned NUM_NI    = 16,  // idle flags of NIs (initiator and target)
@@ -55,13 +58,15 @@ module bsn_qch_ctrl #(
     Q_DENIED   = 2'd3
   } q_state_e;
 
-  // QREQn crosses through the common-cell synchronizer; it resets high (no request).
+  // QREQn crosses through the common-cell synchronizer. It resets low (a request): a controller
+  // may release the reset with QREQn low (Q_STOPPED), and QACCEPTn must then stay low until it
+  // sees QREQn high; released with QREQn high, the request ends two cycles after reset.
   logic qreq_n_s;
 
   bsn_sync_2ff #(
       .WIDTH      (1),
       .STAGES     (2),
-      .RESET_VALUE(1'b1)
+      .RESET_VALUE(1'b0)
   ) u_qreq_sync (
       .clk(clk),
       .rst(rst),
@@ -120,7 +125,9 @@ module bsn_qch_ctrl #(
       Q_DRAIN: begin
         if (!any_req) state_d = Q_RUN;
         else if (drained_q && (settle_q == 2'd3)) state_d = Q_QUIESCED;
-        else if (bound_hit) state_d = Q_DENIED;
+        // QDENY may rise only while QACCEPTn is high: the drain that follows a reset released
+        // in Q_STOPPED (QACCEPTn still low) can only complete.
+        else if (bound_hit && qaccept_n_q) state_d = Q_DENIED;
       end
       Q_QUIESCED: begin
         if (!any_req) state_d = Q_RUN;
@@ -145,9 +152,9 @@ module bsn_qch_ctrl #(
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      state_q      <= Q_RUN;
+      state_q      <= Q_DRAIN;
       wait_q       <= '0;
-      qaccept_n_q  <= 1'b1;
+      qaccept_n_q  <= 1'b0;
       qdeny_q      <= 1'b0;
       qactive_q    <= 1'b0;
       accept_cnt_q <= '0;
@@ -155,8 +162,9 @@ module bsn_qch_ctrl #(
     end else begin
       state_q     <= state_d;
       wait_q      <= wait_d;
-      // QACCEPTn answers only the Q-Channel: low in QUIESCED while QREQn is low.
-      qaccept_n_q <= !((state_d == Q_QUIESCED) && hw_req);
+      // QACCEPTn answers only the Q-Channel: it falls on entering QUIESCED with QREQn low and,
+      // once low (accepted, or from reset), rises only when QREQn is high (Q_EXIT).
+      qaccept_n_q <= hw_req ? (qaccept_n_q && (state_d != Q_QUIESCED)) : 1'b1;
       qdeny_q     <= (state_d == Q_DENIED) && hw_req;
       qactive_q   <= pending_q || !drained_q;
       if ((state_q != Q_QUIESCED) && (state_d == Q_QUIESCED)) accept_cnt_q <= accept_cnt_q + 8'd1;
@@ -167,7 +175,9 @@ module bsn_qch_ctrl #(
   assign qaccept_n    = qaccept_n_q;
   assign qdeny        = qdeny_q;
   assign qactive      = qactive_q;
-  assign hold         = (state_q == Q_DRAIN) || (state_q == Q_QUIESCED);
+  // Low in reset: the initiator NIs' AxREADY registers reset high, so the hold of the reset
+  // state takes effect, as any hold does, from the second cycle after it is seen.
+  assign hold         = ((state_q == Q_DRAIN) || (state_q == Q_QUIESCED)) && !rst;
   assign fab_quiesced = (state_q == Q_QUIESCED);
   assign state        = state_q;
   assign qreq         = hw_req;

@@ -4,6 +4,8 @@
 // the request until every domain is out of reset again. irq is a copy of the top's interrupt
 // output for the tests to observe. qreq_n drives the top's Q-Channel request (high: no request,
 // the value at reset); qaccept_n, qdeny and qactive are copies of the top's Q-Channel outputs.
+// noc_clk_stop high asks the harness to stop noc_clk (held low from its next falling edge, as a
+// clock controller stops it in Q_STOPPED); low restarts it on its own period.
 // Latency: none. Handshakes: req (test to harness), busy (harness to test).
 interface bsn_tb_ctl_if;
   logic req;
@@ -13,4 +15,5 @@ interface bsn_tb_ctl_if;
   logic qaccept_n;
   logic qdeny;
   logic qactive;
+  logic noc_clk_stop = 1'b0;
 endinterface

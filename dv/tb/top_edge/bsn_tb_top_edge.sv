@@ -37,11 +37,6 @@ module bsn_tb_top_edge;
   wire  [NUM_AGENT_CLKS-1:0] agent_clk;
 
   initial begin
-    noc_clk = 1'b0;
-    forever #(NOC_HALF) noc_clk = ~noc_clk;
-  end
-
-  initial begin
     apb_clk = 1'b0;
     #(1234);
     forever #(APB_HALF) apb_clk = ~apb_clk;
@@ -67,6 +62,16 @@ module bsn_tb_top_edge;
   wire                       presetn = rst_n;
   wire  [NUM_AGENT_CLKS-1:0] agent_rst_n = {NUM_AGENT_CLKS{rst_n}};
   bsn_tb_ctl_if ctl_if ();
+
+  // noc_clk on a fixed grid of half periods; while a test holds ctl_if.noc_clk_stop the clock
+  // stays low from its next falling edge, and it restarts with a whole low phase.
+  initial begin
+    noc_clk = 1'b0;
+    forever begin
+      #(NOC_HALF);
+      if (noc_clk || !ctl_if.noc_clk_stop) noc_clk = ~noc_clk;
+    end
+  end
 
   initial begin
     ctl_if.req  = 1'b0;
