@@ -182,7 +182,12 @@ high, completed after the exit), then requests a quiesce under random traffic wi
 released cleanly, traffic completes against the model);
 ``QCH_STATUS`` then shows one accept and one deny. The Q-Channel checker (``bsn_qch_chk``) and
 the hold checker are bound in every top-level build. The clock stop while quiesced and the
-reset rule are run by the top-level tests ``qch_clkstop`` and ``qch_reset`` (test plan).
+reset rule are run by the top-level tests ``qch_clkstop`` and ``qch_reset`` (test plan). Run on
+this RTL (2026-12-20, ``make test``, list ``top``, seed 1): ``qch_reset``, ``qch_clkstop``,
+``qch_drain``, ``qch_deny``, ``qch_active`` pass at both tops (``top_edge``: 3 clock stops of
+500 periods, each resumed; ``top_server``: one stop, the traffic of its 12 transactions per
+initiator complete before the exit); ``top_edge`` ``pm_smoke``, ``reset_traffic``,
+``zero_load_rw`` and ``cg_race`` pass with the new reset behaviour.
 
 Router clock gating (``PM_IDLE.CYCLES``, reset 0: off) works independently of the Q-Channel:
 each router gates its own clock after the programmed idle time through the sleep/wake handshake

@@ -31,12 +31,7 @@ Failing tests and missed targets
   built yet, so the armed flip changes nothing and the slow or corrupted transaction completes
   OKAY where the error-protection document gives SLVERR by the timeout, a log entry, counts and
   interrupts (``make test LIST=top``; error-protection rows of the top-level test plan).
-  ``ras_regs`` passes at edge-pair; at server-mesh not run.
-* ``top_edge qch_reset``: the fabric drives ``qaccept_n`` high in reset, as the integration
-  guide says (it leaves reset in Q_RUN), where the AMBA Low Power Interface specification has a
-  device drive QACCEPTn and QDENY low in reset and pass Q_EXIT; the test checks the latter and
-  fails from the fifth reset cycle (seed 1; ``make test``, top test ``qch_reset``). The
-  specification or the RTL has to change.
+  ``ras_regs`` and ``poison_rw`` pass at both tops.
 * ``make synth`` (server-mesh, slow corner, before placement): the router +99.8 ps (floor
   +80 ps met) and the initiator NI with its reorder buffer +74.8 ps, short of its +80 ps floor;
   worst path from the read request's stream select (``u_rd_req``) into the B order queue of the
@@ -68,12 +63,10 @@ Features not yet built
   and error injection are specified and have their registers (``RAS_CTRL.HPAR_EN``,
   ``RAS_CTRL.TO_EN``, ``RAS_TO``, ``RAS_INJ``) without effect in this tree; their tests fail
   (listed above).
-* Server-mesh lines of the new tests: ``poison_rw``, ``ras_regs``, ``cg_rand``, ``cg_race``,
-  ``cg_off``, ``qch_drain``, ``qch_deny`` and ``qch_active`` run at edge-pair only; they have not
-  run on ``top_server`` and join ``top.list`` there after a first server-mesh run.
-* Router clock gating and the Q-Channel quiesce: built and tested at edge-pair (``pm_smoke``,
-  ``cg_*``, ``qch_*``); the server-mesh figures of the issue (zero-load latency per hop with
-  gating off, wake cost, gated share at low load) are not measured.
+* Router clock gating: the router bench (``router``, ``router_edge``) holds ``bsn_router``
+  without its gating controller and clock gate, so the sleep/wake handshake is tested in the mesh
+  bench and at the tops only; a router-level test of the transmitter side (hold, acknowledgement
+  and wake of one output port against flits in switch traversal) is not written.
 * Fabric quiesce drain: the width and clock adapters are not part of the drain condition; on a
   synchronous port a response beat already handed from the NI to its adapter waits there while
   ``noc_clk`` is stopped (integration guide, Fabric quiesce).
@@ -136,6 +129,23 @@ Weaknesses found by tests, probes or review
 * Driver: run against the RTL by ``sw_driver`` at edge-pair only; AxQOS override, urgency
   escalation and a poll time-out are not called.
 * Reorder buffer at edge-pair: the 128 x 66-bit data RAM maps onto two 128 x 64 macros.
+* Q-Channel reset released in Q_STOPPED (QREQn low): an AXI request presented in the first cycle
+  after reset can still be taken (the initiator NIs' AxREADY registers reset high, the quiesce
+  hold acts from the second cycle), so the fabric is not drained while QACCEPTn is already low;
+  not simulated (every test releases the reset with QREQn high; integration guide, fabric
+  quiesce).
+* Mesh bench clock-gating coverage: a flit arriving in REQ after some, not all,
+  acknowledgements is not reachable as the bench first counted it (REQ only): a flit committed
+  before the transmitter's hold either arrives before the other acknowledgements (two cycles
+  after the request) or its wake aborts the request first, so it arrives in RELEASE; the bin
+  now counts REQ or RELEASE. ``pm_phases`` failed on the REQ-only bin at both mesh sizes
+  (``make test LIST=mesh``); with the REQ-or-RELEASE bin it has not run at server-mesh.
+* ``top_server qch_clkstop`` (12 transactions per initiator, sized for run time) stops the clock
+  once and sees no traffic after the exit (the traffic had completed); ``qch_drain`` there accepts
+  2 requests (``make test``, list ``top``). At edge-pair 3 stops and 5 accepts, each resumed.
+  ``top_server cg_race`` took 536 CPU-seconds (828 s on the loaded machine), past the two
+  minutes the server-mesh lines are sized for: the test has no size setting (every initiator,
+  49 delay steps each).
 * Clock crossings: metastability is not modelled and no CDC tool is run; Verilator is two-state,
   so X checks act only in the gate-level reset run.
 * Verilator 5.052 runs the one-router tests wrong when the router is not inlined, so only the mesh

@@ -654,6 +654,14 @@ Clock gating, what was run (2026-12-20, this RTL; ``make test LIST=<list>`` line
   sent the head with every router awake. In every one of these runs every router's gated-cycle
   counter equalled the gated edges of its clock and its SLEEP cycles as the bench counted them,
   and no flit or credit met a gated cycle.
+* Tests of the mesh bench (router test plan), same runs: ``pm_wake2`` and ``pm_random`` (idle
+  times 1, 4 and 16) pass at both mesh sizes (edge-pair: 1 and 4); ``pm_phases`` failed at
+  both on a coverage bin that counted flits arriving in REQ after some acknowledgements: no
+  such flit exists (a flit committed before its transmitter's hold arrives before the other
+  acknowledgements or, through its wake, in RELEASE); the bin now counts REQ or RELEASE
+  (known issues). Top level, server-mesh (``make test``, list ``top``): ``cg_rand``,
+  ``cg_race`` (worst wake cost 33 cycles against its bound of 38 on initiator 11's path) and
+  ``cg_off`` pass.
 * Not run: the router bench (``router``, ``router_edge``: it holds ``bsn_router`` without its
   gating controller and clock gate, so the handshake is tested in the mesh bench only),
   coverage.
