@@ -139,7 +139,8 @@ Weaknesses found by tests, probes or review
   before the transmitter's hold either arrives before the other acknowledgements (two cycles
   after the request) or its wake aborts the request first, so it arrives in RELEASE; the bin
   now counts REQ or RELEASE. ``pm_phases`` failed on the REQ-only bin at both mesh sizes
-  (``make test LIST=mesh``); with the REQ-or-RELEASE bin it has not run at server-mesh.
+  (``make test LIST=mesh``; every other bin reached, every packet and count checked); with the
+  REQ-or-RELEASE bin it has not run, so both lines stay in the known failures.
 * ``top_server qch_clkstop`` (12 transactions per initiator, sized for run time) stops the clock
   once and sees no traffic after the exit (the traffic had completed); ``qch_drain`` there accepts
   2 requests (``make test``, list ``top``). At edge-pair 3 stops and 5 accepts, each resumed.
