@@ -32,11 +32,12 @@ Failing tests and missed targets
   OKAY where the error-protection document gives SLVERR by the timeout, a log entry, counts and
   interrupts (``make test LIST=top``; error-protection rows of the top-level test plan).
   ``ras_regs`` and ``poison_rw`` pass at both tops.
-* ``mesh_server pm_phases``, ``mesh_edge pm_phases``: failed on one coverage bin (a flit
-  arriving in REQ after some acknowledgements, which no flit reaches); every other phase bin
-  reached (server-mesh: 273 flits in REQ before any acknowledgement, 270 in RELEASE, 457 wakes
-  while gated), every packet delivered and every gated-cycle count equal; the bin now counts
-  REQ or RELEASE and has not run (``make test LIST=mesh``; weaknesses below).
+* ``mesh_server pm_phases``: failed on one coverage bin (a flit arriving in REQ after some
+  acknowledgements, which no flit reaches); every other phase bin reached (273 flits in REQ
+  before any acknowledgement, 270 in RELEASE, 457 wakes while gated), every packet delivered
+  and every gated-cycle count equal; the bin now counts REQ or RELEASE, with which
+  ``mesh_edge pm_phases`` passes (5 flits after some acknowledgements); not run again at
+  server-mesh (``make test LIST=mesh``; weaknesses below).
 * ``make synth`` (server-mesh, slow corner, before placement): the router +99.8 ps (floor
   +80 ps met) and the initiator NI with its reorder buffer +74.8 ps, short of its +80 ps floor;
   worst path from the read request's stream select (``u_rd_req``) into the B order queue of the
@@ -145,7 +146,8 @@ Weaknesses found by tests, probes or review
   after the request) or its wake aborts the request first, so it arrives in RELEASE; the bin
   now counts REQ or RELEASE. ``pm_phases`` failed on the REQ-only bin at both mesh sizes
   (``make test LIST=mesh``; every other bin reached, every packet and count checked); with the
-  REQ-or-RELEASE bin it has not run, so both lines stay in the known failures.
+  REQ-or-RELEASE bin it passes at edge-pair and has not run at server-mesh, whose line stays in
+  the known failures.
 * ``top_server qch_clkstop`` (12 transactions per initiator, sized for run time) stops the clock
   once and sees no traffic after the exit (the traffic had completed); ``qch_drain`` there accepts
   2 requests (``make test``, list ``top``). At edge-pair 3 stops and 5 accepts, each resumed.

@@ -658,8 +658,10 @@ Clock gating, what was run (2026-12-20, this RTL; ``make test LIST=<list>`` line
   times 1, 4 and 16) pass at both mesh sizes (edge-pair: 1 and 4); ``pm_phases`` failed at
   both on a coverage bin that counted flits arriving in REQ after some acknowledgements: no
   such flit exists (a flit committed before its transmitter's hold arrives before the other
-  acknowledgements or, through its wake, in RELEASE); the bin now counts REQ or RELEASE
-  (known issues). Top level, server-mesh (``make test``, list ``top``): ``cg_rand``,
+  acknowledgements or, through its wake, in RELEASE); the bin now counts REQ or RELEASE, and
+  on the current bench ``mesh_edge`` ``pm_phases``, ``pm_wake2``, ``pm_random`` (idle times 1
+  and 4: 0.545 and 0.549 of router cycles gated at low load), ``zero_load_latency +pm_idle=1``
+  (3.00 cycles per gated router) and ``throughput +pm_idle=1`` pass (known issues). Top level, server-mesh (``make test``, list ``top``): ``cg_rand``,
   ``cg_race`` (worst wake cost 33 cycles against its bound of 38 on initiator 11's path) and
   ``cg_off`` pass.
 * Not run: the router bench (``router``, ``router_edge``: it holds ``bsn_router`` without its
