@@ -22,6 +22,10 @@ for tool in yosys openroad make python3; do
   command -v "$tool" > /dev/null || { echo "pnr: $tool not found"; exit 1; }
 done
 export TMPDIR=/tmp
+# Yosys recurses deeply on the whole edge-pair top: with the usual 8 MB stack its synthesis of
+# this release's RTL ended in a segmentation fault at a stack guard page (in OPT_CLEAN); a 1 GB
+# stack limit (threads take it as their stack size) synthesizes it.
+ulimit -s 1048576 || { echo "pnr: cannot raise the stack limit to 1 GB"; exit 1; }
 
 units=("$@")
 [ ${#units[@]} -gt 0 ] || units=(qos regblock router adapter adapter_sync tgt_ni ini_ni)
@@ -167,12 +171,18 @@ for unit in "${units[@]}"; do
   fi
   vals=()
   ok=1
+  clocks=$(field "$sum" clocks) || { clocks=missing; ok=0; }
   for k in "${keys[@]}"; do
+    if [ "$k" = crossing_ws ] && [ "$clocks" = 1 ]; then
+      vals+=("-")  # one clock: no crossing
+      continue
+    fi
     v=$(field "$sum" "$k") || { v=missing; ok=0; }
     vals+=("$v")
   done
   # Pass: every slack >= 0, no DRC violation, no unrouted net, every port with a delay.
   for k in setup_ws_WC hold_ws_WC setup_ws_BC hold_ws_BC crossing_ws; do
+    [ "$k" != crossing_ws ] || [ "$clocks" != 1 ] || continue
     v=$(field "$sum" "$k") || continue
     awk -v s="$v" 'BEGIN {exit !(s + 0 == s && s >= 0)}' || ok=0
   done

@@ -141,6 +141,8 @@ foreach corner {WC BC} {
 # maximum delay of one period of the fastest clock, the bound that the crossing cells state for
 # their paths, checked for setup at the slow corner.
 set clocks [all_clocks]
+# A unit on one clock has no crossing: syn/pnr.sh asks for crossing_ws only where clocks > 1.
+puts $summary "clocks [llength $clocks]"
 if {[llength $clocks] > 1} {
   set min_period 1e9
   foreach clk $clocks {
