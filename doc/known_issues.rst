@@ -55,9 +55,9 @@ Failing tests and missed targets
   variants, so sharing one router module does not cut the 16-router builds. Hierarchical
   verilation (each router parameter set compiled once as a library) does not build in Verilator
   5.052 on this tree: a block cannot have interface ports, and with a packed-port node around
-  the router the blocks stop on the link agent's flit monitor bound into every router (a ``#1``
-  wait under ``--timing``; it also reports to checker objects that the whole testbench shares);
-  not measured (README, CI time).
+  the router every block stops (``--lib-create with --timing and delays``): a block is verilated
+  from every file of the build, and the flit monitor bound into every router and the top-level
+  environment package hold delays; not measured (README, CI time).
 
 Features not yet built
 ----------------------

@@ -240,16 +240,16 @@ seen on a small case; the router's links are `bsn_link_if` arrays); and with a n
 around the router that has the links as packed ports (router, clock gate and gating controller,
 as the router's synthesis wrapper holds them; lint and elab clean on both tops), the `mesh_edge`
 build (edge-pair mesh, four node blocks) stops in the verilation of every block with
-`Unsupported: --lib-create with --timing and delays`. The one delay that the block's sources
-hold outside SVA is in the link agent's flit monitor (`bsn_router_flit_mon`, bound into every
-router): its initial block waits `#1`; the monitor also reports every head flit to the
-testbench's per-hop and selection checkers, objects of the link package that the whole
-testbench shares, which a block compiled on its own would not share. A build without the
-monitor was not completed, so that this is the only obstacle is not shown. SVA cycle delays are
-not the cause as far as tried: in a small case a checker bound inside a block fires on a
-planted value, and a `|-> ##1` property in a bound checker builds (its firing not tried). Before
-the router can be a block, that monitor has to watch the node's ports from outside the block;
-the build-time gain of blocks is therefore not measured.
+`Unsupported: --lib-create with --timing and delays`. A block is verilated from every source
+file of the build, and on a small case one delay anywhere in them stops it, even in a class
+task of a package that the block does not use. Such delays are in the link agent's flit monitor
+(bound into every router, so inside the block: its initial block waits `#1`) and, for the
+top-level builds, in the environment package (`bsn_top_env_pkg`); Verilator 5.052 offers no
+per-block file list. A block therefore needs that monitor moved out of the router (onto the
+node's ports) and a top-level environment without delays in its packages. What was seen to
+work on small cases: a checker bound inside a block fires on a planted value, a `|-> ##1`
+property in a bound checker builds, and static class members are shared between blocks and the
+testbench. The build-time gain of blocks is therefore not measured.
 
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, SymbiYosys, GNU make, g++,
 Python 3.
