@@ -9,8 +9,8 @@
 // one, occupancy equal to the reference count.
 // Flits: a reference buffer per VC holds the flits written and not yet read. A flit granted in
 // cycle g is read in g+1: the switch-traversal output then equals the oldest buffered flit (the
-// route field of a head excepted, which the router rewrites), so no flit is lost, duplicated or
-// reordered. In a tail's read cycle the VC is granted only for the head behind it (ROUTING).
+// route field and hpar of a head excepted, which the router rewrites, keeping the parity of the
+// routing bits), so no flit is lost, duplicated or reordered. In a tail's read cycle the VC is granted only for the head behind it (ROUTING).
 // Credits: one credit in the cycle after every grant, for the VC granted, and none otherwise.
 // Routing (header of the requesting head: the front, or the entry behind it in ROUTING): a head
 // on the adaptive VC requests only a productive port, its XY port under escape fallback or in
@@ -80,11 +80,12 @@ module bsn_router_input_chk
     return (p == PtrW'(RefDepth - 1)) ? '0 : p + PtrW'(1);
   endfunction
 
-  // Route field of a head (route_hdr_t.route) is rewritten; everything else must match.
+  // Route field and hpar of a head are rewritten; everything else must match.
   function automatic entry_t route_mask();
     route_hdr_t m;
     m       = '0;
     m.route = port_e'(3'b111);
+    m.hpar  = 1'b1;
     return entry_t'(m);
   endfunction
 
@@ -153,6 +154,13 @@ module bsn_router_input_chk
   assert property (expect_valid |->
       (({st_ftype, st_side, st_data} ^ expect_st) & ~(expect_head ? route_mask() : '0)) == '0)
   else $error("bsn_router_input_chk: flit read differs from the oldest flit written");
+
+  // Header protection: the rewritten hpar keeps the parity of the routing bits as it came in
+  // (good stays good, a header error stays visible downstream).
+  a_hpar_kept :
+  assert property (expect_valid && expect_head |->
+      (^st_data[ROUTE_HDR_W-1:0]) == (^expect_st[ROUTE_HDR_W-1:0]))
+  else $error("bsn_router_input_chk: outgoing head changed the parity of its routing bits");
 
   // Credits: exactly one per grant, one cycle later.
   a_credit_after_grant :

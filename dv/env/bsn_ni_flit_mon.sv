@@ -103,7 +103,9 @@ class bsn_ni_flit_mon extends bsn_link_pkg::bsn_link_listener;
       err($sformatf("request VC %0d carries packet type %0d", p.vc, rt.pkt_type));
     if (!is_req && !(rt.pkt_type inside {bsn_pkg::PKT_RD_RSP, bsn_pkg::PKT_WR_RSP}))
       err($sformatf("response VC %0d carries packet type %0d", p.vc, rt.pkt_type));
-    if (rt.mcast || rt.hpar) err("head with mcast or poison set");
+    // hpar and tpar carry parity (error-protection document); the injection tests flip them, so
+    // this monitor leaves their check to the routers, the NIs and the error log.
+    if (rt.mcast) err("head with mcast set");
     if (rt.dst_x >= cfg.mesh_x || rt.dst_y >= cfg.mesh_y)
       err($sformatf("destination (%0d,%0d) outside the mesh", rt.dst_x, rt.dst_y));
     else if (cfg.node_table[dst].kind != (is_req ? bsn_pkg::NI_TGT : bsn_pkg::NI_INI))

@@ -1,6 +1,5 @@
 // Injection stage of the initiator NI: request queues, W path, per-VC sequencing, credits and
 // the output register that drives the local link.
-//
 // Function: read-request headers wait in one queue per request VC, write parts (mapped and
 // unmapped) in one write queue in AW order. W beats are accepted only after their AW (a count of
 // AW minus WLAST handshakes gates w_ready) into a two-entry FIFO and are attached to the
@@ -8,14 +7,14 @@
 // a round-robin arbiter picks the read queue head or the current write part (once its first W
 // beat is present); mid-packet only that packet continues. Each cycle the link arbiter picks one
 // VC that has a flit ready and a credit, VC 1 (high class) first; after LINK_HI_RUN VC 1 flits
-// in a row while VC 0 waits, VC 0 goes (bsn_arb_2class). The flit is loaded into the output
-// register.
+// in a row while VC 0 waits, VC 0 goes (bsn_arb_2class); the flit goes to the output register.
 // Unmapped write parts drain their W beats without network traffic and pulse lerr_valid with
 // their slot in the cycle after their last beat.
 // Latency: a header pushed at edge t is on the link from edge t+1; a W beat accepted at edge t
 // is on the link from edge t+1 at the earliest; header flits carry a zero sideband.
-// Data protection: the even parity of each 64-bit granule of a W beat is generated as the beat
-// enters the W FIFO and travels with the beat and its poison; header flits carry zero in both.
+// Protection: W granule parity is generated as a beat enters the W FIFO and travels with it and
+// its poison (zero on headers); hpar and tpar are generated from the queue heads before the
+// output register.
 // Handshakes: rd_push/wr_push only while the queue is not full; w_valid/w_ready (AXI); the
 // link has no ready: a flit is sent on a VC only with a credit (bsn_credit_cnt per VC).
 module bsn_ini_inject #(
@@ -356,6 +355,16 @@ module bsn_ini_inject #(
   // -----------------------------------------------------------------------------------------
   // Flit selection
   // -----------------------------------------------------------------------------------------
+  // Header protection of every queue head (XOR trees in parallel with the link arbitration, from
+  // the queue registers).
+  req_hdr_t [NumReqVcs-1:0] rdq_prot;
+  req_hdr_t                 wrq_prot;
+
+  for (genvar v = 0; v < NumReqVcs; v++) begin : g_rd_prot
+    assign rdq_prot[v] = bsn_ras_pkg::hdr_protect(rdq_head[v], 1'b0);
+  end
+  assign wrq_prot = bsn_ras_pkg::hdr_protect(wrq_head.hdr, 1'b0);
+
   logic                     send_any;
   logic                     send_vc;  // granted VC class
   logic                     send_rd;
@@ -384,14 +393,14 @@ module bsn_ini_inject #(
     nxt_side  = '0;
     nxt_prot  = '0;
     if (send_rd) begin
-      nxt_data = hdr_flit(rdq_head[send_vc], rd_flit_idx);
+      nxt_data = hdr_flit(rdq_prot[send_vc], rd_flit_idx);
       if (HdrFlits == 1) begin
         nxt_ftype = FLIT_HEAD_TAIL;
       end else begin
         nxt_ftype = rd_flit_idx ? FLIT_TAIL : FLIT_HEAD;
       end
     end else if (send_wr_hdr) begin
-      nxt_data  = hdr_flit(wrq_head.hdr, wr_hdr_cnt_q[0]);
+      nxt_data  = hdr_flit(wrq_prot, wr_hdr_cnt_q[0]);
       nxt_ftype = wr_started ? FLIT_BODY : FLIT_HEAD;
     end else begin
       nxt_side  = w_beat_strb;

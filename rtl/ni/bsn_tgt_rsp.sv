@@ -14,9 +14,9 @@
 // tail). B handshake in t, B response register in t+1, on net_out in t+2 at the earliest.
 // Handshakes: RREADY and BREADY are the skid buffers' registered ready. A flit is sent only on
 // a credit of its VC; at most one flit per cycle.
-// Data protection: the even parity of each 64-bit granule of an R beat is generated as the beat
-// enters the R skid buffer and travels with the beat and its RPOISON to the link (zero on header
-// and B flits).
+// Protection: the even parity of each 64-bit granule of an R beat is generated as the beat
+// enters the R skid buffer and travels with it and its RPOISON to the link (zero on header and
+// B flits); hpar and tpar of both headers are generated before the lanes and the B register.
 module bsn_tgt_rsp
   import bsn_pkg::*;
   import bsn_tgt_pkg::*;
@@ -213,8 +213,13 @@ module bsn_tgt_rsp
     return h;
   endfunction
 
-  assign r_hdr = rsp_hdr(PKT_RD_RSP, r_info, r_beats, RESP_OKAY, node_x, node_y);
-  assign b_hdr = rsp_hdr(PKT_WR_RSP, b_info, '0, axi_resp_e'(bs.resp), node_x, node_y);
+  // Both headers leave with hpar and tpar generated (the tpar of the sent half only).
+  assign r_hdr = bsn_ras_pkg::hdr_protect(
+      rsp_hdr(PKT_RD_RSP, r_info, r_beats, RESP_OKAY, node_x, node_y), 1'b1
+  );
+  assign b_hdr = bsn_ras_pkg::hdr_protect(
+      rsp_hdr(PKT_WR_RSP, b_info, '0, axi_resp_e'(bs.resp), node_x, node_y), 1'b1
+  );
 
   always_comb begin
     b_hdr_flit                     = '0;

@@ -47,7 +47,12 @@ module bsn_mesh
     output logic          [MESH_X*MESH_Y-1:0]                rtr_asleep,
     output logic          [MESH_X*MESH_Y-1:0]                rtr_idle,
     output logic          [MESH_X*MESH_Y-1:0][         31:0] gated_cnt,
-    output logic                                             gated_sat
+    output logic                                             gated_sat,
+    // Header protection: check enable to every router; header error events (one-cycle pulses)
+    // and their VCs, index [node][input port]
+    input  logic                                             hpar_en = 1'b1,
+    output logic          [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0] hdr_err,
+    output vc_t           [MESH_X*MESH_Y-1:0][NUM_PORTS-1:0] hdr_err_vc
 );
 
   localparam int unsigned NumNodes = MESH_X * MESH_Y;
@@ -103,6 +108,7 @@ module bsn_mesh
     logic [NUM_PORTS-1:0] in_wake;
     logic [NUM_PORTS-1:0] out_sleep_ack;
     logic [NUM_PORTS-1:0] out_wake;
+    vc_t                  rtr_err_vc    [NUM_PORTS];
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pm_port
       assign pm_link[n*NUM_PORTS+p].sleep_req = in_sleep_req[p];
@@ -171,8 +177,16 @@ module bsn_mesh
         .out_hold  (out_hold),
         .out_want  (out_want),
         .out_busy  (out_valid),
-        .idle      (idle)
+        .idle      (idle),
+        .hpar_en   (hpar_en),
+        .hdr_err   (hdr_err[n]),
+        .hdr_err_vc(rtr_err_vc)
     );
+
+    // Header error VCs, unpacked at the router, packed at mesh level (no logic).
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_err_vc
+      assign hdr_err_vc[n][p] = rtr_err_vc[p];
+    end
 
     // Local port: direct connection to the NI.
     assign rin[PORT_L].valid                = local_in[n].valid;

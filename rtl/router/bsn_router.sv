@@ -1,11 +1,11 @@
 // bsn_router: input-queued virtual-channel router of the mesh, five port positions (L, N, E, S, W).
-// Function: per-VC input buffers with lookahead routing (bsn_router_input), a separable
-// input-first VC allocator with a centralized priority manager (bsn_vc_alloc, bsn_vc_prio_mgr),
-// a speculative separable switch allocator with cooperation priority and QoS/age ranking
-// (bsn_sw_alloc), and per output port the crossbar column, output VC state, credit counters and
-// output register (bsn_router_output). Ports absent at the mesh edge (PORTS_BUILT, which the mesh
-// derives from the router's position) are not built: their outputs are constant zero and their
-// inputs are ignored. The router's coordinates are strap inputs (tile_x, tile_y), constant per
+// Function: per-VC input buffers with lookahead routing, header check and route filter
+// (bsn_router_input, bsn_hdr_check), a separable input-first VC allocator with a centralized
+// priority manager (bsn_vc_alloc, bsn_vc_prio_mgr), a speculative separable switch allocator with
+// cooperation priority and QoS/age ranking (bsn_sw_alloc), and per output port the crossbar
+// column, output VC state, credit counters and output register (bsn_router_output). Ports
+// absent at the mesh edge (PORTS_BUILT, which the mesh derives from the router's position) are
+// not built: their outputs are constant zero and their inputs are ignored. The router's coordinates are strap inputs (tile_x, tile_y), constant per
 // tile, so that every router with the same ports is one module; routing compares against them.
 // Latency: zero-load head flit 3 cycles from in_link to out_link (buffer write with lookahead
 // route; VC allocation with speculative switch allocation; switch traversal into the output
@@ -48,7 +48,12 @@ module bsn_router
     input logic [NUM_PORTS-1:0] out_hold = '0,
     output logic [NUM_PORTS-1:0] out_want,
     output logic [NUM_PORTS-1:0] out_busy,  // a flit in switch traversal or output reg
-    output logic idle
+    output logic idle,
+    // Header protection: check enable (RAS_CTRL.HPAR_EN, noc_clk) and, per input port (index =
+    // port_e), the header error event of its bsn_hdr_check (one-cycle pulse) and its VC
+    input logic hpar_en = 1'b1,
+    output logic [NUM_PORTS-1:0] hdr_err,
+    output vc_t hdr_err_vc[NUM_PORTS]
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
@@ -189,13 +194,19 @@ module bsn_router
       assign escape_only[p*NUM_VCS+:NUM_VCS] = u_escape_only;
 
       bsn_router_input #(
-          .FLIT_W  (FLIT_W),
-          .VC_DEPTH(VC_DEPTH)
+          .MESH_X     (MESH_X),
+          .MESH_Y     (MESH_Y),
+          .PORTS_BUILT(PORTS_BUILT),
+          .FLIT_W     (FLIT_W),
+          .VC_DEPTH   (VC_DEPTH)
       ) u_input (
           .clk        (clk),
           .rst        (rst),
           .tile_x     (tile_x),
           .tile_y     (tile_y),
+          .hpar_en    (hpar_en),
+          .hdr_err    (hdr_err[p]),
+          .hdr_err_vc (hdr_err_vc[p]),
           .in_link    (in_link[p]),
           .adp_avail  (adp_avail),
           .adp_crd    (adp_crd),
@@ -225,6 +236,8 @@ module bsn_router
     end else begin : g_absent
       assign in_idle[p]                  = 1'b1;
       assign vc_open[p*NUM_VCS+:NUM_VCS] = '0;
+      assign hdr_err[p]                  = 1'b0;
+      assign hdr_err_vc[p]               = '0;
       for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
         assign req_port[p*NUM_VCS+v]  = PORT_L;
         assign va_cand[p*NUM_VCS+v]   = '0;

@@ -2,8 +2,8 @@
 // Function: per-VC flit FIFOs (bsn_router_vc_buf, non-atomic: a tail may be followed by the next
 // head), the VC state machine (IDLE, ROUTING, WAIT_VC, ACTIVE), the route, lookahead and QoS
 // registers of the packet at the front, the allocated output VC, the switch grant register, the
-// read side of switch traversal (the granted flit with its rewritten route field), and the
-// credit return.
+// read side of switch traversal (the granted flit with its rewritten route field and hpar), the
+// header check and route filter at buffer write (bsn_hdr_check), and the credit return.
 // Latency: a flit on in_link in cycle t is at the FIFO front in t+1. A final switch grant in
 // cycle g is registered; in g+1 (switch traversal) the granted flit is read from the FIFO front
 // onto st_* and leaves the FIFO at the end of g+1; its credit is on in_link.crd_valid in g+1.
@@ -20,10 +20,13 @@ module bsn_router_input
   import bsn_pkg::*;
   import bsn_router_pkg::*;
 #(
-    parameter  int unsigned FLIT_W   = 128,
-    parameter  int unsigned VC_DEPTH = 4,
+    parameter int unsigned MESH_X = 4,
+    parameter int unsigned MESH_Y = 4,
+    parameter logic [NUM_PORTS-1:0] PORTS_BUILT = '1,  // of the router, index = port_e
+    parameter int unsigned FLIT_W = 128,
+    parameter int unsigned VC_DEPTH = 4,
     // Granules (64 bits) of a flit: one data parity and one poison bit each
-    localparam int unsigned PAR_N    = bsn_ras_pkg::grans(FLIT_W)
+    localparam int unsigned PAR_N = bsn_ras_pkg::grans(FLIT_W)
 ) (
     // Clock and synchronous reset
     input  logic                                   clk,
@@ -31,6 +34,10 @@ module bsn_router_input
     // Position of the router in the mesh (straps, constant)
     input  coord_t                                 tile_x,
     input  coord_t                                 tile_y,
+    // Header check enable (RAS_CTRL.HPAR_EN) and header error event (bsn_hdr_check)
+    input  logic                                   hpar_en,
+    output logic                                   hdr_err,
+    output vc_t                                    hdr_err_vc,
     // Input link: flits from upstream, credits back to it
            bsn_link_if.rx                          in_link,
     // Adaptive VC of every output port (registered in the output units), for route selection
@@ -85,10 +92,37 @@ module bsn_router_input
   route_hdr_t link_hdr;
   assign link_hdr = route_hdr_t'(in_link.data[ROUTE_HDR_W-1:0]);
 
+  // Header check and route filter at buffer write: the filtered route of the head on the link
+  // (for the route register) and the low flit bits as the FIFO stores them (a head with the
+  // filtered route and its hpar without the route's parity; the entry behind the front thus
+  // gives a ROUTING head its filtered route too).
+  port_e                   link_route;
+  logic  [ROUTE_HDR_W-1:0] link_store_low;
+
+  bsn_hdr_check #(
+      .MESH_X     (MESH_X),
+      .MESH_Y     (MESH_Y),
+      .PORTS_BUILT(PORTS_BUILT)
+  ) u_hdr_check (
+      .clk      (clk),
+      .rst      (rst),
+      .tile_x   (tile_x),
+      .tile_y   (tile_y),
+      .hpar_en  (hpar_en),
+      .in_valid (in_link.valid),
+      .in_ftype (in_link.ftype),
+      .in_vc    (in_link.vc),
+      .in_low   (in_link.data[ROUTE_HDR_W-1:0]),
+      .fix_route(link_route),
+      .store_low(link_store_low),
+      .err_valid(hdr_err),
+      .err_vc   (hdr_err_vc)
+  );
+
   // Only the route, QoS and destination fields are registered; the rest pass in the FIFO.
   logic unused_link_hdr;
-  assign unused_link_hdr = ^{link_hdr.hpar, link_hdr.mcast, link_hdr.src_y, link_hdr.src_x,
-                             link_hdr.vnet, link_hdr.pkt_type};
+  assign unused_link_hdr = ^{link_hdr.route, link_hdr.hpar, link_hdr.mcast, link_hdr.src_y,
+                             link_hdr.src_x, link_hdr.vnet, link_hdr.pkt_type};
 
   // Lookahead routes from the link, for a head that becomes the front packet at buffer write.
   port_e link_la_x;
@@ -162,16 +196,23 @@ module bsn_router_input
         .WIDTH(FifoW),
         .DEPTH(VC_DEPTH)
     ) u_fifo (
-        .clk      (clk),
-        .rst      (rst),
-        .push     (push),
-        .push_data({in_link.poison, in_link.dpar, in_link.ftype, in_link.side, in_link.data}),
-        .full     (fifo_full),
-        .pop      (pop),
-        .pop_data (pop_data),
+        .clk(clk),
+        .rst(rst),
+        .push(push),
+        .push_data({
+          in_link.poison,
+          in_link.dpar,
+          in_link.ftype,
+          in_link.side,
+          in_link.data[FLIT_W-1:ROUTE_HDR_W],
+          link_store_low
+        }),
+        .full(fifo_full),
+        .pop(pop),
+        .pop_data(pop_data),
         .next_data(next_data),
-        .empty    (fifo_empty),
-        .count    (fifo_count)
+        .empty(fifo_empty),
+        .count(fifo_count)
     );
 
     assign front_type  = flit_type_e'(pop_data[FLIT_W+SideW+:TypeW]);
@@ -237,7 +278,7 @@ module bsn_router_input
       la_y_d  = la_y_q;
       qos_d   = qos_q;
       if (load_link) begin
-        route_d = link_hdr.route;
+        route_d = link_route;
         la_x_d  = link_la_x;
         la_y_d  = link_la_y;
         qos_d   = link_hdr.qos;
@@ -294,10 +335,12 @@ module bsn_router_input
 
     // Switch traversal read: the packet's registers hold its route, lookahead and output VC
     // (a speculatively granted head is ACTIVE by now). A head gets the lookahead route of the
-    // port it leaves on; nothing else changes.
+    // port it leaves on and its hpar the parity of that route (the stored hpar has none: one
+    // XOR after the FIFO read, the route's parity comes from registers); nothing else changes.
     always_comb begin
       out_hdr       = front_hdr;
       out_hdr.route = outgoing_route(sel_port, la_x_q, la_y_q);
+      out_hdr.hpar  = bsn_ras_pkg::hdr_hpar_reroute(front_hdr.hpar, PORT_L, out_hdr.route);
       out_payload   = pop_data[FLIT_W-1:0];
       if (flit_is_head(front_type)) begin
         out_payload[ROUTE_HDR_W-1:0] = out_hdr;
@@ -329,7 +372,7 @@ module bsn_router_input
         src_xy   = route_q;
         if (load_link) begin
           src_prod = productive_ports(tile_x, tile_y, link_hdr.dst_x, link_hdr.dst_y);
-          src_xy   = link_hdr.route;
+          src_xy   = link_route;
         end else if (load_front) begin
           src_prod = productive_ports(tile_x, tile_y, next_hdr.dst_x, next_hdr.dst_y);
           src_xy   = next_hdr.route;

@@ -226,6 +226,10 @@ module bsn_noc
   logic  [NUM_NODES-1:0]                rtr_idle;
   logic  [NUM_NODES-1:0][         31:0] gated_cnt;
   logic                                 gated_sat;
+  // Header protection: check enable to every router, header error events per router input port.
+  logic                                 ras_hpar_en;
+  logic  [NUM_NODES-1:0][NUM_PORTS-1:0] rtr_hdr_err;
+  vc_t   [NUM_NODES-1:0][NUM_PORTS-1:0] rtr_hdr_err_vc;
 
   bsn_mesh #(
       .MESH_X      (MESH_X),
@@ -248,7 +252,10 @@ module bsn_noc
       .rtr_asleep     (rtr_asleep),
       .rtr_idle       (rtr_idle),
       .gated_cnt      (gated_cnt),
-      .gated_sat      (gated_sat)
+      .gated_sat      (gated_sat),
+      .hpar_en        (ras_hpar_en),
+      .hdr_err        (rtr_hdr_err),
+      .hdr_err_vc     (rtr_hdr_err_vc)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -303,11 +310,13 @@ module bsn_noc
   decerr_event_t [NUM_INI-1:0] decerr_info;
   logic          [        7:0] tgt_lo_cap;
   // Error protection: data parity check enable to every NI, error pulses to the error log.
-  // Event sources of the error log, in kind order: target NI W data (DATA_W), reorder buffer R
-  // data (DATA_R).
-  localparam int unsigned NUM_RAS_SRC = NUM_TGT + NUM_INI;
+  // Event sources of the error log, in kind order (the log keeps the lowest source of a cycle):
+  // target NI W data (DATA_W), reorder buffer R data (DATA_R); every router input port by node
+  // and port (HDR_RTR).
+  localparam int unsigned RAS_SRC_DPAR = NUM_TGT + NUM_INI;
+  localparam int unsigned RAS_SRC_HDR = NUM_NODES * NUM_PORTS;
+  localparam int unsigned NUM_RAS_SRC = RAS_SRC_DPAR + RAS_SRC_HDR;
   logic                                     ras_dpar_en;
-  logic                                     ras_hpar_en;
   logic                                     ras_to_en;
   logic                   [           15:0] ras_to_prescale;
   logic                   [            3:0] ras_to_bound;
@@ -336,12 +345,23 @@ module bsn_noc
     assign ras_ev_loc[NUM_TGT+i].port = PORT_L;
     assign ras_ev_loc[NUM_TGT+i].vc   = '0;
   end
+  // Header errors at router inputs: source RAS_SRC_DPAR + node * NUM_PORTS + port.
+  for (genvar n = 0; n < NUM_NODES; n++) begin : g_ras_rtr
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      localparam int unsigned S = RAS_SRC_DPAR + n * NUM_PORTS + p;
+      assign ras_ev_valid[S]    = rtr_hdr_err[n][p];
+      assign ras_ev_kind[S]     = bsn_ras_pkg::RAS_HDR_RTR;
+      assign ras_ev_loc[S].node = node_id_t'(n);
+      assign ras_ev_loc[S].port = port_e'(p);
+      assign ras_ev_loc[S].vc   = rtr_hdr_err_vc[n][p];
+    end
+  end
 
-  // Header protection, the response timeout and error injection are specified and have their
-  // registers; no unit uses their settings yet, and no injection is ever done.
+  // The response timeout and error injection are specified and have their registers; no unit
+  // uses their settings yet, and no injection is ever done.
   assign ras_inj_done = 1'b0;
   logic unused_ras_settings;
-  assign unused_ras_settings = ^{ras_hpar_en, ras_to_en, ras_to_prescale, ras_to_bound,
+  assign unused_ras_settings = ^{ras_to_en, ras_to_prescale, ras_to_bound,
                                  ras_inj_node, ras_inj_kind, ras_inj_gran, ras_inj_arm};
 
   // Regulator settings, commit, clear and status, one per initiator (apb_clk domain).

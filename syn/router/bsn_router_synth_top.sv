@@ -55,7 +55,11 @@ module bsn_router_synth_top
     output logic                                  asleep,
     output logic                                  idle_q,
     output logic   [         31:0]                gated_cnt,
-    output logic                                  gated_sat
+    output logic                                  gated_sat,
+    // Header check enable and the header error event of every input port with its VC
+    input  logic                                  hpar_en,
+    output logic   [NUM_PORTS-1:0]                hdr_err,
+    output logic   [NUM_PORTS-1:0][     VC_W-1:0] hdr_err_vc
 );
 
   logic                 gclk;
@@ -64,6 +68,7 @@ module bsn_router_synth_top
   logic [NUM_PORTS-1:0] out_hold;
   logic [NUM_PORTS-1:0] out_want;
   logic [NUM_PORTS-1:0] out_busy;
+  vc_t                  err_vc     [NUM_PORTS];
 
   bsn_rtr_pm #(
       .PORTS_BUILT(PORTS_BUILT),
@@ -120,6 +125,7 @@ module bsn_router_synth_top
     assign out_poison[p]         = out_link[p].poison;
     assign out_link[p].crd_valid = out_crd_valid[p];
     assign out_link[p].crd_vc    = out_crd_vc[p];
+    assign hdr_err_vc[p]         = err_vc[p];
   end
 
   bsn_router #(
@@ -141,7 +147,10 @@ module bsn_router_synth_top
       .out_hold  (out_hold),
       .out_want  (out_want),
       .out_busy  (out_busy),
-      .idle      (idle)
+      .idle      (idle),
+      .hpar_en   (hpar_en),
+      .hdr_err   (hdr_err),
+      .hdr_err_vc(err_vc)
   );
 
 endmodule

@@ -57,10 +57,13 @@ package bsn_link_pkg;
     return route_hdr_t'(d[ROUTE_HDR_W-1:0]);
   endfunction
 
+  // The head d with route field r and hpar regenerated for it (error-protection document,
+  // header protection): a key of a head that does not depend on its route or its hpar.
   function automatic flit_data_t set_route(flit_data_t d, port_e r);
     route_hdr_t h;
     h                  = route_hdr_t'(d[ROUTE_HDR_W-1:0]);
     h.route            = r;
+    h.hpar             = ^h[ROUTE_HDR_W-2:0];
     d[ROUTE_HDR_W-1:0] = h;
     return d;
   endfunction

@@ -93,7 +93,6 @@ class bsn_link_pkt;
 
   function route_hdr_t hdr();
     route_hdr_t h;
-    h.hpar     = 1'b0;
     h.mcast    = 1'b0;
     h.src_y    = src_y;
     h.src_x    = src_x;
@@ -103,6 +102,8 @@ class bsn_link_pkt;
     h.qos      = qos;
     h.vnet     = vnet;
     h.pkt_type = pkt_type;
+    // hpar: even parity of the other routing bits (error-protection document).
+    h.hpar     = ^h[ROUTE_HDR_W-2:0];
     return h;
   endfunction
 
@@ -168,11 +169,17 @@ class bsn_link_pkt;
   endfunction
 
   // Compares a received copy with this packet: flit count and types, every payload and
-  // sideband bit, the head except its route field. Returns 1 when equal; why explains.
+  // sideband bit, the head except its route field and hpar, which must give the head even
+  // routing parity. Returns 1 when equal; why explains.
   function bit compare(bsn_link_pkt act, output string why);
     why = "";
     if (act.data.size() != data.size()) begin
       why = $sformatf("%0d flits, expected %0d", act.data.size(), data.size());
+      return 1'b0;
+    end
+    // Every router corrects hpar for its route rewrite: a head arrives with even routing parity.
+    if (^act.data[0][ROUTE_HDR_W-1:0] !== 1'b0) begin
+      why = $sformatf("head routing bits %h have odd parity", act.data[0][ROUTE_HDR_W-1:0]);
       return 1'b0;
     end
     foreach (data[i]) begin

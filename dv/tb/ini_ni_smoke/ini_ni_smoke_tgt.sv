@@ -142,7 +142,11 @@ module ini_ni_smoke_tgt #(
     end
     if (h.rt.src_x != coord_t'(X) || h.rt.src_y != coord_t'(Y)) err("src coordinates");
     if (h.rt.vnet != VNET_REQ) err("vnet");
-    if (h.rt.mcast || h.rt.hpar) err("mcast/poison set");
+    if (h.rt.mcast) err("mcast set");
+    // Header protection (error-protection document): hpar even over the routing bits, tpar over
+    // the rest of the request header.
+    if (^h[bsn_pkg::ROUTE_HDR_W-1:0] !== 1'b0) err("hpar wrong");
+    if (^{h[bsn_pkg::HDR_W-1:bsn_pkg::ROUTE_HDR_W]} !== 1'b0) err("tpar wrong");
     if (h.rt.qos != h.axqos[3:2]) err("qos level differs from AxQOS[3:2]");
     if (h.txn.rsvd != '0 || h.rsvd != '0) err("reserved header bits set");
     if (h.rt.pkt_type != PKT_RD_REQ && h.rt.pkt_type != PKT_WR_REQ) err("packet type");
@@ -174,6 +178,11 @@ module ini_ni_smoke_tgt #(
     rh.txn         = p.hdr.txn;
     rh.beat_ofs    = '0;
     rh.resp        = RESP_OKAY;
+    // Header protection of the response (error-protection document): tpar even over bits
+    // [63:24] (the copied request tpar dropped first), hpar even over the routing bits.
+    rh.txn.tpar    = 1'b0;
+    rh.txn.tpar    = ^rh[RSP_HDR_USED_W-1:ROUTE_HDR_W];
+    rh.rt.hpar     = ^rh[ROUTE_HDR_W-2:0];
     f.data         = '0;
     f.data[63:0]   = rh[63:0];
     f.side         = '0;

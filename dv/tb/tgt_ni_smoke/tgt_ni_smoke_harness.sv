@@ -418,6 +418,10 @@ module tgt_ni_smoke_harness
     h.cache       = r.cache;
     h.prot        = r.prot;
     h.axqos       = r.axqos;
+    // Header protection (error-protection document): tpar even over bits [127:24], hpar even
+    // over the routing bits.
+    h.txn.tpar    = ^h[HDR_W-1:ROUTE_HDR_W];
+    h.rt.hpar     = ^h[ROUTE_HDR_W-2:0];
     hb            = h;
     f.req_id      = int'(r.id);
     f.side        = '0;
@@ -1063,8 +1067,8 @@ module tgt_ni_smoke_harness
     if (h.rt.vnet != VNET_RSP || h.rt.qos != r.qos || h.rt.src_x != coord_t'(X) ||
         h.rt.src_y != coord_t'(Y) || h.rt.route != xy_route(
             coord_t'(X), coord_t'(Y), r.src_x, r.src_y
-        ) || h.rt.mcast || h.rt.hpar || h.txn.stream != r.stream || h.txn.rsvd != '0 ||
-            h.rsvd != '0) begin
+        ) || h.rt.mcast || (^h[ROUTE_HDR_W-1:0]) || (^h[RSP_HDR_USED_W-1:ROUTE_HDR_W]) ||
+            h.txn.stream != r.stream || h.txn.rsvd != '0 || h.rsvd != '0) begin
       fail($sformatf("response header fields of request %0d wrong: %p", r.id, h));
     end
   endtask
