@@ -42,6 +42,10 @@ Port                Dir   Meaning
 ``in_link[5]``      rx    ``bsn_link_if`` per input port, index ``bsn_pkg::port_e`` (L, N, E,
                           S, W): flits in, credits out
 ``out_link[5]``     tx    ``bsn_link_if`` per output port: flits out, credits in
+``hpar_en``         in    header check enable (``RAS_CTRL.HPAR_EN``, ``noc_clk``; default 1)
+``hdr_err[5]``      out   per input port, index ``port_e``: header error event (``HDR_RTR``),
+                          a one-cycle pulse in the cycle after the bad head is on ``in_link``
+``hdr_err_vc[5]``   out   ``vc_t`` per input port: the VC of that head
 ==================  ====  =====================================================================
 
 A port is built when its neighbour exists: L always, N when ``y < MESH_Y-1``, E when
@@ -126,6 +130,8 @@ File                     Content
 ``bsn_router_input``     one input port: VC FIFOs, VC state machines, route and lookahead, QoS,
                          route selection of the adaptive VC, allocated output VC, switch grant
                          register and FIFO read, credit return
+``bsn_hdr_check``        header check and route filter of one input port, beside the buffer-write
+                         stage (error-protection document, header protection)
 ``bsn_router_vc_buf``    VC buffer of one input VC: flop FIFO that also shows the entry behind the
                          front (the head queued behind a tail)
 ``bsn_route_sel``        adaptive route selection of one head (combinational; registered in
@@ -251,6 +257,28 @@ field is replaced by the lookahead route of the port it leaves on; every other b
 computation sits in the buffer-write cycle (from the link) or, for a queued head, in its
 ``ROUTING`` cycle (from the entry behind the FIFO front); in switch traversal the registered
 grant only selects the prepared value.
+
+Header check and route filter (``bsn_hdr_check``, one per input port, in the buffer-write
+cycle, from ``in_link``; error-protection document, section Header protection):
+
+* check: a head flit whose routing bits [23:0] have odd parity, with ``hpar_en``, is a header
+  error: ``hdr_err`` pulses in the next cycle with the flit's VC (a register, one XOR tree of 24
+  bits on the link, which comes from the link register);
+* route filter: a route field that names a port not built at this router (values 5-7, or a
+  port at the mesh edge) is replaced by the XY port toward the destination limited to the mesh
+  (each coordinate clamped to ``MESH_X-1``, ``MESH_Y-1``), and by ``PORT_L`` when that port is not
+  built. A good header is never changed. The filtered route goes to the route register and the
+  adaptive selection's XY port (buffer write from the link) and is what the FIFO stores, so a
+  queued head's ``ROUTING`` cycle reads it from the entry behind the front: the filter is not on
+  the allocation path;
+* hpar: the FIFO stores a head's ``hpar`` with the parity of its incoming route taken out; in
+  switch traversal the parity of the outgoing route (from the route and lookahead registers) is
+  XORed in, one XOR after the FIFO read. The outgoing ``hpar`` is therefore the incoming one
+  corrected for the rewrite (``bsn_ras_pkg::hdr_hpar_reroute``): a good head leaves good and a
+  bad one stays bad, so every later router and the NI see the error.
+
+A bad header is otherwise routed as any other: its packet follows a real XY path to some node
+and is ejected there (the NI sinks it). The check and the filter add no cycle.
 
 Switch grant register: per input port the granted VC (one-hot, or zero), written from the final
 switch grant; in the next cycle it selects that VC's FIFO front toward the crossbar (with the
@@ -421,7 +449,7 @@ Data protection fields
 The input FIFOs, the switch-traversal read, the crossbar and the output register carry the
 link's ``dpar`` and ``poison`` bits with each flit unchanged (``st_prot``, ``{poison, dpar}``,
 ``2 x FLIT_W/64`` bits); the link register registers them with the flit. The router neither
-generates nor checks them.
+generates nor checks them. Header protection (``hpar``, ``tpar``) is in the input unit's section.
 
 
 Credit round trip
@@ -828,7 +856,8 @@ Bound checker modules in ``dv/assert/`` (bind file ``bsn_router_bind.sv``, list
 * ``bsn_router_input_chk``: only the legal VC state transitions above; no write into a full FIFO
   (unless it is read in the same cycle); no read of an empty FIFO; occupancy equal to a
   reference count; every flit read from a VC FIFO is the oldest flit written into it and not yet
-  read (a reference buffer per VC; the route field of a head excepted), so no flit is lost,
+  read (a reference buffer per VC; the route field and ``hpar`` of a head excepted, and the
+  routing bits of a head leave with the parity they came in with), so no flit is lost,
   duplicated or reordered; in the cycle a VC's tail is read the VC is granted only for the
   head behind it, in ``ROUTING`` with a VA grant in that cycle, and ``ROUTING`` only with a tail
   read and a head behind it; one credit in the cycle after every grant, for the granted VC.
@@ -838,6 +867,11 @@ Bound checker modules in ``dv/assert/`` (bind file ``bsn_router_bind.sv``, list
   head on VC 0, 1 and 2, requests its XY port; a packet on VC 2 is granted only VC 2; a head
   leaves with the XY route at the neighbour behind the port it was allocated (``PORT_L`` for
   the local port). Covers: a non-XY request and grant, an escape-fallback request.
+* ``bsn_hdr_check_chk`` (bound into every ``bsn_hdr_check``): the filtered route of a head names
+  a built port, a built route passes unchanged; the stored head has the filtered route and its
+  ``hpar`` without the incoming route's parity, every other bit unchanged, and other flits pass
+  unchanged; ``hdr_err`` exactly in the cycle after a bad head with the check enabled, with its
+  VC.
 * ``bsn_cong_mon_chk`` (bound into every ``bsn_cong_mon``): at most one credit return per
   cycle; per VC a reference count of stamps, so that no take pushes a full stamp FIFO (unless a
   return pops it in the same cycle) and no return finds it empty; a reference stamp queue per VC,

@@ -70,3 +70,21 @@ bind bsn_sw_alloc bsn_sw_alloc_chk u_chk (
     .rst(rst),
     .fav(fav_q)
 );
+
+bind bsn_hdr_check bsn_hdr_check_chk #(
+    .MESH_X     (MESH_X),
+    .MESH_Y     (MESH_Y),
+    .PORTS_BUILT(PORTS_BUILT)
+) u_chk (
+    .clk      (clk),
+    .rst      (rst),
+    .hpar_en  (hpar_en),
+    .in_valid (in_valid),
+    .in_ftype (in_ftype),
+    .in_vc    (in_vc),
+    .in_low   (in_low),
+    .fix_route(fix_route),
+    .store_low(store_low),
+    .err_valid(err_valid),
+    .err_vc   (err_vc)
+);

@@ -1,4 +1,5 @@
 dv/assert/bsn_router_input_chk.sv
+dv/assert/bsn_hdr_check_chk.sv
 dv/assert/bsn_router_output_chk.sv
 dv/assert/bsn_cong_mon_chk.sv
 dv/assert/bsn_sw_alloc_chk.sv
