@@ -105,7 +105,8 @@ End of test
   model's image byte for byte (which also finds writes to the wrong target or address).
 Links
   NI flit monitors: framing, VCs of the right virtual network per direction, packet type and
-  vnet agree, mcast and hpar zero, source and XY route field of packets leaving an NI,
+  vnet agree, mcast zero (hpar and tpar carry parity and are flipped by the injection tests:
+  the routers, the NIs and the error log check them), source and XY route field of packets leaving an NI,
   destination of packets entering one, requests only to target NIs and responses only to
   initiator NIs, packet length from the header, credits within 0 and VC_DEPTH. Router flit
   monitors (link agents): per-hop route and VC rules. The router's input and output unit

@@ -280,7 +280,8 @@ Packet header
 Every part's head flit is a ``bsn_pkg::req_hdr_t``: ``rt.pkt_type`` = ``PKT_RD_REQ`` or
 ``PKT_WR_REQ``, ``rt.vnet`` = ``VNET_REQ``, ``rt.qos`` = AxQOS[3:2], ``rt.route`` = the first-hop XY
 port, ``rt.dst_x/dst_y`` from decode, ``rt.src_x/src_y`` = ``node_x``/``node_y``, ``rt.mcast`` = 0,
-``rt.hpar`` = 0; ``txn.tag`` = reorder slot, ``txn.stream`` = tracker entry, ``txn.rsvd`` = 0;
+``rt.hpar`` and ``txn.tpar`` generated from the queue heads before the output register
+(``bsn_ras_pkg::hdr_protect``); ``txn.tag`` = reorder slot, ``txn.stream`` = tracker entry, ``txn.rsvd`` = 0;
 ``addr`` = address of the part's first beat, ``len`` = beats - 1 of the part, ``size``, ``burst``,
 ``cache``, ``prot``, ``lock``, ``axqos`` as issued; ``rsvd`` = 0. With 128-bit flits the header is
 one flit; with 64-bit flits it is two: bits [63:0] in the head flit, bits [127:64] in the next
@@ -322,6 +323,19 @@ poison stored in the reorder buffer, OR'd with any mismatch while ``dpar_en`` is
 pulses ``dpar_err`` (registered) for each R handshake with a mismatch. Locally generated DECERR
 beats carry zero parity and zero poison. No cycle is added to any path (error-protection
 document).
+
+Header protection and error injection. Every head on ``net_in`` is checked by
+``bsn_ni_hdr_check`` (``hpar``, ``tpar`` of bits [63:24], destination = this node, a response
+packet type on a response VC) with ``hpar_en``: a bad head is an ``HDR_INI`` event (registered,
+with its VC) and, for a response, raises ``rsp_hdr_bad`` with the head flit. The reorder
+buffer's ingress is to drop that packet (its transaction then completes by the response
+timeout); its input for the flag is not in this tree, so ``rsp_hdr_bad`` ends in an
+unused-signal sink and a response of bad header is still taken by the reorder buffer. A flit on
+a request VC (a request with a corrupted destination) does not reach the reorder buffer: it is
+taken on arrival and its credit returned in the next cycle (the reorder buffer's credits are for
+flits of other cycles). ``bsn_ni_inj`` in ``bsn_ini_inject``: an ARM for this node inverts, once,
+the ``hpar`` or ``tpar`` of the next request head or the data parity of granule ``GRAN`` of the
+next W beat loaded into the output register, and pulses ``inj_done``.
 
 Injection
 ---------

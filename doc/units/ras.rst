@@ -168,6 +168,13 @@ its next W beat or request header; a target NI its next R beat or response heade
 sets ``RAS_INJ.DONE``; a new ARM clears DONE. The design is otherwise unchanged: the flipped bit
 is detected downstream like a real error.
 
+Implementation: ``bsn_noc`` gives the ARM pulse only to the NI of node ``NODE`` and ORs the done
+pulses of all NIs into ``RAS_INJ.DONE``. Each NI has one ``bsn_ni_inj`` at its output register:
+it holds the kind and granule of the last ARM, inverts the bit in the flit as it is loaded, and
+pulses done one cycle later. With one granule per flit (64-bit flits) ``GRAN`` is ignored;
+``KIND`` 3 never injects. An ARM for a node without an NI, or while another NI is still armed,
+leaves that other NI armed until its next flit of the kind (one ARM at a time is expected).
+
 Pipelining and timing
 ---------------------
 
@@ -195,6 +202,11 @@ Status of this release
 
 Built and in both tops: link fields, data parity generation, carriage and check, poison end to
 end through the adapters and the target NI's atomic unit, the ``DATA_W``/``DATA_R`` log,
-counters and interrupt. Not yet built: header parity generation and checks, the route filter and
-the NI sinks, the response timeout and the generation bit, error injection (their registers exist
-and have no effect). ``doc/known_issues.rst`` lists them.
+counters and interrupt; header protection: ``hpar`` and ``tpar`` generation at both NIs, the
+router header check (``bsn_hdr_check``, ``HDR_RTR``), the route filter and the ``hpar``
+correction, the target NI's check and sink (``HDR_TGT``), the initiator NI's check
+(``bsn_ni_hdr_check``, ``HDR_INI``) and its sink of request-network flits, the sink of a node
+without an NI; error injection (``RAS_INJ``). Not yet built: the response timeout and the
+``gen`` bit, and the drop of a response of bad header in the reorder buffer's ingress (the
+initiator NI's ``rsp_hdr_bad`` flag is built and connected to nothing). ``doc/known_issues.rst``
+lists them.

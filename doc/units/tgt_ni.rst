@@ -99,7 +99,14 @@ and for a write reserves the data beats. The W beats of an accepted write then l
 they arrive, one per cycle, into their reserved write-buffer slots, until the tail flit. A read
 packet ends with its deciding flit. A packet that is not accepted stays in the FIFO: only that VC
 waits; the other VC keeps moving. Packets of a reserved type (neither read nor write request) are
-consumed and dropped (no AXI request, no response); the checker reports them.
+consumed and dropped (no AXI request, no response); the checker reports them. With ``hpar_en``
+the deciding header is checked (``bsn_ni_hdr_check``: ``hpar`` of the first flit, ``tpar`` over
+both header flits at 64-bit flits, destination = this node, a request packet type on a request
+VC): a bad header is an ``HDR_TGT`` event (one per packet, registered) and its packet is
+dropped as a reserved type is, needing no tracker entry or buffer space. A flit on a response
+VC (a response with a corrupted destination) is taken on arrival; its credit is owed and
+returned in a cycle in which no request flit returns one, and its head is an ``HDR_TGT``
+event (a bad decided header and such a head in one cycle count once).
 
 Class selection. In each cycle a VC is a candidate when it can move a flit: a W beat of its
 accepted packet, a first header flit (64-bit flits), or an acceptable header. When both VCs are
@@ -266,7 +273,8 @@ request's QoS level (the ``qos`` field of the request's route header, bits [6:5]
 tracker entry at acceptance; every response packet of a request carries it, so that switch
 allocation ranks responses as it ranks requests), ``route`` = ``xy_route(node_x, node_y,
 src_x, src_y)``, ``dst`` = the request's source, ``src`` = (``node_x``, ``node_y``), tag and
-stream copied, ``mcast`` = ``hpar`` = 0, reserved bits zero; only ``rsp_hdr_t`` bits [63:0] are
+stream copied, ``mcast`` = 0, reserved bits zero, ``hpar`` and ``tpar`` generated
+(``bsn_ras_pkg::hdr_protect``, the tpar of bits [63:24]); only ``rsp_hdr_t`` bits [63:0] are
 sent (at 128-bit flits the upper payload bits are zero).
 
 Credits (``bsn_tgt_rsp_crd``). One counter per response VC, reset to ``VC_DEPTH``. A credit is
@@ -519,6 +527,9 @@ own write when an operand beat or the old value was poisoned. ``bsn_tgt_rsp`` ge
 parity of every R beat from ``rdata`` as it enters its skid buffer; the response lanes keep
 ``{poison, dpar}`` with each beat in their beat buffers and the output register drives them on
 the link; header and B flits carry zero. No cycle is added (error-protection document).
+Error injection (``bsn_ni_inj`` in ``bsn_tgt_rsp``): an ARM for this node inverts, once, the
+``hpar`` or ``tpar`` of the next response head (R header or B) or the data parity of granule
+``GRAN`` of the next R beat loaded into the output register, and pulses ``inj_done``.
 
 Latency and throughput
 ----------------------

@@ -7,6 +7,7 @@ dv/builds/no_inline.vlt
 -f dv/assert/bsn_common_chk.f
 -f dv/assert/bsn_adapter_chk.f
 -f dv/assert/bsn_ini_ni_chk.f
+-f dv/assert/bsn_ni_ras_chk.f
 -f dv/assert/bsn_rob_chk.f
 -f dv/assert/bsn_tgt_ni_chk.f
 -f dv/assert/bsn_qos_chk.f

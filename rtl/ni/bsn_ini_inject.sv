@@ -14,7 +14,7 @@
 // is on the link from edge t+1 at the earliest; header flits carry a zero sideband.
 // Protection: W granule parity is generated as a beat enters the W FIFO and travels with it and
 // its poison (zero on headers); hpar and tpar are generated from the queue heads before the
-// output register.
+// output register, where bsn_ni_inj inverts an armed injection's bit.
 // Handshakes: rd_push/wr_push only while the queue is not full; w_valid/w_ready (AXI); the
 // link has no ready: a flit is sent on a VC only with a credit (bsn_credit_cnt per VC).
 module bsn_ini_inject #(
@@ -65,7 +65,12 @@ module bsn_ini_inject #(
     // on some request VC, and idle (queues, W path and output register empty, credits back)
     input logic net_hold = 1'b0,
     output logic flit_ready,
-    output logic inj_idle
+    output logic inj_idle,
+    // Error injection (bsn_ni_inj): arm pulse for this NI, kind, granule; done pulse
+    input logic inj_arm = 1'b0,
+    input logic [1:0] inj_kind = '0,
+    input logic inj_gran = 1'b0,
+    output logic inj_done
 );
   import bsn_pkg::*;
 
@@ -480,13 +485,33 @@ module bsn_ini_inject #(
     end
   end
 
+  // Error injection: the next request head or W beat loaded gets its chosen generated bit
+  // inverted, once.
+  logic [bsn_ras_pkg::TPAR_BIT:0] inj_hdr_flip;
+  logic [              PAR_N-1:0] inj_dpar_flip;
+
+  bsn_ni_inj #(
+      .PAR_N(PAR_N)
+  ) u_inj (
+      .clk      (clk),
+      .rst      (rst),
+      .arm      (inj_arm),
+      .kind     (inj_kind),
+      .gran     (inj_gran),
+      .load_head(send_any && flit_is_head(nxt_ftype)),
+      .load_data(send_wr_beat),
+      .hdr_flip (inj_hdr_flip),
+      .dpar_flip(inj_dpar_flip),
+      .done     (inj_done)
+  );
+
   always_ff @(posedge clk) begin
     if (send_any) begin
       out_ftype_q <= nxt_ftype;
       out_vc_q    <= send_vc ? VC_REQ_HIGH : VC_REQ_NORMAL;
-      out_data_q  <= nxt_data;
+      out_data_q  <= nxt_data ^ FLIT_W'(inj_hdr_flip);
       out_side_q  <= nxt_side;
-      out_prot_q  <= nxt_prot;
+      out_prot_q  <= nxt_prot ^ (2 * PAR_N)'(inj_dpar_flip);
     end
   end
 

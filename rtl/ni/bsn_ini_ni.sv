@@ -7,7 +7,8 @@
 // and drives R and B. Unmapped requests are answered locally with DECERR and reported on the
 // decode-error event port. Data protection: W beats get their granule parity at the W input
 // (bsn_ini_inject); R beats are checked at the reorder buffer output (bsn_par_check), which
-// drives RPOISON from the stored poison and any parity mismatch.
+// drives RPOISON from the stored poison and any parity mismatch. Header protection: every head
+// on net_in is checked (bsn_ni_hdr_check, HDR_INI); request-network flits are sunk here.
 // Latency: AR (or AW with its first W beat one cycle later) accepted at edge t0, head flit on
 // net_out from edge t0+2. Response latency: see bsn_rob.
 // Handshakes: AXI4 valid/ready on all channels (arready, awready, wready from flops); net_out
@@ -46,6 +47,15 @@ module bsn_ini_ni #(
     // Error protection (noc_clk): data parity check enable, R data parity error pulse
     input  logic                         dpar_en,
     output logic                         dpar_err,
+    // Header protection (noc_clk): check enable, header error event (HDR_INI pulse) and its VC
+    input  logic                         hpar_en = 1'b1,
+    output logic                         hdr_err,
+    output bsn_pkg::vc_t                 hdr_err_vc,
+    // Error injection (noc_clk): arm pulse for this NI, kind, granule; done pulse
+    input  logic                         inj_arm = 1'b0,
+    input  logic                   [1:0] inj_kind = '0,
+    input  logic                         inj_gran = 1'b0,
+    output logic                         inj_done,
     // Fabric quiesce: hold new AXI requests; idle (registered, nothing outstanding or in
     // flight); an AR or AW request at the AXI port (held or not)
     input  logic                         hold = 1'b0,
@@ -362,8 +372,79 @@ module bsn_ini_ni #(
       .lerr_slot  (rob_slot.lerr_slot),
       .net_hold   (net_hold),
       .flit_ready (flit_ready),
-      .inj_idle   (inj_idle)
+      .inj_idle   (inj_idle),
+      .inj_arm    (inj_arm),
+      .inj_kind   (inj_kind),
+      .inj_gran   (inj_gran),
+      .inj_done   (inj_done)
   );
+
+  // -----------------------------------------------------------------------------------------
+  // Response ejection: header check, and the sink of request-network flits
+  // -----------------------------------------------------------------------------------------
+  // Every head on net_in is checked (hpar, tpar, destination, packet type and VC of the response
+  // network). rsp_hdr_bad is valid with the head flit of a response on net_in: the reorder
+  // buffer's ingress is to drop that packet (its transaction then completes by the response
+  // timeout); that input does not exist yet, so the flag goes to an unused-signal sink here.
+  logic rsp_hdr_bad;
+  logic head_bad;
+  logic head_in;
+
+  assign head_in = net_in.valid && flit_is_head(net_in.ftype);
+
+  bsn_ni_hdr_check #(
+      .IS_RSP(1'b1)
+  ) u_hdr_check (
+      .clk       (clk),
+      .rst       (rst),
+      .node_x    (node_x),
+      .node_y    (node_y),
+      .hpar_en   (hpar_en),
+      .hdr       (HDR_W'(net_in.data[RSP_HDR_USED_W-1:0])),
+      .hdr_vc    (net_in.vc),
+      .check_fire(head_in),
+      .hdr_bad   (head_bad),
+      .err_valid (hdr_err),
+      .err_vc    (hdr_err_vc)
+  );
+
+  assign rsp_hdr_bad = head_in && head_bad && (net_in.vc >= vc_t'(VCS_PER_VNET));
+  logic unused_rsp_hdr_bad;
+  assign unused_rsp_hdr_bad = rsp_hdr_bad;
+
+  // A request-network flit here (a request with a corrupted destination) never reaches the
+  // reorder buffer: it is taken on arrival and its credit returned one cycle later, like the
+  // reorder buffer's own credits, which are for flits of other cycles (one flit per cycle on
+  // net_in), so the two returns never coincide.
+  bsn_link_if #(.FLIT_W(FLIT_W)) rob_in ();
+  logic req_flit;
+  logic sink_crd_q;
+  vc_t  sink_vc_q;
+
+  assign req_flit         = net_in.valid && (net_in.vc < vc_t'(VCS_PER_VNET));
+  assign rob_in.valid     = net_in.valid && !req_flit;
+  assign rob_in.ftype     = net_in.ftype;
+  assign rob_in.vc        = net_in.vc;
+  assign rob_in.data      = net_in.data;
+  assign rob_in.side      = net_in.side;
+  assign rob_in.dpar      = net_in.dpar;
+  assign rob_in.poison    = net_in.poison;
+  assign net_in.crd_valid = rob_in.crd_valid || sink_crd_q;
+  assign net_in.crd_vc    = sink_crd_q ? sink_vc_q : rob_in.crd_vc;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sink_crd_q <= 1'b0;
+    end else begin
+      sink_crd_q <= req_flit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_flit) begin
+      sink_vc_q <= net_in.vc;
+    end
+  end
 
   // -----------------------------------------------------------------------------------------
   // Response reorder buffer
@@ -377,7 +458,7 @@ module bsn_ini_ni #(
       .clk     (clk),
       .rst     (rst),
       .slot    (rob_slot),
-      .net_in  (net_in),
+      .net_in  (rob_in),
       .rid     (axi.rid),
       .rdata   (axi.rdata),
       .rresp   (axi.rresp),

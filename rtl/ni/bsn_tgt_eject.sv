@@ -5,9 +5,11 @@
 // per-VC register and the packet is decided on the second): it is accepted only when the tracker
 // has an entry of its class, its AR or AW skid buffer has room, and for a write the write data
 // buffer has len + 1 free beats; then the rest of it (the W beats) drains as it arrives. Packets
-// of a reserved type are consumed and dropped. Class selection (bsn_arb_2class): VC 1 wins a
-// tie, except that after HI_BURST high-class packets have passed a waiting low-class candidate,
-// VC 0 wins every tie until the tail of its packet leaves.
+// of a reserved type, and (with hpar_en) packets whose header fails the check of bsn_ni_hdr_check
+// (an HDR_TGT event), are taken to their tail and dropped, needing nothing. Flits on a response
+// VC are taken at once; their credits are returned when no request flit returns one. Class
+// selection (bsn_arb_2class): VC 1 wins a tie, except that after HI_BURST high-class packets
+// have passed a waiting low-class candidate, VC 0 wins every tie until its packet's tail leaves.
 // Latency: a flit on net_in is in its FIFO in the next cycle; the acceptance (acc_valid) of a
 // header is combinational from the FIFO head in that cycle. The credit of a flit that leaves a
 // FIFO is on net_in.crd_valid in the next cycle (a register); at most one credit per cycle.
@@ -25,6 +27,13 @@ module bsn_tgt_eject
     // Clock and synchronous reset
     input  logic                          clk,
     input  logic                          rst,
+    // This node's coordinates (straps, constant) and the header check enable (RAS_CTRL.HPAR_EN)
+    input  coord_t                        node_x,
+    input  coord_t                        node_y,
+    input  logic                          hpar_en,
+    // Header error event (HDR_TGT, one-cycle pulse) and the VC of the packet
+    output logic                          hdr_err,
+    output vc_t                           hdr_err_vc,
     // Request link from the local router: flits in, credits out
            bsn_link_if.rx                 net_in,
     // Acceptance resources: tracker entry per class, AR/AW skid room, write data buffer space
@@ -77,6 +86,7 @@ module bsn_tgt_eject
   req_hdr_t                                         hdr            [NumReqVcs];
   logic     [NumReqVcs-1:0]                         is_rd;
   logic     [NumReqVcs-1:0]                         is_wr;
+  logic     [NumReqVcs-1:0]                         is_bad;
   // Per-VC candidates: W beat of an accepted packet, first header flit, acceptable header
   logic     [NumReqVcs-1:0]                         body_cand;
   logic     [NumReqVcs-1:0]                         first_cand;
@@ -171,10 +181,12 @@ module bsn_tgt_eject
       end
     end
 
-    assign hdr[v]   = req_hdr_t'(hdr_bits);
-    assign is_rd[v] = (hdr[v].rt.pkt_type == PKT_RD_REQ);
+    assign hdr[v] = req_hdr_t'(hdr_bits);
+    // A bad header is neither a read nor a write: its packet is dropped like a reserved type.
+    assign is_rd[v] = !is_bad[v] && (hdr[v].rt.pkt_type == PKT_RD_REQ);
     // An atomic request is accepted and drained as a write (header, then its W beats).
-    assign is_wr[v] = (hdr[v].rt.pkt_type == PKT_WR_REQ) || (hdr[v].rt.pkt_type == PKT_ATOMIC_REQ);
+    assign is_wr[v] = !is_bad[v] && ((hdr[v].rt.pkt_type == PKT_WR_REQ) ||
+                                     (hdr[v].rt.pkt_type == PKT_ATOMIC_REQ));
 
     // Acceptance at the packet boundary: everything the packet needs must be free now.
     assign entry_ok = (v == VcHi) ? hi_entry_ok : lo_entry_ok;
@@ -222,6 +234,62 @@ module bsn_tgt_eject
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Header check of the header decided this cycle (both header flits at 64-bit flits).
+  // ---------------------------------------------------------------------------------------------
+  logic [NumReqVcs-1:0] unused_err;
+  vc_t                  unused_err_vc[NumReqVcs];
+  logic [NumReqVcs-1:0] hdr_fire;
+  logic [NumReqVcs-1:0] hdr_err_v;
+
+  for (genvar v = 0; v < NumReqVcs; v++) begin : g_chk
+    assign hdr_fire[v] = gnt[v] && hdr_cand[v];
+
+    bsn_ni_hdr_check #(
+        .IS_RSP(1'b0)
+    ) u_hdr_check (
+        .clk       (clk),
+        .rst       (rst),
+        .node_x    (node_x),
+        .node_y    (node_y),
+        .hpar_en   (hpar_en),
+        .hdr       (HDR_W'(hdr[v])),
+        .hdr_vc    ((v == VcHi) ? VC_REQ_HIGH : VC_REQ_NORMAL),
+        .check_fire(hdr_fire[v]),
+        .hdr_bad   (is_bad[v]),
+        .err_valid (hdr_err_v[v]),
+        .err_vc    (unused_err_vc[v])
+    );
+  end
+
+  // A response-VC head (sunk below) is a header error too (with the check enabled), registered
+  // like the check's event. One header is decided per cycle; a decided bad header and a
+  // response-VC head in the same cycle count as one event (two header errors at once).
+  logic rsp_head_err_q;
+  vc_t  rsp_head_vc_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rsp_head_err_q <= 1'b0;
+    end else begin
+      rsp_head_err_q <= hpar_en && net_in.valid && flit_is_head(net_in.ftype) &&
+          (net_in.vc >= vc_t'(VCS_PER_VNET));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (net_in.valid) begin
+      rsp_head_vc_q <= net_in.vc;
+    end
+  end
+
+  assign hdr_err = (|hdr_err_v) || rsp_head_err_q;
+  assign hdr_err_vc = hdr_err_v[VcHi] ? VC_REQ_HIGH : (hdr_err_v[VcLo] ? VC_REQ_NORMAL :
+                                                       rsp_head_vc_q);
+  assign unused_err = hdr_err_v;
+  logic unused_err_vcs;
+  assign unused_err_vcs = ^{unused_err_vc[VcLo], unused_err_vc[VcHi], unused_err};
+
+  // ---------------------------------------------------------------------------------------------
   // Class selection: one flit per cycle; VC 1 wins a tie unless the guard favours VC 0. The guard
   // counts high-class packets whose tail leaves while VC 0 is a candidate that loses; after
   // HI_BURST of them VC 0 wins every tie until its packet's tail leaves. A cycle in which VC 0 is
@@ -243,15 +311,50 @@ module bsn_tgt_eject
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Credit return: one credit for the flit that left a FIFO, from a register.
+  // Response-VC flits (a response with a corrupted destination) are sunk on arrival: each is
+  // counted as an owed credit of its VC, returned in a cycle without a request-flit credit (the
+  // router sends such flits only on credits, so an owed count never exceeds VC_DEPTH).
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned OweW = $clog2(VC_DEPTH + 1);
+  localparam int unsigned RspVcs = 2;
+  logic [RspVcs-1:0][OweW-1:0] owe_q;
+  logic [RspVcs-1:0]           owe_ret;
+  logic                        owe_any;
+
+  assign owe_any = (owe_q[0] != '0) || (owe_q[1] != '0);
+
+  for (genvar r = 0; r < RspVcs; r++) begin : g_owe
+    localparam vc_t RspVc = (r == 0) ? VC_RSP_ESCAPE : VC_RSP_ADAPTIVE;
+    logic arrive;
+
+    assign arrive     = net_in.valid && (net_in.vc == RspVc);
+    // The escape VC's owed credits go first.
+    assign owe_ret[r] = !(|gnt) && (owe_q[r] != '0) && ((r == 0) || (owe_q[0] == '0));
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        owe_q[r] <= '0;
+      end else begin
+        owe_q[r] <= owe_q[r] + OweW'(arrive) - OweW'(owe_ret[r]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Credit return: one credit for the flit that left a FIFO, else one owed response-VC credit,
+  // from a register.
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (rst) begin
       crd_valid_q <= 1'b0;
       crd_vc_q    <= VC_REQ_NORMAL;
     end else begin
-      crd_valid_q <= |gnt;
-      crd_vc_q    <= gnt[VcHi] ? VC_REQ_HIGH : VC_REQ_NORMAL;
+      crd_valid_q <= (|gnt) || owe_any;
+      if (|gnt) begin
+        crd_vc_q <= gnt[VcHi] ? VC_REQ_HIGH : VC_REQ_NORMAL;
+      end else begin
+        crd_vc_q <= owe_ret[0] ? VC_RSP_ESCAPE : VC_RSP_ADAPTIVE;
+      end
     end
   end
 

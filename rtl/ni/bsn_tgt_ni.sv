@@ -15,9 +15,9 @@
 // request network. The node's coordinates are strap inputs, constant per instance, so that every
 // target NI of one configuration is one module. AXI5 atomics: with AMO_UNIT the atomic unit
 // bsn_tgt_amo sits between these parts (the internal AXI bus) and the port and executes them;
-// else they pass with AWATOP. Data protection: W beats are checked as they leave the write data
-// buffer (bsn_par_check), which drives WPOISON from the carried poison and any parity mismatch;
-// bsn_tgt_rsp generates the parity of R beats from the subordinate.
+// else they pass with AWATOP. Protection: W beats are checked as they leave the write data buffer
+// (bsn_par_check: WPOISON from the carried poison and any mismatch); bsn_tgt_rsp generates R
+// parity and header protection and injects errors; bsn_tgt_eject sinks packets of bad header.
 module bsn_tgt_ni
   import bsn_pkg::*;
   import bsn_tgt_pkg::*;
@@ -51,6 +51,15 @@ module bsn_tgt_ni
     // Error protection (noc_clk): data parity check enable, W data parity error pulse
     input  logic                dpar_en,
     output logic                dpar_err,
+    // Header protection (noc_clk): check enable, header error event (HDR_TGT pulse) and its VC
+    input  logic                hpar_en = 1'b1,
+    output logic                hdr_err,
+    output vc_t                 hdr_err_vc,
+    // Error injection (noc_clk): arm pulse for this NI, kind, granule; done pulse
+    input  logic                inj_arm = 1'b0,
+    input  logic          [1:0] inj_kind = '0,
+    input  logic                inj_gran = 1'b0,
+    output logic                inj_done,
     // Fabric drain: no request, write data or response at the ports (registered)
     output logic                idle,
     // Sleep handshake of the local router's input link L (this NI transmits; bsn_pm_if signals)
@@ -124,6 +133,11 @@ module bsn_tgt_ni
   ) u_eject (
       .clk        (clk),
       .rst        (rst),
+      .node_x     (node_x),
+      .node_y     (node_y),
+      .hpar_en    (hpar_en),
+      .hdr_err    (hdr_err),
+      .hdr_err_vc (hdr_err_vc),
       .net_in     (net_in),
       .hi_entry_ok(hi_entry_ok),
       .lo_entry_ok(lo_entry_ok),
@@ -298,7 +312,11 @@ module bsn_tgt_ni
       .b_take    (b_take),
       .net_out   (net_out),
       .net_hold  (net_hold),
-      .flit_ready(flit_ready)
+      .flit_ready(flit_ready),
+      .inj_arm   (inj_arm),
+      .inj_kind  (inj_kind),
+      .inj_gran  (inj_gran),
+      .inj_done  (inj_done)
   );
 
   // W data parity check as the beat leaves the write data buffer: WPOISON from the carried poison

@@ -64,7 +64,12 @@ module bsn_tgt_rsp
     // Sleep handshake of the local router: credit mask (no flit sent while high) and a flit
     // ready to send
     input  logic                                    net_hold = 1'b0,
-    output logic                                    flit_ready
+    output logic                                    flit_ready,
+    // Error injection (bsn_ni_inj): arm pulse for this NI, kind, granule; done pulse
+    input  logic                                    inj_arm = 1'b0,
+    input  logic          [                    1:0] inj_kind = '0,
+    input  logic                                    inj_gran = 1'b0,
+    output logic                                    inj_done
 );
 
   localparam int unsigned SideW = FLIT_W / 8;
@@ -535,13 +540,33 @@ module bsn_tgt_rsp
     end
   end
 
+  // Error injection: the next response head (R header or B) or R beat loaded gets its chosen
+  // generated bit inverted, once.
+  logic [bsn_ras_pkg::TPAR_BIT:0] inj_hdr_flip;
+  logic [              PAR_N-1:0] inj_dpar_flip;
+
+  bsn_ni_inj #(
+      .PAR_N(PAR_N)
+  ) u_inj (
+      .clk      (clk),
+      .rst      (rst),
+      .arm      (inj_arm),
+      .kind     (inj_kind),
+      .gran     (inj_gran),
+      .load_head(send && flit_is_head(send_ftype)),
+      .load_data(send && !gnt_b && !flit_is_head(send_ftype)),
+      .hdr_flip (inj_hdr_flip),
+      .dpar_flip(inj_dpar_flip),
+      .done     (inj_done)
+  );
+
   always_ff @(posedge clk) begin
     if (send) begin
       out_ftype_q <= send_ftype;
       out_vc_q    <= send_vc;
-      out_data_q  <= send_data;
+      out_data_q  <= send_data ^ FLIT_W'(inj_hdr_flip);
       out_side_q  <= send_side;
-      out_prot_q  <= send_prot;
+      out_prot_q  <= send_prot ^ ProtW'(inj_dpar_flip);
     end
   end
 

@@ -312,10 +312,12 @@ module bsn_noc
   // Error protection: data parity check enable to every NI, error pulses to the error log.
   // Event sources of the error log, in kind order (the log keeps the lowest source of a cycle):
   // target NI W data (DATA_W), reorder buffer R data (DATA_R); every router input port by node
-  // and port (HDR_RTR).
+  // and port (HDR_RTR); target NI headers (HDR_TGT); initiator NI headers (HDR_INI).
   localparam int unsigned RAS_SRC_DPAR = NUM_TGT + NUM_INI;
-  localparam int unsigned RAS_SRC_HDR = NUM_NODES * NUM_PORTS;
+  localparam int unsigned RAS_SRC_HDR = NUM_NODES * NUM_PORTS + NUM_TGT + NUM_INI;
   localparam int unsigned NUM_RAS_SRC = RAS_SRC_DPAR + RAS_SRC_HDR;
+  // First source of the NI header errors.
+  localparam int unsigned RAS_SRC_NI_HDR = RAS_SRC_DPAR + NUM_NODES * NUM_PORTS;
   logic                                     ras_dpar_en;
   logic                                     ras_to_en;
   logic                   [           15:0] ras_to_prescale;
@@ -327,6 +329,12 @@ module bsn_noc
   logic                                     ras_inj_done;
   logic                   [    NUM_INI-1:0] ini_dpar_err;
   logic                   [    NUM_TGT-1:0] tgt_dpar_err;
+  logic                   [    NUM_INI-1:0] ini_hdr_err;
+  vc_t                    [    NUM_INI-1:0] ini_hdr_err_vc;
+  logic                   [    NUM_TGT-1:0] tgt_hdr_err;
+  vc_t                    [    NUM_TGT-1:0] tgt_hdr_err_vc;
+  // Error injection: done pulse of every NI (index = node; zero at a node without an NI)
+  logic                   [  NUM_NODES-1:0] ni_inj_done;
   logic                   [NUM_RAS_SRC-1:0] ras_ev_valid;
   bsn_ras_pkg::ras_kind_e [NUM_RAS_SRC-1:0] ras_ev_kind;
   bsn_ras_pkg::ras_loc_t  [NUM_RAS_SRC-1:0] ras_ev_loc;
@@ -357,12 +365,32 @@ module bsn_noc
     end
   end
 
-  // The response timeout and error injection are specified and have their registers; no unit
-  // uses their settings yet, and no injection is ever done.
-  assign ras_inj_done = 1'b0;
+  // Header errors at the NIs, after the router sources: targets (HDR_TGT), then initiators
+  // (HDR_INI), each by index.
+  for (genvar t = 0; t < NUM_TGT; t++) begin : g_ras_tgt_hdr
+    localparam int unsigned S = RAS_SRC_NI_HDR + t;
+    assign ras_ev_valid[S]    = tgt_hdr_err[t];
+    assign ras_ev_kind[S]     = bsn_ras_pkg::RAS_HDR_TGT;
+    assign ras_ev_loc[S].node = TGT_NODES[t];
+    assign ras_ev_loc[S].port = PORT_L;
+    assign ras_ev_loc[S].vc   = tgt_hdr_err_vc[t];
+  end
+  for (genvar i = 0; i < NUM_INI; i++) begin : g_ras_ini_hdr
+    localparam int unsigned S = RAS_SRC_NI_HDR + NUM_TGT + i;
+    assign ras_ev_valid[S]    = ini_hdr_err[i];
+    assign ras_ev_kind[S]     = bsn_ras_pkg::RAS_HDR_INI;
+    assign ras_ev_loc[S].node = INI_NODES[i];
+    assign ras_ev_loc[S].port = PORT_L;
+    assign ras_ev_loc[S].vc   = ini_hdr_err_vc[i];
+  end
+
+  // Error injection: the ARM pulse goes to the NI of node RAS_INJ.NODE only; the done pulses of
+  // all NIs are ORed (one NI is armed per ARM). An ARM for a node without an NI is never done.
+  assign ras_inj_done = |ni_inj_done;
+
+  // The response timeout is specified and has its registers; no unit uses its settings yet.
   logic unused_ras_settings;
-  assign unused_ras_settings = ^{ras_to_en, ras_to_prescale, ras_to_bound,
-                                 ras_inj_node, ras_inj_kind, ras_inj_gran, ras_inj_arm};
+  assign unused_ras_settings = ^{ras_to_en, ras_to_prescale, ras_to_bound};
 
   // Regulator settings, commit, clear and status, one per initiator (apb_clk domain).
   bsn_qos_cfg_if qos_cfg[NUM_INI] ();
@@ -507,6 +535,13 @@ module bsn_noc
           .decerr_info (decerr_info[I]),
           .dpar_en     (ras_dpar_en),
           .dpar_err    (ini_dpar_err[I]),
+          .hpar_en     (ras_hpar_en),
+          .hdr_err     (ini_hdr_err[I]),
+          .hdr_err_vc  (ini_hdr_err_vc[I]),
+          .inj_arm     (ras_inj_arm && (ras_inj_node == node_id_t'(n))),
+          .inj_kind    (ras_inj_kind),
+          .inj_gran    (ras_inj_gran),
+          .inj_done    (ni_inj_done[n]),
           .hold        (qch_hold),
           .idle        (ni_idle[n]),
           .req_pending (ini_req_pending[I]),
@@ -546,6 +581,13 @@ module bsn_noc
           .lo_cap      (tgt_lo_cap),
           .dpar_en     (ras_dpar_en),
           .dpar_err    (tgt_dpar_err[T]),
+          .hpar_en     (ras_hpar_en),
+          .hdr_err     (tgt_hdr_err[T]),
+          .hdr_err_vc  (tgt_hdr_err_vc[T]),
+          .inj_arm     (ras_inj_arm && (ras_inj_node == node_id_t'(n))),
+          .inj_kind    (ras_inj_kind),
+          .inj_gran    (ras_inj_gran),
+          .inj_done    (ni_inj_done[n]),
           .idle        (ni_idle[n]),
           .pm_sleep_req(local_sleep_req[n]),
           .pm_sleep_ack(local_sleep_ack[n]),
@@ -595,23 +637,43 @@ module bsn_noc
       assign tgt_rready[T]   = tgt_axi.rready;
     end else begin : g_none
       // No network interface at this node: its local router port stays idle.
-      assign ni_to_mesh[n].valid     = 1'b0;
-      assign ni_to_mesh[n].ftype     = FLIT_BODY;
-      assign ni_to_mesh[n].vc        = '0;
-      assign ni_to_mesh[n].data      = '0;
-      assign ni_to_mesh[n].side      = '0;
-      assign ni_to_mesh[n].dpar      = '0;
-      assign ni_to_mesh[n].poison    = '0;
-      assign mesh_to_ni[n].crd_valid = 1'b0;
-      assign mesh_to_ni[n].crd_vc    = '0;
+      assign ni_to_mesh[n].valid  = 1'b0;
+      assign ni_to_mesh[n].ftype  = FLIT_BODY;
+      assign ni_to_mesh[n].vc     = '0;
+      assign ni_to_mesh[n].data   = '0;
+      assign ni_to_mesh[n].side   = '0;
+      assign ni_to_mesh[n].dpar   = '0;
+      assign ni_to_mesh[n].poison = '0;
+      // A flit ejected here (a packet with a corrupted destination) is sunk: its credit returns
+      // in the next cycle, so the fabric never waits on this port.
+      logic sink_crd_q;
+      vc_t  sink_vc_q;
+
+      always_ff @(posedge noc_clk) begin
+        if (noc_rst) begin
+          sink_crd_q <= 1'b0;
+        end else begin
+          sink_crd_q <= mesh_to_ni[n].valid;
+        end
+      end
+
+      always_ff @(posedge noc_clk) begin
+        if (mesh_to_ni[n].valid) begin
+          sink_vc_q <= mesh_to_ni[n].vc;
+        end
+      end
+
+      assign mesh_to_ni[n].crd_valid = sink_crd_q;
+      assign mesh_to_ni[n].crd_vc    = sink_vc_q;
       // Nothing transmits into the router here: a sleep request is acknowledged at once.
       assign ni_idle[n]              = 1'b1;
+      assign ni_inj_done[n]          = 1'b0;
       assign local_sleep_ack[n]      = local_sleep_req[n];
       assign local_wake[n]           = 1'b0;
 
       logic unused_local;
-      assign unused_local = ^{mesh_to_ni[n].valid, mesh_to_ni[n].ftype, mesh_to_ni[n].vc,
-                              mesh_to_ni[n].data, mesh_to_ni[n].side};
+      assign unused_local = ^{mesh_to_ni[n].ftype, mesh_to_ni[n].data, mesh_to_ni[n].side,
+                              mesh_to_ni[n].dpar, mesh_to_ni[n].poison};
     end
   end
 

@@ -86,6 +86,14 @@ module bsn_tgt_ni_synth_top
     // Error protection
     input  logic                 dpar_en,
     output logic                 dpar_err,
+    // Header protection and error injection
+    input  logic                 hpar_en,
+    output logic                 hdr_err,
+    output vc_t                  hdr_err_vc,
+    input  logic                 inj_arm,
+    input  logic [          1:0] inj_kind,
+    input  logic                 inj_gran,
+    output logic                 inj_done,
     // Drain status; sleep handshake of the local router's input link
     output logic                 idle,
     input  logic                 pm_sleep_req,
@@ -190,6 +198,13 @@ module bsn_tgt_ni_synth_top
       .lo_cap      (lo_cap),
       .dpar_en     (dpar_en),
       .dpar_err    (dpar_err),
+      .hpar_en     (hpar_en),
+      .hdr_err     (hdr_err),
+      .hdr_err_vc  (hdr_err_vc),
+      .inj_arm     (inj_arm),
+      .inj_kind    (inj_kind),
+      .inj_gran    (inj_gran),
+      .inj_done    (inj_done),
       .idle        (idle),
       .pm_sleep_req(pm_sleep_req),
       .pm_sleep_ack(pm_sleep_ack),
