@@ -26,21 +26,27 @@ Failing tests and missed targets
 * ``tgt_ni_smoke rsp_third_id`` (edge-pair) and ``rsp_b_open``: the bench's lane model is unsure
   on more than its limit of 10 percent of the beats (422 of 1,536; 619 of 1,600): weaknesses of
   the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
-* ``top_edge par_inject``, ``hdr_timeout``, ``rsp_timeout`` (and the same ``top_server``
-  lines, not run here): error injection, header protection and the response timeout are not
-  built yet, so the armed flip changes nothing and the slow or corrupted transaction completes
-  OKAY where the error-protection document gives SLVERR by the timeout, a log entry, counts and
-  interrupts (``make test LIST=top``; error-protection rows of the top-level test plan).
-  ``ras_regs`` passes at edge-pair; at server-mesh not run.
+* ``top_edge hdr_timeout``, ``rsp_timeout`` (and the same ``top_server`` lines, not run here):
+  the response timeout is not built and the reorder buffer does not drop a response of bad
+  header yet, so a request sunk for a header error never completes and a response of bad
+  header completes OKAY, where the error-protection document gives SLVERR by the timeout
+  (``make test LIST=top``; error-protection rows of the top-level test plan). ``par_inject``:
+  error injection is built; see the known-failures list for its status. ``ras_regs`` passes at
+  edge-pair; at server-mesh not run.
 * ``top_edge qch_reset``: the fabric drives ``qaccept_n`` high in reset, as the integration
   guide says (it leaves reset in Q_RUN), where the AMBA Low Power Interface specification has a
   device drive QACCEPTn and QDENY low in reset and pass Q_EXIT; the test checks the latter and
   fails from the fifth reset cycle (seed 1; ``make test``, top test ``qch_reset``). The
   specification or the RTL has to change.
-* ``make synth`` (server-mesh, slow corner, before placement): the router +99.8 ps (floor
-  +80 ps met) and the initiator NI with its reorder buffer +74.8 ps, short of its +80 ps floor;
-  worst path from the read request's stream select (``u_rd_req``) into the B order queue of the
-  reorder buffer (``bash syn/synth.sh ini_ni``).
+* ``make synth`` (server-mesh, slow corner, before placement), with header protection and error
+  injection: the router +62.3 ps, short of its +80 ps floor (+99.8 ps before; 94,654 cells, 25
+  endpoints under +80 ps, all paths from an input VC's state register through the allocators
+  into a VC state, output-VC free flag or credit register; the header check, route filter and
+  hpar correction have no combinational path between those registers, and why the mapping of the unchanged allocation cone got slower is not
+  analysed); the initiator NI with its reorder buffer +16.5 ps, short of its +80 ps floor (+74.8
+  ps before; worst path from the write path's cross-tracker select ``u_wr_req.x_sel`` into the B
+  order queue of the reorder buffer, logic this change does not touch); the target NI +258.8 ps
+  (``bash syn/synth.sh router tgt_ni ini_ni``).
 * ``make pnr`` (edge-pair, unit by unit): regblock laid out and passing (setup +5,073.8 ps, hold
   +41.6 ps at worst, DRC 0, 66 minutes) before this release's register changes; adapter stopped
   in detailed routing when the shared machine ran out of memory; adapter_sync not finished when this was written;
@@ -62,12 +68,19 @@ Features not yet built
 * Multicast invalidations: specified (``units/mcast``, the window in the address tables and the
   header type in ``bsn_pkg``); its registers, router replication, the initiator NI side, the
   invalidation ports, B gathering and its tests are not in this tree.
-* Error protection (units/ras): data parity and poison are built and tested (``poison_rw``,
-  ``ras_regs``); header protection (``hpar`` and ``tpar`` generation, the router header check
-  and route filter, the NI header sinks), the initiator NI response timeout with the ``gen`` bit,
-  and error injection are specified and have their registers (``RAS_CTRL.HPAR_EN``,
-  ``RAS_CTRL.TO_EN``, ``RAS_TO``, ``RAS_INJ``) without effect in this tree; their tests fail
-  (listed above).
+* Error protection (units/ras): data parity, poison, header protection (generation, router
+  check and route filter, NI checks and sinks) and error injection are built; the initiator NI
+  response timeout with the ``gen`` bit is specified and has its registers (``RAS_CTRL.TO_EN``,
+  ``RAS_TO``) without effect in this tree. The initiator NI's ``rsp_hdr_bad`` flag (a response
+  of bad header) is connected to nothing: the reorder buffer still takes such a response, so a
+  response whose ``tag`` or ``beat_ofs`` is corrupted is written into another slot or beat (data
+  corruption) until the reorder buffer's ingress drops it. Two header errors at one target NI in
+  one cycle (a bad decided header and a head on a response VC) count as one ``HDR_TGT``. An ARM
+  for a node without an NI is never done. The bound checkers of the target NI report a flit on a
+  response VC and a reserved packet type as errors (rules of good traffic), though the RTL sinks
+  them; a test that injects such traffic fails there. The NI flit monitor of the top-level
+  environment no longer checks ``hpar`` (it carries parity now, and the injection tests flip it).
+  Multicast headers (packet type 6) are header errors at a target NI until multicast is built.
 * Server-mesh lines of the new tests: ``poison_rw``, ``ras_regs``, ``cg_rand``, ``cg_race``,
   ``cg_off``, ``qch_drain``, ``qch_deny`` and ``qch_active`` run at edge-pair only; they have not
   run on ``top_server`` and join ``top.list`` there after a first server-mesh run.

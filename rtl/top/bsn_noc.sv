@@ -386,6 +386,19 @@ module bsn_noc
 
   // Error injection: the ARM pulse goes to the NI of node RAS_INJ.NODE only; the done pulses of
   // all NIs are ORed (one NI is armed per ARM). An ARM for a node without an NI is never done.
+  // The register block gives ARM in the cycle its settings bundle arrives and registers NODE,
+  // KIND and GRAN at the end of that cycle, so the pulse is registered once here to meet the
+  // settings it was written with.
+  logic inj_arm_q;
+
+  always_ff @(posedge noc_clk) begin
+    if (noc_rst) begin
+      inj_arm_q <= 1'b0;
+    end else begin
+      inj_arm_q <= ras_inj_arm;
+    end
+  end
+
   assign ras_inj_done = |ni_inj_done;
 
   // The response timeout is specified and has its registers; no unit uses its settings yet.
@@ -538,7 +551,7 @@ module bsn_noc
           .hpar_en     (ras_hpar_en),
           .hdr_err     (ini_hdr_err[I]),
           .hdr_err_vc  (ini_hdr_err_vc[I]),
-          .inj_arm     (ras_inj_arm && (ras_inj_node == node_id_t'(n))),
+          .inj_arm     (inj_arm_q && (ras_inj_node == node_id_t'(n))),
           .inj_kind    (ras_inj_kind),
           .inj_gran    (ras_inj_gran),
           .inj_done    (ni_inj_done[n]),
@@ -584,7 +597,7 @@ module bsn_noc
           .hpar_en     (ras_hpar_en),
           .hdr_err     (tgt_hdr_err[T]),
           .hdr_err_vc  (tgt_hdr_err_vc[T]),
-          .inj_arm     (ras_inj_arm && (ras_inj_node == node_id_t'(n))),
+          .inj_arm     (inj_arm_q && (ras_inj_node == node_id_t'(n))),
           .inj_kind    (ras_inj_kind),
           .inj_gran    (ras_inj_gran),
           .inj_done    (ni_inj_done[n]),
