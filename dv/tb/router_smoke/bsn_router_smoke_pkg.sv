@@ -40,6 +40,8 @@ package bsn_router_smoke_pkg;
       hdr.qos      = QOS_LEVEL_W'(qos);
       hdr.pkt_type = (vc < VCS_PER_VNET) ? PKT_WR_REQ : PKT_RD_RSP;
       hdr.route    = xy_route(hdr.src_x, hdr.src_y, hdr.dst_x, hdr.dst_y);
+      // hpar: even parity of the other routing bits (error-protection document).
+      hdr.hpar     = ^hdr[ROUTE_HDR_W-2:0];
       for (int unsigned i = 0; i < len; i++) begin
         for (int unsigned w = 0; w < FLIT_W / 32; w++) begin
           data[i][w*32+:32] = $urandom();

@@ -4,7 +4,8 @@
 // zero load between chosen node pairs; the head latency must be 4 * hops + 3 cycles. Phase 2: one
 // stream of 5-flit packets on one VC across the mesh; its flit rate is reported. Phase 3: random
 // traffic from every node. Every packet must arrive once, at its destination, with every flit
-// unchanged except the head's route field (PORT_L at ejection), on an allowed VC (requests on
+// unchanged except the head's route field (PORT_L at ejection) and its hpar (regenerated for
+// that route: routers correct it), on an allowed VC (requests on
 // their own VC, a response on VC 2 on VC 2, on VC 3 on VC 2 or 3), and the packets of a request
 // stream in order. Expected values come from the packets as built by the test.
 // Latency: not applicable. Handshakes: credit-based links (bsn_link_if).
@@ -148,6 +149,8 @@ module bsn_router_smoke_tb
     if (flit_is_head(ftype)) begin
       hdr                       = route_hdr_t'(exp_data[ROUTE_HDR_W-1:0]);
       hdr.route                 = PORT_L;
+      // Every router corrects hpar for its route rewrite (error-protection document).
+      hdr.hpar                  = ^hdr[ROUTE_HDR_W-2:0];
       exp_data[ROUTE_HDR_W-1:0] = hdr;
     end
     if (ftype != p.ftype(rx_idx[n][vc])) fail($sformatf("packet %0d: flit type", p.id));
