@@ -30,9 +30,9 @@ Failing tests and missed targets
   the response timeout is not built and the reorder buffer does not drop a response of bad
   header yet, so a request sunk for a header error never completes and a response of bad
   header completes OKAY, where the error-protection document gives SLVERR by the timeout
-  (``make test LIST=top``; error-protection rows of the top-level test plan). ``par_inject``:
-  error injection is built; see the known-failures list for its status. ``ras_regs`` passes at
-  edge-pair; at server-mesh not run.
+  (``make test LIST=top``; error-protection rows of the top-level test plan). ``par_inject``
+  passes at edge-pair and has not run at server-mesh. ``ras_regs`` passes at edge-pair; at
+  server-mesh not run.
 * ``top_edge qch_reset``: the fabric drives ``qaccept_n`` high in reset, as the integration
   guide says (it leaves reset in Q_RUN), where the AMBA Low Power Interface specification has a
   device drive QACCEPTn and QDENY low in reset and pass Q_EXIT; the test checks the latter and

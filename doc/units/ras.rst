@@ -187,15 +187,21 @@ latency.
 Verification run by the designer
 --------------------------------
 
-No test of these functions exists yet (they are to be written from this specification). What ran
-on the data-parity tree (2026-12-20): ``make lint`` (Verilator ``-Wall`` and slang on both tops,
-format, ``regs-check``, ``sw-check``) clean; ``bash dv/scripts/run_tests.sh router tgt_ni_smoke
-rob ini_ni_smoke adapter qos regblock``: 149 passed, 3 known failures (``tgt_ni_smoke``), 2
-failed (``regblock qos_snap`` and ``regblock_edge qos_snap``, known issues); the 25 ``top_edge``
-lines of ``top.list`` and ``top_random.list``: 24 passed, 1 known failure (``amo_rand``). The
-unit testbenches leave the NIs' ``dpar_en`` unconnected; their data carries no generated parity,
-so a set enable only sets poison, which they do not check. The top-level tests run the checks
-enabled, with no error. Not run: ``make synth``, the server-mesh tops.
+The tests of these functions were written from this specification by another engineer. What
+ran on the header-protection and injection tree (2026-12-20): ``make lint-verilator lint-slang
+format-check`` and ``make elab`` clean on both tops; ``bash dv/scripts/run_tests.sh router``: 26
+passed; ``router_smoke``: 2 passed once its bench expected the ejected head's ``hpar``
+regenerated (it expected it unchanged, against this specification); ``tgt_ni_smoke
+ini_ni_smoke``: 17 passed, 3 known failures (``tgt_ni_smoke``, as before); ``top_edge`` lines ``par_inject``,
+``poison_rw`` (both lines), ``ras_regs``, ``zero_load_rw``, ``decerr_read``, ``decerr_write``
+and ``rand_rw`` seeds 1 to 4: all passed; ``top_edge hdr_timeout``: fails, as it must without
+the response timeout: the first case's request is sunk at the target NI and never completes,
+and the test's watchdog ends the run (no handshake for 50,000 cycles), so its later cases and
+its log and count checks did not run. The unit benches run the NIs' header checks enabled (their
+headers carry generated ``hpar`` and ``tpar``) and inject nothing. Not run: the server-mesh tops,
+the mesh lists, a directed test of the route filter and of the NI sinks (no test drives a header
+with a corrupted route or destination). ``bash syn/synth.sh router tgt_ni ini_ni``: see the
+known-issues document (the router misses its +80 ps floor).
 
 Status of this release
 ----------------------
