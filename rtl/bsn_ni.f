@@ -10,6 +10,7 @@ rtl/ni/bsn_ini_ni.sv
 rtl/ni/bsn_rob_ingress.sv
 rtl/ni/bsn_rob_slots.sv
 rtl/ni/bsn_rob_beats.sv
+rtl/ni/bsn_rob_tmo.sv
 rtl/ni/bsn_rob_order.sv
 rtl/ni/bsn_rob_rel_r.sv
 rtl/ni/bsn_rob_rel_b.sv

@@ -40,6 +40,13 @@ Port                   Dir   Meaning
                              which returns their credits)
 ``decerr_valid``       out   one-cycle pulse per decode error (per AXI transaction)
 ``decerr_info``        out   ``bsn_pkg::decerr_event_t`` of that error, valid with the pulse
+``to_en``              in    response timeout enable (``RAS_CTRL.TO_EN``), default 0
+``to_prescale``        in    ``[15:0]``: prescaler (``RAS_TO.PRESCALE``), default 0
+``to_bound``           in    ``[3:0]``: bound in ticks (``RAS_TO.BOUND``), default 0
+``tmo_err``,           out   one-cycle TIMEOUT event and the request VC of the expired slot
+``tmo_vc``
+``late_err``,          out   one-cycle LATE event and the response VC of the dropped packet
+``late_vc``
 =====================  ====  ================================================================
 
 Structure
@@ -280,7 +287,8 @@ Packet header
 Every part's head flit is a ``bsn_pkg::req_hdr_t``: ``rt.pkt_type`` = ``PKT_RD_REQ`` or
 ``PKT_WR_REQ``, ``rt.vnet`` = ``VNET_REQ``, ``rt.qos`` = AxQOS[3:2], ``rt.route`` = the first-hop XY
 port, ``rt.dst_x/dst_y`` from decode, ``rt.src_x/src_y`` = ``node_x``/``node_y``, ``rt.mcast`` = 0,
-``rt.hpar`` = 0; ``txn.tag`` = reorder slot, ``txn.stream`` = tracker entry, ``txn.rsvd`` = 0;
+``rt.hpar`` = 0; ``txn.tag`` = reorder slot, ``txn.gen`` = the slot's generation as offered
+(``free_gen``), ``txn.stream`` = tracker entry, ``txn.rsvd`` = 0;
 ``addr`` = address of the part's first beat, ``len`` = beats - 1 of the part, ``size``, ``burst``,
 ``cache``, ``prot``, ``lock``, ``axqos`` as issued; ``rsvd`` = 0. With 128-bit flits the header is
 one flit; with 64-bit flits it is two: bits [63:0] in the head flit, bits [127:64] in the next
@@ -435,6 +443,15 @@ Response flits on ``net_in`` go straight to the reorder buffer, which returns th
 releases R and B on the AXI port in per-ID order, and reports each retired slot on
 ``retire_r_*``/``retire_b_*``; these decrement the ID tracker counts. The slot interface
 ``bsn_rob_if`` is an instance inside ``bsn_ini_ni`` (``STREAMS`` = ``ID_TRK_ENTRIES``).
+
+Response timeout: the reorder buffer times every slot out (error-protection document, and the
+reorder buffer's section "Response timeout and dropped responses") with the settings
+``to_en``, ``to_prescale``, ``to_bound``; an expired read completes its missing beats, an expired
+write its B, with SLVERR in the slot's place in its ID order. The request carries the slot's
+generation in ``txn.gen`` (an atomic that returns R also carries the R slot's generation beside
+its ``rtag``); a late response is dropped and reported on ``late_err``, an expiry on
+``tmo_err``. The header check of the ejection is not built in this NI yet: the reorder buffer's
+``hdr_bad`` input is tied to 0.
 
 Quiesce hold and sleep handshake
 --------------------------------

@@ -195,6 +195,11 @@ Status of this release
 
 Built and in both tops: link fields, data parity generation, carriage and check, poison end to
 end through the adapters and the target NI's atomic unit, the ``DATA_W``/``DATA_R`` log,
-counters and interrupt. Not yet built: header parity generation and checks, the route filter and
-the NI sinks, the response timeout and the generation bit, error injection (their registers exist
-and have no effect). ``doc/known_issues.rst`` lists them.
+counters and interrupt; the response timeout with the generation bit (sent by the initiator NI,
+echoed by the target NI, also for the read response of an atomic), the late-response drop and
+the ``TIMEOUT``/``LATE`` events into the log, counters and interrupt (reorder buffer section
+"Response timeout and dropped responses"). Not yet built: header parity generation and checks,
+the route filter and the NI sinks (the reorder buffer's drop of a packet with a bad header is
+built; its input is tied to 0 in the initiator NI until the ejection's header check exists),
+error injection (their registers exist and have no effect). ``doc/known_issues.rst`` lists
+them.

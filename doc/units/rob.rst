@@ -36,6 +36,15 @@ Ports
   Slot offer, allocation, local decode-error completion and retirement (contract below).
 ``net_in`` (``bsn_link_if.rx``)
   Response flits from the local router, with the credit return.
+``hdr_bad``
+  Header check of the head flit on ``net_in`` in the same cycle: 1 drops the packet (section
+  "Response timeout and dropped responses"). Default 0.
+``to_en``, ``to_prescale`` (16 bits), ``to_bound`` (4 bits)
+  Response timeout settings (``RAS_CTRL.TO_EN``, ``RAS_TO.PRESCALE``, ``RAS_TO.BOUND``, on
+  ``clk``). Default 0 (timeout off).
+``tmo_valid``, ``tmo_vc``, ``late_valid``, ``late_vc``
+  One-cycle error events: a slot expired (the request VC of its packet), a late response packet
+  was dropped (the response VC it arrived on).
 ``rid, rdata, rresp, rlast, rvalid, rready``
   AXI4 R channel of the initiator port (``rdata`` is ``FLIT_W`` bits).
 ``bid, bresp, bvalid, bready``
@@ -83,6 +92,9 @@ Slot interface contract
 - Local error code: with ``alloc_decerr``, ``alloc_slverr`` = 1 (an exclusive access the NI
   refused) makes the local read beats and the local write B SLVERR instead of DECERR; the slot
   is otherwise handled as above.
+- Generation: ``free_gen`` (with ``free_slot``) is the generation bit the offered slot takes
+  when it is allocated; the request path sends it in the request's ``txn.gen``. ``alloc_vc`` is
+  the request VC of the packet (0 normal, 1 high), kept for the slot's TIMEOUT event.
 - Retirement: ``retire_r_valid`` (with ``retire_r_stream``) pulses for one cycle, one cycle after
   the R handshake of the slot's last beat (``alloc_len + 1`` beats released; this is RLAST only
   for the slot allocated with ``alloc_last``). ``retire_b_valid`` (with ``retire_b_stream``)
@@ -109,6 +121,9 @@ Network input
   together they carry each beat 0..``alloc_len`` exactly once. A write slot receives exactly one
   write response. ``txn.stream`` of the header is not used: the slot's stream is the one given
   at allocation.
+- A response whose ``txn.gen`` differs from its slot's generation, or whose slot has expired
+  and not been allocated again, is late; a packet with ``hdr_bad`` is bad. Both are sunk
+  (section "Response timeout and dropped responses").
 - Credits: one credit per received flit, on the flit's VC, registered: a flit on ``net_in`` in
   cycle t gives ``crd_valid`` = 1 and ``crd_vc`` = its VC in cycle t+1. The buffer never
   backpressures (space for every response was reserved at allocation), so the flit is consumed
@@ -122,7 +137,8 @@ The unit is split into ``bsn_rob`` (top, data RAM, wiring), ``bsn_rob_ingress`` 
 credit return, per-VC packet state), ``bsn_rob_slots`` (free map, offer, slot attributes, write
 completion), ``bsn_rob_beats`` (beat-valid map and per-slot release state), ``bsn_rob_order``
 (per-stream order list, one instance for R and one for B), ``bsn_rob_rel_r`` (R arbitration,
-bypass, R output queue, R retirement) and ``bsn_rob_rel_b`` (B merge, B output queue, B
+bypass, R output queue, R retirement), ``bsn_rob_tmo`` (response timeout and slot generations)
+and ``bsn_rob_rel_b`` (B merge, B output queue, B
 retirement).
 
 Slot state (flops)
@@ -182,9 +198,15 @@ it is followed, because a successor is appended at least one cycle before the he
 Each head is also held as a registered one-hot vector of ``ENTRIES`` bits (the next head's
 candidates, the pushed slot and the successor of the popped head, are decoded before the late
 push and pop select among them), so the R release reads the head's per-slot state with an
-AND-OR and no decoder. The B release uses the encoded heads only. The next-pointer write
-enables are decoded per stream from the registered tails, and the push stream, which comes late
-from the request path, only selects among them.
+AND-OR and no decoder. The B release uses the encoded heads only. The B list takes its push
+one cycle after the allocation, from registers (slot, stream, valid): the push stream comes
+late from the request path, and a write slot's completion only waits for the head (its response
+arrives many cycles after the allocation, and a local DECERR completion after its W beats), so
+no B latency of the table below changes. The next pointer of every non-empty stream's tail is
+written each cycle with the offered slot (``free_slot``, a register): a tail's next pointer is
+never followed, so the write is harmless when nothing is appended, and when a slot is appended
+its predecessor keeps the pointer, as it is no longer a tail. The write enables are decoded from
+the registered tails alone; the push, which comes late from the request path, is not on them.
 
 R release
 ~~~~~~~~~
@@ -267,6 +289,47 @@ registered state only, twice in parallel: over the free map with the frees, and 
 map less the offered slot (``free_slot``). ``alloc_valid``, which the request path decides in the
 same cycle, only selects which result is registered, so it is not in series with the search.
 
+Response timeout and dropped responses
+--------------------------------------
+
+``bsn_rob_tmo`` implements the response timeout of the error-protection document:
+
+- Prescaler: a 16-bit counter gives a registered tick every ``to_prescale + 1`` cycles.
+- Waiting: a slot waits while it is busy, is not a local DECERR slot, has not expired and still
+  misses a response part: a read beat in 0..``alloc_len`` whose beat-valid bit is clear, or the
+  write response. This is one AND-OR over registered state per slot.
+- Counter: 4 bits per slot in flops, cleared at allocation, counting ticks while the slot waits,
+  up to ``to_bound``. The tick that finds the counter at ``to_bound`` (or above, if the bound
+  was lowered) makes the slot due, so ``to_bound + 1`` ticks after the allocation: the slot is due
+  between ``BOUND x (PRESCALE + 1)`` and ``(BOUND + 1) x (PRESCALE + 1)`` cycles after it.
+  ``to_en`` low or ``to_bound`` zero (registered) makes no slot due.
+- Expiry: a find-first-set (``bsn_arb_prio``) over the due flags of the waiting slots selects the
+  lowest one per cycle into a one-hot register; in the next cycle the selected slot expires if it
+  still waits (a response that completed it in between wins, and no timeout is reported). The
+  expiry sets the slot's expired flag and gives ``tmo_valid`` one cycle later. A due slot is
+  taken two cycles after its due tick.
+- Completion: an expired write slot is done with SLVERR and releases its B through the B merge
+  like any other. From its expiry on, an expired read slot's ready bit is set for every beat;
+  a beat that is not in the RAM is a fill beat (a registered fill bit per slot beside the ready
+  bit): it is released through the RAM path in R order and leaves with zero data, SLVERR and zero
+  ``rprot``. Beats received before the expiry leave with their data.
+- Generation: one bit per slot, reset to 0 and inverted at each allocation; ``free_gen`` is the
+  inverted bit of the offered slot.
+- Drop at the ingress: when a response header is in the input register, it is late if its gen
+  differs from the slot's, if the slot has expired, or if the slot expires in this cycle; with
+  ``hdr_bad`` (registered with the flit) it is bad. Either sets the drop flag of its VC (one per
+  response VC, set or cleared by every header of the VC); the expiry of the slot whose packet is
+  in progress on a VC sets that VC's flag, so the rest of the packet is dropped and the beats
+  written before the expiry stay. A dropped packet's flits return their credits but present no
+  beat and no write response, and do not enter the bypass check. A late header gives
+  ``late_valid`` one cycle later (one event per late packet); a bad header gives none.
+- A late response more than one reuse of its slot old matches the slot's generation again and
+  is outside the specification (the bound must exceed the fabric's worst response time).
+
+The timeout adds no cycle to any response path: the per-slot state is registered, the expiry is
+a registered one-hot vector, and the drop decision uses the header in the input register as the
+VC state already does.
+
 Data protection
 ---------------
 
@@ -331,8 +394,8 @@ Assumptions on the environment
 ------------------------------
 
 The unit relies on these and does not check them in the RTL (the bound checker does where it
-can): the request path follows the slot interface contract; every response matches a busy slot
-of its direction; a read slot receives each beat 0..``alloc_len`` exactly once and a write slot
+can): the request path follows the slot interface contract; every response that is not late
+(current generation, slot not expired) matches a busy slot of its direction; a read slot receives each beat 0..``alloc_len`` exactly once and a write slot
 exactly one response or one ``lerr_valid``; at most one flit arrives per cycle, on VC 2 or 3,
 and a packet's flits are contiguous on its VC.
 
@@ -342,9 +405,18 @@ Bound checker
 ``dv/assert/bsn_rob_chk.sv``, bound to every ``bsn_rob`` by ``dv/assert/bsn_rob_bind.sv``
 (file list ``dv/assert/bsn_rob_chk.f``), checks: R and B payload stable while valid and not
 ready, and valid held until the handshake; RLAST exactly once per read transaction, on its last
-beat; no beat released twice and none before it arrived; one credit, on the right VC, in the
+beat; no beat released twice and none before it arrived or its slot expired; no beat written
+for a slot after its expiry; expiry only of a busy slot; one credit, on the right VC, in the
 cycle after each received flit and none otherwise; allocation only while ``free_valid`` and only
 of a free slot; each slot retired exactly once per allocation.
+
+``dv/assert/bsn_rob_tmo_chk.sv``, bound to every ``bsn_rob_tmo`` by
+``dv/assert/bsn_rob_tmo_bind.sv`` (same file list), checks the timeout: at most one expiry and
+one selection per cycle, the selection the lowest due and waiting slot, expiry only of a waiting
+slot that has not expired, a slot due only after a tick with the timeout on, one TIMEOUT event
+per expiry and none without; per slot, the counter changes only by one on a tick while waiting
+below the bound, or at allocation, which clears counter, due and expired flags and inverts the
+generation bit, which does not change otherwise.
 
 Verification status
 -------------------

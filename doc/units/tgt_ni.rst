@@ -126,7 +126,8 @@ of a request is the VC it arrived on; the initiator NI pins an ordering stream t
 requests of one stream have one class here.
 
 Each entry holds: class, source coordinates (the response destination), the XY output port of
-the response at this router (computed at allocation), tag, stream, QoS level, the AWID (writes),
+the response at this router (computed at allocation), tag, generation (``txn.gen``), stream,
+QoS level, the AWID (writes),
 the count of R beats returned (reads; the beat offset of the next response packet), and for
 writes the ordering-chain fields below (a read entry never carries a head or tail flag, so it
 never matches a B). The entry fields are written in the
@@ -265,8 +266,9 @@ Response header: ``pkt_type`` = read or write response, ``vnet`` = response, ``q
 request's QoS level (the ``qos`` field of the request's route header, bits [6:5], stored in the
 tracker entry at acceptance; every response packet of a request carries it, so that switch
 allocation ranks responses as it ranks requests), ``route`` = ``xy_route(node_x, node_y,
-src_x, src_y)``, ``dst`` = the request's source, ``src`` = (``node_x``, ``node_y``), tag and
-stream copied, ``mcast`` = ``hpar`` = 0, reserved bits zero; only ``rsp_hdr_t`` bits [63:0] are
+src_x, src_y)``, ``dst`` = the request's source, ``src`` = (``node_x``, ``node_y``), tag,
+``gen`` and stream copied (the read response of an atomic takes ``rtag`` and its generation
+bit from the request's reserved field, packet format document), ``mcast`` = ``hpar`` = 0, reserved bits zero; only ``rsp_hdr_t`` bits [63:0] are
 sent (at 128-bit flits the upper payload bits are zero).
 
 Credits (``bsn_tgt_rsp_crd``). One counter per response VC, reset to ``VC_DEPTH``. A credit is

@@ -44,5 +44,6 @@ bind bsn_rob bsn_rob_chk #(
     .free_r_valid   (free_r_valid),
     .free_r_slot    (free_r_slot),
     .free_b_valid   (free_b_valid),
-    .free_b_slot    (free_b_slot)
+    .free_b_slot    (free_b_slot),
+    .expire_oh      (expire_oh)
 );

@@ -4,7 +4,9 @@
 // transaction, on its last beat (reference: per AXI ID, the queue of transaction lengths in
 // allocation order, summed over the parts of split bursts, the youngest possibly still open);
 // no R beat beyond the allocated beats of its ID, no B without an outstanding transaction.
-// Release: no beat released twice, none before it arrived, none past the slot's length.
+// Release: no beat released twice, none before it arrived (or its slot expired: the response
+// timeout completes the missing beats), none past the slot's length; no beat arrives for a slot
+// after its expiry (the ingress drops the rest of its response).
 // Network: one credit, on the flit's VC, in the cycle after each received flit, and no other
 // credit; no beat received twice. Slots: allocation only while free_valid and only of a slot
 // that the checker's own busy map holds free; the offer names a free slot; each slot retires
@@ -60,7 +62,9 @@ module bsn_rob_chk
     input logic                                       free_r_valid,
     input logic [$clog2(ENTRIES)-1:0]                 free_r_slot,
     input logic                                       free_b_valid,
-    input logic [$clog2(ENTRIES)-1:0]                 free_b_slot
+    input logic [$clog2(ENTRIES)-1:0]                 free_b_slot,
+    // Response timeout: expiry of this cycle (one-hot or zero)
+    input logic [        ENTRIES-1:0]                 expire_oh
 );
 
   localparam int unsigned SlotW = $clog2(ENTRIES);
@@ -138,6 +142,17 @@ module bsn_rob_chk
       end
       if (beat_valid) begin
         arrived[beat_slot][beat_idx] = 1'b1;
+      end
+      // An expired read slot completes its missing beats locally.
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (expire_oh[e]) begin
+          a_expire_busy :
+          assert (busy[e])
+          else $error("bsn_rob_chk: expiry of free slot %0d", e);
+          if (!is_write[e]) begin
+            arrived[e] = '1;
+          end
+        end
       end
       // R transactions: RLAST exactly on the last beat. The oldest transaction of an ID may
       // still be open (parts not yet allocated): then no beat of it is RLAST yet.

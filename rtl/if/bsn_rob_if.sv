@@ -9,6 +9,9 @@
 // alloc_slverr: SLVERR, a refused exclusive): a read slot completes at once with len+1 such
 // beats; a write slot completes when lerr_valid names it (after its W beats are drained). The reorder buffer retires a slot (retire_*) when its last beat or B has been
 // accepted on the AXI port, so the request path can count per-stream outstanding packets.
+// free_gen is the generation bit that the offered slot takes when it is allocated (the request
+// carries it in txn.gen; a response with another gen is late). alloc_vc is the request VC of the
+// packet (0 normal, 1 high), reported with a timeout of the slot.
 // Latency: free_slot is valid in the cycle free_valid is high; an allocation takes effect the next
 // cycle. Handshakes: alloc_valid only while free_valid; at most one allocation per cycle.
 interface bsn_rob_if #(
@@ -24,6 +27,7 @@ interface bsn_rob_if #(
   // Free slot offer (reorder buffer to request path)
   logic                    free_valid;
   logic [      SLOT_W-1:0] free_slot;
+  logic                    free_gen;  // generation of the offered slot once allocated
   // Allocation of the offered slot for one request packet (request path to reorder buffer)
   logic                    alloc_valid;
   logic                    alloc_write;  // 1: write (B), 0: read (R beats)
@@ -33,6 +37,7 @@ interface bsn_rob_if #(
   logic                    alloc_last;  // last packet of its AXI transaction
   logic                    alloc_decerr;  // answered locally with DECERR, no network traffic
   logic                    alloc_slverr;  // with alloc_decerr: SLVERR instead of DECERR
+  logic                    alloc_vc;  // request VC of the packet: 0 normal, 1 high
   // Local completion of a decode-error write after its W beats drained
   logic                    lerr_valid;
   logic [      SLOT_W-1:0] lerr_slot;
@@ -45,6 +50,7 @@ interface bsn_rob_if #(
   modport ni(
       input free_valid,
       input free_slot,
+      input free_gen,
       output alloc_valid,
       output alloc_write,
       output alloc_id,
@@ -53,6 +59,7 @@ interface bsn_rob_if #(
       output alloc_last,
       output alloc_decerr,
       output alloc_slverr,
+      output alloc_vc,
       output lerr_valid,
       output lerr_slot,
       input retire_r_valid,
@@ -64,6 +71,7 @@ interface bsn_rob_if #(
   modport rob(
       output free_valid,
       output free_slot,
+      output free_gen,
       input alloc_valid,
       input alloc_write,
       input alloc_id,
@@ -72,6 +80,7 @@ interface bsn_rob_if #(
       input alloc_last,
       input alloc_decerr,
       input alloc_slverr,
+      input alloc_vc,
       input lerr_valid,
       input lerr_slot,
       output retire_r_valid,
@@ -83,6 +92,7 @@ interface bsn_rob_if #(
   modport mon(
       input free_valid,
       input free_slot,
+      input free_gen,
       input alloc_valid,
       input alloc_write,
       input alloc_id,
@@ -91,6 +101,7 @@ interface bsn_rob_if #(
       input alloc_last,
       input alloc_decerr,
       input alloc_slverr,
+      input alloc_vc,
       input lerr_valid,
       input lerr_slot,
       input retire_r_valid,

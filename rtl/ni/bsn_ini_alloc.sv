@@ -27,6 +27,7 @@ module bsn_ini_alloc #(
     input  logic                                            rd_refused,
     input  logic                                            rd_first,
     input  logic                                            rd_last,
+    input  logic                                            rd_vc_class,
     // Write path part
     input  logic                                            wr_req,
     output logic                                            wr_gnt,
@@ -37,6 +38,7 @@ module bsn_ini_alloc #(
     input  logic                                            wr_first,
     input  logic                                            wr_last,
     input  logic                                            wr_rslot,      // R slot of an atomic
+    input  logic                                            wr_vc_class,
     // Reorder buffer slot offer and allocation (bsn_rob_if, ni side)
     input  logic                                            free_valid,
     output logic                                            alloc_valid,
@@ -47,6 +49,7 @@ module bsn_ini_alloc #(
     output logic                                            alloc_last,
     output logic                                            alloc_decerr,
     output logic                                            alloc_slverr,
+    output logic                                            alloc_vc,
     // Decode-error event
     output logic                                            decerr_valid,
     output bsn_pkg::decerr_event_t                          decerr_info
@@ -99,6 +102,7 @@ module bsn_ini_alloc #(
   assign alloc_last   = wr_gnt ? wr_last : rd_last;
   assign alloc_decerr = sel_decerr;
   assign alloc_slverr = sel_refused;
+  assign alloc_vc     = wr_gnt ? wr_vc_class : rd_vc_class;
 
   // Error event (decode error or refused exclusive): one per AXI transaction, at the allocation
   // of its first part.

@@ -7,7 +7,8 @@
 // and drives R and B. Unmapped requests are answered locally with DECERR and reported on the
 // decode-error event port. Data protection: W beats get their granule parity at the W input
 // (bsn_ini_inject); R beats are checked at the reorder buffer output (bsn_par_check), which
-// drives RPOISON from the stored poison and any parity mismatch.
+// drives RPOISON from the stored poison and any parity mismatch. Response timeout: the reorder
+// buffer expires slots that wait too long (SLVERR) and drops late responses (tmo_err, late_err).
 // Latency: AR (or AW with its first W beat one cycle later) accepted at edge t0, head flit on
 // net_out from edge t0+2. Response latency: see bsn_rob.
 // Handshakes: AXI4 valid/ready on all channels (arready, awready, wready from flops); net_out
@@ -27,34 +28,43 @@ module bsn_ini_ni #(
     parameter bsn_pkg::node_id_t [    NUM_MEM-1:0] MEM_NODES      = '0
 ) (
     // Clock and synchronous reset
-    input  logic                         clk,
-    input  logic                         rst,
+    input  logic                          clk,
+    input  logic                          rst,
     // Straps, constant: this node's coordinates (inside the mesh) and the initiator index
     // reported in decode-error events
-    input  bsn_pkg::coord_t              node_x,
-    input  bsn_pkg::coord_t              node_y,
-    input  logic                   [3:0] ini_index,
+    input  bsn_pkg::coord_t               node_x,
+    input  bsn_pkg::coord_t               node_y,
+    input  logic                   [ 3:0] ini_index,
     // AXI4 subordinate port (ADDR_W = bsn_pkg::ADDR_W, DATA_W = FLIT_W)
-           bsn_axi_if.sub                axi,
+           bsn_axi_if.sub                 axi,
     // Request flits into the local router
-           bsn_link_if.tx                net_out,
+           bsn_link_if.tx                 net_out,
     // Response flits from the local router
-           bsn_link_if.rx                net_in,
+           bsn_link_if.rx                 net_in,
     // Decode-error event: one-cycle pulse per unmapped AXI request
-    output logic                         decerr_valid,
-    output bsn_pkg::decerr_event_t       decerr_info,
+    output logic                          decerr_valid,
+    output bsn_pkg::decerr_event_t        decerr_info,
     // Error protection (noc_clk): data parity check enable, R data parity error pulse
-    input  logic                         dpar_en,
-    output logic                         dpar_err,
+    input  logic                          dpar_en,
+    output logic                          dpar_err,
+    // Response timeout (noc_clk): enable, prescaler, bound; TIMEOUT and LATE event pulses with
+    // the VC of the request (TIMEOUT) or of the late response (LATE)
+    input  logic                          to_en = 1'b0,
+    input  logic                   [15:0] to_prescale = '0,
+    input  logic                   [ 3:0] to_bound = '0,
+    output logic                          tmo_err,
+    output bsn_pkg::vc_t                  tmo_vc,
+    output logic                          late_err,
+    output bsn_pkg::vc_t                  late_vc,
     // Fabric quiesce: hold new AXI requests; idle (registered, nothing outstanding or in
     // flight); an AR or AW request at the AXI port (held or not)
-    input  logic                         hold = 1'b0,
-    output logic                         idle,
-    output logic                         req_pending,
+    input  logic                          hold = 1'b0,
+    output logic                          idle,
+    output logic                          req_pending,
     // Sleep handshake of the local router's input link L (this NI transmits; bsn_pm_if signals)
-    input  logic                         pm_sleep_req = 1'b0,
-    output logic                         pm_sleep_ack,
-    output logic                         pm_wake
+    input  logic                          pm_sleep_req = 1'b0,
+    output logic                          pm_sleep_ack,
+    output logic                          pm_wake
 );
   import bsn_pkg::*;
 
@@ -167,6 +177,7 @@ module bsn_ini_ni #(
       .alloc_req    (rd_req),
       .alloc_gnt    (rd_gnt),
       .alloc_slot   (rob_slot.free_slot),
+      .alloc_gen    (rob_slot.free_gen),
       .pkt_hdr      (rd_hdr),
       .pkt_id       (rd_id),
       .pkt_vc_class (rd_vc_class),
@@ -238,6 +249,7 @@ module bsn_ini_ni #(
       .alloc_req    (wr_req),
       .alloc_gnt    (wr_gnt),
       .alloc_slot   (rob_slot.free_slot),
+      .alloc_gen    (rob_slot.free_gen),
       .pkt_hdr      (wr_hdr),
       .pkt_id       (wr_id),
       .pkt_vc_class (wr_vc_class),
@@ -301,6 +313,7 @@ module bsn_ini_ni #(
       .rd_refused  (rd_refused),
       .rd_first    (rd_first),
       .rd_last     (rd_last),
+      .rd_vc_class (rd_vc_class),
       .wr_req      (wr_req),
       .wr_gnt      (wr_gnt),
       .wr_hdr      (wr_hdr),
@@ -310,6 +323,7 @@ module bsn_ini_ni #(
       .wr_first    (wr_first),
       .wr_last     (wr_last),
       .wr_rslot    (wr_rslot),
+      .wr_vc_class (wr_vc_class),
       .free_valid  (rob_slot.free_valid),
       .alloc_valid (rob_slot.alloc_valid),
       .alloc_write (rob_slot.alloc_write),
@@ -319,6 +333,7 @@ module bsn_ini_ni #(
       .alloc_last  (rob_slot.alloc_last),
       .alloc_decerr(rob_slot.alloc_decerr),
       .alloc_slverr(rob_slot.alloc_slverr),
+      .alloc_vc    (rob_slot.alloc_vc),
       .decerr_valid(decerr_valid),
       .decerr_info (decerr_info)
   );
@@ -374,22 +389,31 @@ module bsn_ini_ni #(
       .ID_W   (AXI_ID_W),
       .STREAMS(ID_TRK_ENTRIES)
   ) u_rob (
-      .clk     (clk),
-      .rst     (rst),
-      .slot    (rob_slot),
-      .net_in  (net_in),
-      .rid     (axi.rid),
-      .rdata   (axi.rdata),
-      .rresp   (axi.rresp),
-      .rprot   (r_prot),
-      .rlast   (axi.rlast),
-      .rvalid  (axi.rvalid),
-      .rready  (axi.rready),
-      .bid     (axi.bid),
-      .bresp   (axi.bresp),
-      .bvalid  (axi.bvalid),
-      .bready  (axi.bready),
-      .all_free(rob_free)
+      .clk        (clk),
+      .rst        (rst),
+      .slot       (rob_slot),
+      .net_in     (net_in),
+      .rid        (axi.rid),
+      .rdata      (axi.rdata),
+      .rresp      (axi.rresp),
+      .rprot      (r_prot),
+      .rlast      (axi.rlast),
+      .rvalid     (axi.rvalid),
+      .rready     (axi.rready),
+      .bid        (axi.bid),
+      .bresp      (axi.bresp),
+      .bvalid     (axi.bvalid),
+      .bready     (axi.bready),
+      .all_free   (rob_free),
+      // The header check of the ejection is not built in this NI yet: no packet is bad.
+      .hdr_bad    (1'b0),
+      .to_en      (to_en),
+      .to_prescale(to_prescale),
+      .to_bound   (to_bound),
+      .tmo_valid  (tmo_err),
+      .tmo_vc     (tmo_vc),
+      .late_valid (late_err),
+      .late_vc    (late_vc)
   );
 
   // R data parity check toward the agent: RPOISON from the stored poison and the mismatch.

@@ -55,6 +55,7 @@ module bsn_ini_req #(
     output logic                                 alloc_req,
     input  logic                                 alloc_gnt,
     input  logic              [      SLOT_W-1:0] alloc_slot,     // offered reorder slot (the tag)
+    input  logic                                 alloc_gen,      // its generation (txn.gen)
     // Part descriptor, valid with alloc_req
     output bsn_pkg::req_hdr_t                    pkt_hdr,
     output logic              [    AXI_ID_W-1:0] pkt_id,
@@ -455,13 +456,16 @@ module bsn_ini_req #(
   assign x_alloc = alloc_gnt && rslot;
   assign x_class = qos_class;
 
-  // R slot of an atomic, carried in the packet header (rtag) of its second part.
+  // R slot of an atomic and its generation, carried in the packet header (rtag, rtag gen) of
+  // its second part.
   logic [1:0][SLOT_W-1:0] ent_rtag_q;
+  logic [1:0]             ent_rgen_q;
 
   for (genvar e = 0; e < 2; e++) begin : g_rtag
     always_ff @(posedge clk) begin
       if (alloc_gnt && rslot && (ofs_q == 1'(e))) begin
         ent_rtag_q[e] <= alloc_slot;
+        ent_rgen_q[e] <= alloc_gen;
       end
     end
   end
@@ -482,6 +486,7 @@ module bsn_ini_req #(
     pkt_hdr.rt.mcast = 1'b0;
     pkt_hdr.rt.hpar = 1'b0;
     pkt_hdr.txn.tag[SLOT_W-1:0] = alloc_slot;
+    pkt_hdr.txn.gen = alloc_gen;
     pkt_hdr.txn.stream[STREAM_IDX_W-1:0] = rslot ? x_idx : trk_idx;
     pkt_hdr.addr = part_addr;
     pkt_hdr.len = part_len;
@@ -496,6 +501,7 @@ module bsn_ini_req #(
     pkt_hdr.axqos = cur.qos;
     pkt_hdr.atop = cur.atop;
     pkt_hdr.rsvd[SLOT_W-1:0] = cur_amo_r ? ent_rtag_q[ofs_q] : '0;
+    pkt_hdr.rsvd[RTAG_GEN_BIT] = cur_amo_r && ent_rgen_q[ofs_q];
   end
 
   assign pkt_id       = cur.id;

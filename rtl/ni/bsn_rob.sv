@@ -4,7 +4,10 @@
 // RAM of one row per (slot, beat), and releases R beats and B responses per ordering stream in
 // allocation order: cut-through for R (the head slot streams beats as they arrive in order, with
 // a bypass around the RAM), one RLAST per transaction over split parts, one merged B per split
-// write, local DECERR for unmapped reads and writes. Retires each slot when accepted.
+// write, local DECERR for unmapped reads and writes. Retires each slot when accepted. Response
+// timeout (bsn_rob_tmo): a slot that waits too long for a response part expires and completes
+// its missing beats or its B with SLVERR; late responses (generation bit, expired slot) and
+// packets with a bad header (hdr_bad) are sunk without being written.
 // Latency: response head flit on net_in in cycle t, first beat in t+1: rvalid in t+3 (bypass).
 // Credit one cycle after each flit. Write response flit in t: bvalid in t+4. Offer ready again
 // one cycle after an allocation. Retire one cycle after the last handshake of the slot.
@@ -42,7 +45,18 @@ module bsn_rob
     output logic                        bvalid,
     input  logic                        bready,
     // Every slot free (no transaction outstanding), for the fabric drain
-    output logic                        all_free
+    output logic                        all_free,
+    // Header check of the head flit on net_in (1: bad header, drop the packet)
+    input  logic                        hdr_bad = 1'b0,
+    // Response timeout settings: enable, prescaler (tick every prescale + 1 cycles), bound
+    input  logic                        to_en = 1'b0,
+    input  logic          [       15:0] to_prescale = '0,
+    input  logic          [        3:0] to_bound = '0,
+    // Error events: TIMEOUT (request VC of the expired slot), LATE (VC of the late response)
+    output logic                        tmo_valid,
+    output vc_t                         tmo_vc,
+    output logic                        late_valid,
+    output vc_t                         late_vc
 );
 
   localparam int unsigned SlotW = $clog2(ENTRIES);
@@ -93,6 +107,7 @@ module bsn_rob
   // Slot table
   logic                                     alloc_en;
   logic [   ENTRIES-1:0]                    slot_free;
+  logic [   ENTRIES-1:0]                    slot_write;
   logic [   ENTRIES-1:0][         ID_W-1:0] slot_id;
   logic [   ENTRIES-1:0][      StreamW-1:0] slot_stream;
   logic [   ENTRIES-1:0][    PKT_LEN_W-1:0] slot_len;
@@ -105,6 +120,12 @@ module bsn_rob
   logic [   ENTRIES-1:0][MAX_PKT_BEATS-1:0] beat_map;
   logic [   ENTRIES-1:0][   BEAT_OFS_W-1:0] rel_beat;
   logic [   ENTRIES-1:0]                    slot_ready;
+  logic [   ENTRIES-1:0]                    slot_fill;
+  // Response timeout
+  logic [   ENTRIES-1:0]                    slot_wait;
+  logic [   ENTRIES-1:0]                    slot_gen;
+  logic [   ENTRIES-1:0]                    slot_exp;
+  logic [   ENTRIES-1:0]                    expire_oh;
   logic [   ENTRIES-1:0]                    byp_ready;
   // Order lists
   logic [   STREAMS-1:0][        SlotW-1:0] rhead;
@@ -115,6 +136,9 @@ module bsn_rob
   logic [   STREAMS-1:0][      ENTRIES-1:0] bhead_oh;
   logic [   STREAMS-1:0]                    bnonempty;
   logic [   STREAMS-1:0]                    bpop_oh;
+  logic                                     bpush_valid_q;
+  logic [   StreamW-1:0]                    bpush_stream_q;
+  logic [     SlotW-1:0]                    bpush_slot_q;
   // Release
   logic                                     rel_valid;
   logic [     SlotW-1:0]                    rel_slot;
@@ -147,7 +171,13 @@ module bsn_rob
       .nxt_idx   (nxt_idx),
       .wrsp_valid(wrsp_valid),
       .wrsp_slot (wrsp_slot),
-      .wrsp_resp (wrsp_resp)
+      .wrsp_resp (wrsp_resp),
+      .hdr_bad   (hdr_bad),
+      .slot_gen  (slot_gen),
+      .slot_exp  (slot_exp),
+      .expire_oh (expire_oh),
+      .late_valid(late_valid),
+      .late_vc   (late_vc)
   );
 
   bsn_rob_slots #(
@@ -173,11 +203,13 @@ module bsn_rob
       .wrsp_resp   (wrsp_resp),
       .lerr_valid  (slot.lerr_valid),
       .lerr_slot   (slot.lerr_slot),
+      .expire_oh   (expire_oh),
       .free_r_valid(free_r_valid),
       .free_r_slot (free_r_slot),
       .free_b_valid(free_b_valid),
       .free_b_slot (free_b_slot),
       .slot_free   (slot_free),
+      .slot_write  (slot_write),
       .slot_id     (slot_id),
       .slot_stream (slot_stream),
       .slot_len    (slot_len),
@@ -203,9 +235,12 @@ module bsn_rob
       .nxt_slot       (nxt_slot),
       .nxt_idx        (nxt_idx),
       .rel_oh         (rel_oh),
+      .slot_exp       (slot_exp),
+      .expire_oh      (expire_oh),
       .beat_map       (beat_map),
       .rel_beat       (rel_beat),
       .slot_ready     (slot_ready),
+      .slot_fill      (slot_fill),
       .byp_ready      (byp_ready)
   );
 
@@ -224,15 +259,68 @@ module bsn_rob
       .nonempty   (rnonempty)
   );
 
+  // Response timeout: a slot waits while it is busy, not answered locally, not expired and
+  // still misses a response part (a read beat up to its length, or its write response).
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      logic [MAX_PKT_BEATS-1:0] beat_need;
+      logic                     rd_missing;
+      for (int unsigned b = 0; b < MAX_PKT_BEATS; b++) begin
+        beat_need[b] = PKT_LEN_W'(b) <= slot_len[e];
+      end
+      rd_missing = (beat_need & ~beat_map[e]) != '0;
+      slot_wait[e] = !slot_free[e] && !slot_decerr[e] && !slot_exp[e] &&
+                     (slot_write[e] ? !wr_done[e] : rd_missing);
+    end
+  end
+
+  bsn_rob_tmo #(
+      .ENTRIES(ENTRIES)
+  ) u_tmo (
+      .clk       (clk),
+      .rst       (rst),
+      .en        (to_en),
+      .prescale  (to_prescale),
+      .bound     (to_bound),
+      .alloc_en  (alloc_en),
+      .alloc_slot(slot.free_slot),
+      .alloc_vc  (slot.alloc_vc),
+      .slot_wait (slot_wait),
+      .free_gen  (slot.free_gen),
+      .slot_gen  (slot_gen),
+      .slot_exp  (slot_exp),
+      .expire_oh (expire_oh),
+      .tmo_valid (tmo_valid),
+      .tmo_vc    (tmo_vc)
+  );
+
+  // The B order list takes its push one cycle after the allocation: the push stream comes late
+  // from the request path, and a write slot cannot complete (response flit or local DECERR after
+  // its W beats) before the registered push has made it the head or a successor.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      bpush_valid_q <= 1'b0;
+    end else begin
+      bpush_valid_q <= alloc_en && slot.alloc_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_en && slot.alloc_write) begin
+      bpush_stream_q <= slot.alloc_stream;
+      bpush_slot_q   <= slot.free_slot;
+    end
+  end
+
   bsn_rob_order #(
       .ENTRIES(ENTRIES),
       .STREAMS(STREAMS)
   ) u_order_b (
       .clk        (clk),
       .rst        (rst),
-      .push_valid (alloc_en && slot.alloc_write),
-      .push_stream(slot.alloc_stream),
-      .push_slot  (slot.free_slot),
+      .push_valid (bpush_valid_q),
+      .push_stream(bpush_stream_q),
+      .push_slot  (bpush_slot_q),
       .pop_oh     (bpop_oh),
       .head       (bhead),
       .head_oh    (bhead_oh),
@@ -271,6 +359,7 @@ module bsn_rob
       .rnonempty    (rnonempty),
       .rpop_oh      (rpop_oh),
       .slot_ready   (slot_ready),
+      .slot_fill    (slot_fill),
       .byp_ready    (byp_ready),
       .rel_beat     (rel_beat),
       .slot_len     (slot_len),

@@ -9,6 +9,9 @@
 // Handshakes: none. At most one allocation, one written beat and one release per cycle.
 // Per slot also a registered bypass bit, "the beat in the ingress register is the release beat",
 // computed one cycle ahead from the flit entering the ingress register.
+// Timeout: from the expiry of a read slot on, every beat it still misses is ready as a fill beat
+// (fill bit: the release beat is not in the RAM and is completed locally with SLVERR); no beat
+// of the slot arrives after its expiry (the ingress drops them), and it takes no bypass.
 // Implementation: the ready and bypass bits are computed per slot from the current row and
 // release beat, for both outcomes (released or not this cycle); the release of the slot, which
 // comes late from the R arbitration as a one-hot vector, only selects between them.
@@ -34,10 +37,14 @@ module bsn_rob_beats
     input  logic [     BEAT_OFS_W-1:0]                    nxt_idx,
     // Release of the release beat of one slot this cycle (one-hot or zero)
     input  logic [        ENTRIES-1:0]                    rel_oh,
+    // Expiry state (response timeout): expired slots, and the expiry of this cycle
+    input  logic [        ENTRIES-1:0]                    slot_exp,
+    input  logic [        ENTRIES-1:0]                    expire_oh,
     // Per-slot state
     output logic [        ENTRIES-1:0][MAX_PKT_BEATS-1:0] beat_map,
     output logic [        ENTRIES-1:0][   BEAT_OFS_W-1:0] rel_beat,
     output logic [        ENTRIES-1:0]                    slot_ready,
+    output logic [        ENTRIES-1:0]                    slot_fill,
     output logic [        ENTRIES-1:0]                    byp_ready
 );
 
@@ -53,6 +60,8 @@ module bsn_rob_beats
   logic [      ENTRIES-1:0][   BEAT_OFS_W-1:0] rel_d;
   logic [      ENTRIES-1:0]                    ready_q;
   logic [      ENTRIES-1:0]                    ready_d;
+  logic [      ENTRIES-1:0]                    fill_q;
+  logic [      ENTRIES-1:0]                    fill_d;
   logic [      ENTRIES-1:0]                    byp_q;
   logic [      ENTRIES-1:0]                    byp_d;
   logic [MAX_PKT_BEATS-1:0]                    beat_oh;
@@ -85,6 +94,8 @@ module bsn_rob_beats
       logic                  nhit;
       logic                  byp_stay;
       logic                  byp_next;
+      logic                  exp_now;
+      exp_now    = slot_exp[e] || expire_oh[e];
       hit        = beat_valid && (beat_slot == SlotW'(e));
       nhit       = nxt_valid && (nxt_slot == SlotW'(e));
       rel_next   = rel_q[e] + BEAT_OFS_W'(1);
@@ -93,17 +104,20 @@ module bsn_rob_beats
       byp_stay   = nhit && (nxt_idx == rel_q[e]);
       byp_next   = nhit && (nxt_idx == rel_next);
       rel_d[e]   = rel_q[e];
-      ready_d[e] = ready_stay;
-      byp_d[e]   = byp_stay;
+      ready_d[e] = ready_stay || exp_now;
+      fill_d[e]  = exp_now && !ready_stay;
+      byp_d[e]   = byp_stay && !exp_now;
       // No beat of a slot arrives in the cycle of its allocation (the request is injected later).
       if (alloc_en && (alloc_slot == SlotW'(e))) begin
         rel_d[e]   = '0;
         ready_d[e] = alloc_rd_decerr;
+        fill_d[e]  = 1'b0;
         byp_d[e]   = 1'b0;
       end else if (rel_oh[e]) begin
         rel_d[e]   = rel_next;
-        ready_d[e] = ready_next;
-        byp_d[e]   = byp_next;
+        ready_d[e] = ready_next || exp_now;
+        fill_d[e]  = exp_now && !ready_next;
+        byp_d[e]   = byp_next && !exp_now;
       end
     end
   end
@@ -113,6 +127,7 @@ module bsn_rob_beats
     map_q   <= map_d;
     rel_q   <= rel_d;
     ready_q <= ready_d;
+    fill_q  <= fill_d;
   end
 
   // The bypass bits qualify the ingress register, whose valid bit is reset.
@@ -127,6 +142,7 @@ module bsn_rob_beats
   assign beat_map   = map_q;
   assign rel_beat   = rel_q;
   assign slot_ready = ready_q;
+  assign slot_fill  = fill_q;
   assign byp_ready  = byp_q;
 
 endmodule

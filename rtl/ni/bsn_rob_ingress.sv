@@ -10,6 +10,12 @@
 // cycle later, finds the state ready.
 // Handshakes: none toward the network (no backpressure: the space was reserved at allocation);
 // one credit per received flit, at most one per cycle.
+// Drops: a response packet whose header is late (its gen differs from its slot's, or its slot
+// has expired and was not allocated again) or bad (hdr_bad, with the head flit on net_in) is
+// sunk: its credits return, but it presents no beat and no write response. The drop is decided
+// when the header is in the input register and held per VC until the next header; an expiry of
+// the slot of a packet in progress drops the rest of that packet from the next flit on. A late
+// header gives the LATE event (late_valid, late_vc) one cycle later; a bad one gives none.
 module bsn_rob_ingress
   import bsn_pkg::*;
 #(
@@ -38,7 +44,16 @@ module bsn_rob_ingress
     // Write response in the input register
     output logic                                wrsp_valid,
     output logic          [$clog2(ENTRIES)-1:0] wrsp_slot,
-    output logic          [                1:0] wrsp_resp
+    output logic          [                1:0] wrsp_resp,
+    // Header check of the head flit on net_in (1: bad, drop the packet)
+    input  logic                                hdr_bad,
+    // Slot generations and expiry state (response timeout)
+    input  logic          [        ENTRIES-1:0] slot_gen,
+    input  logic          [        ENTRIES-1:0] slot_exp,
+    input  logic          [        ENTRIES-1:0] expire_oh,
+    // LATE event: response VC of the dropped late packet
+    output logic                                late_valid,
+    output vc_t                                 late_vc
 );
 
   localparam int unsigned SlotW = $clog2(ENTRIES);
@@ -59,14 +74,17 @@ module bsn_rob_ingress
   logic       [    FLIT_W-1:0] in_data_q;
   logic       [           1:0] in_resp_q;
   logic       [   2*PAR_N-1:0] in_prot_q;
+  logic                        in_bad_q;
   // Credit return register
   logic                        crd_valid_q;
   vc_t                         crd_vc_q;
   // Per response VC packet state
-  logic       [     SlotW-1:0] vc_slot_q   [RspVcs];
-  logic       [     SlotW-1:0] vc_slot_d   [RspVcs];
-  logic       [BEAT_OFS_W-1:0] vc_beat_q   [RspVcs];
-  logic       [BEAT_OFS_W-1:0] vc_beat_d   [RspVcs];
+  logic       [     SlotW-1:0] vc_slot_q    [RspVcs];
+  logic       [     SlotW-1:0] vc_slot_d    [RspVcs];
+  logic       [BEAT_OFS_W-1:0] vc_beat_q    [RspVcs];
+  logic       [BEAT_OFS_W-1:0] vc_beat_d    [RspVcs];
+  logic       [    RspVcs-1:0] vc_drop_q;
+  logic       [    RspVcs-1:0] vc_drop_d;
   // Slot and beat index of the R beat in the input register, registered from the VC state
   logic       [     SlotW-1:0] beat_slot_q;
   logic       [BEAT_OFS_W-1:0] beat_idx_q;
@@ -74,6 +92,11 @@ module bsn_rob_ingress
   rsp_hdr_t                    hdr;
   logic                        in_head;
   logic                        in_rd_head;
+  logic       [     SlotW-1:0] hdr_slot;
+  logic                        hdr_late;
+  logic                        hdr_drop;
+  logic                        late_valid_q;
+  logic                        late_vc_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -92,6 +115,7 @@ module bsn_rob_ingress
       in_data_q  <= net_in.data;
       in_resp_q  <= net_in.side[SIDE_RESP_LSB+:2];
       in_prot_q  <= {net_in.poison, net_in.dpar};
+      in_bad_q   <= hdr_bad;
       crd_vc_q   <= net_in.vc;
     end
   end
@@ -103,6 +127,12 @@ module bsn_rob_ingress
   assign hdr = rsp_hdr_t'({{(HDR_W - RSP_HDR_USED_W) {1'b0}}, in_data_q[RSP_HDR_USED_W-1:0]});
   assign in_head = in_valid_q && flit_is_head(in_ftype_q);
   assign in_rd_head = in_head && (hdr.rt.pkt_type == PKT_RD_RSP);
+
+  // Late or bad header. The expiry of this cycle counts: its slot no longer takes a response.
+  assign hdr_slot = hdr.txn.tag[SlotW-1:0];
+  assign hdr_late = (hdr.txn.gen != slot_gen[hdr_slot]) || slot_exp[hdr_slot] ||
+                    expire_oh[hdr_slot];
+  assign hdr_drop = in_head && (hdr_late || in_bad_q);
 
   // VC packet state: a read header loads the slot and the beat offset, each data flit of the VC
   // advances the beat index. Flits of one packet are contiguous on their VC, so a data flit
@@ -122,6 +152,18 @@ module bsn_rob_ingress
     end
   end
 
+  // Drop state per VC: set or cleared by each header of the VC; set by the expiry of the slot
+  // whose packet is in progress on the VC (its later beats are dropped, the earlier ones were
+  // written).
+  always_comb begin
+    for (int unsigned v = 0; v < RspVcs; v++) begin
+      vc_drop_d[v] = vc_drop_q[v] || expire_oh[vc_slot_q[v]];
+      if (in_head && (in_vc_q == 1'(v))) begin
+        vc_drop_d[v] = hdr_drop;
+      end
+    end
+  end
+
   // The VC state is meaningful only between a header and its tail, so it needs no reset.
   always_ff @(posedge clk) begin
     for (int unsigned v = 0; v < RspVcs; v++) begin
@@ -130,11 +172,30 @@ module bsn_rob_ingress
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      vc_drop_q    <= '0;
+      late_valid_q <= 1'b0;
+    end else begin
+      vc_drop_q    <= vc_drop_d;
+      late_valid_q <= in_head && hdr_late && !in_bad_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_head) begin
+      late_vc_q <= in_vc_q;
+    end
+  end
+
+  assign late_valid = late_valid_q;
+  assign late_vc    = late_vc_q ? VC_RSP_ADAPTIVE : VC_RSP_ESCAPE;
+
   // The flit entering the input register: a data flit takes the slot and beat index that its
   // VC state holds in the next cycle (the header in the input register may update it now).
-  assign nxt_valid = net_in.valid && !flit_is_head(net_in.ftype);
-  assign nxt_slot  = vc_slot_d[net_in.vc[0]];
-  assign nxt_idx   = vc_beat_d[net_in.vc[0]];
+  assign nxt_valid  = net_in.valid && !flit_is_head(net_in.ftype) && !vc_drop_d[net_in.vc[0]];
+  assign nxt_slot   = vc_slot_d[net_in.vc[0]];
+  assign nxt_idx    = vc_beat_d[net_in.vc[0]];
 
   always_ff @(posedge clk) begin
     if (net_in.valid) begin
@@ -143,8 +204,8 @@ module bsn_rob_ingress
     end
   end
 
-  // R beat: any non-head flit (only read responses have data flits).
-  assign beat_valid = in_valid_q && !flit_is_head(in_ftype_q);
+  // R beat: any non-head flit (only read responses have data flits) of a packet not dropped.
+  assign beat_valid = in_valid_q && !flit_is_head(in_ftype_q) && !vc_drop_q[in_vc_q];
   assign beat_slot  = beat_slot_q;
   assign beat_idx   = beat_idx_q;
   assign beat_data  = in_data_q;
@@ -152,7 +213,7 @@ module bsn_rob_ingress
   assign beat_prot  = in_prot_q;
 
   // Write response: one head-tail flit.
-  assign wrsp_valid = in_head && (hdr.rt.pkt_type == PKT_WR_RSP);
+  assign wrsp_valid = in_head && (hdr.rt.pkt_type == PKT_WR_RSP) && !hdr_drop;
   assign wrsp_slot  = hdr.txn.tag[SlotW-1:0];
   assign wrsp_resp  = hdr.resp;
 

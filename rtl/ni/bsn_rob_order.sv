@@ -113,18 +113,19 @@ module bsn_rob_order #(
     end
   end
 
-  // Next pointer of the current tail, written when a slot is appended behind it. The push
-  // stream comes late from the request path, so the tails are decoded per stream from registers
-  // first and the decoded push stream only selects among them.
+  // Next pointer of every current tail, written with the slot that may be appended behind it in
+  // this cycle. A tail's next pointer is never followed (a pop of the only slot does not use
+  // it), so writing it when nothing is appended is harmless, and when a slot is appended the
+  // pointer of its predecessor holds it from the next cycle on; the predecessor is no longer a
+  // tail then, so its pointer is not written again. The write enables therefore come from the
+  // registered tails alone: the push, which comes late from the request path, is not on them.
   always_comb begin
     next_we = '0;
     for (int unsigned s = 0; s < STREAMS; s++) begin
       logic [ENTRIES-1:0] tail_oh;
       tail_oh            = '0;
       tail_oh[tail_q[s]] = nonempty_q[s];
-      if (push_valid && (push_stream == StreamW'(s))) begin
-        next_we = next_we | tail_oh;
-      end
+      next_we            = next_we | tail_oh;
     end
   end
 

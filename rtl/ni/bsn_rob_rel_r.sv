@@ -9,6 +9,8 @@
 // retire_r and the slot free request in cycle t+1.
 // Handshakes: AXI R valid/ready from the queue head, stable until accepted. A credit counter of
 // the queue depth, decremented per release and incremented per R handshake, guarantees space.
+// A fill beat of an expired slot (response timeout) is released like a RAM beat and leaves with
+// zero data and SLVERR.
 // Hazards: the queue takes one push per cycle, so the bypass is disabled in the cycle after a RAM
 // read (whose data is pushed in that cycle); such a beat is read from the RAM later.
 module bsn_rob_rel_r
@@ -33,6 +35,7 @@ module bsn_rob_rel_r
     output logic [        STREAMS-1:0]                      rpop_oh,
     // Per-slot release state and attributes
     input  logic [        ENTRIES-1:0]                      slot_ready,
+    input  logic [        ENTRIES-1:0]                      slot_fill,
     input  logic [        ENTRIES-1:0]                      byp_ready,
     input  logic [        ENTRIES-1:0][     BEAT_OFS_W-1:0] rel_beat,
     input  logic [        ENTRIES-1:0][      PKT_LEN_W-1:0] slot_len,
@@ -100,6 +103,7 @@ module bsn_rob_rel_r
   // Per-slot and per-stream request terms
   logic     [             ENTRIES-1:0]                           slot_at_end;
   logic     [             STREAMS-1:0]                           head_ready;
+  logic     [             STREAMS-1:0]                           head_fill;
   logic     [             STREAMS-1:0]                           head_end;
   logic     [             STREAMS-1:0]                           head_last;
   logic     [             STREAMS-1:0][BEAT_OFS_W-1:0]           head_beat;
@@ -131,6 +135,7 @@ module bsn_rob_rel_r
   logic     [                ID_W-1:0]                           rd_id;
   logic                                                          rd_decerr;
   logic                                                          rd_slverr;
+  logic                                                          rd_fill_q;
   logic                                                          rd_rlast_q;
   logic                                                          rd_end_q;
   logic     [             StreamW-1:0]                           rd_stream_q;
@@ -166,12 +171,14 @@ module bsn_rob_rel_r
   always_comb begin
     for (int unsigned s = 0; s < STREAMS; s++) begin
       head_ready[s] = '0;
+      head_fill[s]  = '0;
       head_byp[s]   = '0;
       head_end[s]   = '0;
       head_last[s]  = '0;
       head_beat[s]  = '0;
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         head_ready[s] = head_ready[s] | (rhead_oh[s][e] & slot_ready[e]);
+        head_fill[s]  = head_fill[s] | (rhead_oh[s][e] & slot_fill[e]);
         head_byp[s]   = head_byp[s] | (rhead_oh[s][e] & byp_ready[e]);
         head_end[s]   = head_end[s] | (rhead_oh[s][e] & slot_at_end[e]);
         head_last[s]  = head_last[s] | (rhead_oh[s][e] & slot_last[e]);
@@ -274,6 +281,7 @@ module bsn_rob_rel_r
   always_ff @(posedge clk) begin
     if (issue_ram) begin
       rd_oh_q     <= rel_oh;
+      rd_fill_q   <= (gnt & head_fill) != '0;
       rd_bank_q   <= issue_slot[SlotW-1-:BankW];
       rd_rlast_q  <= issue_rlast;
       rd_end_q    <= issue_end;
@@ -313,7 +321,7 @@ module bsn_rob_rel_r
   end
 
   // RAM entry: a local error slot returns zero data with DECERR (SLVERR for a refused
-  // exclusive) instead of the RAM word.
+  // exclusive) instead of the RAM word, a fill beat of an expired slot zero data with SLVERR.
   always_comb begin
     ram_entry.data     = ram_rd_data[rd_bank_q][FLIT_W-1:0];
     ram_entry.resp     = ram_rd_data[rd_bank_q][FLIT_W+:2];
@@ -323,9 +331,9 @@ module bsn_rob_rel_r
     ram_entry.slot_end = rd_end_q;
     ram_entry.slot     = rd_slot;
     ram_entry.stream   = rd_stream_q;
-    if (rd_decerr) begin
+    if (rd_decerr || rd_fill_q) begin
       ram_entry.data = '0;
-      ram_entry.resp = rd_slverr ? RESP_SLVERR : RESP_DECERR;
+      ram_entry.resp = (rd_slverr || rd_fill_q) ? RESP_SLVERR : RESP_DECERR;
       ram_entry.prot = '0;
     end
   end

@@ -3,6 +3,7 @@
 // slot attributes at allocation (direction, AXI ID, stream, length, last part, local DECERR),
 // and the completion state of write slots (done bit and response, from a write response flit
 // or from a local decode-error completion).
+// A write slot that expires (response timeout) completes with SLVERR.
 // Latency: free_valid and free_slot are registers; an allocation in cycle t removes the slot
 // from the offer of cycle t+1, and a free request in cycle t makes the slot offerable from t+1.
 // Attributes and completion state are registers, visible the cycle after the event.
@@ -41,6 +42,8 @@ module bsn_rob_slots
     input  logic [                1:0]                      wrsp_resp,
     input  logic                                            lerr_valid,
     input  logic [$clog2(ENTRIES)-1:0]                      lerr_slot,
+    // Expiry of this cycle (response timeout; one-hot or zero)
+    input  logic [        ENTRIES-1:0]                      expire_oh,
     // Slot frees after retirement (read side and write side, both in one cycle allowed)
     input  logic                                            free_r_valid,
     input  logic [$clog2(ENTRIES)-1:0]                      free_r_slot,
@@ -48,6 +51,7 @@ module bsn_rob_slots
     input  logic [$clog2(ENTRIES)-1:0]                      free_b_slot,
     // Slot attributes (valid while the slot is busy)
     output logic [        ENTRIES-1:0]                      slot_free,
+    output logic [        ENTRIES-1:0]                      slot_write,
     output logic [        ENTRIES-1:0][           ID_W-1:0] slot_id,
     output logic [        ENTRIES-1:0][$clog2(STREAMS)-1:0] slot_stream,
     output logic [        ENTRIES-1:0][      PKT_LEN_W-1:0] slot_len,
@@ -77,6 +81,7 @@ module bsn_rob_slots
   logic [  SlotW-1:0]                free_slot_d;
   logic [ENTRIES-1:0]                alloc_oh;
   logic [ENTRIES-1:0]                release_oh;
+  logic [ENTRIES-1:0]                write_q;
   logic [ENTRIES-1:0][     ID_W-1:0] id_q;
   logic [ENTRIES-1:0][  StreamW-1:0] stream_q;
   logic [ENTRIES-1:0][PKT_LEN_W-1:0] len_q;
@@ -166,6 +171,7 @@ module bsn_rob_slots
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       if (alloc_oh[e]) begin
+        write_q[e]  <= alloc_write;
         id_q[e]     <= alloc_id;
         stream_q[e] <= alloc_stream;
         len_q[e]    <= alloc_write ? '0 : alloc_len;
@@ -176,8 +182,9 @@ module bsn_rob_slots
     end
   end
 
-  // Write completion: cleared at allocation, set by the response flit or the local DECERR
-  // completion (never both for one slot).
+  // Write completion: cleared at allocation, set by the response flit, the local DECERR
+  // completion or the expiry (one of them per slot: an expired slot takes no response, and a
+  // local DECERR slot does not time out).
   always_comb begin
     done_d = done_q;
     resp_d = resp_q;
@@ -190,6 +197,9 @@ module bsn_rob_slots
       end else if (lerr_valid && (lerr_slot == SlotW'(e))) begin
         done_d[e] = 1'b1;
         resp_d[e] = slverr_q[e] ? RESP_SLVERR : RESP_DECERR;
+      end else if (expire_oh[e] && write_q[e]) begin
+        done_d[e] = 1'b1;
+        resp_d[e] = RESP_SLVERR;
       end
     end
   end
@@ -202,6 +212,7 @@ module bsn_rob_slots
   assign free_valid  = free_valid_q;
   assign free_slot   = free_slot_q;
   assign slot_free   = free_q;
+  assign slot_write  = write_q;
   assign slot_id     = id_q;
   assign slot_stream = stream_q;
   assign slot_len    = len_q;

@@ -206,6 +206,7 @@ module bsn_tgt_rsp
     h.rt.src_x    = own_x;
     h.rt.src_y    = own_y;
     h.txn.tag     = info.tag;
+    h.txn.gen     = info.gen;
     h.txn.stream  = info.stream;
     h.beat_ofs    = ofs;
     // Exclusive hook: a write that the target NI's exclusive monitor passed answers EXOKAY.

@@ -151,7 +151,7 @@ module bsn_tgt_trk
     rsp_info_t           info;
     logic [TGT_ID_W-1:0] awid;
     logic                rpend;  // an R is expected (read, or atomic Load, Swap, Compare)
-    logic [TAG_W-1:0]    rtag;   // tag of the read response
+    logic [TAG_W:0]      rtag;   // {gen, tag} of the read response
   } alloc_rec_t;
 
   // Free vector and counts
@@ -180,7 +180,7 @@ module bsn_tgt_trk
   logic       [   TGT_ID_W-1:0] ent_awid_q                 [TRK_ENTRIES];
   logic       [       IdxW-1:0] ent_next_q                 [TRK_ENTRIES];
   logic       [ BEAT_OFS_W-1:0] ent_beats_q                [TRK_ENTRIES];
-  logic       [      TAG_W-1:0] ent_rtag_q                 [TRK_ENTRIES];
+  logic       [        TAG_W:0] ent_rtag_q                 [TRK_ENTRIES];
   logic       [TRK_ENTRIES-1:0] ent_rpend_q;  // R expected
   logic       [TRK_ENTRIES-1:0] ent_bpend_q;  // B expected
   logic       [TRK_ENTRIES-1:0] free_now;
@@ -342,20 +342,21 @@ module bsn_tgt_trk
   assign acc_aw_id = (acc_amo && !AMO_UNIT) ? (AmoIdBase | TGT_ID_W'(alloc_idx_w)) : acc_awid;
 
   always_comb begin
-    rec_d.idx         = alloc_idx_w;
-    rec_d.write       = acc_write;
-    rec_d.hi          = acc_hi;
-    rec_d.info.src_x  = acc_hdr.rt.src_x;
-    rec_d.info.src_y  = acc_hdr.rt.src_y;
-    rec_d.info.route  = xy_route(node_x, node_y, acc_hdr.rt.src_x, acc_hdr.rt.src_y);
-    rec_d.info.tag    = acc_hdr.txn.tag;
+    rec_d.idx = alloc_idx_w;
+    rec_d.write = acc_write;
+    rec_d.hi = acc_hi;
+    rec_d.info.src_x = acc_hdr.rt.src_x;
+    rec_d.info.src_y = acc_hdr.rt.src_y;
+    rec_d.info.route = xy_route(node_x, node_y, acc_hdr.rt.src_x, acc_hdr.rt.src_y);
+    rec_d.info.tag = acc_hdr.txn.tag;
+    rec_d.info.gen = acc_hdr.txn.gen;
     rec_d.info.stream = acc_hdr.txn.stream;
-    rec_d.info.qos    = acc_hdr.rt.qos;
-    rec_d.info.exok   = 1'b0;
-    rec_d.chain       = acc_write;
-    rec_d.awid        = acc_aw_id;
-    rec_d.rpend       = !acc_write || (acc_amo && acc_hdr.atop[5]);
-    rec_d.rtag        = acc_write ? acc_hdr.rsvd[TAG_W-1:0] : acc_hdr.txn.tag;
+    rec_d.info.qos = acc_hdr.rt.qos;
+    rec_d.info.exok = 1'b0;
+    rec_d.chain = acc_write;
+    rec_d.awid = acc_aw_id;
+    rec_d.rpend = !acc_write || (acc_amo && acc_hdr.atop[5]);
+    rec_d.rtag = acc_write ? acc_hdr.rsvd[RTAG_GEN_BIT:0] : {acc_hdr.txn.gen, acc_hdr.txn.tag};
   end
 
   // The record of an exclusive is written when the exclusive stage resolves it (no acceptance
@@ -422,7 +423,8 @@ module bsn_tgt_trk
   // R lookup: the entry's fields with the tag of its read response (rtag for an atomic).
   always_comb begin
     r_info     = ent_info_q[r_idx];
-    r_info.tag = ent_rtag_q[r_idx];
+    r_info.tag = ent_rtag_q[r_idx][TAG_W-1:0];
+    r_info.gen = ent_rtag_q[r_idx][TAG_W];
   end
   assign r_beats = ent_beats_q[r_idx];
 
@@ -624,7 +626,7 @@ module bsn_tgt_trk
   // bits above the AWID's source field (zero in the shipped configurations; checker).
   assign unused_acc_hdr  = ^{acc_hdr.rsvd, acc_hdr.rt.vnet, acc_hdr.rt.pkt_type, acc_hdr.rt.dst_x,
                             acc_hdr.rt.dst_y, acc_hdr.rt.route, acc_hdr.rt.mcast,
-                            acc_hdr.rt.hpar, acc_hdr.txn.rsvd, acc_hdr.txn.tpar, acc_hdr.txn.gen,
+                            acc_hdr.rt.hpar, acc_hdr.txn.rsvd, acc_hdr.txn.tpar,
                             ar_out.drop};
   assign unused_src_node = acc_src_node;
   // AR carries no AWATOP and needs no entry sideband (ARID is the entry index).

@@ -152,16 +152,19 @@ package bsn_pkg;
                                   // and the rest of the header beyond the routing fields (zero
                                   // until header protection is built)
     logic                gen;     // generation of the tag (initiator NI response timeout): a
-                                  // response whose gen differs from its slot's is late (zero
-                                  // until the timeout is built)
+                                  // response whose gen differs from its slot's is late
     logic [STREAM_W-1:0] stream;  // ordering stream at the initiator NI
     logic [TAG_W-1:0]    tag;     // initiator NI transaction (remap table) index
   } txn_hdr_t;
 
   localparam int unsigned TXN_HDR_W = $bits(txn_hdr_t);  // 16
 
+  // Request header rsvd bits of an atomic that returns R: [TAG_W-1:0] the R slot (rtag), bit
+  // RTAG_GEN_BIT its generation (the gen of the read response).
+  localparam int unsigned RTAG_GEN_BIT = TAG_W;
+
   typedef struct packed {
-    logic [12:0]             rsvd;    // reserved, zero
+    logic [12:0]             rsvd;    // reserved, zero (rtag and its gen of an atomic)
     // The initiator's own AXI ID, zero-extended: with the source node, the exclusive-access
     // thread identity.
     logic [AXI_ID_MAX_W-1:0] axi_id;

@@ -304,8 +304,10 @@ module bsn_noc
   logic          [        7:0] tgt_lo_cap;
   // Error protection: data parity check enable to every NI, error pulses to the error log.
   // Event sources of the error log, in kind order: target NI W data (DATA_W), reorder buffer R
-  // data (DATA_R).
-  localparam int unsigned NUM_RAS_SRC = NUM_TGT + NUM_INI;
+  // data (DATA_R), initiator NI response timeout (TIMEOUT, then LATE, one of each per NI).
+  localparam int unsigned NUM_RAS_TO_SRC = 2 * NUM_INI;
+  localparam int unsigned NUM_RAS_SRC = NUM_TGT + NUM_INI + NUM_RAS_TO_SRC;
+  localparam int unsigned RAS_TO_BASE = NUM_TGT + NUM_INI;
   logic                                     ras_dpar_en;
   logic                                     ras_hpar_en;
   logic                                     ras_to_en;
@@ -318,6 +320,10 @@ module bsn_noc
   logic                                     ras_inj_done;
   logic                   [    NUM_INI-1:0] ini_dpar_err;
   logic                   [    NUM_TGT-1:0] tgt_dpar_err;
+  logic                   [    NUM_INI-1:0] ini_tmo_err;
+  vc_t                    [    NUM_INI-1:0] ini_tmo_vc;
+  logic                   [    NUM_INI-1:0] ini_late_err;
+  vc_t                    [    NUM_INI-1:0] ini_late_vc;
   logic                   [NUM_RAS_SRC-1:0] ras_ev_valid;
   bsn_ras_pkg::ras_kind_e [NUM_RAS_SRC-1:0] ras_ev_kind;
   bsn_ras_pkg::ras_loc_t  [NUM_RAS_SRC-1:0] ras_ev_loc;
@@ -337,12 +343,25 @@ module bsn_noc
     assign ras_ev_loc[NUM_TGT+i].vc   = '0;
   end
 
-  // Header protection, the response timeout and error injection are specified and have their
-  // registers; no unit uses their settings yet, and no injection is ever done.
+  for (genvar i = 0; i < NUM_INI; i++) begin : g_ras_ini_to
+    assign ras_ev_valid[RAS_TO_BASE+i]            = ini_tmo_err[i];
+    assign ras_ev_kind[RAS_TO_BASE+i]             = bsn_ras_pkg::RAS_TIMEOUT;
+    assign ras_ev_loc[RAS_TO_BASE+i].node         = INI_NODES[i];
+    assign ras_ev_loc[RAS_TO_BASE+i].port         = PORT_L;
+    assign ras_ev_loc[RAS_TO_BASE+i].vc           = ini_tmo_vc[i];
+    assign ras_ev_valid[RAS_TO_BASE+NUM_INI+i]    = ini_late_err[i];
+    assign ras_ev_kind[RAS_TO_BASE+NUM_INI+i]     = bsn_ras_pkg::RAS_LATE;
+    assign ras_ev_loc[RAS_TO_BASE+NUM_INI+i].node = INI_NODES[i];
+    assign ras_ev_loc[RAS_TO_BASE+NUM_INI+i].port = PORT_L;
+    assign ras_ev_loc[RAS_TO_BASE+NUM_INI+i].vc   = ini_late_vc[i];
+  end
+
+  // Header protection and error injection are specified and have their registers; no unit uses
+  // their settings yet, and no injection is ever done.
   assign ras_inj_done = 1'b0;
   logic unused_ras_settings;
-  assign unused_ras_settings = ^{ras_hpar_en, ras_to_en, ras_to_prescale, ras_to_bound,
-                                 ras_inj_node, ras_inj_kind, ras_inj_gran, ras_inj_arm};
+  assign unused_ras_settings = ^{ras_hpar_en, ras_inj_node, ras_inj_kind, ras_inj_gran,
+                                 ras_inj_arm};
 
   // Regulator settings, commit, clear and status, one per initiator (apb_clk domain).
   bsn_qos_cfg_if qos_cfg[NUM_INI] ();
@@ -487,6 +506,13 @@ module bsn_noc
           .decerr_info (decerr_info[I]),
           .dpar_en     (ras_dpar_en),
           .dpar_err    (ini_dpar_err[I]),
+          .to_en       (ras_to_en),
+          .to_prescale (ras_to_prescale),
+          .to_bound    (ras_to_bound),
+          .tmo_err     (ini_tmo_err[I]),
+          .tmo_vc      (ini_tmo_vc[I]),
+          .late_err    (ini_late_err[I]),
+          .late_vc     (ini_late_vc[I]),
           .hold        (qch_hold),
           .idle        (ni_idle[n]),
           .req_pending (ini_req_pending[I]),

@@ -86,6 +86,14 @@ module bsn_ini_ni_synth_top
     // Error protection
     input  logic                          dpar_en,
     output logic                          dpar_err,
+    // Response timeout settings and events
+    input  logic                          to_en,
+    input  logic          [         15:0] to_prescale,
+    input  logic          [          3:0] to_bound,
+    output logic                          tmo_err,
+    output vc_t                           tmo_vc,
+    output logic                          late_err,
+    output vc_t                           late_vc,
     // Fabric quiesce hold and drain status; sleep handshake of the local router's input link
     input  logic                          hold,
     output logic                          idle,
@@ -194,6 +202,13 @@ module bsn_ini_ni_synth_top
       .decerr_info (decerr_info),
       .dpar_en     (dpar_en),
       .dpar_err    (dpar_err),
+      .to_en       (to_en),
+      .to_prescale (to_prescale),
+      .to_bound    (to_bound),
+      .tmo_err     (tmo_err),
+      .tmo_vc      (tmo_vc),
+      .late_err    (late_err),
+      .late_vc     (late_vc),
       .hold        (hold),
       .idle        (idle),
       .req_pending (req_pending),

@@ -211,6 +211,7 @@ class bsn_rob_tb_net;
           h.rt.dst_x            = coord_t'($urandom());
           h.rt.dst_y            = coord_t'($urandom());
           h.txn.tag             = TAG_W'(k.part.slot);
+          h.txn.gen             = k.part.gen;
           h.txn.stream          = STREAM_W'($urandom());  // not used by the unit
           h.beat_ofs            = BEAT_OFS_W'(k.beat_ofs);
           h.resp                = k.part.write ? axi_resp_e'(k.part.wresp) : RESP_OKAY;

@@ -40,6 +40,7 @@ class bsn_rob_tb_port #(
     s.rst             = tb_vif.rst;
     s.free_valid      = slot_vif.free_valid;
     s.free_slot       = int'(slot_vif.free_slot);
+    s.free_gen        = slot_vif.free_gen;
     s.alloc_req       = tb_vif.alloc_req;
     s.alloc_valid     = slot_vif.alloc_valid;
     s.lerr_valid      = slot_vif.lerr_valid;

@@ -127,6 +127,7 @@ class bsn_rob_tb_req_drv;
       p             = req_part;
       t             = p.txn;
       p.slot        = s.free_slot;
+      p.gen         = s.free_gen;
       p.alloc_cycle = c;
       sb.on_alloc(p, c);
       net.on_alloc(p, c);

@@ -183,7 +183,8 @@ module bsn_rob_smoke_tb;
   endtask
 
   // Response packets of one allocated slot.
-  task automatic make_response(input int unsigned slot, input part_t p, input longint rel);
+  task automatic make_response(input int unsigned slot, input bit gen, input part_t p,
+                               input longint rel);
     packet_t     pk;
     rsp_hdr_t    hdr;
     int unsigned beats;
@@ -193,6 +194,7 @@ module bsn_rob_smoke_tb;
     beats          = int'(p.len) + 1;
     hdr            = '0;
     hdr.txn.tag    = TAG_W'(slot);
+    hdr.txn.gen    = gen;
     hdr.txn.stream = STREAM_W'(p.stream);
     hdr.rt.vnet    = VNET_RSP;
     if (p.write) begin
@@ -354,7 +356,8 @@ module bsn_rob_smoke_tb;
         outstanding[p.write][p.stream]++;
         first = pool.size();
         if (!p.decerr) begin
-          make_response(s, p, cycle + 1 + hold_cycle[s] + longint'($urandom_range(0, max_delay)));
+          make_response(s, slot_if.free_gen, p, cycle + 1 + hold_cycle[s] + longint'($urandom_range(
+                        0, max_delay)));
         end else if (p.write) begin
           lerr_slots.push_back(s);
           lerr_cycle.push_back(cycle + 1 + longint'($urandom_range(0, max_delay)));
