@@ -37,10 +37,6 @@ Failing tests and missed targets
   device drive QACCEPTn and QDENY low in reset and pass Q_EXIT; the test checks the latter and
   fails from the fifth reset cycle (seed 1; ``make test``, top test ``qch_reset``). The
   specification or the RTL has to change.
-* ``make synth`` (server-mesh, slow corner, before placement): the router +99.8 ps (floor
-  +80 ps met) and the initiator NI with its reorder buffer +74.8 ps, short of its +80 ps floor;
-  worst path from the read request's stream select (``u_rd_req``) into the B order queue of the
-  reorder buffer (``bash syn/synth.sh ini_ni``).
 * ``make pnr`` (edge-pair, unit by unit): regblock laid out and passing (setup +5,073.8 ps, hold
   +41.6 ps at worst, DRC 0, 66 minutes) before this release's register changes; adapter stopped
   in detailed routing when the shared machine ran out of memory; adapter_sync not finished when this was written;

@@ -644,6 +644,21 @@ worst path                           from the offered-entry register of the writ
                                      cells in series, buffers included
 ===================================  ===========================================================
 
+With the response timeout (reorder buffer section "Response timeout and dropped responses"; the
+wrapper brings the timeout settings and the TIMEOUT and LATE events out as ports), ``bash
+syn/synth.sh ini_ni`` on 2026-12-20: 77,323 cells (62,528 in the reorder buffer), 16,714.1 um2
+(reorder buffer 14,678.3 um2), worst setup slack +143.7 ps, from the read request path's
+offered-entry register (``u_rd_req.x_sel``) through the slot allocation to the R order list's
+one-hot head (``u_rob.u_order_r.head_oh``), 30 cells: the +80 ps floor is met. The same
+script on the tree before the change gave +74.8 ps (into a next pointer of the B order list).
+A first run with the timeout but the order lists unchanged gave 78,612 cells and +45.5 ps, from
+the same register into a next pointer of the R order list (32 cells): the allocation's push
+decided the next-pointer write enables. The order lists now write the next pointer of every
+tail from registers (reorder buffer section "Order lists") and the B list takes its push one
+cycle late; neither changes a latency of the reorder buffer or of the NI. The timeout costs
+about 9,200 cells (per slot a 4-bit counter, due, expired, generation and fill bits, the
+waiting term over the beat-valid row, and the expiry search).
+
 With the quiesce hold and the sleep handshake (section "Quiesce hold and sleep handshake"; the
 wrapper brings ``hold``, ``idle``, ``req_pending`` and the handshake out as ports),
 ``bash syn/synth.sh ini_ni`` on 2026-12-20: 67,851 cells, 15,609.6 um2, worst setup slack
