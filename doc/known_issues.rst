@@ -26,12 +26,19 @@ Failing tests and missed targets
 * ``tgt_ni_smoke rsp_third_id`` (edge-pair) and ``rsp_b_open``: the bench's lane model is unsure
   on more than its limit of 10 percent of the beats (422 of 1,536; 619 of 1,600): weaknesses of
   the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
-* ``top_edge par_inject``, ``hdr_timeout``, ``rsp_timeout`` (and the same ``top_server``
-  lines, not run here): error injection, header protection and the response timeout are not
-  built yet, so the armed flip changes nothing and the slow or corrupted transaction completes
-  OKAY where the error-protection document gives SLVERR by the timeout, a log entry, counts and
-  interrupts (``make test LIST=top``; error-protection rows of the top-level test plan).
-  ``ras_regs`` passes at edge-pair; at server-mesh not run.
+* ``top_edge par_inject``, ``hdr_timeout`` (and the same ``top_server`` lines, not run here):
+  error injection and header protection are not built yet, so the armed flip changes nothing
+  and the corrupted transaction completes OKAY where the error-protection document gives SLVERR
+  by the timeout, a log entry, counts and interrupts (``make test LIST=top``; error-protection
+  rows of the top-level test plan). ``ras_regs`` passes at edge-pair; at server-mesh not run.
+* ``top_edge rsp_timeout`` (seed 1): the response timeout is built; the slow read completes with
+  SLVERR 156 cycles after its address handshake (window 144 to 220), but the test draws its
+  slow page from all pages of the target, and it is one of the initiator's own pages, which the
+  follow reads use: two of them wait the slow page's 3,000 cycles as well and time out with
+  SLVERR where the test expects OKAY. The target NI's bound checker then stopped the run at the
+  late response, because it keyed requests by source and tag only while the timeout lets one tag
+  be outstanding twice (now keyed with ``gen``; not re-run). ``top_server rsp_timeout`` not run
+  (``make test LIST=top``, top test ``rsp_timeout``).
 * ``top_edge qch_reset``: the fabric drives ``qaccept_n`` high in reset, as the integration
   guide says (it leaves reset in Q_RUN), where the AMBA Low Power Interface specification has a
   device drive QACCEPTn and QDENY low in reset and pass Q_EXIT; the test checks the latter and

@@ -157,8 +157,10 @@ module bsn_tgt_ni_chk
   assign out_rt  = route_hdr_t'(out_data[ROUTE_HDR_W-1:0]);
   assign out_txn = txn_hdr_t'(out_data[ROUTE_HDR_W+:TXN_HDR_W]);
 
-  function automatic int qos_key(coord_t x, coord_t y, logic [TAG_W-1:0] tag);
-    return (int'(y) * 8 + int'(x)) * (1 << TAG_W) + int'(tag);
+  // The key includes the tag's generation: after a response timeout the initiator reserves the
+  // slot again while its late request may still be here, so one tag is outstanding twice.
+  function automatic int qos_key(coord_t x, coord_t y, logic [TAG_W-1:0] tag, logic gen);
+    return ((int'(y) * 8 + int'(x)) * (1 << TAG_W) + int'(tag)) * 2 + int'(gen);
   endfunction
 
   // An atomic that returns R is answered by a read response with the tag rtag (request header
@@ -167,7 +169,7 @@ module bsn_tgt_ni_chk
     req_hdr_t h;
     h = req_hdr_t'(hdr_bits);
     if (h.atop[5]) begin
-      req_qos[qos_key(h.rt.src_x, h.rt.src_y, h.rsvd[TAG_W-1:0])] = h.rt.qos;
+      req_qos[qos_key(h.rt.src_x, h.rt.src_y, h.rsvd[TAG_W-1:0], h.rsvd[RTAG_GEN_BIT])] = h.rt.qos;
     end
   endtask
 
@@ -215,7 +217,7 @@ module bsn_tgt_ni_chk
           if (int'(in_rt.src_y) * MESH_X + int'(in_rt.src_x) >= (1 << SrcIdW)) begin
             err("source node id does not fit the AWID");
           end
-          req_qos[qos_key(in_rt.src_x, in_rt.src_y, in_txn.tag)] = in_rt.qos;
+          req_qos[qos_key(in_rt.src_x, in_rt.src_y, in_txn.tag, in_txn.gen)] = in_rt.qos;
           if (in_rt.pkt_type == PKT_ATOMIC_REQ && in_vc <= VC_REQ_HIGH) begin
             if (FLIT_W >= ReqHdrW) begin
               note_rtag(ReqHdrW'(in_data));
@@ -256,7 +258,7 @@ module bsn_tgt_ni_chk
               err($sformatf("B on VC %0d while VC %0d was free", out_vc, other));
             end
             last_new_vc = out_vc;
-            key         = qos_key(out_rt.dst_x, out_rt.dst_y, out_txn.tag);
+            key         = qos_key(out_rt.dst_x, out_rt.dst_y, out_txn.tag, out_txn.gen);
             if (!req_qos.exists(key)) err("response header for no request");
             else if (req_qos[key] != out_rt.qos) begin
               err($sformatf("response qos %0d, its request's %0d", out_rt.qos, req_qos[key]));
