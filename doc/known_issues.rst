@@ -35,10 +35,15 @@ Failing tests and missed targets
   SLVERR 156 cycles after its address handshake (window 144 to 220), but the test draws its
   slow page from all pages of the target, and it is one of the initiator's own pages, which the
   follow reads use: two of them wait the slow page's 3,000 cycles as well and time out with
-  SLVERR where the test expects OKAY. The target NI's bound checker then stopped the run at the
-  late response, because it keyed requests by source and tag only while the timeout lets one tag
-  be outstanding twice (now keyed with ``gen``; not re-run). ``top_server rsp_timeout`` not run
-  (``make test LIST=top``, top test ``rsp_timeout``).
+  SLVERR where the test expects OKAY (seed 2 draws another page: SLVERR after 159 cycles and no
+  follow-read error). At both seeds the target NI's bound checker stops the run when the late
+  response leaves the target: the test's 12 follow reads on 8 slots, allocated lowest free slot
+  first, reserve the timed-out slot twice while its late request is still at the target, so the
+  tag and its one-bit ``gen`` are outstanding twice. The error-protection document puts a late
+  response more than one reuse of its slot old outside the specification; the test and the
+  document disagree, and with the generation bit alone such a response can also be taken for
+  the slot's current transaction. ``top_server rsp_timeout`` not run (``make test LIST=top``,
+  top test ``rsp_timeout``).
 * ``top_edge qch_reset``: the fabric drives ``qaccept_n`` high in reset, as the integration
   guide says (it leaves reset in Q_RUN), where the AMBA Low Power Interface specification has a
   device drive QACCEPTn and QDENY low in reset and pass Q_EXIT; the test checks the latter and

@@ -192,12 +192,13 @@ enabled, with no error. Not run: ``make synth``, the server-mesh tops.
 
 Response timeout, on the tree that adds it (2026-12-20): ``make lint-verilator lint-slang
 format-check`` and ``make elab`` clean on both tops; ``bash syn/synth.sh ini_ni`` +143.7 ps
-(initiator NI document). ``top_edge rsp_timeout`` (seed 1, on a build before the last order-list
-change): the timed-out read completes SLVERR 156 cycles after its address handshake, inside the
-window of 144 to 220; the test then fails on two follow reads that hit its own slow page and the
-target NI checker's tag key (known issues). Not run on this tree when this was written: the
-reorder buffer and initiator NI unit lists, the ``top_edge`` lines of ``top.list``,
-``hdr_timeout``, any ``top_server`` line.
+(initiator NI document). ``top_edge rsp_timeout``: the timed-out read completes SLVERR 156 (seed 1) and 159 (seed 2)
+cycles after its address handshake, inside the window of 144 to 220; the test fails after it
+(known issues: a slow page that the follow reads share at seed 1, and a slot reserved twice
+before its late response arrives, outside this document). ``top_edge hdr_timeout`` fails as
+header protection and injection are not built. Not run on this tree when this was written: the
+reorder buffer and initiator NI unit lists, the other ``top_edge`` lines of ``top.list``, any
+``top_server`` line.
 
 Status of this release
 ----------------------
