@@ -26,13 +26,24 @@ Failing tests and missed targets
 * ``tgt_ni_smoke rsp_third_id`` (edge-pair) and ``rsp_b_open``: the bench's lane model is unsure
   on more than its limit of 10 percent of the beats (422 of 1,536; 619 of 1,600): weaknesses of
   the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
-* ``top_edge hdr_timeout``, ``rsp_timeout`` (and the same ``top_server`` lines, not run here):
-  the response timeout is not built and the reorder buffer does not drop a response of bad
-  header yet, so a request sunk for a header error never completes and a response of bad
-  header completes OKAY, where the error-protection document gives SLVERR by the timeout
-  (``make test LIST=top``; error-protection rows of the top-level test plan). ``par_inject``
-  passes at edge-pair and has not run at server-mesh. ``ras_regs`` passes at edge-pair; at
-  server-mesh not run.
+* ``top_edge hdr_timeout`` (and the ``top_server`` lines of ``par_inject``, ``hdr_timeout`` and
+  ``rsp_timeout``, not run at server-mesh): header protection and the response timeout are
+  joined in this tree, and the test has not run on it; before, each half failed alone (``make
+  test LIST=top``; error-protection rows of the top-level test plan). ``par_inject``,
+  ``ras_regs`` and ``poison_rw`` pass at edge-pair.
+* ``top_edge rsp_timeout`` (seed 1): the response timeout is built; the slow read completes with
+  SLVERR 156 cycles after its address handshake (window 144 to 220), but the test draws its
+  slow page from all pages of the target, and it is one of the initiator's own pages, which the
+  follow reads use: two of them wait the slow page's 3,000 cycles as well and time out with
+  SLVERR where the test expects OKAY (seed 2 draws another page: SLVERR after 159 cycles and no
+  follow-read error). At both seeds the target NI's bound checker stops the run when the late
+  response leaves the target: the test's 12 follow reads on 8 slots, allocated lowest free slot
+  first, reserve the timed-out slot twice while its late request is still at the target, so the
+  tag and its one-bit ``gen`` are outstanding twice. The error-protection document puts a late
+  response more than one reuse of its slot old outside the specification; the test and the
+  document disagree, and with the generation bit alone such a response can also be taken for
+  the slot's current transaction. ``top_server rsp_timeout`` not run (``make test LIST=top``,
+  top test ``rsp_timeout``).
 * ``mesh_server pm_phases``: failed on one coverage bin (a flit arriving in REQ after some
   acknowledgements, which no flit reaches); every other phase bin reached (273 flits in REQ
   before any acknowledgement, 270 in RELEASE, 457 wakes while gated), every packet delivered

@@ -203,6 +203,16 @@ the mesh lists, a directed test of the route filter and of the NI sinks (no test
 with a corrupted route or destination). ``bash syn/synth.sh router tgt_ni ini_ni``: see the
 known-issues document (the router misses its +80 ps floor).
 
+Response timeout, on the tree that adds it (2026-12-20): ``make lint-verilator lint-slang
+format-check`` and ``make elab`` clean on both tops; ``bash syn/synth.sh ini_ni`` +143.7 ps
+(initiator NI document). ``top_edge rsp_timeout``: the timed-out read completes SLVERR 156 (seed 1) and 159 (seed 2)
+cycles after its address handshake, inside the window of 144 to 220; the test fails after it
+(known issues: a slow page that the follow reads share at seed 1, and a slot reserved twice
+before its late response arrives, outside this document). ``top_edge hdr_timeout`` fails as
+header protection and injection are not built. Not run on this tree when this was written: the
+reorder buffer and initiator NI unit lists, the other ``top_edge`` lines of ``top.list``, any
+``top_server`` line.
+
 Status of this release
 ----------------------
 
@@ -212,7 +222,9 @@ counters and interrupt; header protection: ``hpar`` and ``tpar`` generation at b
 router header check (``bsn_hdr_check``, ``HDR_RTR``), the route filter and the ``hpar``
 correction, the target NI's check and sink (``HDR_TGT``), the initiator NI's check
 (``bsn_ni_hdr_check``, ``HDR_INI``) and its sink of request-network flits, the sink of a node
-without an NI; error injection (``RAS_INJ``). Not yet built: the response timeout and the
-``gen`` bit, and the drop of a response of bad header in the reorder buffer's ingress (the
-initiator NI's ``rsp_hdr_bad`` flag is built and connected to nothing). ``doc/known_issues.rst``
-lists them.
+without an NI; error injection (``RAS_INJ``); the response timeout with the generation bit (sent
+by the initiator NI, echoed by the target NI, also for the read response of an atomic), the
+late-response drop, the drop of a response of bad header in the reorder buffer's ingress (from
+the initiator NI's ``rsp_hdr_bad`` flag), and the ``TIMEOUT``/``LATE`` events into the log,
+counters and interrupt (reorder buffer section "Response timeout and dropped responses").
+``doc/known_issues.rst`` lists what remains.

@@ -312,12 +312,15 @@ module bsn_noc
   // Error protection: data parity check enable to every NI, error pulses to the error log.
   // Event sources of the error log, in kind order (the log keeps the lowest source of a cycle):
   // target NI W data (DATA_W), reorder buffer R data (DATA_R); every router input port by node
-  // and port (HDR_RTR); target NI headers (HDR_TGT); initiator NI headers (HDR_INI).
+  // and port (HDR_RTR); target NI headers (HDR_TGT); initiator NI headers (HDR_INI); initiator
+  // NI response timeout (TIMEOUT, then LATE, one of each per NI).
   localparam int unsigned RAS_SRC_DPAR = NUM_TGT + NUM_INI;
   localparam int unsigned RAS_SRC_HDR = NUM_NODES * NUM_PORTS + NUM_TGT + NUM_INI;
-  localparam int unsigned NUM_RAS_SRC = RAS_SRC_DPAR + RAS_SRC_HDR;
-  // First source of the NI header errors.
+  localparam int unsigned NUM_RAS_TO_SRC = 2 * NUM_INI;
+  localparam int unsigned NUM_RAS_SRC = RAS_SRC_DPAR + RAS_SRC_HDR + NUM_RAS_TO_SRC;
+  // First source of the NI header errors, and of the timeout events.
   localparam int unsigned RAS_SRC_NI_HDR = RAS_SRC_DPAR + NUM_NODES * NUM_PORTS;
+  localparam int unsigned RAS_TO_BASE = RAS_SRC_DPAR + RAS_SRC_HDR;
   logic                                     ras_dpar_en;
   logic                                     ras_to_en;
   logic                   [           15:0] ras_to_prescale;
@@ -335,6 +338,10 @@ module bsn_noc
   vc_t                    [    NUM_TGT-1:0] tgt_hdr_err_vc;
   // Error injection: done pulse of every NI (index = node; zero at a node without an NI)
   logic                   [  NUM_NODES-1:0] ni_inj_done;
+  logic                   [    NUM_INI-1:0] ini_tmo_err;
+  vc_t                    [    NUM_INI-1:0] ini_tmo_vc;
+  logic                   [    NUM_INI-1:0] ini_late_err;
+  vc_t                    [    NUM_INI-1:0] ini_late_vc;
   logic                   [NUM_RAS_SRC-1:0] ras_ev_valid;
   bsn_ras_pkg::ras_kind_e [NUM_RAS_SRC-1:0] ras_ev_kind;
   bsn_ras_pkg::ras_loc_t  [NUM_RAS_SRC-1:0] ras_ev_loc;
@@ -401,9 +408,18 @@ module bsn_noc
 
   assign ras_inj_done = |ni_inj_done;
 
-  // The response timeout is specified and has its registers; no unit uses its settings yet.
-  logic unused_ras_settings;
-  assign unused_ras_settings = ^{ras_to_en, ras_to_prescale, ras_to_bound};
+  for (genvar i = 0; i < NUM_INI; i++) begin : g_ras_ini_to
+    assign ras_ev_valid[RAS_TO_BASE+i]            = ini_tmo_err[i];
+    assign ras_ev_kind[RAS_TO_BASE+i]             = bsn_ras_pkg::RAS_TIMEOUT;
+    assign ras_ev_loc[RAS_TO_BASE+i].node         = INI_NODES[i];
+    assign ras_ev_loc[RAS_TO_BASE+i].port         = PORT_L;
+    assign ras_ev_loc[RAS_TO_BASE+i].vc           = ini_tmo_vc[i];
+    assign ras_ev_valid[RAS_TO_BASE+NUM_INI+i]    = ini_late_err[i];
+    assign ras_ev_kind[RAS_TO_BASE+NUM_INI+i]     = bsn_ras_pkg::RAS_LATE;
+    assign ras_ev_loc[RAS_TO_BASE+NUM_INI+i].node = INI_NODES[i];
+    assign ras_ev_loc[RAS_TO_BASE+NUM_INI+i].port = PORT_L;
+    assign ras_ev_loc[RAS_TO_BASE+NUM_INI+i].vc   = ini_late_vc[i];
+  end
 
   // Regulator settings, commit, clear and status, one per initiator (apb_clk domain).
   bsn_qos_cfg_if qos_cfg[NUM_INI] ();
@@ -555,6 +571,13 @@ module bsn_noc
           .inj_kind    (ras_inj_kind),
           .inj_gran    (ras_inj_gran),
           .inj_done    (ni_inj_done[n]),
+          .to_en       (ras_to_en),
+          .to_prescale (ras_to_prescale),
+          .to_bound    (ras_to_bound),
+          .tmo_err     (ini_tmo_err[I]),
+          .tmo_vc      (ini_tmo_vc[I]),
+          .late_err    (ini_late_err[I]),
+          .late_vc     (ini_late_vc[I]),
           .hold        (qch_hold),
           .idle        (ni_idle[n]),
           .req_pending (ini_req_pending[I]),
