@@ -111,7 +111,7 @@ when reset ends (the device leaves reset in Q_RUN: ``qaccept_n`` high, ``qdeny``
 
 The controller (``bsn_qch_ctrl`` in ``bsn_noc``) has four states; ``QCH_STATUS.STATE`` shows
 them. A request is the synchronized ``qreq_n`` low or ``QCH_CTRL.SW_REQ`` = 1 (software quiesce,
-used around a change of the node-bypass fault map).
+also raised by the node-bypass fault controller around a change of the fault map).
 
 =========  ================================================================================
 State      Behaviour
@@ -174,6 +174,33 @@ with its neighbours and its NI (router document, Clock gating). Registers: ``PM_
 ``PM_STATUS``, ``PM_CNT_SEL`` and ``PM_CNT_VALUE`` (gated cycles per router), ``QCH_CTRL`` and
 ``QCH_STATUS``; ``IRQ_STATUS`` bits 8 (``QUIESCED``), 9 (``QDENIED``) and 10 (``PM_SAT``).
 Driver: ``bsn_pm_set_idle``, ``bsn_pm_gated_cycles``, ``bsn_quiesce`` and ``bsn_unquiesce``.
+
+Node bypass
+-----------
+
+A failed router is taken out of service by software (router document, Node bypass and
+fault-aware routing; registers document, Node bypass fault map). No top port is added: the map
+is a register, and the tile multiplexers, clock enables and routing are inside ``bsn_mesh`` and
+the NIs.
+
+Apply sequence. A ``FAULT_MAP`` write that the register block accepts sets ``PENDING``; its map
+crosses to ``noc_clk``, where the fault controller in ``bsn_fault_regs`` raises a quiesce request
+(ORed with ``QCH_CTRL.SW_REQ`` into the Q-Channel controller) and the fabric drains as for any
+quiesce: the initiator NIs hold new AR and AW requests, outstanding transactions complete, the
+network empties. In the first cycle the controller sees QUIESCED it writes the new map into the
+one applied-map register (every router, tile multiplexer, clock enable and NI sees it in the
+same cycle), then withdraws its request; the Q-Channel controller returns to RUN (unless
+``qreq_n`` or ``SW_REQ`` still holds it) and requests resume. If the drain is denied
+(``QCH_CTRL.DENY_BOUND`` non-zero and an agent request held past it), the controller withdraws,
+waits for RUN and requests again; ``PENDING`` stays 1 until the map is applied. A map is
+applied during a Q-Channel or software quiesce too, at the same drained point. An SoC clock
+controller that stops ``noc_clk`` on ``qaccept_n`` may do so one cycle before a pending map is
+applied; the apply then happens when the clock runs again.
+
+While a map is applied, a bypassed tile's AXI ports work as before, with longer paths; the
+costs (high-QoS class no longer on its own VC, deterministic responses, one response packet at
+a time per target NI) are in the router document. Writing 0 returns every router to service
+through the same sequence.
 
 QoS regulators
 --------------

@@ -57,8 +57,15 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* Node bypass with detour XY routing: not in this tree (its specification and RTL were built
-  beside clock gating and not merged; the mesh needs the two combined).
+* Node bypass with detour XY routing: specified (router document, Node bypass and fault-aware
+  routing; registers document, Node bypass fault map; integration guide, Node bypass); its RTL,
+  registers and tests are being built and are not in this tree yet.
+* Node bypass supports one failed router (the specification's limit): every fault map with two
+  or more bits is refused, although the circle topology would serve two failed routers that are
+  not each other's bypass neighbour; a second detour would need a third layer of VCs.
+* Node bypass costs while a map is applied: the high-QoS request class shares VC 0 until a
+  detour turn, responses are deterministic (no adaptive VC selection), each target NI has one
+  response packet open at a time (one VC's credit loop), and detours add up to two hops.
 * Multicast invalidations: specified (``units/mcast``, the window in the address tables and the
   header type in ``bsn_pkg``); its registers, router replication, the initiator NI side, the
   invalidation ports, B gathering and its tests are not in this tree.

@@ -177,12 +177,44 @@ Driver: ``bsn_pm_set_idle(dev, cycles)`` writes ``PM_IDLE``; ``bsn_pm_gated_cycl
 DENIED (returns ``BSN_ERR_DENIED`` after withdrawing the request); ``bsn_unquiesce(dev, polls)``
 writes ``SW_REQ`` = 0 and polls until RUN.
 
+Node bypass fault map
+---------------------
+
+Offsets 0x700-0x77f; ``bsn_fault_regs`` (``rtl/regs``) holds them and does their crossings. The
+routing and bypass behaviour is in the router document (Node bypass and fault-aware routing),
+the apply sequence in the integration guide (Node bypass).
+
+* ``FAULT_MAP`` (0x700, RW): ``MAP`` (bits 15:0, reset 0), one bit per router (bit n = router
+  of node n; edge-pair uses bits 3:0). Reads return the last accepted map. A write is refused,
+  with PSLVERR, ``FAULT_MAP`` unchanged and ``FAULT_STATUS.REFUSED`` set, when any of these
+  holds: ``FAULT_STATUS.PENDING`` is 1 (a change is still pending); a bit at or above the
+  number of nodes is set; more than one bit is set (an unsupported set: the specification
+  supports one failed router; every set of two or more is refused, among them each pair of
+  which one is the other's bypass neighbour, which would isolate a tile). A write that is not
+  refused is accepted, even with the map already applied: ``FAULT_MAP`` takes the value,
+  ``PENDING`` becomes 1, and the map crosses to ``noc_clk`` through the handshake bundle
+  synchronizer, where it is applied at the next drained fabric.
+* ``FAULT_STATUS`` (0x704, W1C): ``APPLIED`` (bits 15:0, RO), the map the routers use
+  (snapshot of the ``noc_clk`` register, taken after each apply); ``PENDING`` (bit 16, RO), an
+  accepted write whose map is not yet applied (set by the write; cleared when the apply's
+  snapshot reaches ``apb_clk``, in the same cycle that ``APPLIED`` shows the new map);
+  ``REFUSED`` (bit 17, W1C), some ``FAULT_MAP`` write was refused since the last clear.
+* Interrupt: ``IRQ_STATUS.FAULT`` (bit 11) is set when a change is applied (``PENDING`` falls)
+  and when a write is refused; enabled by ``IRQ_ENABLE.FAULT``.
+
+Reset empties the applied map (every router in service) in both domains.
+
+Driver: ``bsn_fault_set(dev, map, polls)`` clears ``REFUSED``, writes ``FAULT_MAP``, returns
+``BSN_ERR_REFUSED`` if ``REFUSED`` is then set, else polls ``PENDING`` until 0 (returns 0, or
+``BSN_ERR_TIMEOUT``); ``bsn_fault_status(dev, &applied, &pending)`` reads ``FAULT_STATUS``.
+
 Interrupt
 ---------
 
 ``IRQ_STATUS`` and ``IRQ_ENABLE`` have six bits: ``DECERR`` 0, ``QOS_SAT`` 1 (some regulator's
 ``QOS_STATUS.SAT`` was set), ``QOS_URG`` 2 (some regulator's ``QOS_STATUS.URG`` was set),
-``QUIESCED`` 8, ``QDENIED`` 9 and ``PM_SAT`` 10 (Router clock gating and fabric quiesce, above);
+``QUIESCED`` 8, ``QDENIED`` 9 and ``PM_SAT`` 10 (Router clock gating and fabric quiesce, above),
+``FAULT`` 11 (Node bypass fault map, above);
 the other bits are reserved and read as zero. Each
 status bit is set by its event, cleared by writing 1, and ``irq`` is high while
 ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. ``VERSION.MINOR`` is 1 from this map on.

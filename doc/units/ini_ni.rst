@@ -163,6 +163,10 @@ request's first part until each part's slot retires, so it is at most ``ROB_ENTR
   entry and its pinned VC. A miss takes the lowest-numbered free entry and the VC of the
   request's QoS class: VC 0 for QoS levels 0 and 1, VC 1 for levels 2 and 3 (QoS level =
   AxQOS[3:2]).
+  While the node-bypass fault map is applied (``fault_cfg.on``), a miss takes VC 0 for every
+  level: every request starts on layer 0 (router document, Node bypass and fault-aware
+  routing). The map changes only at a drained fabric, when no entry is valid, so no ID is
+  pinned across a change.
 * Allocation of a request's first part adds the request's number of parts (``len[7:4] + 1``) to
   the entry's count; a new entry is written with the ID and the class VC. Later parts hit the
   entry and add nothing. Counting all parts up front matters: the first parts of a split request
@@ -295,6 +299,19 @@ write request   HEAD (header), BODY beats...,    HEAD, BODY (header high), BODY 
 ==============  ===============================  ==============================================
 
 A data flit carries WDATA as payload and WSTRB as sideband; header flits carry a zero sideband.
+
+First-hop route under node bypass
+---------------------------------
+
+The route field of a request head is the route at the NI's first router, ``R(first, D, M)`` of
+the router document (Node bypass and fault-aware routing), with D the decoded target node: the
+first router is the NI's own node, or its bypass neighbour B when the NI's own router is the
+failed one (its links then reach B's bypass port). With the map empty this is the first-release
+``xy_route`` from the straps. The route of each region and memory-set entry is computed from
+the entry's constant coordinates and ``fault_cfg`` (a register that changes only while the
+fabric is drained), beside the address compare and off its path, and the decoder selects among
+the entries as before; destination replacement (step 1) is part of ``R``: the header's ``dst``
+stays the decoded target node.
 
 W path
 ------

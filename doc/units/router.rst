@@ -809,6 +809,172 @@ As built
   77,721 to 87,280 cells and from 10,703.1 to 12,008.2 um2 (both about 12 percent, see
   Synthesis results).
 
+Node bypass and fault-aware routing
+-----------------------------------
+
+Node bypass takes a failed router out of the mesh and keeps its tile's NI in service through one
+neighbouring router (reference: High Performance and Energy Efficiency in Network on Chip
+Design, Chapter 6, sections Fault Tolerant XY-Routing Algorithm and Faulty Router Connection
+Topology). Software writes the fault map (``FAULT_MAP``, register document); the map is applied
+only while the fabric is drained (integration guide, Node bypass).
+
+Terms. ``M`` is the applied fault map, one bit per router (bit ``n`` = router of node ``n``).
+Supported maps: the empty map and every map with exactly one bit set, in both configurations;
+every other map is refused by the register block (the specification's limit: one failed
+router). With ``M`` = {F}, F = (fx, fy) is the failed router, B its tile's bypass neighbour and
+``bp`` the port of B that faces F (the bypass port). ``XY(C, D)`` is the first-release
+dimension-order port (E/W while x differs, then N/S, L at the destination); ``C + p`` is the
+neighbour of router C behind port p. "a strictly between b and c" means b < a < c or c < a < b.
+
+Bypass neighbour (node table column ``byp_dir``). Every entry of each configuration's node table
+names the port of its router toward the tile's bypass neighbour. The assignment is the
+reference's circle topology: concentric rings of the mesh, each ring in the counter-clockwise
+sense (x grows east, y grows north): along the bottom row east, up the east column north, along
+the top row west, down the west column south. Every router is the bypass neighbour of exactly
+one tile, so with any fault set no router serves more than two NIs (its own and one bypassed).
+Checked at elaboration (``bsn_cfg_check``): ``byp_dir`` is N, E, S or W, the neighbour exists in
+the mesh, and no two tiles name the same bypass neighbour.
+
+=====  ========  =========================  =====  ========  =========================
+Node   byp_dir   Bypass neighbour (port)    Node   byp_dir   Bypass neighbour (port)
+=====  ========  =========================  =====  ========  =========================
+ 0     E         1 (its W port)              8     S         4 (its N port)
+ 1     E         2 (W)                       9     S         5 (N)
+ 2     E         3 (W)                      10     W         9 (E)
+ 3     N         7 (S)                      11     N         15 (S)
+ 4     S         0 (N)                      12     S         8 (N)
+ 5     E         6 (W)                      13     W         12 (E)
+ 6     N         10 (S)                     14     W         13 (E)
+ 7     N         11 (S)                     15     W         14 (E)
+=====  ========  =========================  =====  ========  =========================
+
+Server-mesh, above (4 x 4; outer ring 0-1-2-3-7-11-15-14-13-12-8-4, inner ring 5-6-10-9).
+Edge-pair (2 x 2, one ring): node 0 E (neighbour 1, its W port), node 1 N (3, S port), node 2
+S (0, N port), node 3 W (2, E port).
+
+Tile bypass (``bsn_tile_bypass``, one per tile in ``bsn_mesh``). With ``M[n]`` = 0 the tile's NI
+links (``local_in[n]``, ``local_out[n]``) connect to router n's local port, as in the first
+release. With ``M[n]`` = 1:
+
+* ``local_in[n]`` (flits from NI n, credits back to it) drives input port ``bp`` of router B in
+  place of the link register from router n; the credit B's input returns goes to NI n.
+* Output port ``bp`` of router B drives ``local_out[n]`` (NI n's receive side); NI n's credits
+  return to B's output port ``bp``. The link register toward router n gets no flit.
+* Router n's links are held idle: no flit and no credit reach any of its inputs, and the flits
+  and credits it drives are replaced by zero (its neighbours' link registers see valid 0).
+* Router n's clock stops: its clock gate's enable is ``rtr_clk_en[n] && !M[n]`` (one enable from
+  the gating controller and the fault map). Its gating controller runs on (ungated clock); its
+  idle flag to the fabric drain is taken as idle while bypassed, and the sleep handshake of NI n
+  is joined to B's port ``bp`` (B's controller is the receiver of that link); router n's local
+  port handshake sees ``sleep_ack`` high and ``wake`` low.
+
+The NI link reaches B's input port without a link register (as on a local port), so the
+zero-load latency of a bypassed NI to B is that of a local port; every hop costs 4 cycles as
+before.
+
+Routing function. Both networks, every VC. The route of a head at router C toward destination
+node D (header ``dst``) under map ``M`` is ``R(C, D, M)``; with ``M`` empty, ``R(C, D, M)`` =
+``XY(C, D)``. With ``M`` = {F}:
+
+1. Destination replacement (reference step 1): D' = B if D = F, else D'= D. (A failed source
+   needs no rule: its NI sits on B, so its packets start at B.)
+2. At the destination: if C = D', the route is ``bp`` when D = F (delivery to the bypassed NI)
+   and L otherwise.
+3. Else let p = XY(C, D') and n = C + p.
+4. X phase (p = E or W):
+
+   a. if n.x = fx, D'.x = fx, and (C.y = fy, or fy strictly between C.y and D'.y): the route is
+      N if D'.y > C.y, else S (the packet stays one column short of F's column and passes F in
+      the Y dimension);
+   b. else if n = F (so D'.x differs from fx): the route is N if D'.y > fy, S if D'.y < fy, and
+      for D'.y = fy: N if fy < MESH_Y - 1, else S (the packet steps off F's row);
+   c. else p.
+
+5. Y phase (p = N or S, so C.x = D'.x): if C.x = fx and fy strictly between C.y and D'.y, the
+   route is E if fx < MESH_X - 1, else W (one column aside); else p.
+
+R depends only on (C, D, M): it has no packet state, so the lookahead at router C computes the
+route at the next router as ``R(C + route, D, M)`` from the head's route field and ``dst``.
+Rule 5 fires only at the router where a packet enters the network (the NI's first router): a
+packet reaches F's column in the Y phase only by starting there, since rule 4a keeps every other
+packet out of F's column until it has passed F. A route never points into F (except ``bp`` at
+B, which leads to the bypassed NI) and is never more than two hops longer than the minimal path
+from the first router to D' (checked for every supported map and every node pair of both
+meshes). The reference's "move randomly" (step 2, case 1) is replaced by the fixed side of rule
+4b, so one stream has one path.
+
+Worked examples, server-mesh, F = node 5 (1, 1), B = node 6 (2, 1), ``bp`` = W of node 6
+(route at each router in brackets, ``*`` where the VC changes layer):
+
+* (0, 1) to (3, 1), rule 4b: (0, 1) [N], (0, 2) [E*], (1, 2) [E], (2, 2) [E], (3, 2) [S],
+  (3, 1) [L].
+* (1, 3) to (1, 0), rule 5 at the first router, then 4a: (1, 3) [E], (2, 3) [S], (2, 2) [S],
+  (2, 1) [S], (2, 0) [W*], (1, 0) [L].
+* (0, 3) to (1, 0), rule 4a: (0, 3) [S], (0, 2) [S], (0, 1) [S], (0, 0) [E*], (1, 0) [L].
+* (3, 3) to node 5 (replaced by B): (3, 3) [W], (2, 3) [S], (2, 2) [S], (2, 1) [W = ``bp``,
+  to NI 5].
+* NI 5 (first router B) to (1, 3): (2, 1) [N] (entered on the bypass port: no turn), (2, 2)
+  [W*], (1, 2) [N], (1, 3) [L].
+* Edge-pair, F = node 1 (1, 0): (0, 0) to (1, 1): (0, 0) [N], (0, 1) [E*], (1, 1) [L].
+
+Layers and the VC rule (while ``M`` is not empty). Each virtual network has two layers: layer
+0 is VC 0 (requests) and VC 2 (responses), layer 1 is VC 1 and VC 3.
+
+* The NIs inject every request on VC 0 and every response on VC 2 (NI documents).
+* At router T, a head on VC 0 (VC 2) that entered on port N or S, where that port is not T's
+  bypass port, and whose route at T is E or W (a Y-to-X turn, which R makes only at a detour)
+  is allocated VC 1 (VC 3) at its output: its only candidate. Every other head's only candidate
+  is its own VC number (VC 0, 1, 2 and 3 keep their VC). A head on the bypass port entered from
+  an NI and makes no turn there.
+* No adaptive selection: a head on VC 3 requests the port of its route field, like every other
+  VC; the route selector's result and its escape fallback are not used. Thus the adaptive VC
+  never takes a port toward a failed router.
+
+With ``M`` empty the first-release candidates (table above), VC pinning and adaptive routing
+apply unchanged.
+
+Deadlock freedom (while ``M`` = {F}). (1) Every route of R is a layer-0 part, then at most one
+Y-to-X turn, then a layer-1 part: the only Y-to-X turns of R are those of rules 4a (after the
+column-aside Y run, back into the destination column), 4b (after the step off F's row) and the
+turn back after rule 5, and a route has at most one of them (checked over every pair and every
+supported map); the turn is where the VC changes layer. (2) Within each layer, every part is X
+hops in one direction, then Y hops in one direction (no Y-to-X turn, no reversal), so the
+channels of a layer can be numbered in the order a packet uses them (X channels by position in
+their direction, then Y channels by position in theirs), as for XY routing: the dependency graph
+of each layer is acyclic. (3) The only dependencies between layers go from layer 0 to layer 1.
+So the channel dependency graph of each virtual network is acyclic. Ejection channels (local
+ports and B's bypass output) are sinks, since NIs sink every flit (protocol rules of the
+architecture, unchanged); B's bypass input is a source. Router F holds no channel (it was
+drained when ``M`` was applied). With one layer (VC 0 only), a failed router with neighbours on
+all four sides closes cycles (a rectangle of channels around F with detour turns at two
+opposite corners): the second layer is what makes interior failures supportable.
+
+Ordering. R and the VC rule are functions of (router, destination, input port, VC, ``M``): the
+requests of one (source, destination) stream take one path and one VC sequence, and arrive in
+order. ``M`` changes only while the fabric is drained, so no stream has packets under two maps.
+
+Cost while ``M`` is applied: request VC 1 carries detoured requests after their turn and no
+longer isolates the high-QoS class (switch allocation still ranks by QoS level, and the target
+NI still orders by it); responses are routed deterministically (no adaptive selection); a
+target NI sends one response packet at a time on VC 2 (its second lane unused); detours add up
+to two hops, and B carries its own and the bypassed tile's traffic.
+
+Fault configuration inputs. Router and NIs receive ``fault_cfg`` (``bsn_pkg::fault_cfg_t``):
+``on`` (``M`` not empty), ``fx``, ``fy``, ``bx``, ``by`` (B) and ``bp``, all from one register
+on the ungated ``noc_clk`` in ``bsn_fault_regs`` (written once per change, while the fabric is
+quiesced), so every router, bypass multiplexer, clock enable and NI sees a new map in the same
+cycle. The router also takes ``byp_in[p]``: its input port p is a bypass port (the
+neighbour behind p is failed and this router is its bypass neighbour), from ``bsn_mesh``.
+The lookahead route with the map applied, ``R(C + route, D, M)``, is computed in the
+buffer-write cycle beside the first-release lookahead and selected by ``on``, so no cycle is
+added per hop.
+
+Checkers (``bsn_tile_bypass_chk``, ``bsn_mesh_byp_chk``): no flit and no credit on any input of
+a failed router; a flit never leaves a router toward a failed router except on the bypass
+port of its bypass neighbour; ``fault_cfg`` changes only while the fabric is quiesced; while
+``M`` is applied a head that enters on N or S (other than a bypass port) and leaves on E or W
+leaves on VC 1 or VC 3, and a head on VC 1 or VC 3 never makes such a turn.
+
 Checkers
 --------
 

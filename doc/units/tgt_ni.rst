@@ -315,6 +315,23 @@ The lanes take the R beats in the subordinate's order and a high-class read neve
 a low-class read except behind the beat order the subordinate chose (the subordinate sees the
 AR issue order above, and ``AxQOS``), or behind a full lane of its own ID.
 
+Node bypass
+-----------
+
+While the fault map is applied (``fault_cfg.on``; router document, Node bypass and fault-aware
+routing):
+
+* Route: a response head's ``route`` is ``R(first, D, M)`` with D = the request's source node
+  (the ``dst`` field, unchanged) and ``first`` the target NI's own node, or its bypass
+  neighbour when its own router is the failed one; computed in the tracker where the
+  first-release ``xy_route`` is, from ``fault_cfg`` and the stored source.
+* VC: every response starts on VC 2 (layer 0). Lane 1 is not used: beat steering step 2 opens
+  lane 0 only; closing rule 3 applies while lane 0 is open (lane 0 closes when a beat of a new
+  packet or a B needs VC 2); a B takes VC 2 only. One response packet is open at a time, so a
+  target's responses are held to one VC's credit loop (4/5 flits per cycle at server-mesh).
+
+The map changes only at a drained fabric: no lane is open and no B waits when it does.
+
 Deadlock freedom
 ----------------
 
