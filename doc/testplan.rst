@@ -863,6 +863,69 @@ not run (no 16-router build).
 * The other ``top_edge`` lines of ``top.list`` and ``top_random.list`` on the same build pass,
   but ``amo_rand`` (known failure).
 
+Node bypass
+~~~~~~~~~~~
+
+Written from the router document (Node bypass and fault-aware routing), the registers document
+(Node bypass fault map), the integration guide (Node bypass) and the NI documents (first-hop
+route under node bypass), not from the RTL.
+
+Reference model. ``dv/model/bsn_route_model_pkg.sv`` (``bsn_route_model``) is the routing
+function ``R(C, D, M)`` of both networks and the layer VC rule: destination replacement by the
+bypass neighbour (circle topology, computed from the ring rule), delivery on the bypass port,
+the X-phase rules 4a and 4b, the Y-phase rule 5, VC 0/VC 2 injection and the move to VC 1/VC 3
+at a Y-to-X turn; ``supported()`` is the register block's acceptance rule (at most one bit,
+none at or above the number of nodes). The router per-hop checker (``bsn_link_hop_chk``), the
+route-selection checker and the NI flit monitors use it: while the model's map has a failed
+router every head, on every VC, must leave on ``R``, have entered with it as its route field,
+carry ``R`` at the next router, follow the layer rule, and no flit may enter a failed router or
+leave toward it except on the bypass port of its bypass neighbour; no flit may arrive from it
+and no credit go toward it; a packet leaving an NI carries ``R`` at its first router and starts
+on VC 0 or VC 2. A written map is taken by the checkers on the first head that only it explains
+(the fabric applies it at a drained point); after ``FAULT_STATUS.PENDING`` falls it is forced.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Feature
+     - Checks
+   * - ``route_cdg cdg_server``, ``cdg_edge`` (``dv/tests/lists/route.list``)
+     - Every supported fault map of the 4 x 4 and the 2 x 2 mesh (all 2^N maps filtered by
+       ``supported()``), every ordered node pair, every injection VC of both networks; the
+       document's worked examples hop by hop with their layer changes; the bypass-neighbour
+       table of the router document against the ring rule
+     - no pair without a route, no hop into a failed router, no turn back, the channel
+       dependency graph of each network (router, port, VC) acyclic, one port path per pair for
+       every VC and network, at most two hops beyond the minimal path, at most one Y-to-X turn,
+       rule 5 only at the first router, at most two NIs per router, XY with the empty map
+   * - ``byp_single``
+     - Edge-pair: every router position in turn; server-mesh: routers 5 (interior) and 7 (east
+       edge); each map written mid-run under random traffic of every initiator (from the
+       previous position or the empty map), a round wholly under the map, the return to the
+       empty map under traffic
+     - model and scoreboard (data, responses, per-ID order), every hop, FAULT_STATUS, every
+       initiator completes its transactions under the map, heads routed under a failed router
+       and deliveries on a bypass port seen
+   * - ``byp_ini``
+     - The failed router is an initiator's (edge-pair node 2, the 32-bit asynchronous port;
+       server-mesh node 9): 10 percent unmapped addresses, subordinates in random order with up
+       to 80 cycles of latency, the decode-error log of the bypassed initiator
+     - as ``byp_single``; DECERR and the log under the map; the reorder buffer under
+       out-of-order returns
+   * - ``byp_tgt``
+     - The failed router is a target's (edge-pair node 3, server-mesh node 2), traffic as
+       ``byp_ini``
+     - as ``byp_single``
+   * - ``byp_regs``
+     - Refused maps (two routers, a router with its bypass neighbour, every router, a bit beyond
+       the nodes at edge-pair, any write while a change is pending, made to last by 3,000-cycle
+       subordinates), PENDING, APPLIED, the same map written again, a change between two single
+       maps, IRQ_STATUS.FAULT and irq, reset with a map applied
+     - PSLVERR, FAULT_MAP unchanged, REFUSED set and W1C-cleared; reset values; traffic on XY
+       after the reset
+
 Code coverage
 -------------
 

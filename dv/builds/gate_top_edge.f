@@ -7,6 +7,7 @@
 -f rtl/bsn_pkg.f
 rtl/regs/bsn_regs_pkg.sv
 -f dv/tb/common/bsn_tb_env_pkgs.f
+dv/model/bsn_route_model_pkg.sv
 +incdir+dv/agents/link
 dv/agents/link/bsn_link_pkg.sv
 dv/assert/bsn_qch_port_chk.sv

@@ -10,17 +10,22 @@
 // atomic request); read responses carry 1 to 16 beats; write
 // responses are one flit. Credits: per VC, flits minus returned credits stays within 0 and
 // VC_DEPTH, and is 0 when idle. It also samples the packet coverage.
+// Node bypass (rm, the fabric's routing model): the route field of a packet leaving an NI is
+// R(first, D, M) at the NI's first router (its own, or its bypass neighbour's when its router is
+// the failed one), and with a failed router every request starts on VC 0 and every response on
+// VC 2; while a written map is not yet applied, the old or the new map may explain a packet.
 class bsn_ni_flit_mon extends bsn_link_pkg::bsn_link_listener;
-  string                     name;
-  virtual bsn_tb_flit_if     vif;
-  bsn_noc_cfg                cfg;
-  bsn_top_cov_base           cov;
-  bsn_tb_flit_port           port;
-  bsn_link_pkg::bsn_link_mon lmon;
-  protected int              credit_out [bsn_pkg::NUM_VCS];
-  protected longint          cyc;
-  protected bit              reset_seen;
-  int unsigned               n_pkts     [               4];
+  string                               name;
+  virtual bsn_tb_flit_if               vif;
+  bsn_noc_cfg                          cfg;
+  bsn_top_cov_base                     cov;
+  bsn_tb_flit_port                     port;
+  bsn_link_pkg::bsn_link_mon           lmon;
+  protected int                        credit_out [bsn_pkg::NUM_VCS];
+  protected longint                    cyc;
+  protected bit                        reset_seen;
+  int unsigned                         n_pkts     [               4];
+  bsn_route_model_pkg::bsn_route_model rm;
 
   function new(virtual bsn_tb_flit_if vif, bsn_noc_cfg cfg, bsn_top_cov_base cov);
     this.vif = vif;
@@ -114,20 +119,8 @@ class bsn_ni_flit_mon extends bsn_link_pkg::bsn_link_listener;
           is_req ? "target" : "initiator"
           ));
     if (vif.is_out) begin
-      bsn_pkg::port_e xy = bsn_pkg::xy_route(
-          bsn_pkg::coord_t'(own_x), bsn_pkg::coord_t'(own_y), rt.dst_x, rt.dst_y
-      );
       if (src != vif.node) err($sformatf("source node %0d, expected %0d", src, vif.node));
-      if (rt.route != xy)
-        err($sformatf(
-            "route field %0d, the XY route from (%0d,%0d) to (%0d,%0d) is %0d",
-            rt.route,
-            own_x,
-            own_y,
-            rt.dst_x,
-            rt.dst_y,
-            xy
-            ));
+      check_first_hop(rt, p.vc, dst);
     end else if (dst != vif.node)
       err($sformatf("packet for node %0d delivered to node %0d", dst, vif.node));
     for (int unsigned k = 0; k < hf && k < nf; k++) hdr[k*vif.flit_w+:64] = p.data[k][63:0];
@@ -152,6 +145,60 @@ class bsn_ni_flit_mon extends bsn_link_pkg::bsn_link_listener;
     endcase
     if (rt.pkt_type < 4) n_pkts[rt.pkt_type]++;
     cov.sample_flit(vif.is_tgt, vif.is_out, rt.pkt_type, p.vc, nf);
+  endfunction
+
+  // Route field and VC of a packet leaving this NI: XY from its node with no routing model or an
+  // empty map; else R at its first router and the layer-0 VC, under the map in force or the one
+  // written and not yet applied.
+  protected function void check_first_hop(bsn_pkg::route_hdr_t rt, bsn_pkg::vc_t vc,
+                                          int unsigned dst);
+    bsn_pkg::port_e r;
+    bsn_pkg::vc_t   v;
+    bit             vc_free;
+    if (rm == null) begin
+      r = bsn_pkg::xy_route(
+          bsn_pkg::coord_t'(cfg.node_x(
+              vif.node
+          )),
+          bsn_pkg::coord_t'(cfg.node_y(
+              vif.node
+          )),
+          rt.dst_x,
+          rt.dst_y
+      );
+      if (rt.route != r)
+        err($sformatf(
+            "route field %0d, the XY route from node %0d to node %0d is %0d",
+            rt.route,
+            vif.node,
+            dst,
+            r
+            ));
+      return;
+    end
+    // With the map empty the NI chooses the VC of its class (the first-release rules).
+    rm.first_hop(rm.get_map(), vif.node, dst, vc, r, v);
+    vc_free = !rm.any_failed();
+    if (rt.route == r && (vc_free || vc == v)) return;
+    if (rm.next_valid) begin
+      bsn_pkg::port_e r2;
+      bsn_pkg::vc_t   v2;
+      rm.first_hop(rm.next_map, vif.node, dst, vc, r2, v2);
+      if (rt.route == r2 && (rm.next_map == 0 || vc == v2)) return;
+    end
+    err($sformatf(
+        {
+          "route field %0d on VC %0d, node %0d to node %0d under fault map %h: R at the first ",
+          "router is %0d on VC %0d"
+        },
+        rt.route,
+        vc,
+        vif.node,
+        dst,
+        rm.get_map(),
+        r,
+        v
+        ));
   endfunction
 
   // At the end of a test: no packet open and every credit back.

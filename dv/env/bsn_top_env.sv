@@ -30,6 +30,9 @@ class bsn_top_env;
   bsn_axi_sub_agent inv[];  // invalidation ports, by index
   bsn_mcast_sb mcast_sb;
   bsn_quiesce_watch qwatch;  // with the Q-Channel
+  // The fabric's routing function with the fault map (node bypass), shared by the router
+  // per-hop checker and the NI flit monitors; the node-bypass tests set and announce maps.
+  bsn_route_model_pkg::bsn_route_model route;
 
   function new(bsn_noc_cfg cfg, bsn_top_cov_base cov, bsn_axi_vif_t ini_vif[],
                bsn_clk_vif_t ini_cif[], bsn_axi_vif_t tgt_vif[], bsn_clk_vif_t tgt_cif[],
@@ -57,6 +60,8 @@ class bsn_top_env;
     qos      = new(apb, model.qos);
     wd       = new(noc_cif, sb, model);
     mcast_sb = new(model.mcast);
+    route    = bsn_route_model_pkg::bsn_route_model::ring(cfg.mesh_x, cfg.mesh_y);
+    bsn_link_pkg::bsn_link_hop_chk::set_model(route);
   endfunction
 
   // The Q-Channel of the top, from the harness.
@@ -133,6 +138,7 @@ class bsn_top_env;
     #1;
     foreach (bsn_tb_probe_reg::vifs[k]) begin
       bsn_ni_flit_mon fm = new(bsn_tb_probe_reg::vifs[k], cfg, cov);
+      fm.rm = route;
       flit_mons.push_back(fm);
       fork
         fm.run();

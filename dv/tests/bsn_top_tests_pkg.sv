@@ -51,6 +51,11 @@ package bsn_top_tests_pkg;
   `include "bsn_test_hdr_timeout.sv"
   `include "bsn_test_rsp_timeout.sv"
   `include "bsn_test_ras_regs.sv"
+  `include "bsn_test_byp_base.sv"
+  `include "bsn_test_byp_single.sv"
+  `include "bsn_test_byp_ini.sv"
+  `include "bsn_test_byp_tgt.sv"
+  `include "bsn_test_byp_regs.sv"
 `ifdef BSN_SW_DRIVER
   `include "bsn_test_sw_driver.sv"
 `endif
@@ -184,6 +189,22 @@ package bsn_top_tests_pkg;
       end
       "ras_regs": begin
         bsn_test_ras_regs t = new(env);
+        return t;
+      end
+      "byp_single": begin
+        bsn_test_byp_single t = new(env);
+        return t;
+      end
+      "byp_ini": begin
+        bsn_test_byp_ini t = new(env);
+        return t;
+      end
+      "byp_tgt": begin
+        bsn_test_byp_tgt t = new(env);
+        return t;
+      end
+      "byp_regs": begin
+        bsn_test_byp_regs t = new(env);
         return t;
       end
       "cg_rand": begin

@@ -13,6 +13,13 @@
 // count of adaptive heads that left on a non-XY port or fell back to the escape VC, and, when
 // record_paths is set, the path of every packet that reaches a local port, per source and
 // destination. Reset of a router drops its state.
+// With a routing model (rm, bsn_route_model) whose fault map has a failed router, the hop rules
+// are those of node bypass (router specification, node bypass and fault-aware routing): every
+// head, on every VC, leaves on R(C, D, M) and entered with it in its route field, its next
+// route field is R at the next router, its VC follows the layer rule, and no flit leaves a
+// router toward the failed router except a head for the bypassed NI (and its packet) on the
+// bypass port of the bypass neighbour. A map announced with expect_map() (written, not yet
+// applied) is taken on the first head that only it explains; after that the old map is wrong.
 class bsn_link_hop_chk;
   typedef struct {
     port_e  in_port;
@@ -46,10 +53,22 @@ class bsn_link_hop_chk;
   bit record_paths = 1'b0;
   string path[int unsigned];
   int unsigned pair_paths[int][string];
+  // Node bypass: the routing model and fault map, null before a test sets one (first-release
+  // rules); heads checked under a failed router, flits seen on a port toward it.
+  bsn_route_model_pkg::bsn_route_model rm;
+  longint unsigned byp_heads;
+  longint unsigned byp_deliveries;
+  longint unsigned layer_turns;
 
   static function bsn_link_hop_chk get();
     if (inst == null) inst = new();
     return inst;
+  endfunction
+
+  // The routing model of the fabric under test (node bypass rules while its map has a failure).
+  static function void set_model(bsn_route_model_pkg::bsn_route_model m);
+    bsn_link_hop_chk h = get();
+    h.rm = m;
   endfunction
 
   function void clear_stats();
@@ -92,19 +111,110 @@ class bsn_link_hop_chk;
     pend[key(x, y, d)].push_back(h);
   endfunction
 
+  // Node bypass in force (a failed router in the model's map).
+  function bit bypass_on();
+    return rm != null && rm.any_failed();
+  endfunction
+
   function void on_out_head(int x, int y, port_e q, vc_t vc, flit_data_t d, longint cycle);
-    route_hdr_t                  h;
-    hop_key_t                    k;
-    hop_t                        in;
-    port_e                       exp_route;
-    port_e                       xy;
-    longint                      lat;
-    int unsigned                 id;
-    int                          pk;
-    logic        [NUM_PORTS-1:0] prod;
+    route_hdr_t h;
+    hop_key_t   k;
+    hop_t       in;
     h = get_hdr(d);
     heads++;
     k = key(x, y, d);
+    if (!pend.exists(k) || pend[k].size() == 0) begin
+      tb_error($sformatf(
+               "router (%0d,%0d): head to (%0d,%0d) left port %s but never entered",
+               x,
+               y,
+               h.dst_x,
+               h.dst_y,
+               q.name()
+               ));
+      return;
+    end
+    in = pend[k].pop_front();
+    if (pend[k].size() == 0) pend.delete(k);
+    if (rm != null && (bypass_on() || rm.next_valid)) begin
+      string why = byp_hop_err(x, y, in, q, vc, h);
+      // A map written but not yet applied: taken on the first head that only it explains.
+      if (why != "" && rm.next_valid) begin
+        bit [63:0] old = rm.get_map();
+        rm.set_map(rm.next_map);
+        if (byp_hop_err(x, y, in, q, vc, h) == "") rm.next_valid = 1'b0;
+        else rm.set_map(old);
+      end
+      if (bypass_on()) begin
+        if (why != "") why = byp_hop_err(x, y, in, q, vc, h);
+        if (why != "") tb_error($sformatf("router (%0d,%0d): %s", x, y, why));
+        byp_heads++;
+        hop_tail(x, y, in, q, vc, d, cycle);
+        return;
+      end
+    end
+    xy_hop(x, y, in, q, vc, d, cycle);
+  endfunction
+
+  // The node-bypass rules for one head at router (x,y): "" when it keeps them.
+  function string byp_hop_err(int x, int y, hop_t in, port_e q, vc_t vc, route_hdr_t h);
+    int unsigned cur = y * mesh_x + x;
+    int unsigned dst = h.dst_y * mesh_x + h.dst_x;
+    port_e       exp_q = rm.route(cur, dst);
+    vc_t         exp_vc = rm.out_vc(cur, in.in_port, in.in_vc, q);
+    bit          deliver = (cur == rm.serving(dst) && q == rm.ni_port(dst));
+    int          nxt = rm.next_node(cur, q);
+    port_e       nxt_r;
+    // The empty map (a map being announced back to empty): the first-release routes.
+    if (!rm.any_failed()) begin
+      port_e                 xy = rm.xy_port(cur, dst);
+      logic  [NUM_PORTS-1:0] prod = productive_ports(coord_t'(x), coord_t'(y), h.dst_x, h.dst_y);
+      if (in.in_vc == VC_RSP_ADAPTIVE) return prod[q] ? "" : "adaptive head not minimal";
+      return (q == xy && in.in_route == xy) ? "" : "head not on its XY route";
+    end
+    if (rm.failed[cur]) return $sformatf("head to node %0d passed the failed router", dst);
+    if (q != exp_q)
+      return $sformatf(
+          "head to node %0d left on %s, R(C, D, M) is %s", dst, q.name(), exp_q.name()
+      );
+    if (in.in_route != exp_q)
+      return $sformatf(
+          "head to node %0d came in with route field %s, R(C, D, M) is %s",
+          dst,
+          in.in_route.name(),
+          exp_q.name()
+      );
+    if (rm.enters_failed(cur, q) && !deliver)
+      return $sformatf("head to node %0d sent on %s into the failed router", dst, q.name());
+    nxt_r = deliver ? PORT_L : rm.route(nxt, dst);
+    if (!deliver && h.route != nxt_r)
+      return $sformatf(
+          "head to node %0d left %s with route field %s, R at the next router is %s",
+          dst,
+          q.name(),
+          h.route.name(),
+          nxt_r.name()
+      );
+    if (vc != exp_vc)
+      return $sformatf(
+          "head to node %0d in on %s VC %0d left %s on VC %0d, the layer rule gives %0d",
+          dst,
+          in.in_port.name(),
+          in.in_vc,
+          q.name(),
+          vc,
+          exp_vc
+      );
+    return "";
+  endfunction
+
+  // First-release rules: XY, minimal adaptive on VC 3, the VC classes.
+  function void xy_hop(int x, int y, hop_t in, port_e q, vc_t vc, flit_data_t d, longint cycle);
+    route_hdr_t                 h;
+    port_e                      exp_route;
+    port_e                      xy;
+    logic       [NUM_PORTS-1:0] prod;
+    h = get_hdr(d);
     exp_route = (q == PORT_L) ? PORT_L :
         xy_route_next(coord_t'(x), coord_t'(y), q, h.dst_x, h.dst_y);
     if (h.route != exp_route) begin
@@ -120,19 +230,6 @@ class bsn_link_hop_chk;
                exp_route.name()
                ));
     end
-    if (!pend.exists(k) || pend[k].size() == 0) begin
-      tb_error($sformatf(
-               "router (%0d,%0d): head to (%0d,%0d) left port %s but never entered",
-               x,
-               y,
-               h.dst_x,
-               h.dst_y,
-               q.name()
-               ));
-      return;
-    end
-    in = pend[k].pop_front();
-    if (pend[k].size() == 0) pend.delete(k);
     xy = xy_route(coord_t'(x), coord_t'(y), h.dst_x, h.dst_y);
     if (in.in_route != xy) begin
       tb_error($sformatf(
@@ -183,10 +280,28 @@ class bsn_link_hop_chk;
                xy.name()
                ));
     end
+    hop_tail(x, y, in, q, vc, d, cycle);
+  endfunction
+
+  // Checks and records of every head: paths, escape VC, turn back, VC network, latency.
+  function void hop_tail(int x, int y, hop_t in, port_e q, vc_t vc, flit_data_t d, longint cycle);
+    route_hdr_t  h;
+    int unsigned id;
+    int          pk;
+    longint      lat;
+    bit          byp;
+    bit          deliver;
+    h = get_hdr(d);
+    byp = bypass_on();
+    // The head leaves toward its NI: the local port, or the bypass port of a bypassed NI.
+    deliver = (q == PORT_L) || (byp && q == rm.ni_port(h.dst_y * mesh_x + h.dst_x) &&
+                                y * mesh_x + x == rm.serving(h.dst_y * mesh_x + h.dst_x));
+    if (byp && deliver && q != PORT_L) byp_deliveries++;
+    if (byp && vc != in.in_vc) layer_turns++;
     // With testbench packet ids (record_paths): the packet's whole path, not only this hop.
     id = get_pkt_id(d);
     if (record_paths && in.in_vc == VC_RSP_ESCAPE) escaped[id] = 1'b1;
-    if (record_paths && escaped.exists(id) && vc != VC_RSP_ESCAPE) begin
+    if (record_paths && !byp && escaped.exists(id) && vc != VC_RSP_ESCAPE) begin
       tb_error($sformatf(
                "router (%0d,%0d): packet %0d, on the escape VC at an earlier hop, left on VC %0d",
                x,
@@ -195,11 +310,11 @@ class bsn_link_hop_chk;
                vc
                ));
     end
-    if (q == PORT_L) escaped.delete(id);
+    if (deliver) escaped.delete(id);
     if (record_paths) begin
       if (!path.exists(id)) path[id] = "";
       path[id] = {path[id], $sformatf("(%0d,%0d)%s ", x, y, q.name())};
-      if (q == PORT_L) begin
+      if (deliver) begin
         pk = pair_key(h.src_x, h.src_y, h.dst_x, h.dst_y);
         if (!pair_paths.exists(pk) || !pair_paths[pk].exists(path[id])) begin
           pair_paths[pk][path[id]] = 0;
@@ -211,9 +326,10 @@ class bsn_link_hop_chk;
     if (in.in_port == q && q != PORT_L) begin
       tb_error($sformatf("router (%0d,%0d): head turned back on port %s", x, y, q.name()));
     end
+    // Under node bypass the layer rule (checked above) moves heads from VC 0 and 2 to 1 and 3.
     if (in.in_vc / VCS_PER_VNET != vc / VCS_PER_VNET
-        || (in.in_vc < VC_RSP_ESCAPE && in.in_vc != vc)
-        || (in.in_vc == VC_RSP_ESCAPE && vc != VC_RSP_ESCAPE)) begin
+        || (!byp && in.in_vc < VC_RSP_ESCAPE && in.in_vc != vc)
+        || (!byp && in.in_vc == VC_RSP_ESCAPE && vc != VC_RSP_ESCAPE)) begin
       tb_error(
           $sformatf(
           "router (%0d,%0d): head in on VC %0d left port %s on VC %0d", x, y, in.in_vc, q.name(), vc
@@ -224,9 +340,38 @@ class bsn_link_hop_chk;
     if (lat > hop_lat_max) hop_lat_max = lat;
   endfunction
 
+  // A flit on input port p of router (x,y): never at a failed router (its links are held idle),
+  // never from one (its outputs are zero) except from the bypassed NI on the bypass port.
+  function void on_in_flit(int x, int y, port_e p);
+    int unsigned cur = y * mesh_x + x;
+    if (!bypass_on()) return;
+    if (rm.failed[cur])
+      tb_error($sformatf("router (%0d,%0d): flit on input %s of the failed router", x, y, p.name()
+               ));
+    else if (rm.enters_failed(cur, p) && !rm.is_bypass_port(cur, p))
+      tb_error($sformatf("router (%0d,%0d): flit on input %s from the failed router", x, y, p.name()
+               ));
+  endfunction
+
+  // A credit that router (x,y) returns on input port p: never toward a failed router (no flit
+  // came from it), except to the bypassed NI on the bypass port.
+  function void on_in_credit(int x, int y, port_e p);
+    int unsigned cur = y * mesh_x + x;
+    if (!bypass_on() || p == PORT_L) return;
+    if (rm.failed[cur] || (rm.enters_failed(cur, p) && !rm.is_bypass_port(cur, p)))
+      tb_error($sformatf(
+               "router (%0d,%0d): credit returned on %s toward the failed router", x, y, p.name()));
+  endfunction
+
   // Credit tracking on inter-router output ports (the local port's receiver is the NI).
   function void on_out_flit(int x, int y, port_e q, vc_t vc, longint cycle);
     if (q == PORT_L) return;
+    // Toward a failed router only its bypass neighbour sends, on the bypass port (to the NI).
+    if (bypass_on() && rm.enters_failed(y * mesh_x + x, q) && !rm.is_bypass_port(y * mesh_x + x, q))
+      tb_error(
+          $sformatf(
+          "router (%0d,%0d): flit on VC %0d sent on %s into the failed router", x, y, vc, q.name()
+          ));
     sent[crd_key(x, y, q, vc)].push_back(cycle);
     if (!link_flits.exists(crd_key(x, y, q, vc))) link_flits[crd_key(x, y, q, vc)] = 0;
     link_flits[crd_key(x, y, q, vc)]++;

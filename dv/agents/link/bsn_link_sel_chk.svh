@@ -397,7 +397,9 @@ class bsn_link_sel_chk;
     end
     cur_out[q][f.vc] = int'(id);
     heads[id].left   = 1'b1;
-    if (heads[id].in_vc != VC_RSP_ADAPTIVE) begin
+    // Under node bypass there is no adaptive selection: VC 3 heads follow their route field
+    // (the hop checker's node-bypass rules).
+    if (heads[id].in_vc != VC_RSP_ADAPTIVE || bsn_link_hop_chk::get().bypass_on()) begin
       heads.delete(id);
       return;
     end

@@ -105,6 +105,9 @@ module bsn_router_flit_mon
                                              flit_data_t'(in_link[p].data), cycle);
           sel.on_in_head(port_e'(p), flit_data_t'(in_link[p].data), in_link[p].vc, cycle);
         end
+        // Node bypass: nothing from or toward a failed router but on a bypass port.
+        if (in_link[p].valid) bsn_link_hop_chk::get().on_in_flit(pos_x, pos_y, port_e'(p));
+        if (in_link[p].crd_valid) bsn_link_hop_chk::get().on_in_credit(pos_x, pos_y, port_e'(p));
         if (out_link[p].valid && flit_is_head(out_link[p].ftype)) begin
           bsn_link_hop_chk::get().on_out_head(pos_x, pos_y, port_e'(p), out_link[p].vc,
                                               flit_data_t'(out_link[p].data), cycle);
