@@ -57,12 +57,25 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* Node bypass with detour XY routing: specified (router document, Node bypass and fault-aware
-  routing; registers document, Node bypass fault map; integration guide, Node bypass); its RTL,
-  registers and tests are being built and are not in this tree yet.
+* Node bypass with detour XY routing: RTL, registers and driver built (router document, Node
+  bypass and fault-aware routing; registers document, Node bypass fault map; integration guide,
+  Node bypass). The independent tests of the routing function (model, channel-dependency test)
+  and the top-level node-bypass tests are not in this tree yet; ``top_edge byp_smoke`` is the
+  designer's bring-up check (every single failed router of edge-pair in turn, random traffic
+  against the model), not an independent test. Server-mesh has not run with a map applied.
 * Node bypass supports one failed router (the specification's limit): every fault map with two
   or more bits is refused, although the circle topology would serve two failed routers that are
   not each other's bypass neighbour; a second detour would need a third layer of VCs.
+* Node bypass with router clock gating: when a map is applied or removed while routers sleep,
+  the bypassed NI's sleep handshake moves from its own router's controller to the bypass
+  neighbour's (and back) with the NI's acknowledge as it was; not run with gating on (the
+  bring-up check runs with gating off), so a handshake checker error or a held link there is not
+  excluded.
+* Node bypass is not in the register-block bench's own tests: the bench model knows
+  ``FAULT_MAP`` and ``FAULT_STATUS`` (refusal, pending, refused, interrupt) so that its generic
+  register tests hold; the bench never quiesces, so no map is applied there. That model part was
+  typed in from the registers document by the designer of node bypass, not by an independent
+  engineer.
 * Node bypass costs while a map is applied: the high-QoS request class shares VC 0 until a
   detour turn, responses are deterministic (no adaptive VC selection), each target NI has one
   response packet open at a time (one VC's credit loop), and detours add up to two hops.

@@ -1,4 +1,5 @@
 rtl/pkg/bsn_pkg.sv
+rtl/pkg/bsn_byp_pkg.sv
 rtl/pkg/bsn_cfg_server_mesh_pkg.sv
 rtl/pkg/bsn_cfg_edge_pair_pkg.sv
 rtl/pkg/bsn_qos_pkg.sv

@@ -5,4 +5,5 @@ rtl/regs/bsn_qos_regs.sv
 rtl/regs/bsn_ras_log.sv
 rtl/regs/bsn_ras_regs.sv
 rtl/regs/bsn_pm_regs.sv
+rtl/regs/bsn_fault_regs.sv
 rtl/regs/bsn_regblock.sv

@@ -369,3 +369,28 @@ int bsn_unquiesce(const struct bsn_dev *dev, unsigned max_polls)
     wr(dev, BSN_REG_QCH_CTRL, ctrl);
     return poll_qch(dev, BSN_QCH_STATE_RUN, BSN_QCH_STATE_RUN, &state, max_polls);
 }
+
+int bsn_fault_set(const struct bsn_dev *dev, uint32_t map, unsigned max_polls)
+{
+    unsigned polls;
+
+    wr(dev, BSN_REG_FAULT_STATUS, BSN_FAULT_STATUS_REFUSED_MASK);
+    wr(dev, BSN_REG_FAULT_MAP, BSN_PUT(map, BSN_FAULT_MAP_MAP));
+    if ((rd(dev, BSN_REG_FAULT_STATUS) & BSN_FAULT_STATUS_REFUSED_MASK) != 0u) {
+        return BSN_ERR_REFUSED;
+    }
+    for (polls = 0; polls < max_polls; polls++) {
+        if ((rd(dev, BSN_REG_FAULT_STATUS) & BSN_FAULT_STATUS_PENDING_MASK) == 0u) {
+            return BSN_OK;
+        }
+    }
+    return BSN_ERR_TIMEOUT;
+}
+
+void bsn_fault_status(const struct bsn_dev *dev, uint32_t *applied, int *pending)
+{
+    uint32_t st = rd(dev, BSN_REG_FAULT_STATUS);
+
+    *applied = BSN_FIELD(st, BSN_FAULT_STATUS_APPLIED);
+    *pending = (st & BSN_FAULT_STATUS_PENDING_MASK) != 0u;
+}

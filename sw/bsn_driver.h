@@ -76,6 +76,7 @@ struct bsn_qos_events {
 #define BSN_ERR_ARG (-1)      /* no such initiator, node or port */
 #define BSN_ERR_TIMEOUT (-2)  /* still pending after max_polls reads */
 #define BSN_ERR_DENIED (-3)   /* the fabric quiesce was denied */
+#define BSN_ERR_REFUSED (-4)  /* the register block refused the write (FAULT_MAP) */
 
 /* Checks the identification register, sets the low-class cap, clears the error log and every
  * interrupt status bit and, when enable_irq is non-zero, enables the decode-error and both
@@ -167,6 +168,12 @@ void bsn_pm_clear(const struct bsn_dev *dev);
 int bsn_quiesce(const struct bsn_dev *dev, unsigned deny_bound, unsigned max_polls);
 /* Withdraws the software quiesce request and polls QCH_STATUS until RUN. */
 int bsn_unquiesce(const struct bsn_dev *dev, unsigned max_polls);
+/* Node bypass: clears FAULT_STATUS.REFUSED, writes the fault map (bit n: router of node n
+ * bypassed; at most one bit) and returns BSN_ERR_REFUSED if the block refused it; else polls
+ * FAULT_STATUS until the map is applied (PENDING 0; the fabric drains and resumes meanwhile). */
+int bsn_fault_set(const struct bsn_dev *dev, uint32_t map, unsigned max_polls);
+/* Node bypass status: the applied map and whether an accepted map is still pending. */
+void bsn_fault_status(const struct bsn_dev *dev, uint32_t *applied, int *pending);
 
 #ifdef __cplusplus
 }

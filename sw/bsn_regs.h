@@ -51,6 +51,8 @@
 #define BSN_IRQ_STATUS_QDENIED_MASK 0x00000200u
 #define BSN_IRQ_STATUS_PM_SAT_SHIFT 10u
 #define BSN_IRQ_STATUS_PM_SAT_MASK 0x00000400u
+#define BSN_IRQ_STATUS_FAULT_SHIFT 11u
+#define BSN_IRQ_STATUS_FAULT_MASK 0x00000800u
 
 /* IRQ_ENABLE (RW): Interrupt enable, one bit per IRQ_STATUS bit */
 #define BSN_REG_IRQ_ENABLE 0x014u
@@ -74,6 +76,8 @@
 #define BSN_IRQ_ENABLE_QDENIED_MASK 0x00000200u
 #define BSN_IRQ_ENABLE_PM_SAT_SHIFT 10u
 #define BSN_IRQ_ENABLE_PM_SAT_MASK 0x00000400u
+#define BSN_IRQ_ENABLE_FAULT_SHIFT 11u
+#define BSN_IRQ_ENABLE_FAULT_MASK 0x00000800u
 
 /* ERR_STATUS (W1C): Error log of the first decode error or refused exclusive since the last clear */
 #define BSN_REG_ERR_STATUS 0x020u
@@ -253,6 +257,20 @@
 #define BSN_QCH_STATUS_ACCEPTS_MASK 0x0000ff00u
 #define BSN_QCH_STATUS_DENIES_SHIFT 16u
 #define BSN_QCH_STATUS_DENIES_MASK 0x00ff0000u
+
+/* FAULT_MAP (RW): Node bypass fault map (a refused write: PSLVERR, map unchanged) */
+#define BSN_REG_FAULT_MAP 0x700u
+#define BSN_FAULT_MAP_MAP_SHIFT 0u
+#define BSN_FAULT_MAP_MAP_MASK 0x0000ffffu
+
+/* FAULT_STATUS (W1C): Node bypass status */
+#define BSN_REG_FAULT_STATUS 0x704u
+#define BSN_FAULT_STATUS_APPLIED_SHIFT 0u
+#define BSN_FAULT_STATUS_APPLIED_MASK 0x0000ffffu
+#define BSN_FAULT_STATUS_PENDING_SHIFT 16u
+#define BSN_FAULT_STATUS_PENDING_MASK 0x00010000u
+#define BSN_FAULT_STATUS_REFUSED_SHIFT 17u
+#define BSN_FAULT_STATUS_REFUSED_MASK 0x00020000u
 
 /* Array QOS: QoS regulator of initiator i (i below NUM_INI, others return PSLVERR) */
 #define BSN_REG_QOS_BASE 0x100u

@@ -142,7 +142,11 @@ File                     Content
                          and sum, congestion value
 ``bsn_link_reg``         link register: flit forward one register, credit backward as a wire  
 ``bsn_router``           one router: ports, sub-units, port presence, timestamp counter
-``bsn_mesh``             the mesh: routers, link registers, local ports
+``bsn_tile_bypass``      node-bypass multiplexer of one tile, at its bypass neighbour's port
+``bsn_mesh``             the mesh: routers, link registers, local ports, tile bypasses, clock
+                         enables with the fault map
+``bsn_byp_pkg``          node bypass: circle-topology table and its check, route function R,
+                         first-hop route (``bsn_pkg`` holds ``byp_cfg_t``)
 =======================  =========================================================================
 
 Per-hop pipeline
@@ -866,7 +870,7 @@ release. With ``M[n]`` = 1:
   the gating controller and the fault map). Its gating controller runs on (ungated clock); its
   idle flag to the fabric drain is taken as idle while bypassed, and the sleep handshake of NI n
   is joined to B's port ``bp`` (B's controller is the receiver of that link); router n's local
-  port handshake sees ``sleep_ack`` high and ``wake`` low.
+  port handshake sees ``sleep_ack`` equal to its own ``sleep_req`` and ``wake`` low.
 
 The NI link reaches B's input port without a link register (as on a local port), so the
 zero-load latency of a bypassed NI to B is that of a local port; every hop costs 4 cycles as
@@ -959,8 +963,9 @@ NI still orders by it); responses are routed deterministically (no adaptive sele
 target NI sends one response packet at a time on VC 2 (its second lane unused); detours add up
 to two hops, and B carries its own and the bypassed tile's traffic.
 
-Fault configuration inputs. Router and NIs receive ``fault_cfg`` (``bsn_pkg::fault_cfg_t``):
-``on`` (``M`` not empty), ``fx``, ``fy``, ``bx``, ``by`` (B) and ``bp``, all from one register
+Fault configuration inputs. Router and NIs receive ``fault_cfg`` (``bsn_pkg::byp_cfg_t``):
+``on`` (``M`` not empty), ``fx``, ``fy``, ``bx``, ``by`` (B), ``bp``, and the fixed sides of
+rules 4b and 5 (``side_n``, ``side_e``), all from one register
 on the ungated ``noc_clk`` in ``bsn_fault_regs`` (written once per change, while the fabric is
 quiesced), so every router, bypass multiplexer, clock enable and NI sees a new map in the same
 cycle. The router also takes ``byp_in[p]``: its input port p is a bypass port (the
@@ -969,11 +974,12 @@ The lookahead route with the map applied, ``R(C + route, D, M)``, is computed in
 buffer-write cycle beside the first-release lookahead and selected by ``on``, so no cycle is
 added per hop.
 
-Checkers (``bsn_tile_bypass_chk``, ``bsn_mesh_byp_chk``): no flit and no credit on any input of
-a failed router; a flit never leaves a router toward a failed router except on the bypass
-port of its bypass neighbour; ``fault_cfg`` changes only while the fabric is quiesced; while
-``M`` is applied a head that enters on N or S (other than a bypass port) and leaves on E or W
-leaves on VC 1 or VC 3, and a head on VC 1 or VC 3 never makes such a turn.
+Checker (``bsn_mesh_byp_chk``, bound into ``bsn_mesh`` on its ungated clock): while ``M[n]``
+is set, no flit and no credit reaches any input or output of router n (so no flit enters a
+failed router and its links are idle); ``fault_cfg`` agrees with the map (``on`` exactly when
+the map is not empty, at most one bit, ``fx``/``fy`` that bit's router). Not checked by an
+assertion (covered by the tests of the routing function and the top-level tests): that
+``fault_cfg`` changes only while the fabric is quiesced, and the layer rule of each head.
 
 Checkers
 --------

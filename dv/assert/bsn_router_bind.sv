@@ -8,6 +8,7 @@ bind bsn_router_input bsn_router_input_chk #(
     .rst      (rst),
     .tile_x   (tile_x),
     .tile_y   (tile_y),
+    .fault_cfg(fault_cfg),
     .in_valid (in_link.valid),
     .in_ftype (in_link.ftype),
     .in_vc    (in_link.vc),

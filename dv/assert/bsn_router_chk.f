@@ -5,3 +5,5 @@ dv/assert/bsn_sw_alloc_chk.sv
 dv/assert/bsn_router_bind.sv
 dv/assert/bsn_rtr_pm_chk.sv
 dv/assert/bsn_pm_bind.sv
+dv/assert/bsn_mesh_byp_chk.sv
+dv/assert/bsn_mesh_byp_bind.sv

@@ -30,6 +30,8 @@ module bsn_router_input_chk
     // Position of the router (its straps)
     input coord_t                              tile_x,
     input coord_t                              tile_y,
+    // Node bypass: applied fault configuration (with on, routes are the fault-aware R)
+    input byp_cfg_t                            fault_cfg,
     // Input link (read only)
     input logic                                in_valid,
     input flit_type_e                          in_ftype,
@@ -269,7 +271,17 @@ module bsn_router_input_chk
     // The head read leaves on the port its VA grant allocated; its header is the front's.
     route_hdr_t rd_hdr;
     assign rd_hdr = route_hdr_t'(ref_front[v][ROUTE_HDR_W-1:0]);
-    assign exp_route = (alloc_port[v] == PORT_L) ? PORT_L : xy_route_next(
+    assign exp_route = (alloc_port[v] == PORT_L) ? PORT_L : fault_cfg.on ? bsn_byp_pkg::fault_route(
+        next_x(
+            tile_x, alloc_port[v]
+        ),
+        next_y(
+            tile_y, alloc_port[v]
+        ),
+        rd_hdr.dst_x,
+        rd_hdr.dst_y,
+        fault_cfg
+    ) : xy_route_next(
         tile_x, tile_y, alloc_port[v], rd_hdr.dst_x, rd_hdr.dst_y
     );
     assign st_hdr = route_hdr_t'(st_data[ROUTE_HDR_W-1:0]);
@@ -284,8 +296,12 @@ module bsn_router_input_chk
 
     if (vc_t'(v) == VC_RSP_ADAPTIVE) begin : g_adaptive
       a_adaptive_productive :
-      assert property (va_req[v] |-> req_prod)
+      assert property (va_req[v] && !fault_cfg.on |-> req_prod)
       else $error("bsn_router_input_chk: adaptive head requests a port that is not productive");
+      // With a fault map applied the response network is deterministic.
+      a_adaptive_fault_route :
+      assert property (va_req[v] && fault_cfg.on |-> req_xy)
+      else $error("bsn_router_input_chk: adaptive head off its route field with a fault map");
       a_fallback_xy :
       assert property (va_req[v] && (vc_state[v] == VC_WAIT_VC) && esc_fb[v] |-> req_xy)
       else $error("bsn_router_input_chk: adaptive head in escape fallback off its XY port");
@@ -303,8 +319,13 @@ module bsn_router_input_chk
 
     if (vc_t'(v) == VC_RSP_ESCAPE) begin : g_escape
       a_escape_stays :
-      assert property (va_gnt[v] |-> va_gnt_vc[v] == VC_RSP_ESCAPE)
+      assert property (va_gnt[v] && !fault_cfg.on |-> va_gnt_vc[v] == VC_RSP_ESCAPE)
       else $error("bsn_router_input_chk: packet on the escape VC granted another output VC");
+      // With a fault map applied: VC 2 (layer 0) or, at a Y-to-X turn, VC 3 (layer 1).
+      a_escape_layers :
+      assert property (va_gnt[v] && fault_cfg.on |-> va_gnt_vc[v] inside {VC_RSP_ESCAPE,
+                                                                          VC_RSP_ADAPTIVE})
+      else $error("bsn_router_input_chk: packet on VC 2 granted a request VC");
     end
 
     c_routing :

@@ -85,6 +85,8 @@ module bsn_tgt_ni_chk
     input logic                                 rready,
     // Low-class cap
     input logic       [                    7:0] lo_cap,
+    // Node bypass: a fault map is applied (every response on VC 2, one lane)
+    input logic                                 one_lane,
     // Tracker events: acceptance with its entry, frees by R (last beat) and B (one-hot)
     input logic                                 acc_valid,
     input logic                                 acc_hi,
@@ -251,8 +253,12 @@ module bsn_tgt_ni_chk
             vc_t other;
             int  key;
             other = (last_new_vc == VC_RSP_ESCAPE) ? VC_RSP_ADAPTIVE : VC_RSP_ESCAPE;
-            if (out_ftype == FLIT_HEAD_TAIL && out_vc != other && !out_open[other] &&
-                out_held[other] < VC_DEPTH) begin
+            if (one_lane) begin
+              if (out_vc != VC_RSP_ESCAPE) begin
+                err($sformatf("response on VC %0d while a fault map is applied", out_vc));
+              end
+            end else if (out_ftype == FLIT_HEAD_TAIL && out_vc != other && !out_open[other] &&
+                         out_held[other] < VC_DEPTH) begin
               err($sformatf("B on VC %0d while VC %0d was free", out_vc, other));
             end
             last_new_vc = out_vc;

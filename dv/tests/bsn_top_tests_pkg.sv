@@ -51,6 +51,7 @@ package bsn_top_tests_pkg;
   `include "bsn_test_hdr_timeout.sv"
   `include "bsn_test_rsp_timeout.sv"
   `include "bsn_test_ras_regs.sv"
+  `include "bsn_test_byp_smoke.sv"
 `ifdef BSN_SW_DRIVER
   `include "bsn_test_sw_driver.sv"
 `endif
@@ -64,6 +65,10 @@ package bsn_top_tests_pkg;
       end
       "rand_rw": begin
         bsn_test_rand_rw t = new(env);
+        return t;
+      end
+      "byp_smoke": begin
+        bsn_test_byp_smoke t = new(env);
         return t;
       end
       "zero_load_rw": begin

@@ -8,6 +8,8 @@
 // compare of those constants with this node's coordinate straps, which are constant too, so the
 // address path is the region compare and a selection; regions are checked at elaboration not to
 // overlap, so at most one hits. No hit is a decode error: hit is low and the coordinates are zero.
+// Node bypass: with a fault map applied the route is the fault-aware first-hop route (fault_cfg
+// is a register that changes only while the fabric is drained, so it is off the address path).
 // Latency: combinational; the caller registers the result with the packet header.
 // Handshakes: none.
 module bsn_ini_decode #(
@@ -18,15 +20,17 @@ module bsn_ini_decode #(
     parameter bsn_pkg::node_id_t [    NUM_MEM-1:0] MEM_NODES    = '0
 ) (
     // This node's coordinates (straps, constant)
-    input  bsn_pkg::coord_t node_x,
-    input  bsn_pkg::coord_t node_y,
+    input  bsn_pkg::coord_t   node_x,
+    input  bsn_pkg::coord_t   node_y,
+    // Applied node-bypass fault configuration (static while traffic flows)
+    input  bsn_pkg::byp_cfg_t fault_cfg,
     // Request address
-    input  bsn_pkg::addr_t  addr,
+    input  bsn_pkg::addr_t    addr,
     // Decode result
-    output logic            hit,
-    output bsn_pkg::coord_t dst_x,
-    output bsn_pkg::coord_t dst_y,
-    output bsn_pkg::port_e  route
+    output logic              hit,
+    output bsn_pkg::coord_t   dst_x,
+    output bsn_pkg::coord_t   dst_y,
+    output bsn_pkg::port_e    route
 );
   import bsn_pkg::*;
 
@@ -61,9 +65,11 @@ module bsn_ini_decode #(
     if (MemY >= MaxCoord) begin : g_bad_mem_node
       $error("bsn_ini_decode: MEM_NODES entry outside the mesh");
     end
-    assign mem_dst[m].x     = coord_t'(MemX);
-    assign mem_dst[m].y     = coord_t'(MemY);
-    assign mem_dst[m].route = xy_route(node_x, node_y, coord_t'(MemX), coord_t'(MemY));
+    assign mem_dst[m].x = coord_t'(MemX);
+    assign mem_dst[m].y = coord_t'(MemY);
+    assign mem_dst[m].route = bsn_byp_pkg::first_hop_route(
+        node_x, node_y, coord_t'(MemX), coord_t'(MemY), fault_cfg
+    );
   end
 
   // Interleaved target: the memory set entry selected by the 4 KB granule index.
@@ -115,9 +121,11 @@ module bsn_ini_decode #(
     if (REGION_TABLE[r].interleaved) begin : g_interleaved
       assign region_dst = mem_sel;
     end else begin : g_single
-      assign region_dst.x     = coord_t'(TgtX);
-      assign region_dst.y     = coord_t'(TgtY);
-      assign region_dst.route = xy_route(node_x, node_y, coord_t'(TgtX), coord_t'(TgtY));
+      assign region_dst.x = coord_t'(TgtX);
+      assign region_dst.y = coord_t'(TgtY);
+      assign region_dst.route = bsn_byp_pkg::first_hop_route(
+          node_x, node_y, coord_t'(TgtX), coord_t'(TgtY), fault_cfg
+      );
     end
 
     assign region_dst_masked[r] = region_hit[r] ? region_dst : '0;

@@ -34,6 +34,8 @@ module bsn_ini_ni #(
     input  bsn_pkg::coord_t              node_x,
     input  bsn_pkg::coord_t              node_y,
     input  logic                   [3:0] ini_index,
+    // Applied node-bypass fault configuration (noc_clk register, static while traffic flows)
+    input  bsn_pkg::byp_cfg_t            fault_cfg = '0,
     // AXI4 subordinate port (ADDR_W = bsn_pkg::ADDR_W, DATA_W = FLIT_W)
            bsn_axi_if.sub                axi,
     // Request flits into the local router
@@ -150,6 +152,7 @@ module bsn_ini_ni #(
       .rst          (rst),
       .node_x       (node_x),
       .node_y       (node_y),
+      .fault_cfg    (fault_cfg),
       .ax_valid     (axi.arvalid),
       .ax_ready     (axi.arready),
       .ax_id        (axi.arid),
@@ -221,6 +224,7 @@ module bsn_ini_ni #(
       .rst          (rst),
       .node_x       (node_x),
       .node_y       (node_y),
+      .fault_cfg    (fault_cfg),
       .ax_valid     (axi.awvalid),
       .ax_ready     (axi.awready),
       .ax_id        (axi.awid),

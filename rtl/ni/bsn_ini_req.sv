@@ -35,6 +35,8 @@ module bsn_ini_req #(
     // This node's coordinates (straps, constant)
     input  bsn_pkg::coord_t                      node_x,
     input  bsn_pkg::coord_t                      node_y,
+    // Applied node-bypass fault configuration (static while traffic flows)
+    input  bsn_pkg::byp_cfg_t                    fault_cfg,
     // AXI address channel (AR or AW)
     input  logic                                 ax_valid,
     output logic                                 ax_ready,
@@ -270,13 +272,14 @@ module bsn_ini_req #(
       .NUM_MEM     (NUM_MEM),
       .MEM_NODES   (MEM_NODES)
   ) u_decode (
-      .node_x(node_x),
-      .node_y(node_y),
-      .addr  (cur.addr),
-      .hit   (dec_hit),
-      .dst_x (dec_x),
-      .dst_y (dec_y),
-      .route (dec_route)
+      .node_x   (node_x),
+      .node_y   (node_y),
+      .fault_cfg(fault_cfg),
+      .addr     (cur.addr),
+      .hit      (dec_hit),
+      .dst_x    (dec_x),
+      .dst_y    (dec_y),
+      .route    (dec_route)
   );
 
   // -----------------------------------------------------------------------------------------
@@ -365,7 +368,8 @@ module bsn_ini_req #(
   logic                    trk_amo;
   logic                    qos_class;
 
-  // QoS level = AxQOS[3:2]; levels 2 and 3 form the high class.
+  // QoS level = AxQOS[3:2]; levels 2 and 3 form the high class. While a fault map is applied a
+  // new ID takes VC 0 whatever its level (every request starts on layer 0).
   assign qos_class = cur.qos[3];
 
   // The entry counts every part of a request from the allocation of its first part: allocated
@@ -390,7 +394,7 @@ module bsn_ini_req #(
       .clk          (clk),
       .rst          (rst),
       .lk_id        (cur.id),
-      .lk_class     (qos_class),
+      .lk_class     (qos_class && !fault_cfg.on),
       .lk_ok        (trk_ok),
       .lk_hit       (trk_hit),
       .lk_idx       (trk_idx),

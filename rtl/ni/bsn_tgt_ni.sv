@@ -40,6 +40,8 @@ module bsn_tgt_ni
     // This node's coordinates: straps, constant, inside the mesh
     input  coord_t              node_x,
     input  coord_t              node_y,
+    // Applied node-bypass fault configuration (noc_clk register, static while traffic flows)
+    input  byp_cfg_t            fault_cfg = '0,
     // Request flits from the local router (this NI returns the credits)
            bsn_link_if.rx       net_in,
     // Response flits into the local router
@@ -156,6 +158,7 @@ module bsn_tgt_ni
       .rst        (rst),
       .node_x     (node_x),
       .node_y     (node_y),
+      .fault_cfg  (fault_cfg),
       .lo_cap     (lo_cap),
       .hi_entry_ok(hi_entry_ok),
       .lo_entry_ok(lo_entry_ok),
@@ -276,6 +279,7 @@ module bsn_tgt_ni
       .rst       (rst),
       .node_x    (node_x),
       .node_y    (node_y),
+      .one_lane  (fault_cfg.on),
       .rid       (rsp_rid),
       .rdata     (int_axi.rdata),
       .rresp     (rsp_rresp),

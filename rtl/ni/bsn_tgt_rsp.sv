@@ -16,7 +16,7 @@
 // a credit of its VC; at most one flit per cycle.
 // Data protection: the even parity of each 64-bit granule of an R beat is generated as the beat
 // enters the R skid buffer and travels with the beat and its RPOISON to the link (zero on header
-// and B flits).
+// and B flits). Node bypass: with one_lane (a fault map applied) lane 1 and VC 3 are unused.
 module bsn_tgt_rsp
   import bsn_pkg::*;
   import bsn_tgt_pkg::*;
@@ -35,6 +35,8 @@ module bsn_tgt_rsp
     // This node's coordinates (straps, constant)
     input  coord_t                                  node_x,
     input  coord_t                                  node_y,
+    // Node bypass: every response on VC 2 (static while traffic flows)
+    input  logic                                    one_lane,
     // AXI R channel (manager side)
     input  logic          [           TGT_ID_W-1:0] rid,
     input  logic          [             FLIT_W-1:0] rdata,
@@ -265,11 +267,15 @@ module bsn_tgt_rsp
     end
   end
 
+  // Lanes in use: both, or lane 0 alone (VC 2) while a fault map is applied.
+  logic [Lanes-1:0] lane_use;
+  assign lane_use  = one_lane ? Lanes'(1) : '1;
+
   assign r_hit     = (lane_match != '0);
   assign new_pkt   = rs_valid && !r_hit;
-  assign pref_lane = (last_vc_q == VC_RSP_ESCAPE);
-  assign open_ok   = (lane_idle != '0);
-  assign open_lane = lane_idle[pref_lane] ? pref_lane : !pref_lane;
+  assign pref_lane = (last_vc_q == VC_RSP_ESCAPE) && !one_lane;
+  assign open_ok   = ((lane_idle & lane_use) != '0);
+  assign open_lane = (lane_idle[pref_lane] || one_lane) ? pref_lane : !pref_lane;
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
@@ -278,16 +284,17 @@ module bsn_tgt_rsp
     end
   end
 
-  assign rs_ready  = (lane_push != '0);
-  assign r_idx     = IdxW'(rs.id);
-  assign r_take    = rs_ready;
-  assign r_last    = rs.last;
+  assign rs_ready = (lane_push != '0);
+  assign r_idx = IdxW'(rs.id);
+  assign r_take = rs_ready;
+  assign r_last = rs.last;
 
   // The VC of an open lane is needed: a beat opens a new packet, or a B waits while both VCs
   // carry an open packet. Then the lane that opened first closes with its held beat as the
   // tail, so neither the new packet nor the B waits on the subordinate's next beat of it.
-  assign both_open = (lane_is_open == '1);
-  assign vc_needed = both_open && (new_pkt || (b_reg_valid_q && (lane_on_link == '1)));
+  assign both_open = ((lane_is_open | ~lane_use) == '1);
+  assign vc_needed = both_open &&
+      (new_pkt || (b_reg_valid_q && ((lane_on_link | ~lane_use) == '1)));
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
@@ -395,7 +402,7 @@ module bsn_tgt_rsp
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      b_free[l] = crd_ok[l] && !lane_on_link[l];
+      b_free[l] = crd_ok[l] && !lane_on_link[l] && lane_use[l];
     end
   end
 

@@ -35,6 +35,8 @@ module bsn_tgt_trk
     // This node's coordinates (straps, constant)
     input  coord_t                              node_x,
     input  coord_t                              node_y,
+    // Applied node-bypass fault configuration (static while traffic flows)
+    input  byp_cfg_t                            fault_cfg,
     // Low-class outstanding cap (register block, noc_clk); 0 = no cap
     input  logic      [                    7:0] lo_cap,
     // Entry availability per class and skid room, toward the ejection
@@ -342,20 +344,21 @@ module bsn_tgt_trk
   assign acc_aw_id = (acc_amo && !AMO_UNIT) ? (AmoIdBase | TGT_ID_W'(alloc_idx_w)) : acc_awid;
 
   always_comb begin
-    rec_d.idx         = alloc_idx_w;
-    rec_d.write       = acc_write;
-    rec_d.hi          = acc_hi;
-    rec_d.info.src_x  = acc_hdr.rt.src_x;
-    rec_d.info.src_y  = acc_hdr.rt.src_y;
-    rec_d.info.route  = xy_route(node_x, node_y, acc_hdr.rt.src_x, acc_hdr.rt.src_y);
-    rec_d.info.tag    = acc_hdr.txn.tag;
+    rec_d.idx = alloc_idx_w;
+    rec_d.write = acc_write;
+    rec_d.hi = acc_hi;
+    rec_d.info.src_x = acc_hdr.rt.src_x;
+    rec_d.info.src_y = acc_hdr.rt.src_y;
+    rec_d.info.route =
+        bsn_byp_pkg::first_hop_route(node_x, node_y, acc_hdr.rt.src_x, acc_hdr.rt.src_y, fault_cfg);
+    rec_d.info.tag = acc_hdr.txn.tag;
     rec_d.info.stream = acc_hdr.txn.stream;
-    rec_d.info.qos    = acc_hdr.rt.qos;
-    rec_d.info.exok   = 1'b0;
-    rec_d.chain       = acc_write;
-    rec_d.awid        = acc_aw_id;
-    rec_d.rpend       = !acc_write || (acc_amo && acc_hdr.atop[5]);
-    rec_d.rtag        = acc_write ? acc_hdr.rsvd[TAG_W-1:0] : acc_hdr.txn.tag;
+    rec_d.info.qos = acc_hdr.rt.qos;
+    rec_d.info.exok = 1'b0;
+    rec_d.chain = acc_write;
+    rec_d.awid = acc_aw_id;
+    rec_d.rpend = !acc_write || (acc_amo && acc_hdr.atop[5]);
+    rec_d.rtag = acc_write ? acc_hdr.rsvd[TAG_W-1:0] : acc_hdr.txn.tag;
   end
 
   // The record of an exclusive is written when the exclusive stage resolves it (no acceptance

@@ -36,7 +36,8 @@ package bsn_cfg_edge_pair_pkg;
           sync: 1'b1,
           index: 4'd0,
           excl_mon: 1'b1,
-          amo_unit: 1'b0
+          amo_unit: 1'b0,
+          byp_dir: PORT_W
       },
       '{  // [2]
           kind: NI_INI,
@@ -44,7 +45,8 @@ package bsn_cfg_edge_pair_pkg;
           sync: 1'b0,
           index: 4'd2,
           excl_mon: 1'b0,
-          amo_unit: 1'b0
+          amo_unit: 1'b0,
+          byp_dir: PORT_S
       },
       '{  // [1]
           kind: NI_INI,
@@ -52,7 +54,8 @@ package bsn_cfg_edge_pair_pkg;
           sync: 1'b1,
           index: 4'd1,
           excl_mon: 1'b0,
-          amo_unit: 1'b0
+          amo_unit: 1'b0,
+          byp_dir: PORT_N
       },
       '{  // [0]
           kind: NI_INI,
@@ -60,7 +63,8 @@ package bsn_cfg_edge_pair_pkg;
           sync: 1'b1,
           index: 4'd0,
           excl_mon: 1'b0,
-          amo_unit: 1'b0
+          amo_unit: 1'b0,
+          byp_dir: PORT_E
       }
   };
 

@@ -39,7 +39,8 @@ package bsn_cfg_server_mesh_pkg;
           sync: 1'b0,
           index: 4'd11,
           excl_mon: 1'b0,
-          amo_unit: 1'b0
+          amo_unit: 1'b0,
+          byp_dir: PORT_W
       },
       '{  // [14]
           kind: NI_TGT,
@@ -47,7 +48,8 @@ package bsn_cfg_server_mesh_pkg;
           sync: 1'b1,
           index: 4'd3,
           excl_mon: 1'b1,
-          amo_unit: 1'b1
+          amo_unit: 1'b1,
+          byp_dir: PORT_W
       },
       '{  // [13]
           kind: NI_TGT,
@@ -55,7 +57,8 @@ package bsn_cfg_server_mesh_pkg;
           sync: 1'b1,
           index: 4'd2,
           excl_mon: 1'b0,
-          amo_unit: 1'b1
+          amo_unit: 1'b1,
+          byp_dir: PORT_W
       },
       '{  // [12]
           kind: NI_INI,
@@ -63,7 +66,8 @@ package bsn_cfg_server_mesh_pkg;
           sync: 1'b0,
           index: 4'd10,
           excl_mon: 1'b0,
-          amo_unit: 1'b0
+          amo_unit: 1'b0,
+          byp_dir: PORT_S
       },
       '{  // [11]
           kind: NI_INI,
@@ -71,7 +75,8 @@ package bsn_cfg_server_mesh_pkg;
           sync: 1'b0,
           index: 4'd9,
           excl_mon: 1'b0,
-          amo_unit: 1'b0
+          amo_unit: 1'b0,
+          byp_dir: PORT_N
       },
       '{  // [10]
           kind: NI_INI,
@@ -79,7 +84,8 @@ package bsn_cfg_server_mesh_pkg;
           sync: 1'b0,
           index: 4'd8,
           excl_mon: 1'b0,
-          amo_unit: 1'b0
+          amo_unit: 1'b0,
+          byp_dir: PORT_W
       },
       '{  // [9]
           kind: NI_INI,
@@ -87,7 +93,8 @@ package bsn_cfg_server_mesh_pkg;
           sync: 1'b0,
           index: 4'd7,
           excl_mon: 1'b0,
-          amo_unit: 1'b0
+          amo_unit: 1'b0,
+          byp_dir: PORT_S
       },
       '{  // [8]
           kind: NI_INI,
@@ -95,7 +102,8 @@ package bsn_cfg_server_mesh_pkg;
           sync: 1'b0,
           index: 4'd6,
           excl_mon: 1'b0,
-          amo_unit: 1'b0
+          amo_unit: 1'b0,
+          byp_dir: PORT_S
       },
       '{  // [7]
           kind: NI_INI,
@@ -103,7 +111,8 @@ package bsn_cfg_server_mesh_pkg;
           sync: 1'b0,
           index: 4'd5,
           excl_mon: 1'b0,
-          amo_unit: 1'b0
+          amo_unit: 1'b0,
+          byp_dir: PORT_N
       },
       '{  // [6]
           kind: NI_INI,
@@ -111,7 +120,8 @@ package bsn_cfg_server_mesh_pkg;
           sync: 1'b0,
           index: 4'd4,
           excl_mon: 1'b0,
-          amo_unit: 1'b0
+          amo_unit: 1'b0,
+          byp_dir: PORT_N
       },
       '{  // [5]
           kind: NI_INI,
@@ -119,7 +129,8 @@ package bsn_cfg_server_mesh_pkg;
           sync: 1'b0,
           index: 4'd3,
           excl_mon: 1'b0,
-          amo_unit: 1'b0
+          amo_unit: 1'b0,
+          byp_dir: PORT_E
       },
       '{  // [4]
           kind: NI_INI,
@@ -127,7 +138,8 @@ package bsn_cfg_server_mesh_pkg;
           sync: 1'b0,
           index: 4'd2,
           excl_mon: 1'b0,
-          amo_unit: 1'b0
+          amo_unit: 1'b0,
+          byp_dir: PORT_S
       },
       '{  // [3]
           kind: NI_INI,
@@ -135,7 +147,8 @@ package bsn_cfg_server_mesh_pkg;
           sync: 1'b0,
           index: 4'd1,
           excl_mon: 1'b0,
-          amo_unit: 1'b0
+          amo_unit: 1'b0,
+          byp_dir: PORT_N
       },
       '{  // [2]
           kind: NI_TGT,
@@ -143,7 +156,8 @@ package bsn_cfg_server_mesh_pkg;
           sync: 1'b1,
           index: 4'd1,
           excl_mon: 1'b1,
-          amo_unit: 1'b1
+          amo_unit: 1'b1,
+          byp_dir: PORT_E
       },
       '{  // [1]
           kind: NI_TGT,
@@ -151,7 +165,8 @@ package bsn_cfg_server_mesh_pkg;
           sync: 1'b1,
           index: 4'd0,
           excl_mon: 1'b0,
-          amo_unit: 1'b1
+          amo_unit: 1'b1,
+          byp_dir: PORT_E
       },
       '{  // [0]
           kind: NI_INI,
@@ -159,7 +174,8 @@ package bsn_cfg_server_mesh_pkg;
           sync: 1'b0,
           index: 4'd0,
           excl_mon: 1'b0,
-          amo_unit: 1'b0
+          amo_unit: 1'b0,
+          byp_dir: PORT_E
       }
   };
 

@@ -26,6 +26,22 @@ package bsn_pkg;
     PORT_W = 3'd4
   } port_e;
 
+  // Node bypass (bsn_byp_pkg): the applied fault configuration, one register in the register
+  // block (noc_clk, ungated), written only while the fabric is quiesced. Every field is derived
+  // from the one-bit-per-router map when it is applied; with on = 0 the others are zero.
+  typedef struct packed {
+    logic   on;      // the map has a failed router
+    coord_t fx;      // failed router
+    coord_t fy;
+    coord_t bx;      // its tile's bypass neighbour
+    coord_t by;
+    port_e  bp;      // port of the bypass neighbour that faces the failed router
+    logic   side_n;  // off-row step beside the failed router when the destination is in its row:
+                     // 1 north, 0 south (south only in the top row)
+    logic   side_e;  // column-aside step at a first router in the failed router's column:
+                     // 1 east, 0 west (west only in the east column)
+  } byp_cfg_t;
+
   // ---------------------------------------------------------------------------------------------
   // Virtual networks and virtual channels
   // ---------------------------------------------------------------------------------------------
@@ -274,6 +290,8 @@ package bsn_pkg;
                             // exclusive accesses; 0 = passed to the subordinate's monitor
     logic       amo_unit;   // target: 1 = the target NI executes AXI5 atomics in its own unit;
                             // 0 = atomics are passed to the subordinate (AWATOP)
+    port_e      byp_dir;    // node bypass: direction of the tile's bypass neighbour (circle
+                            // topology; the router document's table)
   } node_cfg_t;
 
   typedef struct packed {

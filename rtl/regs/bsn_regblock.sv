@@ -10,20 +10,23 @@
 // Latency: zero-wait APB (PREADY high in every access phase); a register write reaches noc_clk
 // after one handshake (a few cycles of each clock); an error reaches ERR_STATUS and IRQ_STATUS
 // about six cycles of each clock after the NI reports it.
-// Handshakes: APB4 setup and access phases; PSLVERR for unmapped offsets and for the regulator
-// blocks of absent initiators; PSTRB selects the bytes written. irq is a registered level in the
-// apb_clk domain.
+// Handshakes: APB4 setup and access phases; PSLVERR for unmapped offsets, for the regulator
+// blocks of absent initiators and for a refused FAULT_MAP write (bsn_fault_regs); PSTRB selects
+// the bytes written. irq is a registered level in the apb_clk domain.
 module bsn_regblock
   import bsn_pkg::*;
+  import bsn_byp_pkg::*;
   import bsn_regs_pkg::*;
 #(
-    parameter int unsigned NUM_INI     = 12,
-    parameter int unsigned NUM_TGT     = 4,
-    parameter int unsigned MESH_X      = 4,
-    parameter int unsigned MESH_Y      = 4,
-    parameter int unsigned FLIT_W      = 128,
-    parameter int unsigned CONFIG_ID   = 0,
-    parameter int unsigned NUM_RAS_SRC = 16    // error-protection event sources
+    parameter int unsigned NUM_INI = 12,
+    parameter int unsigned NUM_TGT = 4,
+    parameter int unsigned MESH_X = 4,
+    parameter int unsigned MESH_Y = 4,
+    parameter int unsigned FLIT_W = 128,
+    parameter int unsigned CONFIG_ID = 0,
+    parameter int unsigned NUM_RAS_SRC = 16,  // error-protection event sources
+    // Node bypass: bypass-neighbour direction of every tile (node table column)
+    parameter byp_table_t BYP_DIR = circle_byp_table(MESH_X, MESH_Y)
 ) (
     // APB4 port (apb_clk domain)
     input  logic                                                      apb_clk,
@@ -68,6 +71,11 @@ module bsn_regblock
     input  logic                                                      qch_drained = 1'b0,
     input  logic                   [              7:0]                qch_accept_cnt = '0,
     input  logic                   [              7:0]                qch_deny_cnt = '0,
+    // noc_clk domain: node bypass (bsn_fault_regs): its quiesce request, the applied map and
+    // fault configuration
+    output logic                                                      fault_req,
+    output logic                   [MESH_X*MESH_Y-1:0]                fault_map,
+    output byp_cfg_t                                                  fault_cfg,
     // Interrupt (apb_clk domain)
     output logic                                                      irq
 );
@@ -75,14 +83,14 @@ module bsn_regblock
   localparam int unsigned SNAP_W = 2 + 1 + $bits(decerr_event_t) + COUNT_W;
   localparam int unsigned CTRL_W = 1 + CONG_SEL_PORT_W + CONG_SEL_NODE_W + CONG_BASE_BASE_W +
       TGT_LO_CAP_CAP_W;
-  localparam int unsigned IRQ_W = 11;
+  localparam int unsigned IRQ_W = 12;
   // Interrupt bits that this block defines; the others of IRQ_W are reserved and read as zero.
   localparam logic [IRQ_W-1:0] IRQ_DEFINED = IRQ_W'((1 << IRQ_STATUS_DECERR_LSB) |
       (1 << IRQ_STATUS_QOS_SAT_LSB) | (1 << IRQ_STATUS_QOS_URG_LSB) |
       (1 << IRQ_STATUS_DPAR_LSB) | (1 << IRQ_STATUS_HPAR_LSB) |
       (1 << IRQ_STATUS_TIMEOUT_LSB) | (1 << IRQ_STATUS_LATE_LSB) |
       (1 << IRQ_STATUS_QUIESCED_LSB) | (1 << IRQ_STATUS_QDENIED_LSB) |
-      (1 << IRQ_STATUS_PM_SAT_LSB));
+      (1 << IRQ_STATUS_PM_SAT_LSB) | (1 << IRQ_STATUS_FAULT_LSB));
 
   if (CONFIG_ID > 255 || MESH_X > 15 || MESH_Y > 15 || NUM_INI > REG_QOS_MAX || NUM_TGT > 255)
   begin : g_bad_params
@@ -94,7 +102,7 @@ module bsn_regblock
   if (IRQ_STATUS_DECERR_LSB >= IRQ_W || IRQ_STATUS_QOS_SAT_LSB >= IRQ_W ||
       IRQ_STATUS_QOS_URG_LSB >= IRQ_W || IRQ_STATUS_LATE_LSB >= IRQ_W ||
       IRQ_STATUS_QUIESCED_LSB >= IRQ_W || IRQ_STATUS_QDENIED_LSB >= IRQ_W ||
-      IRQ_STATUS_PM_SAT_LSB >= IRQ_W) begin : g_bad_irq
+      IRQ_STATUS_PM_SAT_LSB >= IRQ_W || IRQ_STATUS_FAULT_LSB >= IRQ_W) begin : g_bad_irq
     $error("bsn_regblock: an interrupt bit lies outside IRQ_W");
   end
 
@@ -370,8 +378,40 @@ module bsn_regblock
       .deny_cnt      (qch_deny_cnt)
   );
 
-  assign hit   = flat_hit || (|qos_hit) || ras_hit || pm_hit;
-  assign rdata = flat_rdata | qos_rdata_or | (ras_hit ? ras_rdata : '0) | pm_rdata;
+  // ---------------------------------------------------------------------------------------------
+  // Node bypass fault map (0x700-0x77f)
+  // ---------------------------------------------------------------------------------------------
+  logic        fault_hit;
+  logic        fault_refuse;
+  logic [31:0] fault_rdata;
+  logic        fault_event;
+
+  bsn_fault_regs #(
+      .MESH_X (MESH_X),
+      .MESH_Y (MESH_Y),
+      .BYP_DIR(BYP_DIR)
+  ) u_fault_regs (
+      .apb_clk    (apb_clk),
+      .apb_rst    (apb_rst),
+      .access     (access),
+      .write      (apb.pwrite),
+      .ofs        (ofs),
+      .wdata      (apb.pwdata),
+      .wmask      (wmask),
+      .hit        (fault_hit),
+      .refuse     (fault_refuse),
+      .rdata      (fault_rdata),
+      .fault_event(fault_event),
+      .noc_clk    (noc_clk),
+      .noc_rst    (noc_rst),
+      .q_state    (qch_state),
+      .fault_req  (fault_req),
+      .fault_map  (fault_map),
+      .fault_cfg  (fault_cfg)
+  );
+
+  assign hit   = flat_hit || (|qos_hit) || ras_hit || pm_hit || fault_hit;
+  assign rdata = flat_rdata | qos_rdata_or | (ras_hit ? ras_rdata : '0) | pm_rdata | fault_rdata;
 
   // ---------------------------------------------------------------------------------------------
   // apb_clk domain: registers
@@ -433,6 +473,7 @@ module bsn_regblock
     irq_set[IRQ_STATUS_QUIESCED_LSB] = pm_quiesced_event;
     irq_set[IRQ_STATUS_QDENIED_LSB]  = pm_denied_event;
     irq_set[IRQ_STATUS_PM_SAT_LSB]   = pm_sat_event;
+    irq_set[IRQ_STATUS_FAULT_LSB]    = fault_event;
   end
 
   // Interrupt status: set by its event; a W1C write clears it (a set in the same cycle wins).
@@ -567,7 +608,8 @@ module bsn_regblock
 
   assign apb.pready  = 1'b1;
   assign apb.prdata  = (access && !apb.pwrite && hit) ? rdata : '0;
-  assign apb.pslverr = access && !hit;
+  // PSLVERR: an unmapped offset, or a refused FAULT_MAP write (the map is unchanged).
+  assign apb.pslverr = access && (!hit || fault_refuse);
 
   // PPROT is accepted and not checked (every register is open to every access type); PADDR[1:0]
   // are ignored (word-aligned registers).

@@ -73,6 +73,9 @@ package bsn_regs_pkg;
   localparam int unsigned IRQ_STATUS_PM_SAT_LSB = 10;
   localparam int unsigned IRQ_STATUS_PM_SAT_W = 1;
   localparam logic [0:0] IRQ_STATUS_PM_SAT_RESET = 1'h0;
+  localparam int unsigned IRQ_STATUS_FAULT_LSB = 11;
+  localparam int unsigned IRQ_STATUS_FAULT_W = 1;
+  localparam logic [0:0] IRQ_STATUS_FAULT_RESET = 1'h0;
 
   // IRQ_ENABLE (RW): Interrupt enable, one bit per IRQ_STATUS bit
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h014;
@@ -106,6 +109,9 @@ package bsn_regs_pkg;
   localparam int unsigned IRQ_ENABLE_PM_SAT_LSB = 10;
   localparam int unsigned IRQ_ENABLE_PM_SAT_W = 1;
   localparam logic [0:0] IRQ_ENABLE_PM_SAT_RESET = 1'h0;
+  localparam int unsigned IRQ_ENABLE_FAULT_LSB = 11;
+  localparam int unsigned IRQ_ENABLE_FAULT_W = 1;
+  localparam logic [0:0] IRQ_ENABLE_FAULT_RESET = 1'h0;
 
   // ERR_STATUS (W1C): Error log of the first decode error or refused exclusive since the last clear
   localparam logic [11:0] REG_ERR_STATUS = 12'h020;
@@ -337,6 +343,24 @@ package bsn_regs_pkg;
   localparam int unsigned QCH_STATUS_DENIES_LSB = 16;
   localparam int unsigned QCH_STATUS_DENIES_W = 8;
   localparam logic [7:0] QCH_STATUS_DENIES_RESET = 8'h0;
+
+  // FAULT_MAP (RW): Node bypass fault map (a refused write: PSLVERR, map unchanged)
+  localparam logic [11:0] REG_FAULT_MAP = 12'h700;
+  localparam int unsigned FAULT_MAP_MAP_LSB = 0;
+  localparam int unsigned FAULT_MAP_MAP_W = 16;
+  localparam logic [15:0] FAULT_MAP_MAP_RESET = 16'h0;
+
+  // FAULT_STATUS (W1C): Node bypass status
+  localparam logic [11:0] REG_FAULT_STATUS = 12'h704;
+  localparam int unsigned FAULT_STATUS_APPLIED_LSB = 0;
+  localparam int unsigned FAULT_STATUS_APPLIED_W = 16;
+  localparam logic [15:0] FAULT_STATUS_APPLIED_RESET = 16'h0;
+  localparam int unsigned FAULT_STATUS_PENDING_LSB = 16;
+  localparam int unsigned FAULT_STATUS_PENDING_W = 1;
+  localparam logic [0:0] FAULT_STATUS_PENDING_RESET = 1'h0;
+  localparam int unsigned FAULT_STATUS_REFUSED_LSB = 17;
+  localparam int unsigned FAULT_STATUS_REFUSED_W = 1;
+  localparam logic [0:0] FAULT_STATUS_REFUSED_RESET = 1'h0;
 
   // Array QOS: QoS regulator of initiator i (i below NUM_INI, others return PSLVERR)
   localparam logic [11:0] REG_QOS_BASE = 12'h100;

@@ -3,23 +3,23 @@
 // input-first VC allocator with a centralized priority manager (bsn_vc_alloc, bsn_vc_prio_mgr),
 // a speculative separable switch allocator with cooperation priority and QoS/age ranking
 // (bsn_sw_alloc), and per output port the crossbar column, output VC state, credit counters and
-// output register (bsn_router_output). Ports absent at the mesh edge (PORTS_BUILT, which the mesh
-// derives from the router's position) are not built: their outputs are constant zero and their
-// inputs are ignored. The router's coordinates are strap inputs (tile_x, tile_y), constant per
-// tile, so that every router with the same ports is one module; routing compares against them.
+// output register (bsn_router_output). Ports absent at the mesh edge (PORTS_BUILT) are not
+// built. The coordinates are straps (tile_x, tile_y), so routers with the same ports are one
+// module. Adaptive response routing: a congestion monitor per built output port and a route
+// selector per adaptive input VC, both registered. Node bypass: with a fault map applied
+// (fault_cfg.on) the lookahead is the fault-aware route and VC allocation follows the layer rule
+// (router document, Node bypass and fault-aware routing), with no cycle added.
 // Latency: zero-load head flit 3 cycles from in_link to out_link (buffer write with lookahead
 // route; VC allocation with speculative switch allocation; switch traversal into the output
 // register). Body flits skip VC allocation. A flit granted in cycle g leaves its buffer and
 // returns its credit on in_link in g+1; a credit on out_link in cycle c may be used by a switch
 // grant in c (one VC's credit loop between two routers is 5 cycles).
-// Adaptive response routing: a congestion monitor per built output port (in bsn_router_output)
-// and a route selector per adaptive input VC (in bsn_router_input), both registered; cong_value
-// is each output port's registered congestion value (zero for a port that is not built).
 // Handshakes: credit-based, no ready: a flit is sent on an output VC only with a credit, and the
-// sender upstream must hold one for every flit it sends. At most one flit per input port and per
-// output port per cycle.
+// sender upstream must hold one for every flit it sends. At most one flit per input port and
+// per output port per cycle.
 module bsn_router
   import bsn_pkg::*;
+  import bsn_byp_pkg::*;
   import bsn_router_pkg::*;
 #(
     parameter int unsigned MESH_X = 4,
@@ -35,6 +35,10 @@ module bsn_router
     // Position of this router in the mesh: straps, constant, inside the mesh
     input coord_t tile_x,
     input coord_t tile_y,
+    // Node bypass (static while traffic flows): applied fault configuration; per input port,
+    // index = port_e, the port carries a bypassed NI's flits (its neighbour is the failed router)
+    input byp_cfg_t fault_cfg = '0,
+    input logic [NUM_PORTS-1:0] byp_in = '0,
     // Congestion base (noc_clk, from the register block) and congestion values, index = port_e
     input cong_t cong_base,
     output cong_t [NUM_PORTS-1:0] cong_value,
@@ -190,12 +194,15 @@ module bsn_router
 
       bsn_router_input #(
           .FLIT_W  (FLIT_W),
-          .VC_DEPTH(VC_DEPTH)
+          .VC_DEPTH(VC_DEPTH),
+          .IN_PORT (port_e'(p))
       ) u_input (
           .clk        (clk),
           .rst        (rst),
           .tile_x     (tile_x),
           .tile_y     (tile_y),
+          .fault_cfg  (fault_cfg),
+          .byp_in     (byp_in[p]),
           .in_link    (in_link[p]),
           .adp_avail  (adp_avail),
           .adp_crd    (adp_crd),
@@ -249,6 +256,8 @@ module bsn_router
       logic unused_in;
       assign unused_in = ^{in_link[p].valid, in_link[p].ftype, in_link[p].vc, in_link[p].data,
                            in_link[p].side, in_link[p].dpar, in_link[p].poison, in_gnt[p], in_gnt_vc[p], va_gnt[p*NUM_VCS+:NUM_VCS]};
+      logic unused_byp_in;
+      assign unused_byp_in = byp_in[p];
     end
   end
 

@@ -16,12 +16,17 @@
 // per cycle is granted (sa_gnt with a one-hot sa_gnt_vc). While a VC's granted flit waits for
 // its read (the cycle after the grant), the VC requests the switch for the flit behind it: the
 // packet's next flit, or after a tail the next packet's head (ROUTING, VA and speculative SA).
+// Node bypass: with a fault map applied, the lookahead is R at the neighbour behind the route
+// field, the adaptive selection is off, and VC candidates follow the layer rule.
 module bsn_router_input
   import bsn_pkg::*;
+  import bsn_byp_pkg::*;
   import bsn_router_pkg::*;
 #(
     parameter  int unsigned FLIT_W   = 128,
     parameter  int unsigned VC_DEPTH = 4,
+    // This input's port: a head entering on N or S and leaving on E or W makes a Y-to-X turn
+    parameter  port_e       IN_PORT  = PORT_L,
     // Granules (64 bits) of a flit: one data parity and one poison bit each
     localparam int unsigned PAR_N    = bsn_ras_pkg::grans(FLIT_W)
 ) (
@@ -31,6 +36,10 @@ module bsn_router_input
     // Position of the router in the mesh (straps, constant)
     input  coord_t                                 tile_x,
     input  coord_t                                 tile_y,
+    // Node bypass (static while traffic flows): applied fault configuration, and this port
+    // carries the flits of a bypassed NI (so a head entering here makes no turn)
+    input  byp_cfg_t                               fault_cfg,
+    input  logic                                   byp_in,
     // Input link: flits from upstream, credits back to it
            bsn_link_if.rx                          in_link,
     // Adaptive VC of every output port (registered in the output units), for route selection
@@ -93,8 +102,21 @@ module bsn_router_input
   // Lookahead routes from the link, for a head that becomes the front packet at buffer write.
   port_e link_la_x;
   port_e link_la_y;
-  assign link_la_x = lookahead_x(tile_x, tile_y, link_hdr.dst_x, link_hdr.dst_y);
-  assign link_la_y = lookahead_y(tile_x, tile_y, link_hdr.dst_x, link_hdr.dst_y);
+  port_e link_la_f;
+  assign link_la_f = lookahead_fault(
+      tile_x, tile_y, link_hdr.route, link_hdr.dst_x, link_hdr.dst_y, fault_cfg
+  );
+  assign link_la_x = fault_cfg.on ? link_la_f : lookahead_x(
+      tile_x, tile_y, link_hdr.dst_x, link_hdr.dst_y
+  );
+  assign link_la_y = fault_cfg.on ? link_la_f : lookahead_y(
+      tile_x, tile_y, link_hdr.dst_x, link_hdr.dst_y
+  );
+
+  // A head entering on N or S, other than from a bypassed NI, turns when it leaves on E or W.
+  localparam bit InY = (IN_PORT == PORT_N) || (IN_PORT == PORT_S);
+  logic y_entry;
+  assign y_entry = InY && !byp_in;
 
   // Switch grant register: the VC whose front flit is read in this cycle (switch traversal).
   logic      [NUM_VCS-1:0] rd_vc_q;
@@ -128,7 +150,9 @@ module bsn_router_input
     route_hdr_t                   front_hdr;
     flit_type_e                   next_type;
     route_hdr_t                   next_hdr;
+    port_e                        next_la_f;
     port_e                        next_la_x;
+    logic                         turn;
     port_e                        next_la_y;
     logic                         gnt_tail;
     logic                         more_next;
@@ -174,23 +198,30 @@ module bsn_router_input
         .count    (fifo_count)
     );
 
-    assign front_type  = flit_type_e'(pop_data[FLIT_W+SideW+:TypeW]);
-    assign front_hdr   = route_hdr_t'(pop_data[ROUTE_HDR_W-1:0]);
-    assign next_type   = flit_type_e'(next_data[FLIT_W+SideW+:TypeW]);
-    assign next_hdr    = route_hdr_t'(next_data[ROUTE_HDR_W-1:0]);
-    assign next_la_x   = lookahead_x(tile_x, tile_y, next_hdr.dst_x, next_hdr.dst_y);
-    assign next_la_y   = lookahead_y(tile_x, tile_y, next_hdr.dst_x, next_hdr.dst_y);
-    assign pop_tail    = pop && flit_is_tail(front_type);
+    assign front_type = flit_type_e'(pop_data[FLIT_W+SideW+:TypeW]);
+    assign front_hdr = route_hdr_t'(pop_data[ROUTE_HDR_W-1:0]);
+    assign next_type = flit_type_e'(next_data[FLIT_W+SideW+:TypeW]);
+    assign next_hdr = route_hdr_t'(next_data[ROUTE_HDR_W-1:0]);
+    assign next_la_f = lookahead_fault(
+        tile_x, tile_y, next_hdr.route, next_hdr.dst_x, next_hdr.dst_y, fault_cfg
+    );
+    assign next_la_x = fault_cfg.on ? next_la_f : lookahead_x(
+        tile_x, tile_y, next_hdr.dst_x, next_hdr.dst_y
+    );
+    assign next_la_y = fault_cfg.on ? next_la_f : lookahead_y(
+        tile_x, tile_y, next_hdr.dst_x, next_hdr.dst_y
+    );
+    assign pop_tail = pop && flit_is_tail(front_type);
     assign vc_state[v] = state_q;
     assign vc_count[v] = fifo_count;
-    assign in_routing  = (vc_state[v] == VC_ROUTING);
+    assign in_routing = (vc_state[v] == VC_ROUTING);
 
     // The flit this VC requests the switch for is a tail: the entry behind the front while the
     // front is read (also in ROUTING), else the front. Registers and the read muxes only.
     assign req_tail[v] = flit_is_tail(pop ? next_type : front_type);
-    assign gnt_tail    = sa_gnt && sa_gnt_vc[v] && req_tail[v];
+    assign gnt_tail = sa_gnt && sa_gnt_vc[v] && req_tail[v];
     // A flit behind the granted tail in the tail's read cycle (it may be written in this cycle).
-    assign more_next   = (int'(vc_count[v]) + int'(push) - int'(pop)) > 1;
+    assign more_next = (int'(vc_count[v]) + int'(push) - int'(pop)) > 1;
 
     // VC state. When the tail is granted, the head behind it (queued, or written in the grant
     // cycle) enters ROUTING for the tail's read cycle and requests allocation from the entry
@@ -286,7 +317,14 @@ module bsn_router_input
     assign sa_ready[v] = (vc_state[v] == VC_ACTIVE) && next_flit;
     // A selected non-XY port offers the adaptive VC only; the XY port (also under escape
     // fallback, and in the ROUTING cycle) offers escape and adaptive VC.
-    assign va_cand[v] = vc_candidates(VcNum, !in_routing && sel_nonxy, EscapeOnly);
+    // With a fault map applied, the layer rule replaces the filter: the own VC, or the layer-1
+    // VC of the virtual network at a Y-to-X turn.
+    assign turn = y_entry && ((req_port[v] == PORT_E) || (req_port[v] == PORT_W));
+    assign va_cand[v] = fault_cfg.on ? layer_candidates(
+        VcNum, turn
+    ) : vc_candidates(
+        VcNum, !in_routing && sel_nonxy, EscapeOnly
+    );
     assign out_vc[v] = out_vc_q;
     assign wait_vc[v] = (vc_state[v] == VC_WAIT_VC);
     assign escape_only[v] = EscapeOnly;
@@ -336,6 +374,9 @@ module bsn_router_input
         end
       end
 
+      port_e adp_sel;
+      logic  adp_fb;
+
       bsn_route_sel #(
           .CRD_W(CountW)
       ) u_sel (
@@ -344,9 +385,13 @@ module bsn_router_input
           .adp_avail(adp_avail),
           .adp_crd  (adp_crd),
           .cong     (cong_value),
-          .sel_port (new_sel),
-          .escape_fb(new_fb)
+          .sel_port (adp_sel),
+          .escape_fb(adp_fb)
       );
+
+      // With a fault map applied the response network is deterministic: the route field.
+      assign new_sel = fault_cfg.on ? src_xy : adp_sel;
+      assign new_fb  = !fault_cfg.on && adp_fb;
 
       always_comb begin
         sel_d   = sel_q;

@@ -4,6 +4,7 @@
 // Latency: none (definitions only). Handshakes: none.
 package bsn_router_pkg;
   import bsn_pkg::*;
+  import bsn_byp_pkg::*;
 
   // Input VCs and output VCs of one router: NUM_PORTS positions x NUM_VCS (absent ports included,
   // they never request and are never free). Index = port * NUM_VCS + vc.
@@ -56,13 +57,38 @@ package bsn_router_pkg;
     return m;
   endfunction
 
-  // Output VCs that input VC in_vc may ever request, over every selected port (a constant per
-  // VC pair; it sizes the second-stage arbiters of the VC allocator).
-  function automatic bit vc_may_request(vc_t in_vc, vc_t out_vc);
+  // Candidate output VC of a head while a fault map is applied: its own VC, except that a head
+  // on a layer-0 VC (VC 0 or VC 2) making a Y-to-X turn (turn) moves to the layer-1 VC of its
+  // virtual network (VC 1 or VC 3). No adaptive choice.
+  function automatic logic [NUM_VCS-1:0] layer_candidates(vc_t in_vc, logic turn);
     logic [NUM_VCS-1:0] m;
-    logic               esc;
+    m = '0;
+    if (turn && (in_vc == VC_REQ_NORMAL)) begin
+      m[VC_REQ_HIGH] = 1'b1;
+    end else if (turn && (in_vc == VC_RSP_ESCAPE)) begin
+      m[VC_RSP_ADAPTIVE] = 1'b1;
+    end else begin
+      m[in_vc] = 1'b1;
+    end
+    return m;
+  endfunction
+
+  // Output VCs that input VC k (index port * NUM_VCS + vc) may ever request, over every selected
+  // port and fault map (a constant per pair; it sizes the second-stage arbiters of the VC
+  // allocator). The layer switch comes only from heads that entered on N or S.
+  function automatic bit vc_may_request(int unsigned k, vc_t out_vc);
+    logic        [NUM_VCS-1:0] m;
+    logic                      esc;
+    vc_t                       in_vc;
+    int unsigned               in_port;
+    in_vc = vc_t'(k % NUM_VCS);
+    in_port = k / NUM_VCS;
     esc = (in_vc == VC_RSP_ESCAPE);
-    m   = vc_candidates(in_vc, 1'b0, esc) | vc_candidates(in_vc, 1'b1, esc);
+    m = vc_candidates(in_vc, 1'b0, esc) | vc_candidates(in_vc, 1'b1, esc) |
+        layer_candidates(in_vc, 1'b0);
+    if ((in_port == int'(PORT_N)) || (in_port == int'(PORT_S))) begin
+      m = m | layer_candidates(in_vc, 1'b1);
+    end
     return m[out_vc];
   endfunction
 
@@ -71,7 +97,7 @@ package bsn_router_pkg;
     int unsigned n;
     n = 0;
     for (int unsigned k = 0; k < NUM_IVCS; k++) begin
-      if (vc_may_request(vc_t'(k % NUM_VCS), out_vc)) n++;
+      if (vc_may_request(k, out_vc)) n++;
     end
     return n;
   endfunction
@@ -81,7 +107,7 @@ package bsn_router_pkg;
     int unsigned n;
     n = 0;
     for (int unsigned k = 0; k < NUM_IVCS; k++) begin
-      if (vc_may_request(vc_t'(k % NUM_VCS), out_vc)) begin
+      if (vc_may_request(k, out_vc)) begin
         if (n == j) return k;
         n++;
       end
@@ -94,7 +120,7 @@ package bsn_router_pkg;
     int unsigned n;
     n = 0;
     for (int unsigned i = 0; i < k; i++) begin
-      if (vc_may_request(vc_t'(i % NUM_VCS), out_vc)) n++;
+      if (vc_may_request(i, out_vc)) n++;
     end
     return n;
   endfunction
@@ -130,6 +156,13 @@ package bsn_router_pkg;
     if (dst_y > cur_y) return xy_route_next(cur_x, cur_y, PORT_N, dst_x, dst_y);
     if (dst_y < cur_y) return xy_route_next(cur_x, cur_y, PORT_S, dst_x, dst_y);
     return PORT_L;
+  endfunction
+
+  // Lookahead route under an applied fault map: the route R at the neighbour behind the head's
+  // route field (the head's output port; the map makes routing deterministic).
+  function automatic port_e lookahead_fault(coord_t cur_x, coord_t cur_y, port_e route,
+                                            coord_t dst_x, coord_t dst_y, byp_cfg_t f);
+    return fault_route(next_x(cur_x, route), next_y(cur_y, route), dst_x, dst_y, f);
   endfunction
 
   // Route field of a head leaving on out_port, from its two lookahead routes. A head to the

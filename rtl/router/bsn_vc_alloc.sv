@@ -86,7 +86,7 @@ module bsn_vc_alloc
       assign ovc_alloc[o][w] = |s2_gnt;
 
       for (genvar k = 0; k < NUM_IVCS; k++) begin : g_hit
-        localparam bit MayRequest = vc_may_request(vc_t'(k % NUM_VCS), vc_t'(w));
+        localparam bit MayRequest = vc_may_request(k, vc_t'(w));
         localparam int unsigned Pos = vc_requester_pos(vc_t'(w), k);
         if (MayRequest) begin : g_may
           assign hit[o][w][k] = s2_gnt[Pos];

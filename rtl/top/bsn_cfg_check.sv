@@ -3,10 +3,12 @@
 // Checks: mesh size within the header's coordinate width; every initiator and target index used
 // exactly once and its index map pointing back at its node; widths allowed (initiators 32, 64 or
 // 128 bits; targets at the flit width); regions of power-of-two size with an aligned base, inside
-// the address width, not overlapping; an interleaved set of power-of-two size.
+// the address width, not overlapping; an interleaved set of power-of-two size; every tile's
+// bypass neighbour an existing neighbour, no router the bypass neighbour of two tiles.
 // Latency: none. Handshakes: none.
 module bsn_cfg_check
   import bsn_pkg::*;
+  import bsn_byp_pkg::*;
 #(
     parameter int unsigned                     MESH_X       = 4,
     parameter int unsigned                     MESH_Y       = 4,
@@ -80,7 +82,18 @@ module bsn_cfg_check
     return errors;
   endfunction
 
+  // Bypass-neighbour column of the node table as a table.
+  function automatic byp_table_t byp_table();
+    byp_table_t t;
+    t = '0;
+    for (int unsigned n = 0; n < NUM_NODES; n++) begin
+      t[n] = NODE_TABLE[n].byp_dir;
+    end
+    return t;
+  endfunction
+
   localparam int unsigned NODE_ERRORS = count_node_errors();
+  localparam int unsigned BYP_ERRORS = byp_table_errors(MESH_X, MESH_Y, byp_table());
   localparam int unsigned REGION_ERRORS = count_region_errors();
 
   if (MESH_X < 2 || MESH_Y < 2 || MESH_X > (1 << COORD_W) || MESH_Y > (1 << COORD_W)) begin
@@ -95,6 +108,11 @@ module bsn_cfg_check
   end
   if (NODE_ERRORS != 0) begin : g_bad_nodes
     $error("bsn_cfg_check: %0d errors in the node table or index maps", NODE_ERRORS);
+  end
+  if (BYP_ERRORS != 0) begin : g_bad_byp
+    $error(
+        "bsn_cfg_check: %0d errors in the bypass-neighbour column of the node table", BYP_ERRORS
+    );
   end
   if (REGION_ERRORS != 0) begin : g_bad_regions
     $error("bsn_cfg_check: %0d errors in the address region table", REGION_ERRORS);

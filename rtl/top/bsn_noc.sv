@@ -9,6 +9,7 @@
 // initiator and target port, APB4 on the register port; irq is a level on apb_clk.
 module bsn_noc
   import bsn_pkg::*;
+  import bsn_byp_pkg::*;
 #(
     parameter int unsigned MESH_X = 4,
     parameter int unsigned MESH_Y = 4,
@@ -227,15 +228,35 @@ module bsn_noc
   logic  [NUM_NODES-1:0][         31:0] gated_cnt;
   logic                                 gated_sat;
 
+  // Node bypass: the node table's bypass-neighbour column, and the applied map and fault
+  // configuration (one register in the register block, written only while quiesced).
+  function automatic byp_table_t byp_table();
+    byp_table_t t;
+    t = '0;
+    for (int unsigned n = 0; n < NUM_NODES; n++) begin
+      t[n] = NODE_TABLE[n].byp_dir;
+    end
+    return t;
+  endfunction
+
+  localparam byp_table_t BYP_DIR = byp_table();
+
+  logic     [NUM_NODES-1:0] fault_map;
+  byp_cfg_t                 fault_cfg;
+  logic                     fault_req;
+
   bsn_mesh #(
       .MESH_X      (MESH_X),
       .MESH_Y      (MESH_Y),
       .FLIT_W      (FLIT_W),
       .VC_DEPTH    (VC_DEPTH),
-      .SA_AGE_BOUND(SA_AGE_BOUND)
+      .SA_AGE_BOUND(SA_AGE_BOUND),
+      .BYP_DIR     (BYP_DIR)
   ) u_mesh (
       .clk            (noc_clk),
       .rst            (noc_rst),
+      .fault_map      (fault_map),
+      .fault_cfg      (fault_cfg),
       .cong_base      (cong_base),
       .cong_value     (cong_value),
       .local_in       (ni_to_mesh),
@@ -264,7 +285,8 @@ module bsn_noc
   logic                 qch_drained;
   logic [          7:0] qch_accept_cnt;
   logic [          7:0] qch_deny_cnt;
-  // The fabric is drained and held (QUIESCED): the fault map of node bypass changes only here.
+  // The fabric is drained and held (QUIESCED): the fault map of node bypass changes only here
+  // (the fault controller reads the state; fab_quiesced is its one-bit form).
   logic                 fab_quiesced;
   logic                 unused_fab_quiesced;
 
@@ -282,7 +304,7 @@ module bsn_noc
       .qaccept_n   (qaccept_n),
       .qdeny       (qdeny),
       .qactive     (qactive),
-      .sw_req      (qch_sw_req),
+      .sw_req      (qch_sw_req || fault_req),
       .deny_bound  (qch_deny_bound),
       .ni_idle     (ni_idle),
       .rtr_idle    (rtr_idle),
@@ -479,6 +501,7 @@ module bsn_noc
           .rst         (noc_rst),
           .node_x      (coord_t'(NX)),
           .node_y      (coord_t'(NY)),
+          .fault_cfg   (fault_cfg),
           .ini_index   (NC.index),
           .axi         (ni_axi),
           .net_out     (ni_to_mesh[n]),
@@ -520,6 +543,7 @@ module bsn_noc
           .rst         (noc_rst),
           .node_x      (coord_t'(NX)),
           .node_y      (coord_t'(NY)),
+          .fault_cfg   (fault_cfg),
           .net_in      (mesh_to_ni[n]),
           .net_out     (ni_to_mesh[n]),
           .axi         (tgt_axi),
@@ -615,13 +639,14 @@ module bsn_noc
   assign pslverr     = apb.pslverr;
 
   bsn_regblock #(
-      .NUM_INI  (NUM_INI),
-      .NUM_TGT  (NUM_TGT),
-      .MESH_X   (MESH_X),
-      .MESH_Y   (MESH_Y),
-      .FLIT_W   (FLIT_W),
+      .NUM_INI    (NUM_INI),
+      .NUM_TGT    (NUM_TGT),
+      .MESH_X     (MESH_X),
+      .MESH_Y     (MESH_Y),
+      .FLIT_W     (FLIT_W),
       .CONFIG_ID  (CONFIG_ID),
-      .NUM_RAS_SRC(NUM_RAS_SRC)
+      .NUM_RAS_SRC(NUM_RAS_SRC),
+      .BYP_DIR    (BYP_DIR)
   ) u_regblock (
       .apb_clk        (apb_clk),
       .apb_rst        (apb_rst),
@@ -660,7 +685,10 @@ module bsn_noc
       .qch_active     (qactive),
       .qch_drained    (qch_drained),
       .qch_accept_cnt (qch_accept_cnt),
-      .qch_deny_cnt   (qch_deny_cnt)
+      .qch_deny_cnt   (qch_deny_cnt),
+      .fault_req      (fault_req),
+      .fault_map      (fault_map),
+      .fault_cfg      (fault_cfg)
   );
 
 endmodule

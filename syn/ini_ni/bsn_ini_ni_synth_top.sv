@@ -12,6 +12,8 @@ module bsn_ini_ni_synth_top
     parameter int unsigned Y         = 1,
     parameter int unsigned INI_INDEX = 2
 ) (
+    // Node bypass: applied fault configuration (a register of the register block in use)
+    input  byp_cfg_t                      fault_cfg,
     // Clock and synchronous reset (noc_clk)
     input  logic                          clk,
     input  logic                          rst,
@@ -186,6 +188,7 @@ module bsn_ini_ni_synth_top
       .rst         (rst),
       .node_x      (coord_t'(X)),
       .node_y      (coord_t'(Y)),
+      .fault_cfg   (fault_cfg),
       .ini_index   (4'(INI_INDEX)),
       .axi         (axi),
       .net_out     (net_out),

@@ -66,6 +66,12 @@ module bsn_regblock_synth_top
     output logic                                                     ras_inj_gran,
     output logic                                                     ras_inj_arm,
     input  logic                                                     ras_inj_done,
+    // noc_clk domain: node bypass: the quiesce state in, the fault controller's quiesce request
+    // and the applied map and fault configuration out
+    input  logic                  [              1:0]                qch_state,
+    output logic                                                     fault_req,
+    output logic                  [MESH_X*MESH_Y-1:0]                fault_map,
+    output byp_cfg_t                                                 fault_cfg,
     // Interrupt (apb_clk domain, level)
     output logic                                                     irq
 );
@@ -141,6 +147,10 @@ module bsn_regblock_synth_top
       .cong_base      (cong_base),
       .cong_value     (cong_value),
       .qos            (qos),
+      .qch_state      (qch_state),
+      .fault_req      (fault_req),
+      .fault_map      (fault_map),
+      .fault_cfg      (fault_cfg),
       .irq            (irq)
   );
 

@@ -1,8 +1,8 @@
 // bsn_regblock_tb_apb_mon: monitor of the APB port and the irq output on apb_clk, on in every
 // test. Per completed transfer (PSEL, PENABLE and PREADY high): PSLVERR set exactly for offsets
-// outside the map, reads or writes; a mapped write is passed to the model at this edge; an
-// unmapped write is not (it must have no effect). Per access-phase cycle: PREADY high (zero wait
-// states). Per cycle out of reset: irq known, irq low while every IRQ_ENABLE bit is 0, and on a
+// outside the map, reads or writes, and for the FAULT_MAP writes the model refuses; a mapped
+// write is passed to the model at this edge; an unmapped write is not (it must have no effect).
+// Per access-phase cycle: PREADY high (zero wait states). Per cycle out of reset: irq known, irq low while every IRQ_ENABLE bit is 0, and on a
 // read of IRQ_STATUS irq equals the OR of the bits read that are enabled. irq is sampled at the
 // same edge as the read data, against the model state before this edge's write, so a lag of
 // irq behind IRQ_STATUS or IRQ_ENABLE fails. The time of the first edge that sees irq high
@@ -46,6 +46,7 @@ class bsn_regblock_tb_apb_mon;
   function void observe();
     logic                     irq;
     logic                     mapped;
+    logic                     refused;
     logic               [2:0] en_now;
     bsn_regblock_tb_reg       r;
     irq = vif.irq;
@@ -60,7 +61,8 @@ class bsn_regblock_tb_apb_mon;
       if (irq) begin
         irq_high_cycles++;
         if (irq_first_high == NEVER) irq_first_high = $time;
-        if (en_now == 0) tb_error("irq high while every IRQ_ENABLE bit is 0", "irq_en");
+        if (en_now == 0 && !model.fault_irq_en())
+          tb_error("irq high while every IRQ_ENABLE bit is 0", "irq_en");
       end
       irq_prev = irq;
     end
@@ -77,8 +79,9 @@ class bsn_regblock_tb_apb_mon;
       return;
     end
     // one completed transfer
-    mapped = map.is_mapped(apb.paddr);
-    if (apb.pslverr !== !mapped) begin
+    mapped  = map.is_mapped(apb.paddr);
+    refused = apb.pwrite && model.fault_refuse(apb.paddr, apb.pwdata, apb.pstrb);
+    if (apb.pslverr !== (!mapped || refused)) begin
       tb_error($sformatf(
                "PSLVERR %b on %s of %s offset %h",
                apb.pslverr,
@@ -106,7 +109,9 @@ class bsn_regblock_tb_apb_mon;
           r.get(apb.prdata, "QOS_SAT") != 0,
           r.get(apb.prdata, "DECERR") != 0
         };
-        if (irq !== ((st & en_now) != 0)) begin
+        if (irq !== (((st & en_now) != 0) || (r.get(
+                apb.prdata, "FAULT"
+            ) != 0 && model.fault_irq_en()))) begin
           tb_error($sformatf("irq %b while IRQ_STATUS reads %h with IRQ_ENABLE set", irq, apb.prdata
                    ), "irq_status");
         end

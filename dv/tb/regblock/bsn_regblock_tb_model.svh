@@ -13,6 +13,10 @@
 // - tgt_lo_cap follows TGT_LO_CAP; CONG_VALUE shows the selected cong_value input (zero outside
 //   the mesh or the ports); QOS_COMMIT, QOS_STATUS and the counters follow the stand-in
 //   regulators (bsn_regblock_tb_qos_sub), exact only once the crossings have settled.
+// - FAULT_MAP (node bypass): a write is refused (PSLVERR, map unchanged, FAULT_STATUS.REFUSED and
+//   IRQ_STATUS.FAULT set) while PENDING is 1, or when the merged map has a bit outside the mesh or
+//   more than one bit; an accepted write sets PENDING, which stays 1 in this bench (its quiesce
+//   state input stays RUN, so no map is applied; APPLIED reads zero);
 // The model changes state at the edge where the unit samples the event or the APB write; values
 // read back through the crossings lag it and are compared exactly only after settling.
 class bsn_regblock_tb_model;
@@ -28,6 +32,10 @@ class bsn_regblock_tb_model;
   longint log_set_time;  // noc edge at which the log became valid
   // interrupt status: DECERR, QOS_SAT, QOS_URG
   logic [2:0] irq_status;
+  // node bypass: FAULT_STATUS.PENDING and REFUSED, IRQ_STATUS.FAULT
+  bit fault_pending;
+  bit fault_refused;
+  bit fault_irq;
   // regulator blocks: QOS_STATUS (SAT bit 0, URG bit 1) and the stand-in regulators
   logic [1:0] qos_status[MAX_INI];
   bsn_regblock_tb_qos_sub qos_sub[MAX_INI];
@@ -65,12 +73,15 @@ class bsn_regblock_tb_model;
     foreach (map.regs[i]) begin
       if (map.regs[i].access == ACC_RW) rw_val[map.regs[i].name] = map.regs[i].reset_value();
     end
-    log_valid    = 1'b0;
-    log_first    = '0;
-    log_count    = 0;
-    log_cleared  = 1'b0;
-    log_set_time = NEVER;
-    irq_status   = '0;
+    log_valid     = 1'b0;
+    log_first     = '0;
+    log_count     = 0;
+    log_cleared   = 1'b0;
+    log_set_time  = NEVER;
+    irq_status    = '0;
+    fault_pending = 1'b0;
+    fault_refused = 1'b0;
+    fault_irq     = 1'b0;
     foreach (qos_status[i]) begin
       qos_status[i]      = '0;
       commits_written[i] = 0;
@@ -128,8 +139,24 @@ class bsn_regblock_tb_model;
     };
   endfunction
 
+  function bit fault_irq_en();
+    return map.get("IRQ_ENABLE").get(rw_val["IRQ_ENABLE"], "FAULT") != 0;
+  endfunction
+
   function bit irq_level();
-    return (irq_status & irq_enable()) != 0;
+    return ((irq_status & irq_enable()) != 0) || (fault_irq && fault_irq_en());
+  endfunction
+
+  // A write of wdata with strb to addr is a refused FAULT_MAP write (before the write).
+  function bit fault_refuse(logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb);
+    bsn_regblock_tb_reg        r;
+    logic               [15:0] v;
+    logic               [15:0] node_mask;
+    r = map.at(addr);
+    if (r == null || r.name != "FAULT_MAP") return 1'b0;
+    v         = 16'(strb_merge(rw_val["FAULT_MAP"], wdata, strb));
+    node_mask = 16'((64'd1 << (cfg.mesh_x * cfg.mesh_y)) - 64'd1);
+    return fault_pending || ((v & ~node_mask) != '0) || !$onehot0(v);
   endfunction
 
   // Block index and register name of an array register NAME[i]; -1 for other registers.
@@ -237,6 +264,10 @@ class bsn_regblock_tb_model;
             "QOS_URG",
             irq_status[2]
         );
+        exp = r.put(exp, "FAULT", fault_irq);
+      end
+      "FAULT_STATUS": begin
+        exp = r.put(r.put('0, "PENDING", fault_pending), "REFUSED", fault_refused);
       end
       "CONG_VALUE": begin
         if (!sel_quiet) return 1'b0;
@@ -280,6 +311,14 @@ class bsn_regblock_tb_model;
     r = map.at(addr);
     if (r == null) return;
     ones = wdata & strb_mask(strb);
+    if (r.name == "FAULT_MAP") begin
+      if (fault_refuse(addr, wdata, strb)) begin
+        fault_refused = 1'b1;
+        fault_irq     = 1'b1;
+        return;
+      end
+      fault_pending = 1'b1;
+    end
     case (r.access)
       ACC_RW: begin
         string base;
@@ -309,6 +348,7 @@ class bsn_regblock_tb_model;
           if ((ones & r.field_mask("DECERR")) != 0) irq_status[0] = 1'b0;
           if ((ones & r.field_mask("QOS_SAT")) != 0) irq_status[1] = 1'b0;
           if ((ones & r.field_mask("QOS_URG")) != 0) irq_status[2] = 1'b0;
+          if ((ones & r.field_mask("FAULT")) != 0) fault_irq = 1'b0;
         end
         begin
           string base;
@@ -320,6 +360,7 @@ class bsn_regblock_tb_model;
           end
         end
         if (r.name == "ERR_STATUS" && (ones & r.field_mask("VALID")) != 0) clear_log();
+        if (r.name == "FAULT_STATUS" && (ones & r.field_mask("REFUSED")) != 0) fault_refused = 1'b0;
       end
       default: ;
     endcase

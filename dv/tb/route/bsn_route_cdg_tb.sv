@@ -77,7 +77,7 @@ module bsn_route_cdg_tb;
   endfunction
 
   initial begin
-    string       test;
+    string                 test;
     automatic int unsigned errors = 0;
     if (!$value$plusargs("test=%s", test)) test = "cdg_server";
     case (test)

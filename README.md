@@ -71,6 +71,12 @@ block. The RTL is written for 625 MHz on ASAP7 and simulated in Verilator 5.052.
   (qreq_n, qaccept_n, qdeny, qactive) at both tops and a software request: the initiator NIs
   hold new AXI requests, outstanding transactions complete, the fabric drains, then accept, or
   deny after a programmed bound; per-router gated-cycle counters and quiesce status registers.
+- Node bypass with detour XY routing: a failed router (one, set in the ``FAULT_MAP`` register at
+  0x700) is taken out of the mesh at a drained fabric; its tile's NI joins the bypass neighbour
+  of the circle topology on the port that faced it, the router's links are idle and its clock
+  stops; both networks route around it with a fault-aware lookahead (no cycle added per hop) on
+  two VC layers per network, so the channel dependency graph stays acyclic for every single
+  failed router of either mesh.
 - APB4 register block: identification, error log (decode errors, refused exclusives), target
   low-class cap, congestion base and read-out, one block of regulator registers per initiator,
   error-protection log and counters, clock-gating and quiesce settings and status, interrupt
