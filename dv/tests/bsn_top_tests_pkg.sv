@@ -56,6 +56,7 @@ package bsn_top_tests_pkg;
   `include "bsn_test_byp_ini.sv"
   `include "bsn_test_byp_tgt.sv"
   `include "bsn_test_byp_regs.sv"
+  `include "bsn_test_byp_smoke.sv"
 `ifdef BSN_SW_DRIVER
   `include "bsn_test_sw_driver.sv"
 `endif
@@ -69,6 +70,10 @@ package bsn_top_tests_pkg;
       end
       "rand_rw": begin
         bsn_test_rand_rw t = new(env);
+        return t;
+      end
+      "byp_smoke": begin
+        bsn_test_byp_smoke t = new(env);
         return t;
       end
       "zero_load_rw": begin
