@@ -3,8 +3,9 @@
 // Function: +test=cdg_server checks the server-mesh 4 x 4 mesh, +test=cdg_edge the edge-pair
 // 2 x 2 mesh: the fault-free map and every fault map that the specification supports (the
 // model's supported(), which the register block's refusal follows), each with bsn_route_cdg.
-// It also checks the configuration's bypass-neighbour column against the specification's
-// assignment rule, and the specification's worked examples (router document, node bypass) hop
+// It also checks the router document's bypass-neighbour table and the configurations' node-table
+// column (byp_dir) against the specification's assignment rule, and the specification's worked
+// examples (router document, node bypass) hop
 // by hop with their layer changes. Prints one final line, TEST PASSED or TEST FAILED.
 module bsn_route_cdg_tb;
   import bsn_pkg::*;
@@ -35,10 +36,12 @@ module bsn_route_cdg_tb;
     return 1;
   endfunction
 
-  task automatic run_mesh(string name, bsn_route_model rm, uint_arr_t nbr, ref int unsigned errors);
+  task automatic run_mesh(string name, bsn_route_model rm, uint_arr_t nbr, uint_arr_t cfg_nbr,
+                          ref int unsigned errors);
     bsn_route_cdg cdg = new(name, rm);
     int unsigned  n_sup = 0;
-    errors += rm.check_nbr_rule(name, nbr);
+    errors += rm.check_nbr_rule({name, " (router document table)"}, nbr);
+    errors += rm.check_nbr_rule({name, " (configuration node table)"}, cfg_nbr);
     if (rm.num_nodes == 16) begin
       errors += example(rm, 5, 4, 7, "4.PORT_N 8.PORT_E* 9.PORT_E 10.PORT_E 11.PORT_S 7.PORT_L");
       errors += example(rm, 5, 13, 1, "13.PORT_E 14.PORT_S 10.PORT_S 6.PORT_S 2.PORT_W* 1.PORT_L");
@@ -76,13 +79,42 @@ module bsn_route_cdg_tb;
     edge_nbr = '{1, 3, 0, 2};
   endfunction
 
+  // The bypass neighbour of node n in direction p (the node table's byp_dir column).
+  function automatic int unsigned step(int unsigned mx, int unsigned n, port_e p);
+    case (p)
+      PORT_E:  return n + 1;
+      PORT_W:  return n - 1;
+      PORT_N:  return n + mx;
+      PORT_S:  return n - mx;
+      default: return n;
+    endcase
+  endfunction
+
+  // The bypass neighbours of the configurations' node tables.
+  function automatic bsn_route_model_pkg::uint_arr_t server_cfg_nbr();
+    server_cfg_nbr = new[bsn_cfg_server_mesh_pkg::NUM_NODES];
+    foreach (server_cfg_nbr[n])
+    server_cfg_nbr[n] =
+        step(bsn_cfg_server_mesh_pkg::MESH_X, n, bsn_cfg_server_mesh_pkg::NODE_TABLE[n].byp_dir);
+  endfunction
+
+  function automatic bsn_route_model_pkg::uint_arr_t edge_cfg_nbr();
+    edge_cfg_nbr = new[bsn_cfg_edge_pair_pkg::NUM_NODES];
+    foreach (edge_cfg_nbr[n])
+    edge_cfg_nbr[n] =
+        step(bsn_cfg_edge_pair_pkg::MESH_X, n, bsn_cfg_edge_pair_pkg::NODE_TABLE[n].byp_dir);
+  endfunction
+
   initial begin
     string                 test;
     automatic int unsigned errors = 0;
     if (!$value$plusargs("test=%s", test)) test = "cdg_server";
     case (test)
-      "cdg_server": run_mesh("server-mesh", bsn_route_model::server_mesh(), server_nbr(), errors);
-      "cdg_edge":   run_mesh("edge-pair", bsn_route_model::edge_pair(), edge_nbr(), errors);
+      "cdg_server":
+      run_mesh("server-mesh", bsn_route_model::server_mesh(), server_nbr(), server_cfg_nbr(),
+               errors);
+      "cdg_edge":
+      run_mesh("edge-pair", bsn_route_model::edge_pair(), edge_nbr(), edge_cfg_nbr(), errors);
       default: begin
         $display("ERROR unknown test %s", test);
         errors++;
