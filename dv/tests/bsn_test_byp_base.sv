@@ -10,13 +10,13 @@
 // response; the scoreboard the per-ID order; the checkers every hop under the map in force.
 // Handshakes: APB through the environment's agent.
 virtual class bsn_test_byp_base extends bsn_top_test;
-  // Register offsets and fields of the registers document (node bypass fault map).
-  localparam bit [11:0] FAULT_MAP = 12'h700;
-  localparam bit [11:0] FAULT_STATUS = 12'h704;
-  localparam int unsigned MAP_W = 16;
-  localparam int unsigned PENDING_B = 16;
-  localparam int unsigned REFUSED_B = 17;
-  localparam int unsigned IRQ_FAULT_B = 11;
+  // Register offsets and fields (register package, from the register description).
+  localparam bit [11:0] FAULT_MAP = bsn_regs_pkg::REG_FAULT_MAP;
+  localparam bit [11:0] FAULT_STATUS = bsn_regs_pkg::REG_FAULT_STATUS;
+  localparam int unsigned MAP_W = bsn_regs_pkg::FAULT_MAP_MAP_W;
+  localparam int unsigned PENDING_B = bsn_regs_pkg::FAULT_STATUS_PENDING_LSB;
+  localparam int unsigned REFUSED_B = bsn_regs_pkg::FAULT_STATUS_REFUSED_LSB;
+  localparam int unsigned IRQ_FAULT_B = bsn_regs_pkg::IRQ_STATUS_FAULT_LSB;
   // APB polls of FAULT_STATUS before a pending change counts as never applied.
   int unsigned max_polls = 20000;
   int unsigned n_changes;  // map changes applied
