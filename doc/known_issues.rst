@@ -37,8 +37,11 @@ Failing tests and missed targets
   device drive QACCEPTn and QDENY low in reset and pass Q_EXIT; the test checks the latter and
   fails from the fifth reset cycle (seed 1; ``make test``, top test ``qch_reset``). The
   specification or the RTL has to change.
-* ``make synth`` (server-mesh, slow corner, before placement): the router +99.8 ps (floor
-  +80 ps met) and the initiator NI with its reorder buffer +74.8 ps, short of its +80 ps floor;
+* ``make synth`` (server-mesh, slow corner, before placement): the router +66.3 ps with node
+  bypass (+99.8 ps before it), short of the +80 ps its floor asks; worst path from an input VC's
+  state through VC allocation (the layer-rule candidates and the wider second-stage arbiters of
+  VC 1 and VC 3) to an output VC's free flag (``bash syn/synth.sh router``; not yet fixed in the
+  RTL), and the initiator NI with its reorder buffer +74.8 ps, short of its +80 ps floor;
   worst path from the read request's stream select (``u_rd_req``) into the B order queue of the
   reorder buffer (``bash syn/synth.sh ini_ni``).
 * ``make pnr`` (edge-pair, unit by unit): regblock laid out and passing (setup +5,073.8 ps, hold
@@ -76,6 +79,11 @@ Features not yet built
   register tests hold; the bench never quiesces, so no map is applied there. That model part was
   typed in from the registers document by the designer of node bypass, not by an independent
   engineer.
+* ``route_cdg cdg_server``: the test's copy of the router document's worked example (15 to the
+  failed node 5) expects no layer change on the exit through the bypass port at node 6, as the
+  example read before its correction; the rule text, the corrected example, the reference model
+  and the RTL change the layer there (a sink, so harmless); the test's expected string has to
+  follow the corrected example (``make test``, list ``route``).
 * Node bypass costs while a map is applied: the high-QoS request class shares VC 0 until a
   detour turn, responses are deterministic (no adaptive VC selection), each target NI has one
   response packet open at a time (one VC's credit loop), and detours add up to two hops.

@@ -915,8 +915,9 @@ Worked examples, server-mesh, F = node 5 (1, 1), B = node 6 (2, 1), ``bp`` = W o
 * (1, 3) to (1, 0), rule 5 at the first router, then 4a: (1, 3) [E], (2, 3) [S], (2, 2) [S],
   (2, 1) [S], (2, 0) [W*], (1, 0) [L].
 * (0, 3) to (1, 0), rule 4a: (0, 3) [S], (0, 2) [S], (0, 1) [S], (0, 0) [E*], (1, 0) [L].
-* (3, 3) to node 5 (replaced by B): (3, 3) [W], (2, 3) [S], (2, 2) [S], (2, 1) [W = ``bp``,
-  to NI 5].
+* (3, 3) to node 5 (replaced by B): (3, 3) [W], (2, 3) [S], (2, 2) [S], (2, 1) [W* = ``bp``,
+  to NI 5] (an exit on E or W after entering on N or S changes the layer also where it leads to
+  the bypassed NI; harmless, as that channel is a sink).
 * NI 5 (first router B) to (1, 3): (2, 1) [N] (entered on the bypass port: no turn), (2, 2)
   [W*], (1, 2) [N], (1, 3) [L].
 * Edge-pair, F = node 1 (1, 0): (0, 0) to (1, 1): (0, 0) [N], (0, 1) [E*], (1, 1) [L].

@@ -9,6 +9,7 @@ bind bsn_ini_ni bsn_ini_ni_chk #(
 ) u_ini_ni_chk (
     .clk            (clk),
     .rst            (rst),
+    .fault_on       (fault_cfg.on),
     .arvalid        (axi.arvalid),
     .arready        (axi.arready),
     .arid           (axi.arid),

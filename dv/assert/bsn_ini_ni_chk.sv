@@ -29,6 +29,8 @@ module bsn_ini_ni_chk
 ) (
     input logic                                    clk,
     input logic                                    rst,
+    // Node bypass: a fault map is applied (every new ID takes VC 0)
+    input logic                                    fault_on,
     // AXI AR
     input logic                                    arvalid,
     input logic                                    arready,
@@ -335,7 +337,7 @@ module bsn_ini_ni_chk
                     );
                 end else begin
                   a_vc_class :
-                  assert (out_vc == (epoch_cls[d][st] ? VC_REQ_HIGH : VC_REQ_NORMAL))
+                  assert (out_vc == ((epoch_cls[d][st] && !fault_on) ? VC_REQ_HIGH : VC_REQ_NORMAL))
                   else
                     $error(
                         "bsn_ini_ni_chk: stream %0d on VC %0d, its first request's class %0d",
