@@ -59,10 +59,21 @@ Features not yet built
 
 * Node bypass with detour XY routing: RTL, registers and driver built (router document, Node
   bypass and fault-aware routing; registers document, Node bypass fault map; integration guide,
-  Node bypass). The independent tests of the routing function (model, channel-dependency test)
-  and the top-level node-bypass tests are not in this tree yet; ``top_edge byp_smoke`` is the
-  designer's bring-up check (every single failed router of edge-pair in turn, random traffic
-  against the model), not an independent test. Server-mesh has not run with a map applied.
+  Node bypass). The independent verification is in the tree: the routing model
+  (``bsn_route_model``), the channel-dependency test (``route_cdg``, ``dv/tests/lists/route.list``),
+  node-bypass checks in the router per-hop checker and the NI flit monitors, and the top-level
+  tests ``byp_single``, ``byp_ini``, ``byp_tgt`` and ``byp_regs`` at both tops
+  (``dv/tests/lists/top.list``). None of them had run in Verilator when they landed (no build slot
+  was free in time): they were checked by slang elaboration only, and stand in
+  ``dv/tests/known_failures.list`` as not run. ``top_edge byp_smoke`` is the designer's bring-up
+  check, not an independent test. Server-mesh has not run with a map applied.
+* Node bypass, weaknesses of the checks: the checkers take a written map on the first head that
+  only the new map explains, so they do not see the cycle the fabric applies it in and do not
+  themselves check that the fabric was drained then (the designer's ``bsn_mesh_byp_chk`` does); a
+  flit reaching a failed router's input is seen only from its neighbours' side (the failed
+  router's own bound monitor runs on its stopped clock); the route field of a head delivered on a
+  bypass port is not checked (the router document does not state it); the mesh-level tests with
+  every failed router position (``mesh_edge``/``mesh_server``) are not written.
 * Node bypass supports one failed router (the specification's limit): every fault map with two
   or more bits is refused, although the circle topology would serve two failed routers that are
   not each other's bypass neighbour; a second detour would need a third layer of VCs.

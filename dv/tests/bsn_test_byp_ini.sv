@@ -3,19 +3,28 @@
 // +byp_node=<n> chooses another). Random traffic of every initiator with decode errors (10
 // percent unmapped) and subordinates answering out of order (random order, latency up to 80
 // cycles), the map written mid-run; a round under the map; the decode-error log checked for a
-// read and a write of the bypassed initiator; the map cleared under traffic. Checked as in
-// byp_single; responses to the bypassed NI arrive on its bypass neighbour's bypass port.
+// read and a write of the bypassed initiator (when the failed tile has one); the map cleared
+// under traffic. Checked as in byp_single; responses to the bypassed NI arrive on its bypass
+// neighbour's bypass port. byp_tgt runs the same with a target's router failed.
 class bsn_test_byp_ini extends bsn_test_byp_base;
   int unsigned node;
 
-  function new(bsn_top_env env);
-    super.new("byp_ini", env, 40);
+  function new(bsn_top_env env, string name = "byp_ini");
+    super.new(name, env, 40);
+  endfunction
+
+  // The failed router unless +byp_node= names one, and whether its tile has the right NI.
+  virtual function int unsigned default_node();
+    return (cfg.num_nodes == 4) ? 2 : 9;
+  endfunction
+
+  virtual function bit node_ok(int unsigned n);
+    return cfg.ini_index(n) >= 0;
   endfunction
 
   virtual function void configure();
-    if (!$value$plusargs("byp_node=%d", node)) node = (cfg.num_nodes == 4) ? 2 : 9;
-    if (cfg.ini_index(node) < 0)
-      bsn_tb_log::error(name, $sformatf("node %0d has no initiator NI", node));
+    if (!$value$plusargs("byp_node=%d", node)) node = default_node();
+    if (!node_ok(node)) bsn_tb_log::error(name, $sformatf("node %0d has no NI of this test", node));
     foreach (env.tgt[t]) begin
       env.tgt[t].knobs.lat_min = 0;
       env.tgt[t].knobs.lat_max = 80;

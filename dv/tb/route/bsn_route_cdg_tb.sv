@@ -5,8 +5,8 @@
 // model's supported(), which the register block's refusal follows), each with bsn_route_cdg.
 // It also checks the router document's bypass-neighbour table and the configurations' node-table
 // column (byp_dir) against the specification's assignment rule, and the specification's worked
-// examples (router document, node bypass) hop
-// by hop with their layer changes. Prints one final line, TEST PASSED or TEST FAILED.
+// examples (router document, node bypass) hop by hop with their layer changes. Prints one final
+// line, TEST PASSED or TEST FAILED.
 module bsn_route_cdg_tb;
   import bsn_pkg::*;
   import bsn_route_model_pkg::*;
