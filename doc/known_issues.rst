@@ -63,10 +63,17 @@ Features not yet built
   (``bsn_route_model``), the channel-dependency test (``route_cdg``, ``dv/tests/lists/route.list``),
   node-bypass checks in the router per-hop checker and the NI flit monitors, and the top-level
   tests ``byp_single``, ``byp_ini``, ``byp_tgt`` and ``byp_regs`` at both tops
-  (``dv/tests/lists/top.list``). None of them had run in Verilator when they landed (no build slot
-  was free in time): they were checked by slang elaboration only, and stand in
+  (``dv/tests/lists/top.list``). ``route_cdg cdg_edge`` passes (5 maps, 180 paths); the
+  top-level tests had not run when they landed (a build slot came too late): they stand in
   ``dv/tests/known_failures.list`` as not run. ``top_edge byp_smoke`` is the designer's bring-up
   check, not an independent test. Server-mesh has not run with a map applied.
+* Node bypass, specification: the VC rule of the router document (a head that entered on N or S,
+  not a bypass port, and leaves on E or W moves to VC 1 or VC 3) also covers a delivery on the
+  bypass port after a Y hop, where the document's worked example (server-mesh, router 5 failed,
+  (3, 3) to node 5) shows no layer change and its deadlock argument counts at most one Y-to-X
+  turn per route; ``route_cdg cdg_server`` fails on it (24 pairs with two such turns, and the
+  example), while the dependency graph of every supported map is acyclic either way (the
+  delivery channel is a sink). The reference model and the checkers follow the rule's text.
 * Node bypass, weaknesses of the checks: the checkers take a written map on the first head that
   only the new map explains, so they do not see the cycle the fabric applies it in and do not
   themselves check that the fabric was drained then (the designer's ``bsn_mesh_byp_chk`` does); a
