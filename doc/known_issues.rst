@@ -62,10 +62,31 @@ Features not yet built
 
 * Node bypass with detour XY routing: RTL, registers and driver built (router document, Node
   bypass and fault-aware routing; registers document, Node bypass fault map; integration guide,
-  Node bypass). The independent tests of the routing function (model, channel-dependency test)
-  and the top-level node-bypass tests are not in this tree yet; ``top_edge byp_smoke`` is the
-  designer's bring-up check (every single failed router of edge-pair in turn, random traffic
-  against the model), not an independent test. Server-mesh has not run with a map applied.
+  Node bypass). The independent verification is in the tree: the routing model
+  (``bsn_route_model``), the channel-dependency test (``route_cdg``, ``dv/tests/lists/route.list``),
+  node-bypass checks in the router per-hop checker and the NI flit monitors, and the top-level
+  tests ``byp_single``, ``byp_ini``, ``byp_tgt`` and ``byp_regs`` at both tops
+  (``dv/tests/lists/top.list``). ``route_cdg cdg_edge`` passes (5 maps, 180 paths); the
+  top-level tests had not run when they landed (a build slot came too late): they stand in
+  ``dv/tests/known_failures.list`` as not run. ``top_edge byp_smoke`` is the designer's bring-up
+  check, not an independent test. Server-mesh has not run with a map applied.
+* Node bypass, specification: the VC rule of the router document (a head that entered on N or S,
+  not a bypass port, and leaves on E or W moves to VC 1 or VC 3) also covers a delivery on the
+  bypass port after a Y hop, where the document's worked example (server-mesh, router 5 failed,
+  (3, 3) to node 5) shows no layer change and its deadlock argument counts at most one Y-to-X
+  turn per route; ``route_cdg cdg_server`` fails on it (24 pairs with two such turns, and the
+  example), while the dependency graph of every supported map is acyclic either way (the
+  delivery channel is a sink). The reference model and the checkers follow the rule's text.
+  The router document now shows the layer change in that example and states that a delivery
+  on the bypass port is the one Y-to-X exit not counted; the test's copy of the example and its
+  turn count still follow the old text.
+* Node bypass, weaknesses of the checks: the checkers take a written map on the first head that
+  only the new map explains, so they do not see the cycle the fabric applies it in and do not
+  themselves check that the fabric was drained then (the designer's ``bsn_mesh_byp_chk`` does); a
+  flit reaching a failed router's input is seen only from its neighbours' side (the failed
+  router's own bound monitor runs on its stopped clock); the route field of a head delivered on a
+  bypass port is not checked (the router document does not state it); the mesh-level tests with
+  every failed router position (``mesh_edge``/``mesh_server``) are not written.
 * Node bypass supports one failed router (the specification's limit): every fault map with two
   or more bits is refused, although the circle topology would serve two failed routers that are
   not each other's bypass neighbour; a second detour would need a third layer of VCs.
@@ -79,11 +100,6 @@ Features not yet built
   register tests hold; the bench never quiesces, so no map is applied there. That model part was
   typed in from the registers document by the designer of node bypass, not by an independent
   engineer.
-* ``route_cdg cdg_server``: the test's copy of the router document's worked example (15 to the
-  failed node 5) expects no layer change on the exit through the bypass port at node 6, as the
-  example read before its correction; the rule text, the corrected example, the reference model
-  and the RTL change the layer there (a sink, so harmless); the test's expected string has to
-  follow the corrected example (``make test``, list ``route``).
 * Node bypass costs while a map is applied: the high-QoS request class shares VC 0 until a
   detour turn, responses are deterministic (no adaptive VC selection), each target NI has one
   response packet open at a time (one VC's credit loop), and detours add up to two hops.

@@ -942,7 +942,10 @@ Deadlock freedom (while ``M`` = {F}). (1) Every route of R is a layer-0 part, th
 Y-to-X turn, then a layer-1 part: the only Y-to-X turns of R are those of rules 4a (after the
 column-aside Y run, back into the destination column), 4b (after the step off F's row) and the
 turn back after rule 5, and a route has at most one of them (checked over every pair and every
-supported map); the turn is where the VC changes layer. (2) Within each layer, every part is X
+supported map); the turn is where the VC changes layer. A delivery to a bypassed NI may add
+one more exit on E or W after entering on N or S (the bypass port at B); the VC rule changes
+the layer there too, but that channel is a sink (no dependency follows it), so it adds no
+dependency between or within layers; not counting it, a route has at most one Y-to-X turn. (2) Within each layer, every part is X
 hops in one direction, then Y hops in one direction (no Y-to-X turn, no reversal), so the
 channels of a layer can be numbered in the order a packet uses them (X channels by position in
 their direction, then Y channels by position in theirs), as for XY routing: the dependency graph
