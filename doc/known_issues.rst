@@ -50,15 +50,14 @@ Failing tests and missed targets
   and every gated-cycle count equal; the bin now counts REQ or RELEASE, with which
   ``mesh_edge pm_phases`` passes (5 flits after some acknowledgements); not run again at
   server-mesh (``make test LIST=mesh``; weaknesses below).
-* ``make synth`` (server-mesh, slow corner, before placement), with header protection and error
-  injection: the router +62.3 ps, short of its +80 ps floor (+99.8 ps before; 94,654 cells, 25
-  endpoints under +80 ps, all paths from an input VC's state register through the allocators
-  into a VC state, output-VC free flag or credit register; the header check, route filter and
-  hpar correction have no combinational path between those registers, and why the mapping of the unchanged allocation cone got slower is not
-  analysed); the initiator NI with its reorder buffer +16.5 ps, short of its +80 ps floor (+74.8
-  ps before; worst path from the write path's cross-tracker select ``u_wr_req.x_sel`` into the B
-  order queue of the reorder buffer, logic this change does not touch); the target NI +258.8 ps
-  (``bash syn/synth.sh router tgt_ni ini_ni``).
+* ``make synth`` (server-mesh, slow corner, before placement): the router short of its +80 ps
+  floor: +62.3 ps with header protection alone and +66.3 ps with node bypass alone (+99.8 ps
+  before either); worst paths from an input VC's state register through VC allocation (the
+  layer-rule candidates and the wider second-stage arbiters of VC 1 and VC 3) to an output VC's
+  free flag or a credit register; not yet fixed in the RTL. The initiator NI with its reorder
+  buffer: +143.7 ps with the response timeout and the order-list change alone (floor +80 ps),
+  +16.5 ps with header protection alone before that change (``bash syn/synth.sh router
+  ini_ni``); the target NI +258.8 ps (``bash syn/synth.sh tgt_ni``).
 * ``make pnr`` (edge-pair, unit by unit): regblock laid out and passing (setup +5,073.8 ps, hold
   +41.6 ps at worst, DRC 0, 66 minutes) before this release's register changes; adapter stopped
   in detailed routing when the shared machine ran out of memory; adapter_sync not finished when this was written;
@@ -80,8 +79,49 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* Node bypass with detour XY routing: not in this tree (its specification and RTL were built
-  beside clock gating and not merged; the mesh needs the two combined).
+* Node bypass with detour XY routing: RTL, registers and driver built (router document, Node
+  bypass and fault-aware routing; registers document, Node bypass fault map; integration guide,
+  Node bypass). The independent verification is in the tree: the routing model
+  (``bsn_route_model``), the channel-dependency test (``route_cdg``, ``dv/tests/lists/route.list``),
+  node-bypass checks in the router per-hop checker and the NI flit monitors, and the top-level
+  tests ``byp_single``, ``byp_ini``, ``byp_tgt`` and ``byp_regs`` at both tops
+  (``dv/tests/lists/top.list``). ``route_cdg cdg_edge`` passes (5 maps, 180 paths); the
+  top-level tests had not run when they landed (a build slot came too late): they stand in
+  ``dv/tests/known_failures.list`` as not run. ``top_edge byp_smoke`` is the designer's bring-up
+  check, not an independent test. Server-mesh has not run with a map applied.
+* Node bypass, specification: the VC rule of the router document (a head that entered on N or S,
+  not a bypass port, and leaves on E or W moves to VC 1 or VC 3) also covers a delivery on the
+  bypass port after a Y hop, where the document's worked example (server-mesh, router 5 failed,
+  (3, 3) to node 5) shows no layer change and its deadlock argument counts at most one Y-to-X
+  turn per route; ``route_cdg cdg_server`` fails on it (24 pairs with two such turns, and the
+  example), while the dependency graph of every supported map is acyclic either way (the
+  delivery channel is a sink). The reference model and the checkers follow the rule's text.
+  The router document now shows the layer change in that example and states that a delivery
+  on the bypass port is the one Y-to-X exit not counted; the test's copy of the example and its
+  turn count still follow the old text.
+* Node bypass, weaknesses of the checks: the checkers take a written map on the first head that
+  only the new map explains, so they do not see the cycle the fabric applies it in and do not
+  themselves check that the fabric was drained then (the designer's ``bsn_mesh_byp_chk`` does); a
+  flit reaching a failed router's input is seen only from its neighbours' side (the failed
+  router's own bound monitor runs on its stopped clock); the route field of a head delivered on a
+  bypass port is not checked (the router document does not state it); the mesh-level tests with
+  every failed router position (``mesh_edge``/``mesh_server``) are not written.
+* Node bypass supports one failed router (the specification's limit): every fault map with two
+  or more bits is refused, although the circle topology would serve two failed routers that are
+  not each other's bypass neighbour; a second detour would need a third layer of VCs.
+* Node bypass with router clock gating: when a map is applied or removed while routers sleep,
+  the bypassed NI's sleep handshake moves from its own router's controller to the bypass
+  neighbour's (and back) with the NI's acknowledge as it was; not run with gating on (the
+  bring-up check runs with gating off), so a handshake checker error or a held link there is not
+  excluded.
+* Node bypass is not in the register-block bench's own tests: the bench model knows
+  ``FAULT_MAP`` and ``FAULT_STATUS`` (refusal, pending, refused, interrupt) so that its generic
+  register tests hold; the bench never quiesces, so no map is applied there. That model part was
+  typed in from the registers document by the designer of node bypass, not by an independent
+  engineer.
+* Node bypass costs while a map is applied: the high-QoS request class shares VC 0 until a
+  detour turn, responses are deterministic (no adaptive VC selection), each target NI has one
+  response packet open at a time (one VC's credit loop), and detours add up to two hops.
 * Multicast invalidations: specified (``units/mcast``, the window in the address tables and the
   header type in ``bsn_pkg``); its registers, router replication, the initiator NI side, the
   invalidation ports, B gathering and its tests are not in this tree.

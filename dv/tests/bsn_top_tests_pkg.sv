@@ -52,6 +52,12 @@ package bsn_top_tests_pkg;
   `include "bsn_test_hdr_timeout.sv"
   `include "bsn_test_rsp_timeout.sv"
   `include "bsn_test_ras_regs.sv"
+  `include "bsn_test_byp_base.sv"
+  `include "bsn_test_byp_single.sv"
+  `include "bsn_test_byp_ini.sv"
+  `include "bsn_test_byp_tgt.sv"
+  `include "bsn_test_byp_regs.sv"
+  `include "bsn_test_byp_smoke.sv"
 `ifdef BSN_SW_DRIVER
   `include "bsn_test_sw_driver.sv"
 `endif
@@ -65,6 +71,10 @@ package bsn_top_tests_pkg;
       end
       "rand_rw": begin
         bsn_test_rand_rw t = new(env);
+        return t;
+      end
+      "byp_smoke": begin
+        bsn_test_byp_smoke t = new(env);
         return t;
       end
       "zero_load_rw": begin
@@ -185,6 +195,22 @@ package bsn_top_tests_pkg;
       end
       "ras_regs": begin
         bsn_test_ras_regs t = new(env);
+        return t;
+      end
+      "byp_single": begin
+        bsn_test_byp_single t = new(env);
+        return t;
+      end
+      "byp_ini": begin
+        bsn_test_byp_ini t = new(env);
+        return t;
+      end
+      "byp_tgt": begin
+        bsn_test_byp_tgt t = new(env);
+        return t;
+      end
+      "byp_regs": begin
+        bsn_test_byp_regs t = new(env);
         return t;
       end
       "cg_rand": begin

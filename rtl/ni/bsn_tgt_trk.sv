@@ -35,6 +35,8 @@ module bsn_tgt_trk
     // This node's coordinates (straps, constant)
     input  coord_t                              node_x,
     input  coord_t                              node_y,
+    // Applied node-bypass fault configuration (static while traffic flows)
+    input  byp_cfg_t                            fault_cfg,
     // Low-class outstanding cap (register block, noc_clk); 0 = no cap
     input  logic      [                    7:0] lo_cap,
     // Entry availability per class and skid room, toward the ejection
@@ -347,7 +349,8 @@ module bsn_tgt_trk
     rec_d.hi = acc_hi;
     rec_d.info.src_x = acc_hdr.rt.src_x;
     rec_d.info.src_y = acc_hdr.rt.src_y;
-    rec_d.info.route = xy_route(node_x, node_y, acc_hdr.rt.src_x, acc_hdr.rt.src_y);
+    rec_d.info.route =
+        bsn_byp_pkg::first_hop_route(node_x, node_y, acc_hdr.rt.src_x, acc_hdr.rt.src_y, fault_cfg);
     rec_d.info.tag = acc_hdr.txn.tag;
     rec_d.info.gen = acc_hdr.txn.gen;
     rec_d.info.stream = acc_hdr.txn.stream;
