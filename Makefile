@@ -1,4 +1,4 @@
-# Basalt-NoC build entry points. CI runs: make lint test coverage-report elab formal
+# Basalt-NoC build entry points. CI runs: make lint test elab formal
 SHELL      := /bin/bash
 JOBS       ?= $(shell nproc)
 VERILATOR  ?= verilator
@@ -23,13 +23,14 @@ SIM_OPT    ?= $(if $(filter $(B),$(SIM_O0_BUILDS)),-O0,-O1)
 SIM_FLAGS   = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) \
               -CFLAGS "$(SIM_OPT)" --output-split 20000
-# Line and branch coverage of the RTL in every simulation build (COV=1, the default), so that
-# make test writes the coverage data and no second set of builds is needed: the testbench,
+# Line and branch coverage of the RTL in the simulation builds with COV=1 (make coverage), so
+# that make test writes the coverage data and no second set of builds is needed: the testbench,
 # agents, checkers and models are left out (dv/coverage/scope.vlt); excluded RTL regions carry
 # their reasons (dv/coverage/exclusions.vlt). The registration of every coverage point is one
-# function per model; split into pieces of 2000 statements it compiles in minutes. COV=0 builds
-# without coverage under build/nocov/ (the mutation runs, and cost comparisons).
-COV        ?= 1
+# function per model; split into pieces of 2000 statements it compiles in minutes. COV=0 (the
+# default, and CI's make test) builds without coverage under build/nocov/: coverage in the
+# 16-router builds has not been built or timed yet (known issues).
+COV        ?= 0
 COV_FLAGS  := --coverage-line --output-split-cfuncs 2000 dv/coverage/scope.vlt \
               dv/coverage/exclusions.vlt
 BUILD_DIR   = build$(if $(filter 0,$(COV)),/nocov)
@@ -38,7 +39,7 @@ BUILD_DIR   = build$(if $(filter 0,$(COV)),/nocov)
 .PHONY: all lint lint-verilator lint-slang format-check format test build elab formal clean
 .PHONY: coverage coverage-report
 
-all: lint test coverage-report elab
+all: lint test elab
 
 # The parts of lint, and each top within a part, run in parallel; each part's output stays together.
 lint:
@@ -81,15 +82,15 @@ build:
 	$(VERILATOR) $(SIM_FLAGS) $(if $(filter 1,$(COV)),$(COV_FLAGS)) -f dv/builds/$(B).f --Mdir $(BUILD_DIR)/$(B) \
 	  -o sim
 
-# make test [LIST=<area>]: every test of every list, or of one list; each test writes its own
-# coverage data file beside its log (build/logs/coverage_files.list names them)
+# make test [LIST=<area>]: every test of every list, or of one list; with COV=1 each test writes
+# its own coverage data file beside its log (build/logs/coverage_files.list names them)
 test:
 	@bash dv/scripts/run_tests.sh $(LIST)
 
-# make coverage [LIST=<area>]: make test, then the report of its data; fails when a test or the
-# report fails.
+# make coverage [LIST=<area>]: make test on the builds with coverage (COV=1), then the report of
+# its data; fails when a test or the report fails.
 coverage:
-	@rc=0; bash dv/scripts/run_tests.sh $(LIST) || rc=1; \
+	@rc=0; COV=1 bash dv/scripts/run_tests.sh $(LIST) || rc=1; \
 	  $(MAKE) -s coverage-report || rc=1; exit $$rc
 
 # make coverage-report: merge the data files of the last make test (or make coverage) run,

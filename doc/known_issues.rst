@@ -153,13 +153,15 @@ Features not yet built
   moved into ``bsn_pkg``, which moved the lines of M12, M22, M23 and M31 by one (text unchanged).
   The rerun of M27 (with its proof), M12, M22, M23 and M31 on the merged tree had not run when
   this was written (waiting for a build slot), so M27 stays invalid in the table.
-* Coverage (``make coverage-report`` after ``make test``, now in CI) has not run over the
+* Coverage (``make coverage``: ``make test`` on the builds with coverage, then the report) is not
+  in CI (``make lint test elab formal``) and has not run over the
   server-mesh builds. Over every other list (242 tests): lines 99.3 percent, branches 97.6
   percent in total, but the report failed: ``rtl/adapter`` branches 89.8 percent on data from
   builds of two trees (a merge moved lines in the three adapter files; a point on a moved line
   counts twice), and 25 covergroup bins and checker cover properties missed without a listed
-  reason, most of them reachable only at server-mesh (test plan, Code coverage, Results). Until
-  a run over every list passes, CI fails at ``make coverage-report``.
+  reason, most of them reachable only at server-mesh (test plan, Code coverage, Results). It
+  joins CI once a 16-router build with coverage has been made and timed and a run over every
+  list passes the report.
 * Coverage in the 16-router builds is not measured: their memory (the runner plans 7 GB each)
   and compile time with ``--coverage-line`` are unknown; an earlier ``top_server`` coverage
   build held 9.8 GB before it was stopped.

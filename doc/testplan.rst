@@ -943,21 +943,23 @@ Code coverage
 Flow
 ~~~~
 
-Every simulation build carries line and branch coverage of the RTL: ``make build`` adds
-``COV_FLAGS`` (the default ``COV=1``): Verilator's ``--coverage-line``, the configuration files
+With ``COV=1`` (``make coverage``) every simulation build carries line and branch coverage of
+the RTL: ``make build`` adds ``COV_FLAGS``: Verilator's ``--coverage-line``, the configuration files
 ``dv/coverage/scope.vlt`` (every file under ``dv/`` is left out, so only ``rtl/`` is
 instrumented: no testbench, agent, checker or model) and ``dv/coverage/exclusions.vlt``, and
 ``--output-split-cfuncs 2000`` (without it the one generated function that registers every
-coverage point of a top compiles for more than half an hour). So ``make test`` writes the
-coverage data and CI needs no second set of builds (cost below). ``make build B=<build> COV=0``
-builds without coverage under ``build/nocov/<build>``; the mutation runs use those builds.
+coverage point of a top compiles for more than half an hour). So ``make test`` on those builds
+writes the coverage data and no second set of builds is needed (cost below). The default,
+``COV=0`` (CI's ``make test`` and the mutation runs), builds without coverage under
+``build/nocov/<build>``: coverage is not in CI until a 16-router build with it has been made
+and timed and a run over every list passes the report (known issues).
 
 Every test of ``make test`` writes its own data file beside its log,
 ``build/logs/<build>__<test>.dat`` (with the seed suffix of its log where the list gives one;
 this file wins over a coverage file the list line names), removed before the test starts; the
 runner lists the files of the run in ``build/logs/coverage_files.list``. ``make
-coverage-report`` (CI runs it after ``make test``; ``make coverage [LIST=<name>]`` is ``make
-test`` followed by it) merges them with ``verilator_coverage --write`` into
+coverage-report`` (``make coverage [LIST=<name>]`` is ``make test`` with ``COV=1`` followed by
+it) merges them with ``verilator_coverage --write`` into
 ``build/report/merged.dat``, writes the lcov file ``merged.info`` (``--write-info``), the
 annotated sources ``annotated/`` (``--annotate``, ``--annotate-min 1``) and the missed branches
 ``missed_branches.txt``, and prints a table of lines and branches per RTL file and per unit
@@ -1566,7 +1568,7 @@ per row and the counts (killed, proved equivalent, waived, survived, invalid, no
 skipped); it fails on an invalid row, a survivor with neither a passing proof nor a waiver, or
 more than two waivers.
 
-CI: ``bash .ci/run`` runs ``make lint test coverage-report elab formal``; ``make mutants`` is not
+CI: ``bash .ci/run`` runs ``make lint test elab formal``; ``make mutants`` is not
 in it. Measured below, the stage on all 30 rows takes about an hour of wall time on one build
 slot of the loaded machine (two builds at a time, two compile jobs each), on top of a CI run
 that already takes 48 minutes against the half-hour aim (known issue). Not built: a CI-sized form

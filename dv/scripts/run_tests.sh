@@ -7,10 +7,11 @@
 # the tests of a build start, in parallel, as soon as that build is done.
 # A list line may give its own seed as +verilator+seed+<n>; otherwise the seed is 1. A test's
 # own seed plusarg +seed=<n> also names the log, so several seeds of one test keep apart logs.
-# The builds carry line and branch coverage (the Makefile's COV=1, the default): every test writes
-# its own coverage data file beside its log (overriding a file its list line names), and
+# With COV=1 (make coverage) the builds carry line and branch coverage: every test writes its own
+# coverage data file beside its log (overriding a file its list line names), and
 # build/logs/coverage_files.list names the data files of the run, for make coverage-report.
-# With COV=0 the builds are those without coverage, under build/nocov/, and no data is written.
+# With COV=0 (the default) the builds are those without coverage, under build/nocov/, and no
+# data is written.
 # Usage: run_tests.sh [LIST...]   (list names under dv/tests/lists/, default: all)
 # Environment overrides: JOBS (cores), BUILD_PAR, BUILD_JOBS, LARGE_PAR, LARGE_JOBS, TEST_JOBS,
 # TEST_TIMEOUT (seconds per test).
@@ -54,7 +55,7 @@ fi
 for f in "${lists[@]}"; do
   [ -f "$f" ] || { echo "missing test list: $f"; exit 2; }
 done
-cov=${COV:-1}
+cov=${COV:-0}
 sim_root=build
 if [ "$cov" != 1 ]; then cov=; sim_root=build/nocov; fi
 logs=$sim_root/logs

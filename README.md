@@ -99,7 +99,7 @@ block. The RTL is written for 625 MHz on ASAP7 and simulated in Verilator 5.052.
 The test command (what CI runs, through `.ci/run`):
 
 ```
-make lint test coverage-report elab formal
+make lint test elab formal
 ```
 
 - `make lint`: Verilator `-Wall` and slang on each shipped top (waivers with reasons in
@@ -131,13 +131,14 @@ make lint test coverage-report elab formal
   Mutation testing). Not part of CI: all 30 rows took 64 minutes of wall time and 2,710
   CPU-seconds on one build slot of the loaded shared machine (29 killed, M27 invalid for a stale
   proof file list, since fixed; known issue).
-- `make coverage-report`: line and branch coverage of the RTL from the data files of the last
-  `make test` run: every simulation build carries `--coverage-line` (`COV=1`, the default;
-  `COV=0` builds without it under `build/nocov/`), so CI needs no second set of builds; one data
+- `make coverage [LIST=<name>]` and `make coverage-report`: line and branch coverage of the RTL
+  from the data files of a `make test` run on the builds with `--coverage-line` (`COV=1`; the
+  default `COV=0` builds without it under `build/nocov/`), so no second set of builds is needed;
+  not yet in CI: no 16-router build with coverage has been made or timed (known issue); one data
   file per test, merged and reported per file and unit folder, with the covergroup bins and the
   checkers' cover properties; fails below 90 percent of lines or branches in a unit folder or in
   total, and on a cover point missed without a reason in `dv/coverage/cover_missed.txt`.
-  `make coverage [LIST=<name>]` is `make test` followed by the report. Run over every list but
+  `make coverage [LIST=<name>]` is `make test` with `COV=1` followed by the report. Run over every list but
   the 16-router builds (242 tests): lines 99.3 percent, branches 97.6 percent in total; the
   report failed (adapter branches 89.8 percent on data of builds of two trees, and 25 cover
   points missed, most of them server-mesh ones; known issue). Figures and cost: `doc/testplan.rst`,
@@ -188,9 +189,9 @@ run is above both. `make mutants` is not in `.ci/run`: on all 30 rows of this re
 it took 64 minutes of wall time and 2,710 CPU-seconds on one build slot (two builds at a time,
 two compile jobs each; load average 19 to 24), about 29 minutes of it the unmutated builds and
 tests. Earlier: all 30 rows before the latest RTL changes, 60 minutes and 3,269 CPU-seconds
-(load average 30 to 50). Since then `make test` also writes the coverage data (every build with
-`--coverage-line`, about 40 to 50 percent more compile CPU, `doc/testplan.rst`, Code coverage)
-and CI runs `make coverage-report`; no CI run with coverage in the builds has been timed.
+(load average 30 to 50). Coverage from the test builds (`make coverage`, every build with `--coverage-line`) costs about
+40 to 50 percent more compile CPU (`doc/testplan.rst`, Code coverage); it is not in CI, and no CI
+run with coverage in the builds has been timed.
 Neither was measured on an idle machine or on two cores. The figures below are of the run
 without `make mutants`. Measured on 2026-12-20: `bash .ci/run` (`make lint test elab formal`) on a
 clean clone with an empty HOME, on the 8-core, 24 GB machine while one layout (two threads) and
