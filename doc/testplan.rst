@@ -1597,6 +1597,14 @@ and the CPU time of everything it ran.
 Results as run
 ~~~~~~~~~~~~~~
 
+After the merge of header protection, the response timeout and node bypass, M01's line (the
+mesh's local-port sideband, now behind the tile bypass multiplexer) is gone: M01 left the table
+(``# left:`` line) and ``dv/scripts/draw_mutants.py --write`` drew M32 from the router unit with
+the same fixed random source (``bsn_router_input.sv``, operator sibling); M32 has not run.
+``mutant_lines.py --fix`` moved nine rows to their new lines with the same text; M07's text is
+now also on a second line of its file (the flit selection's ``else if``), so its number was set
+to the line of its write-sequencer block by hand.
+
 All 30 rows on this release's tree
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
