@@ -101,13 +101,13 @@ run_one() {
   [ -n "$seed" ] || args="+verilator+seed+1 $args"
   log="$logs/${b}__${t}${tag}.log"
   echo "$log" > "$run/log_$n"
-  if [ -n "$cov" ]; then
-    # The last coverage file plusarg wins; a stale file is removed so a test that writes none
-    # leaves none.
-    echo "${log%.log}.dat" > "$run/dat_$n"
-    args="$args +verilator+coverage+file+${log%.log}.dat"
-    rm -f "${log%.log}.dat"
-  fi
+  # Every test writes its coverage data beside its log (the line coverage of COV=1 builds, the
+  # covergroups of every build with --coverage-user): the last coverage file plusarg wins over a
+  # path its list line names, which may lie outside this run's build folder; a stale file is
+  # removed so a test that writes none leaves none.
+  args="$args +verilator+coverage+file+${log%.log}.dat"
+  rm -f "${log%.log}.dat"
+  [ -z "$cov" ] || echo "${log%.log}.dat" > "$run/dat_$n"
   echo fail > "$run/test_$n"
   [ -n "$t" ] && [ "$(cat "$run/build_$b" 2>/dev/null)" = ok ] || return 0
   # shellcheck disable=SC2086
