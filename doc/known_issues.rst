@@ -26,11 +26,17 @@ Failing tests and missed targets
 * ``tgt_ni_smoke rsp_third_id`` (edge-pair) and ``rsp_b_open``: the bench's lane model is unsure
   on more than its limit of 10 percent of the beats (422 of 1,536; 619 of 1,600): weaknesses of
   the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
-* ``top_edge hdr_timeout`` (and the ``top_server`` lines of ``par_inject``, ``hdr_timeout`` and
-  ``rsp_timeout``, not run at server-mesh): header protection and the response timeout are
-  joined in this tree, and the test has not run on it; before, each half failed alone (``make
-  test LIST=top``; error-protection rows of the top-level test plan). ``par_inject``,
-  ``ras_regs`` and ``poison_rw`` pass at edge-pair.
+* ``top_edge hdr_timeout``: on the tree with header protection and the response timeout joined,
+  its six hpar cases pass (a request with a flipped hpar is logged HDR_RTR at its first router,
+  sunk, and completes SLVERR by the timeout 217 to 278 cycles after its address handshake); its
+  tpar cases fail: one read completed 292 cycles after its address handshake (the test's window
+  192 to 284), initiator 1's tpar injection was not done (RAS_INJ.DONE 0, the request reached the
+  subordinate, no HDR_TGT, TIMEOUT or interrupt), and at the end one read of initiator 1 stayed
+  outstanding with no handshake for 50,000 cycles (the watchdog's hang verdict); not analysed
+  (``make test LIST=top``, top test ``hdr_timeout``). Not run at server-mesh before this
+  landing: ``par_inject``, ``hdr_timeout``, ``rsp_timeout`` (their ``top_server`` lines are
+  known failures until they have run). ``par_inject``, ``ras_regs`` and ``poison_rw`` pass at
+  edge-pair.
 * ``top_edge rsp_timeout`` (seed 1): the response timeout is built; the slow read completes with
   SLVERR 156 cycles after its address handshake (window 144 to 220), but the test draws its
   slow page from all pages of the target, and it is one of the initiator's own pages, which the
@@ -50,14 +56,15 @@ Failing tests and missed targets
   and every gated-cycle count equal; the bin now counts REQ or RELEASE, with which
   ``mesh_edge pm_phases`` passes (5 flits after some acknowledgements); not run again at
   server-mesh (``make test LIST=mesh``; weaknesses below).
-* ``make synth`` (server-mesh, slow corner, before placement): the router short of its +80 ps
-  floor: +62.3 ps with header protection alone and +66.3 ps with node bypass alone (+99.8 ps
-  before either); worst paths from an input VC's state register through VC allocation (the
-  layer-rule candidates and the wider second-stage arbiters of VC 1 and VC 3) to an output VC's
-  free flag or a credit register; not yet fixed in the RTL. The initiator NI with its reorder
-  buffer: +143.7 ps with the response timeout and the order-list change alone (floor +80 ps),
-  +16.5 ps with header protection alone before that change (``bash syn/synth.sh router
-  ini_ni``); the target NI +258.8 ps (``bash syn/synth.sh tgt_ni``).
+* ``make synth`` (server-mesh, slow corner, before placement): the router +66.3 ps with header
+  protection and node bypass (98,501 cells), short of its +80 ps floor (+99.8 ps before either;
+  +62.3 ps with header protection alone, +66.3 ps with node bypass alone); worst path from an
+  input VC's state register through VC allocation (the layer-rule candidates and the wider
+  second-stage arbiters of VC 1 and VC 3) to an input VC's state; not yet fixed in the RTL. The
+  initiator NI with its reorder buffer +125.6 ps on the same tree (floor +80 ps met; 78,623
+  cells; the order lists' next pointers written from registered tails); ``bash syn/synth.sh
+  router ini_ni``. The target NI +258.8 ps with header protection (``bash syn/synth.sh
+  tgt_ni``).
 * ``make pnr`` (edge-pair, unit by unit): regblock laid out and passing (setup +5,073.8 ps, hold
   +41.6 ps at worst, DRC 0, 66 minutes) before this release's register changes; adapter stopped
   in detailed routing when the shared machine ran out of memory; adapter_sync not finished when this was written;
