@@ -92,10 +92,14 @@ Features not yet built
   (``bsn_route_model``), the channel-dependency test (``route_cdg``, ``dv/tests/lists/route.list``),
   node-bypass checks in the router per-hop checker and the NI flit monitors, and the top-level
   tests ``byp_single``, ``byp_ini``, ``byp_tgt`` and ``byp_regs`` at both tops
-  (``dv/tests/lists/top.list``). ``route_cdg cdg_edge`` passes (5 maps, 180 paths); the
-  top-level tests had not run when they landed (a build slot came too late): they stand in
-  ``dv/tests/known_failures.list`` as not run. ``top_edge byp_smoke`` is the designer's bring-up
-  check, not an independent test. Server-mesh has not run with a map applied.
+  (``dv/tests/lists/top.list``). ``route_cdg cdg_edge`` passes (5 maps, 180 paths);
+  ``top_edge byp_tgt`` and ``byp_regs`` pass (``make test LIST=top``); ``top_edge byp_single``
+  (6 errors) and ``byp_ini`` (2 errors) fail only on the flit monitors' bypass check, which
+  judges flits and credits at or toward the failed router under the old map until the first
+  head under a new one leaves a router, so after a map is removed the NI's first flits into its
+  own router are flagged (a testbench weakness; no data, response or order error in either).
+  ``top_edge byp_smoke`` is the designer's bring-up check, not an independent test; it fails
+  because it writes FAULT_MAP without telling the flit checkers of the new map.
 * Node bypass, specification: the VC rule of the router document (a head that entered on N or S,
   not a bypass port, and leaves on E or W moves to VC 1 or VC 3) also covers a delivery on the
   bypass port after a Y hop, where the document's worked example (server-mesh, router 5 failed,
