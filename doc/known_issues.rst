@@ -65,12 +65,14 @@ Failing tests and missed targets
   cells; the order lists' next pointers written from registered tails); ``bash syn/synth.sh
   router ini_ni``. The target NI +258.8 ps with header protection (``bash syn/synth.sh
   tgt_ni``).
-* ``make pnr`` (edge-pair, unit by unit): regblock laid out and passing (setup +5,073.8 ps, hold
-  +41.6 ps at worst, DRC 0, 66 minutes) before this release's register changes; adapter stopped
-  in detailed routing when the shared machine ran out of memory; adapter_sync not finished when this was written;
-  router, tgt_ni, ini_ni and qos not laid out on this RTL (layout document).
-* ``make pnr-gate`` ``gate_edge_reset`` has not run since RLAST and WLAST were gated with their
-  VALID (it failed on both before).
+* ``make pnr`` (edge-pair, unit by unit): adapter_sync (setup +376.3 ps, hold +50.5 ps at
+  worst, DRC 0, 71 minutes) and qos (setup +83.7 ps, hold +47.6 ps, DRC 0, 25 minutes) pass on
+  the RTL before header protection, the response timeout and node bypass; the adapter's run
+  ended in detailed routing without a result (cause not found); router stopped after clock-tree
+  synthesis; regblock passed on older RTL; router, tgt_ni, ini_ni and regblock not laid out on
+  this RTL (layout document).
+* ``make pnr-gate``: ``gate_edge_reset`` passes on the netlist of the RTL before this release's
+  error-protection and bypass changes (RLAST and WLAST known after reset); not run on this RTL.
 * CI time: ``bash .ci/run`` took 48 minutes 36 seconds and 241 CPU-minutes on 8 cores before
   this release's merges and ``make mutants`` (README); not measured on two cores, where that CPU
   time exceeds the 100-minute aim. Verilator 5.052 emits the scheduled code of a module per

@@ -131,6 +131,36 @@ average near 35):
 Results
 -------
 
+Runs of ``syn/pnr.sh`` on the RTL before header protection, the response timeout and node
+bypass (``PNR_CORES`` 3, on the shared 8-core machine under other builds; the units those
+features change, router, tgt_ni, ini_ni and regblock, are to be laid out again):
+
+  ============  ======  ==========  ===========  =============  =============  ===  =======
+  Unit          Cells   Area (um2)  Util.        Setup WC / BC  Hold WC / BC   DRC  Time
+  ============  ======  ==========  ===========  =============  =============  ===  =======
+  adapter_sync  11,846  1,843.8     52.1 %       +376.3 / +853.8  +103.8 / +50.5  0  71 min
+  qos           6,689   969.8       50.4 %       +83.7 / +627.3   +99.8 / +47.6   0  25 min
+  ============  ======  ==========  ===========  =============  =============  ===  =======
+
+* adapter_sync and qos: PASS (total negative slack 0 at both corners, every net routed: 12,110
+  and 7,197 nets; every port with a delay; qos clock crossings +1,385.4 ps). The qos setup
+  margin fell from +391.8 ps (earlier RTL, below) to +83.7 ps with the regulator's back-to-back
+  admission, atomics and poison changes; its worst path after global routing (+27.4 ps) runs
+  from the AW gate's handshake register (fanout 36) through the token-bucket compare to
+  ``dn_awvalid`` and its 320 ps output delay; a compare computed a cycle early from registered
+  state, or a duplicated register, would widen it (not done).
+* adapter: no final database; its detailed routing stopped at 10 percent (0 violations open)
+  and the run ended without a result file or an out-of-memory record; cause not found.
+* router: stopped after clock-tree synthesis (+37.7 ps setup, +33.6 ps hold at WC; worst path
+  into an output VC's free flag), to free the machine; tgt_ni, ini_ni and regblock not run.
+* Gate level: the whole top synthesized to 213,039 cells, 32,126 um2 (24 ``fakeregfile_32x46``
+  macros; Yosys needed a 1 GB stack, which ``syn/pnr.sh`` sets); ``gate_edge_reset`` on that
+  netlist: PASS in Icarus (every control output known and every VALID low over 200 cycles,
+  RLAST and WLAST 0, the Q-Channel in Q_RUN with ``qreq_n`` driven high; compile 34 s, run 51
+  s), run with the script's Icarus steps. ``gate_top_edge`` not run.
+
+Earlier runs:
+
 Runs of ``syn/pnr.sh`` in this release (``PNR_CORES`` 2, on a shared 8-core machine with a load
 average near 30 and, for most of the time, under 10 GB and at times under 200 MB of free
 memory):
