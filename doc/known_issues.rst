@@ -33,10 +33,11 @@ Failing tests and missed targets
   192 to 284), initiator 1's tpar injection was not done (RAS_INJ.DONE 0, the request reached the
   subordinate, no HDR_TGT, TIMEOUT or interrupt), and at the end one read of initiator 1 stayed
   outstanding with no handshake for 50,000 cycles (the watchdog's hang verdict); not analysed
-  (``make test LIST=top``, top test ``hdr_timeout``). Not run at server-mesh before this
-  landing: ``par_inject``, ``hdr_timeout``, ``rsp_timeout`` (their ``top_server`` lines are
-  known failures until they have run). ``par_inject``, ``ras_regs`` and ``poison_rw`` pass at
-  edge-pair.
+  (``make test LIST=top``, top test ``hdr_timeout``). At server-mesh ``hdr_timeout`` fails on
+  one case (an hpar-corrupted write completed SLVERR 388 cycles after its address handshake,
+  outside the window the test set at edge-pair) and ``par_inject`` on one beat (beat 1 of a
+  3-beat read arrived with RPOISON 00 where the model expects the injected error's 01); not
+  analysed. ``ras_regs`` and ``poison_rw`` pass at both tops, ``par_inject`` at edge-pair.
 * ``top_edge rsp_timeout`` (seed 1): the response timeout is built; the slow read completes with
   SLVERR 156 cycles after its address handshake (window 144 to 220), but the test draws its
   slow page from all pages of the target, and it is one of the initiator's own pages, which the
@@ -100,6 +101,7 @@ Features not yet built
   judges flits and credits at or toward the failed router under the old map until the first
   head under a new one leaves a router, so after a map is removed the NI's first flits into its
   own router are flagged (a testbench weakness; no data, response or order error in either).
+  At server-mesh ``byp_single``, ``byp_tgt`` and ``byp_regs`` pass (``byp_ini`` not run).
   ``top_edge byp_smoke`` is the designer's bring-up check, not an independent test; it fails
   because it writes FAULT_MAP without telling the flit checkers of the new map.
 * Node bypass, specification: the VC rule of the router document (a head that entered on N or S,
