@@ -937,6 +937,40 @@ on VC 0 or VC 2. A written map is taken by the checkers on the first head that o
      - PSLVERR, FAULT_MAP unchanged, REFUSED set and W1C-cleared; reset values; traffic on XY
        after the reset
 
+Multicast replication in the router
+-----------------------------------
+
+Written from the multicast document (Router: replication along the XY tree; Checkers and cover
+points), not from the RTL. The branch partition the checks expect is the routing model's
+(``bsn_route_model::mcast_branch``: destination n leaves router C through the XY port from C to
+n; the port set holds the ports with a non-empty branch mask), not the RTL package's branch
+functions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Feature
+     - Checks
+   * - ``route_cdg cdg_mcast_server``, ``cdg_mcast_edge`` (``dv/tests/lists/route.list``)
+     - The replication tree of every source node, every non-empty destination set of the
+       invalidation nodes (server-mesh 1,023 sets of 10 nodes, edge-pair 7 of 3) and both
+       request VCs, joined to the unicast XY dependencies of every ordered node pair on both
+       request VCs, map empty
+     - the joined request-network dependency graph (router, port, VC) acyclic; every multicast
+       dependency a unicast XY one; every destination reached once, on its router's local port,
+       with a branch of its own node only; no branch off the mesh or turned back; each
+       destination's tree path equal to its unicast path
+
+Results as run (``bash dv/scripts/run_tests.sh`` on a list of the two lines, route_cdg build):
+both passed. ``MEASURE server-mesh multicast 32736 trees (16 sources, 10 invalidation nodes, both
+request VCs), 404352 branches, at most 4 at one router; 168 multicast dependencies, 0 not unicast
+XY ones, of 232; acyclic``; ``MEASURE edge-pair multicast 56 trees (4 sources, 3 invalidation
+nodes, both request VCs), 184 branches, at most 3 at one router; 18 multicast dependencies, 0 not
+unicast XY ones, of 24; acyclic``. Limit: the sets are those of the invalidation nodes (the
+specification's destination sets); sets with other nodes are exercised by the router unit tests.
+
 Code coverage
 -------------
 

@@ -12,6 +12,9 @@
 //   its VC. With M empty a request keeps its VC and the response escape VC routes XY.
 // path() walks a packet from its source NI to its destination NI and reports a hop into a failed
 // router, a hop off the mesh, or a loop, as an error string.
+// Multicast (multicast specification, router: replication along the XY tree), map empty: the
+// branch partition of a destination set at a router (mcast_branch, mcast_ports) and the whole
+// replication tree from a source (mcast_tree).
 class bsn_route_model;
   int unsigned        mesh_x;
   int unsigned        mesh_y;
@@ -333,5 +336,71 @@ class bsn_route_model;
       )
     };
     return s;
+  endfunction
+
+  // ---- Multicast: replication along the XY tree (multicast specification, router) -----------
+  // With the fault map empty (no multicast packet meets a detour), destination n of a
+  // multicast set leaves router cur through xy_port(cur, n); the branch mask of port p is the
+  // part of the set that leaves through p, and the port set holds the ports of non-empty branch
+  // masks. Written from the specification, independently of the RTL's branch functions.
+  function bit [63:0] mcast_branch(int unsigned cur, port_e p, bit [63:0] mask);
+    bit [63:0] m = '0;
+    for (int unsigned n = 0; n < num_nodes; n++) m[n] = mask[n] && (xy_port(cur, n) == p);
+    return m;
+  endfunction
+
+  function bit [NUM_PORTS-1:0] mcast_ports(int unsigned cur, bit [63:0] mask);
+    bit [NUM_PORTS-1:0] ps = '0;
+    for (int p = 0; p < NUM_PORTS; p++) ps[p] = mcast_branch(cur, port_e'(p), mask) != '0;
+    return ps;
+  endfunction
+
+  // The replication tree of a multicast packet that node src's NI injects on request VC vc0
+  // with destination set mask: one hop per branch (the router, the port the packet came in on,
+  // the port of the branch; the VC is kept), the branch mask it carries, and the index of the
+  // hop that fed the router (-1 for the source router). Branches are visited breadth first;
+  // a branch through a port off the mesh is an error (why).
+  function void mcast_tree(int unsigned src, bit [63:0] mask, vc_t vc0, output route_hop_t hops[$],
+                           output bit [63:0] branch[$], output int parent[$], output string why);
+    int unsigned        at   [$];
+    port_e              in_p [$];
+    bit          [63:0] carry[$];
+    int                 from [$];
+    why = "";
+    hops.delete();
+    branch.delete();
+    parent.delete();
+    at.push_back(src);
+    in_p.push_back(PORT_L);
+    carry.push_back(mask);
+    from.push_back(-1);
+    while (at.size() != 0) begin
+      int unsigned        cur = at.pop_front();
+      port_e              ip = in_p.pop_front();
+      bit          [63:0] m = carry.pop_front();
+      int                 f = from.pop_front();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        bit         [63:0] b = mcast_branch(cur, port_e'(p), m);
+        route_hop_t        h;
+        if (b == '0) continue;
+        h.node     = cur;
+        h.in_port  = ip;
+        h.in_vc    = vc0;
+        h.out_port = port_e'(p);
+        h.out_vc   = vc0;
+        hops.push_back(h);
+        branch.push_back(b);
+        parent.push_back(f);
+        if (port_e'(p) == PORT_L) continue;
+        if (next_node(cur, port_e'(p)) < 0) begin
+          why = $sformatf("branch off the mesh at router %0d port %0d", cur, p);
+          return;
+        end
+        at.push_back(next_node(cur, port_e'(p)));
+        in_p.push_back(opposite(port_e'(p)));
+        carry.push_back(b);
+        from.push_back(hops.size() - 1);
+      end
+    end
   endfunction
 endclass

@@ -5,8 +5,11 @@
 // model's supported(), which the register block's refusal follows), each with bsn_route_cdg.
 // It also checks the router document's bypass-neighbour table and the configurations' node-table
 // column (byp_dir) against the specification's assignment rule, and the specification's worked
-// examples (router document, node bypass) hop by hop with their layer changes. Prints one final
-// line, TEST PASSED or TEST FAILED.
+// examples (router document, node bypass) hop by hop with their layer changes.
+// +test=cdg_mcast_server and +test=cdg_mcast_edge join the multicast replication trees of every
+// source and every destination set of the configuration's invalidation nodes to the unicast XY
+// dependencies of the request network (bsn_route_cdg_mcast). Prints one final line, TEST PASSED
+// or TEST FAILED.
 module bsn_route_cdg_tb;
   import bsn_pkg::*;
   import bsn_route_model_pkg::*;
@@ -69,6 +72,24 @@ module bsn_route_cdg_tb;
                          cdg.max_extra));
   endtask
 
+  // Multicast trees over the invalidation nodes inv (multicast specification, deadlock freedom).
+  task automatic run_mcast(string name, bsn_route_model rm, bit [63:0] inv,
+                           ref int unsigned errors);
+    bsn_route_cdg_mcast cdg = new(name, rm);
+    errors += cdg.check_mcast(inv);
+    if (cdg.n_trees == 0) begin
+      errors++;
+      $display("ERROR %s: no multicast tree checked", name);
+    end
+    $display("%s", $sformatf(
+                       {"MEASURE %s multicast %0d trees (%0d sources, %0d invalidation nodes, ",
+                        "both request VCs), %0d branches, at most %0d at one router; ",
+                        "%0d multicast dependencies, %0d not unicast XY ones, of %0d; %s"}, name,
+                         cdg.n_trees, rm.num_nodes, $countones(inv), cdg.n_branches,
+                         cdg.max_fanout, cdg.n_mc_edges, cdg.n_new_edges, cdg.n_uni_edges,
+                         (cdg.errors == 0) ? "acyclic" : "FAILED"));
+  endtask
+
   // The bypass neighbour of every node as the router document's table lists it (node bypass):
   // the model's circle-topology rule must reproduce it.
   function automatic bsn_route_model_pkg::uint_arr_t server_nbr();
@@ -115,6 +136,12 @@ module bsn_route_cdg_tb;
                errors);
       "cdg_edge":
       run_mesh("edge-pair", bsn_route_model::edge_pair(), edge_nbr(), edge_cfg_nbr(), errors);
+      "cdg_mcast_server":
+      run_mcast("server-mesh", bsn_route_model::server_mesh(),
+                64'(bsn_cfg_server_mesh_pkg::INV_NODE_MASK), errors);
+      "cdg_mcast_edge":
+      run_mcast("edge-pair", bsn_route_model::edge_pair(),
+                64'(bsn_cfg_edge_pair_pkg::INV_NODE_MASK), errors);
       default: begin
         $display("ERROR unknown test %s", test);
         errors++;
