@@ -86,6 +86,12 @@ Failing tests and missed targets
   from every file of the build, and the flit monitor bound into every router and the top-level
   environment package hold delays; not measured (README, CI time).
 
+* ``router mc_all_ports``, ``mc_blocked``, ``mc_random`` (seeds 1, 2), ``mc_back_to_back`` and
+  their ``router_edge`` lines: multicast replication is not in the router of this tree; the
+  multicast head is served as a unicast head on its route field, the local port, once, with its
+  port set unchanged (bound checker ``bsn_router_mcast_chk``: ``a_mc_branch_head``,
+  ``a_mc_req_first``, ``a_mc_req_pending``; ``make test LIST=router``).
+
 Features not yet built
 ----------------------
 
@@ -189,6 +195,19 @@ Features not yet built
 Weaknesses found by tests, probes or review
 -------------------------------------------
 
+* Multicast checks of the router: ``bsn_router_input_chk`` turns its state, routing and
+  credit-VC checks of a VC off while that VC holds a multicast flit (the multicast checker and
+  the reference buffer cover it), so a unicast packet queued behind a multicast packet is
+  checked by the reference buffer and the scoreboard only. ``bsn_router_mcast_chk`` reads no
+  pending-set register of the RTL: it checks the pending set through its own model of the
+  branches read; it takes ``vc_count`` as the entries held (freed at the last branch). Its
+  service-order checks read the specification's order as: the first branch is the first
+  pending port in E, W, N, S, L order, after a lost VA request the next pending port in that
+  order cyclically; after a branch's tail only "a pending port" is checked. The router tests'
+  destination sets take every node of the mesh, the channel-dependency test only the
+  invalidation nodes' sets.
+* ``bsn_tile_link_mux_chk`` is written from the multicast document and the multiplexer's port
+  list; it is bound in no build of this tree (the multiplexer is not in it).
 * Target NI: counting the lanes' hold time from the last beat (the document's rule) made
   ``top_edge rand_rw`` seeds 1 and 4 fail on exclusive BRESPs and two read-data bytes; with the
   integrated hold time they pass; the cause is not found (test plan of the target NI).

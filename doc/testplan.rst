@@ -963,6 +963,51 @@ functions.
        with a branch of its own node only; no branch off the mesh or turned back; each
        destination's tree path equal to its unicast path
 
+   * - ``router mc_all_ports``, ``router_edge mc_all_ports`` (``router.list``)
+     - Zero load, one packet at a time: from every present input, every non-empty subset of the
+       output ports a branch entering there can use (all 31 from the local input of router
+       (1,1), so all five at once), one or two destinations behind each port, both request VCs,
+       ``VC_DEPTH-1`` beats and one beat
+     - one copy per port of the set, its head with the branch mask, the port set at the next
+       router (zero on the local port), route field zero and even routing parity, body flits and
+       sideband unchanged, on the input VC; first copy's head within 3 cycles; branches leave
+       in the order E, W, N, S, L, back to back (k branches of f flits in k x f cycles); every
+       credit back
+   * - ``router mc_blocked``, ``router_edge mc_blocked``
+     - Output E (router (1,1)) or N (corner router) blocked for 2,000 cycles on VC 0 (its VC 0
+       held by a unicast packet whose body waits at its driver, its receiver withholding every
+       credit); a multicast packet on the local input's VC 0 with a branch on every port it
+       reaches; unicast traffic from every input to the other ports
+     - every other branch delivered during the block, none on the blocked port; the local
+       input's VC 0 returns no credit while the blocked branch is pending; the unicast packets
+       delivered during the block; the blocked branch after it; every credit back
+   * - ``router mc_random``, ``router_edge mc_random`` (seeds 1, 2)
+     - ``random_all`` with 35 percent multicast packets (random sets legal from the input, 1 to
+       ``VC_DEPTH-1`` beats, both request VCs), three backpressure phases, 900 packets per input
+     - scoreboard per copy and unicast packet, order per input, VC and output; credits back and
+       a credit probe per output VC
+   * - ``router mc_back_to_back``, ``router_edge mc_back_to_back``
+     - 40 multicast packets queued at once on the local input (one VC, then both), then on every
+       input, then multicast and unicast alternating on each request VC
+     - as ``mc_random``; the local input's switch-slot use printed
+   * - Bound checker ``bsn_router_mcast_chk`` (every router input, inside
+       ``bsn_router_input_chk``; every build with ``dv/assert/bsn_router_chk.f``)
+     - Its own reference buffer and branch service model per VC, its own XY partition
+     - a multicast head on a request VC, its ports the port set of its set here; each branch
+       read from the head, a pending port, its flits the buffered ones, its head rewritten as
+       above; the pending set loses one bit per branch tail; no credit during a non-last
+       branch, one per flit of the last; occupancy equal to the reference (the buffer not freed
+       before the last branch) and IDLE after the last tail; VA requests only for pending ports,
+       the first in E, W, N, S, L order, after a lost request the next pending port; no request
+       of a multicast head in the tail's read cycle before it. Cover: 1 to 5 branches, all five
+       ports, a branch served while another pending branch had lost VA
+   * - Bound checker ``bsn_tile_link_mux_chk`` (``dv/assert/bsn_tile_link_mux_chk.f``)
+     - The tile link multiplexer (multicast document, tile link multiplexer)
+     - ejection by virtual network, intact and in order; one injected flit per cycle, from a
+       served NI; exactly one NI stalled when both offer, round robin; a stalled NI holds its
+       flit; injection credits to the NI of the VC; ejection credits per VC conserved, one per
+       cycle while queued, none queued at a quiet point
+
 Results as run (``bash dv/scripts/run_tests.sh`` on a list of the two lines, route_cdg build):
 both passed. ``MEASURE server-mesh multicast 32736 trees (16 sources, 10 invalidation nodes, both
 request VCs), 404352 branches, at most 4 at one router; 168 multicast dependencies, 0 not unicast
@@ -970,6 +1015,17 @@ XY ones, of 232; acyclic``; ``MEASURE edge-pair multicast 56 trees (4 sources, 3
 nodes, both request VCs), 184 branches, at most 3 at one router; 18 multicast dependencies, 0 not
 unicast XY ones, of 24; acyclic``. Limit: the sets are those of the invalidation nodes (the
 specification's destination sets); sets with other nodes are exercised by the router unit tests.
+
+Router tests as run on the router of this tree, which has no multicast replication yet
+(``bash dv/scripts/run_tests.sh router`` through the build slot, builds ``router`` and
+``router_edge``): the 26 earlier router tests pass with the multicast-aware link agents,
+scoreboard and checkers; the 10 multicast lines fail (known failures): the multicast head is
+served as a unicast head on its route field (``PORT_L``), so ``mc_all_ports`` stops at its first
+packet (a single-branch packet for node 5, resp. node 0, leaves on the local port with its ports
+``00001`` unchanged, ``a_mc_branch_head``), ``mc_blocked`` at the first request (``PORT_L``
+where the order gives E, ``a_mc_req_first``), ``mc_random`` and ``mc_back_to_back`` at a request
+of ``PORT_L`` outside the pending set (``a_mc_req_pending``). The tile link multiplexer checker
+is compiled against the multiplexer's port list (a lint run) and bound in no build yet.
 
 Code coverage
 -------------

@@ -40,7 +40,13 @@ Scoreboard (``bsn_link_sb``)
   response on VC 3 may arrive on VC 2 or 3), and on the request network in order per (injection
   link, source, destination, VC). In the router bench an adaptive response whose destination has
   two productive ports at the router may also arrive at the other productive port, then only on
-  VC 3 and with the route field of that port. At the end nothing is outstanding.
+  VC 3 and with the route field of that port. At the end nothing is outstanding. A multicast
+  packet is expected once at each port of its port set, with the head of that branch (the
+  routing model's branch partition), and is outstanding until its last copy; in the router
+  bench request packets and copies keep their order per (input, VC, output). The per-hop checker
+  checks every multicast head per hop the same way (pending ports, branch mask, next port set,
+  VC, routing parity). Tests and results: top-level test plan, multicast replication in the
+  router.
 
 Per-hop checker (``bsn_link_hop_chk``, ``bsn_router_flit_mon``)
   For every head leaving a router: a request or a response on VC 2 leaves on the XY route at that

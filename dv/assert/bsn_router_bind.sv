@@ -1,6 +1,9 @@
 // Binds the router's internal checkers into every instance of its sub-units.
-// Included in a build through dv/assert/bsn_router_chk.f.
+// Included in a build through dv/assert/bsn_router_chk.f. The input checker carries the
+// multicast checker of its input (bsn_router_mcast_chk, instance u_chk.u_mcast).
 bind bsn_router_input bsn_router_input_chk #(
+    .MESH_X  (MESH_X),
+    .MESH_Y  (MESH_Y),
     .FLIT_W  (FLIT_W),
     .VC_DEPTH(VC_DEPTH)
 ) u_chk (

@@ -1,3 +1,4 @@
+dv/assert/bsn_router_mcast_chk.sv
 dv/assert/bsn_router_input_chk.sv
 dv/assert/bsn_hdr_check_chk.sv
 dv/assert/bsn_router_output_chk.sv

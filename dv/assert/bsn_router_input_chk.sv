@@ -16,12 +16,18 @@
 // on the adaptive VC requests only a productive port, its XY port under escape fallback or in
 // ROUTING; every other head requests its XY port; a head on the escape VC is granted only the
 // escape VC; a head leaves with the XY route at the next router behind its allocated port.
+// Multicast packets are checked by bsn_router_mcast_chk (instantiated here, u_mcast): this
+// checker's reference buffer frees a multicast flit only at its last branch's read, compares and
+// credits only the reads of other flits, and its state, routing and credit-VC checks of a VC are
+// off while that VC holds a multicast flit.
 // Checks start after the first reset and are off while rst is high. Next-cycle properties are
 // written |-> ##1 (Verilator 5.052 mis-evaluates |=> on a net declared in a generate loop).
 module bsn_router_input_chk
   import bsn_pkg::*;
   import bsn_router_pkg::*;
 #(
+    parameter int unsigned MESH_X   = 4,
+    parameter int unsigned MESH_Y   = 4,
     parameter int unsigned FLIT_W   = 128,
     parameter int unsigned VC_DEPTH = 4
 ) (
@@ -78,6 +84,43 @@ module bsn_router_input_chk
 
   initial reset_seen = 1'b0;
 
+  // Multicast packets: their own checker and its service model.
+  logic [NUM_VCS-1:0] mc_rd;
+  logic [NUM_VCS-1:0] mc_pop;
+  logic [NUM_VCS-1:0] mc_any;
+
+  bsn_router_mcast_chk #(
+      .MESH_X  (MESH_X),
+      .MESH_Y  (MESH_Y),
+      .FLIT_W  (FLIT_W),
+      .VC_DEPTH(VC_DEPTH)
+  ) u_mcast (
+      .clk      (clk),
+      .rst      (rst),
+      .tile_x   (tile_x),
+      .tile_y   (tile_y),
+      .in_valid (in_valid),
+      .in_ftype (in_ftype),
+      .in_vc    (in_vc),
+      .in_data  (in_data),
+      .in_side  (in_side),
+      .crd_valid(crd_valid),
+      .crd_vc   (crd_vc),
+      .vc_state (vc_state),
+      .vc_count (vc_count),
+      .va_req   (va_req),
+      .req_port (req_port),
+      .va_gnt   (va_gnt),
+      .sa_gnt   (sa_gnt),
+      .sa_gnt_vc(sa_gnt_vc),
+      .st_ftype (st_ftype),
+      .st_data  (st_data),
+      .st_side  (st_side),
+      .mc_rd    (mc_rd),
+      .mc_pop   (mc_pop),
+      .mc_any   (mc_any)
+  );
+
   function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] p);
     return (p == PtrW'(RefDepth - 1)) ? '0 : p + PtrW'(1);
   endfunction
@@ -105,7 +148,7 @@ module bsn_router_input_chk
         logic do_rd;
         logic do_wr;
         if (va_gnt[v]) alloc_port[v] <= req_port[v];
-        do_rd = rd_vc[v] && (ref_cnt[v] != '0);
+        do_rd = rd_vc[v] && (ref_cnt[v] != '0) && (!mc_rd[v] || mc_pop[v]);
         do_wr = in_valid && (in_vc == vc_t'(v)) && (ref_cnt[v] != RefCntW'(RefDepth));
         if (do_rd) ref_rd[v] <= next_ptr(ref_rd[v]);
         if (do_wr) begin
@@ -133,7 +176,7 @@ module bsn_router_input_chk
     expect_st    = '0;
     expect_valid = 1'b0;
     for (int v = 0; v < NUM_VCS; v++) begin
-      if (rd_vc[v] && (ref_cnt[v] != '0)) begin
+      if (rd_vc[v] && (ref_cnt[v] != '0) && !mc_rd[v]) begin
         expect_st    = ref_front[v];
         expect_valid = 1'b1;
       end
@@ -164,9 +207,9 @@ module bsn_router_input_chk
       (^st_data[ROUTE_HDR_W-1:0]) == (^expect_st[ROUTE_HDR_W-1:0]))
   else $error("bsn_router_input_chk: outgoing head changed the parity of its routing bits");
 
-  // Credits: exactly one per grant, one cycle later.
+  // Credits: exactly one per grant, one cycle later (a multicast flit: its checker).
   a_credit_after_grant :
-  assert property (sa_gnt |-> ##1 crd_valid)
+  assert property (sa_gnt |-> ##1 (crd_valid || (mc_rd != '0)))
   else $error("bsn_router_input_chk: no credit after a grant");
   a_credit_only_after_grant :
   assert property (!sa_gnt |-> ##1 !crd_valid)
@@ -188,12 +231,17 @@ module bsn_router_input_chk
     assign front_head = (ref_cnt[v] != '0) && flit_is_head(flit_type_e'(ref_front[v][EntryW-1-:2]));
     assign behind = ref_cnt[v] > RefCntW'(1);
     assign next_head = behind && flit_is_head(flit_type_e'(ref_next[v][EntryW-1-:2]));
+    // The VC holds a multicast flit, or a multicast head is written into it.
+    logic             mc_vc;
+    mcast_route_hdr_t in_mc_hdr;
+    assign in_mc_hdr = mcast_route_hdr_t'(in_data[ROUTE_HDR_W-1:0]);
+    assign mc_vc = mc_any[v] || (push_head && in_mc_hdr.mcast);
     assign pop_tail = pop && (ref_cnt[v] != '0) && flit_is_tail(
         flit_type_e'(ref_front[v][EntryW-1-:2])
     );
 
     a_credit_vc :
-    assert property (gnt |-> ##1 crd_vc == vc_t'(v))
+    assert property (gnt |-> ##1 (crd_vc == vc_t'(v)) || mc_rd[v])
     else $error("bsn_router_input_chk: credit for the wrong VC (granted VC %0d)", v);
 
     // FIFO bounds and occupancy.
@@ -213,14 +261,14 @@ module bsn_router_input_chk
           "bsn_router_input_chk: VC %0d occupancy %0d, reference %0d", v, vc_count[v], ref_cnt[v]
       );
     a_no_grant_after_tail :
-    assert property (pop_tail && gnt |-> (vc_state[v] == VC_ROUTING) && va_gnt[v])
+    assert property (!mc_vc && pop_tail && gnt |-> (vc_state[v] == VC_ROUTING) && va_gnt[v])
     else $error("bsn_router_input_chk: VC %0d granted other than its next head at its tail", v);
     // The head behind a tail requests allocation in the tail's read cycle.
     a_routing_at_tail :
-    assert property (pop_tail && behind |-> vc_state[v] == VC_ROUTING)
+    assert property (!mc_vc && pop_tail && behind |-> vc_state[v] == VC_ROUTING)
     else $error("bsn_router_input_chk: VC %0d head behind a tail not in ROUTING", v);
     a_routing_cond :
-    assert property (vc_state[v] == VC_ROUTING |-> pop_tail && next_head)
+    assert property (!mc_vc && vc_state[v] == VC_ROUTING |-> pop_tail && next_head)
     else $error("bsn_router_input_chk: VC %0d in ROUTING without a tail read and a head behind", v);
 
     // State invariants.
@@ -231,36 +279,38 @@ module bsn_router_input_chk
     assert property (vc_state[v] == VC_WAIT_VC |-> front_head)
     else $error("bsn_router_input_chk: VC %0d waits for VA without a head at the front", v);
     a_va_req :
-    assert property (va_req[v] == (vc_state[v] inside {VC_ROUTING, VC_WAIT_VC}))
+    assert property (!mc_vc |-> va_req[v] == (vc_state[v] inside {VC_ROUTING, VC_WAIT_VC}))
     else $error("bsn_router_input_chk: VC %0d VA request inconsistent with its state", v);
     a_va_gnt_req :
     assert property (va_gnt[v] |-> va_req[v])
     else $error("bsn_router_input_chk: VA grant to VC %0d without a request", v);
     a_gnt_state :
-    assert property (gnt |-> (vc_state[v] == VC_ACTIVE) || va_gnt[v])
+    assert property (!mc_vc && gnt |-> (vc_state[v] == VC_ACTIVE) || va_gnt[v])
     else $error("bsn_router_input_chk: VC %0d granted without an output VC", v);
 
     // State transitions.
     a_idle_next :
-    assert property (vc_state[v] == VC_IDLE |-> ##1 vc_state[v] inside {VC_IDLE, VC_WAIT_VC})
+    assert property (!mc_vc && vc_state[v] == VC_IDLE
+        |-> ##1 vc_state[v] inside {VC_IDLE, VC_WAIT_VC})
     else $error("bsn_router_input_chk: VC %0d left IDLE other than to WAIT_VC", v);
     a_idle_stay :
-    assert property (vc_state[v] == VC_IDLE && !push_head |-> ##1 vc_state[v] == VC_IDLE)
+    assert property (!mc_vc && vc_state[v] == VC_IDLE && !push_head |-> ##1 vc_state[v] == VC_IDLE)
     else $error("bsn_router_input_chk: VC %0d left IDLE without a head", v);
     a_wait_stay :
-    assert property (vc_state[v] inside {VC_ROUTING, VC_WAIT_VC} && !va_gnt[v]
+    assert property (!mc_vc && vc_state[v] inside {VC_ROUTING, VC_WAIT_VC} && !va_gnt[v]
         |-> ##1 vc_state[v] == VC_WAIT_VC)
     else $error("bsn_router_input_chk: VC %0d left VA without a grant", v);
     a_va_to_active :
-    assert property (vc_state[v] inside {VC_ROUTING, VC_WAIT_VC} && va_gnt[v]
+    assert property (!mc_vc && vc_state[v] inside {VC_ROUTING, VC_WAIT_VC} && va_gnt[v]
         |-> ##1 (vc_state[v] == VC_ACTIVE) || ((vc_state[v] == VC_ROUTING) && pop_tail))
     else $error("bsn_router_input_chk: VC %0d granted VA but not ACTIVE", v);
     a_active_stay :
-    assert property (vc_state[v] == VC_ACTIVE && !pop_tail
+    assert property (!mc_vc && vc_state[v] == VC_ACTIVE && !pop_tail
         |-> ##1 (vc_state[v] == VC_ACTIVE) || ((vc_state[v] == VC_ROUTING) && pop_tail))
     else $error("bsn_router_input_chk: VC %0d left ACTIVE before its tail", v);
     a_tail_ends :
-    assert property (vc_state[v] == VC_ACTIVE && pop_tail |-> !behind ##1 vc_state[v] != VC_ACTIVE)
+    assert property (!mc_vc && vc_state[v] == VC_ACTIVE && pop_tail
+        |-> !behind ##1 vc_state[v] != VC_ACTIVE)
     else $error("bsn_router_input_chk: VC %0d ACTIVE after its tail, or with a flit behind", v);
 
     // Routing of the head at the front (its header as written, from the reference buffer).
@@ -295,11 +345,11 @@ module bsn_router_input_chk
     assign st_hdr = route_hdr_t'(st_data[ROUTE_HDR_W-1:0]);
 
     a_routing_xy :
-    assert property (vc_state[v] == VC_ROUTING |-> req_xy)
+    assert property (!mc_vc && vc_state[v] == VC_ROUTING |-> req_xy)
     else $error("bsn_router_input_chk: VC %0d requests another port than XY in ROUTING", v);
     // A packet leaves on the port it was allocated; its route field is the XY route there.
     a_route_out :
-    assert property (pop && front_head |-> st_hdr.route == exp_route)
+    assert property (!mc_vc && pop && front_head |-> st_hdr.route == exp_route)
     else $error("bsn_router_input_chk: VC %0d head leaves with a wrong route field", v);
 
     if (vc_t'(v) == VC_RSP_ADAPTIVE) begin : g_adaptive
@@ -321,7 +371,7 @@ module bsn_router_input_chk
       cover property (va_req[v] && (vc_state[v] == VC_WAIT_VC) && esc_fb[v]);
     end else begin : g_xy
       a_xy_only :
-      assert property (va_req[v] |-> req_xy)
+      assert property (!mc_vc && va_req[v] |-> req_xy)
       else $error("bsn_router_input_chk: VC %0d head requests another port than XY", v);
     end
 

@@ -20,6 +20,12 @@
 // router toward the failed router except a head for the bypassed NI (and its packet) on the
 // bypass port of the bypass neighbour. A map announced with expect_map() (written, not yet
 // applied) is taken on the first head that only it explains; after that the old map is wrong.
+// A multicast head (multicast specification, router) enters on a request VC with the port set of
+// its destination set at that router; it leaves once on every port of that set and on no other,
+// on its VC, each copy with the branch mask of its port as destination set, the port set at the
+// next router (zero on the local port), route field zero and the routing parity it came in
+// with. The branch partition is the routing model's (bsn_route_model::mcast_branch), written
+// from the specification; no multicast head may meet a fault map.
 class bsn_link_hop_chk;
   typedef struct {
     port_e  in_port;
@@ -31,7 +37,22 @@ class bsn_link_hop_chk;
 
   static bsn_link_hop_chk inst;
 
+  // A multicast head in a router: its input, VC, destination set, the ports it has yet to leave
+  // on and the parity of its routing bits.
+  typedef struct {
+    port_e                   in_port;
+    vc_t                     in_vc;
+    logic [MCAST_MASK_W-1:0] mask;
+    logic [NUM_PORTS-1:0]    left;
+    bit                      par;
+    longint                  cycle;
+  } mc_hop_t;
+
   hop_t pend[hop_key_t][$];
+  mc_hop_t mc_pend[hop_key_t][$];
+  int unsigned mesh_y = 4;
+  bsn_route_model_pkg::bsn_route_model mc_rm;
+  longint unsigned mc_heads;  // multicast copies that left a router
   longint sent[int][$];  // key: node, port, VC
   longint unsigned link_flits[int];  // flits sent per key, cumulative
   int unsigned mesh_x = 4;
@@ -82,6 +103,128 @@ class bsn_link_hop_chk;
     return {NODE_W'(y * mesh_x + x), set_route(d, PORT_L)};
   endfunction
 
+  // Key of a multicast head: the node and the head without the fields each branch rewrites.
+  function hop_key_t mc_key(int x, int y, flit_data_t d);
+    return {NODE_W'(y * mesh_x + x), bsn_link_pkt::mc_branch_head(d, '0, '0)};
+  endfunction
+
+  // The routing model of the mesh, for the multicast branch partition.
+  function bsn_route_model_pkg::bsn_route_model mc_model();
+    if (mc_rm == null) mc_rm = bsn_route_model_pkg::bsn_route_model::ring(mesh_x, mesh_y);
+    return mc_rm;
+  endfunction
+
+  function void on_in_mc_head(int x, int y, port_e p, vc_t vc, flit_data_t d, longint cycle);
+    mc_hop_t                          h;
+    mcast_route_hdr_t                 r;
+    logic             [NUM_PORTS-1:0] exp_ports;
+    r         = mcast_route_hdr_t'(d[ROUTE_HDR_W-1:0]);
+    h.in_port = p;
+    h.in_vc   = vc;
+    h.mask    = d[MCAST_MASK_LSB+:MCAST_MASK_W];
+    h.left    = r.ports;
+    h.par     = ^d[ROUTE_HDR_W-1:0];
+    h.cycle   = cycle;
+    exp_ports = mc_model().mcast_ports(y * mesh_x + x, 64'(h.mask));
+    if (vc / VCS_PER_VNET != VNET_REQ)
+      tb_error($sformatf(
+               "router (%0d,%0d): multicast head on VC %0d entered on %s", x, y, vc, p.name()));
+    if (r.ports != exp_ports)
+      tb_error($sformatf(
+               "router (%0d,%0d): multicast head for %h entered on %s with ports %b, %s %b",
+               x,
+               y,
+               h.mask,
+               p.name(),
+               r.ports,
+               "its set gives",
+               exp_ports
+               ));
+    if (bypass_on())
+      tb_error($sformatf("router (%0d,%0d): multicast head under a fault map", x, y));
+    mc_pend[mc_key(x, y, d)].push_back(h);
+  endfunction
+
+  // A multicast copy left router (x,y) on port q.
+  function void on_out_mc_head(int x, int y, port_e q, vc_t vc, flit_data_t d, longint cycle);
+    hop_key_t                            k;
+    mc_hop_t                             in;
+    mcast_route_hdr_t                    r;
+    logic             [MCAST_MASK_W-1:0] exp_mask;
+    logic             [   NUM_PORTS-1:0] exp_ports;
+    int unsigned                         cur;
+    longint                              lat;
+    k = mc_key(x, y, d);
+    r = mcast_route_hdr_t'(d[ROUTE_HDR_W-1:0]);
+    mc_heads++;
+    if (!mc_pend.exists(k) || mc_pend[k].size() == 0) begin
+      tb_error($sformatf(
+               "router (%0d,%0d): multicast head left port %s but never entered", x, y, q.name()));
+      return;
+    end
+    in = mc_pend[k][0];
+    if (!in.left[q]) begin
+      tb_error($sformatf(
+               "router (%0d,%0d): multicast head for %h left port %s, %s %b",
+               x,
+               y,
+               in.mask,
+               q.name(),
+               "its pending ports are",
+               in.left
+               ));
+      return;
+    end
+    in.left[q] = 1'b0;
+    if (in.left == '0) begin
+      void'(mc_pend[k].pop_front());
+      if (mc_pend[k].size() == 0) mc_pend.delete(k);
+    end else begin
+      mc_pend[k][0] = in;
+    end
+    cur = y * mesh_x + x;
+    exp_mask = MCAST_MASK_W'(mc_model().mcast_branch(cur, q, 64'(in.mask)));
+    exp_ports = (q == PORT_L) ? '0 :
+        mc_model().mcast_ports(mc_model().next_node(cur, q), 64'(exp_mask));
+    if (d[MCAST_MASK_LSB+:MCAST_MASK_W] != exp_mask)
+      tb_error($sformatf(
+               "router (%0d,%0d): multicast branch %s carries set %h, expected %h",
+               x,
+               y,
+               q.name(),
+               d[MCAST_MASK_LSB+:MCAST_MASK_W],
+               exp_mask
+               ));
+    if (r.ports != exp_ports || r.route != PORT_L)
+      tb_error($sformatf(
+               "router (%0d,%0d): multicast branch %s with ports %b route %s, %s %b",
+               x,
+               y,
+               q.name(),
+               r.ports,
+               r.route.name(),
+               "expected route 0 and ports",
+               exp_ports
+               ));
+    if ((^d[ROUTE_HDR_W-1:0]) != in.par)
+      tb_error($sformatf(
+               "router (%0d,%0d): multicast branch %s changed the routing parity", x, y, q.name()));
+    if (vc != in.in_vc)
+      tb_error($sformatf(
+               "router (%0d,%0d): multicast head in on VC %0d left %s on VC %0d",
+               x,
+               y,
+               in.in_vc,
+               q.name(),
+               vc
+               ));
+    if (q == in.in_port && q != PORT_L)
+      tb_error($sformatf("router (%0d,%0d): multicast head turned back on port %s", x, y, q.name()
+               ));
+    lat = cycle - in.cycle;
+    if (hop_lat_min < 0 || lat < hop_lat_min) hop_lat_min = lat;
+  endfunction
+
   function int crd_key(int x, int y, int port, vc_t vc);
     return ((y * mesh_x + x) * NUM_PORTS + port) * NUM_VCS + int'(vc);
   endfunction
@@ -97,6 +240,12 @@ class bsn_link_hop_chk;
           end while (pend.next(k));
     end
     foreach (drop[i]) pend.delete(drop[i]);
+    drop.delete();
+    if (mc_pend.first(k)) begin
+      do begin if (int'(k[MAX_FLIT_W+:NODE_W]) == node) drop.push_back(k);
+          end while (mc_pend.next(k));
+    end
+    foreach (drop[i]) mc_pend.delete(drop[i]);
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) sent.delete(crd_key(x, y, p, vc_t'(v)));
     end
@@ -104,6 +253,10 @@ class bsn_link_hop_chk;
 
   function void on_in_head(int x, int y, port_e p, vc_t vc, flit_data_t d, longint cycle);
     hop_t h;
+    if (is_mcast_head(d)) begin
+      on_in_mc_head(x, y, p, vc, d, cycle);
+      return;
+    end
     h.in_port  = p;
     h.in_vc    = vc;
     h.in_route = get_hdr(d).route;
@@ -120,6 +273,10 @@ class bsn_link_hop_chk;
     route_hdr_t h;
     hop_key_t   k;
     hop_t       in;
+    if (is_mcast_head(d)) begin
+      on_out_mc_head(x, y, q, vc, d, cycle);
+      return;
+    end
     h = get_hdr(d);
     heads++;
     k = key(x, y, d);

@@ -17,9 +17,12 @@ package bsn_link_pkg;
   localparam int unsigned MAX_SIDE_W = MAX_FLIT_W / 8;
 
   // Testbench packet identity, carried in the head flit just above the routing fields (these
-  // bits are opaque to the routers, so every router must pass them unchanged).
+  // bits are opaque to the routers, so every router must pass them unchanged). A multicast head
+  // carries it in its transaction fields (MC_PKT_ID_W bits), below the destination set, which
+  // the routers rewrite.
   localparam int unsigned PKT_ID_LSB = ROUTE_HDR_W;
   localparam int unsigned PKT_ID_W = 32;
+  localparam int unsigned MC_PKT_ID_W = TXN_HDR_W;
 
   typedef logic [MAX_FLIT_W-1:0] flit_data_t;
   typedef logic [MAX_SIDE_W-1:0] flit_side_t;
@@ -68,7 +71,15 @@ package bsn_link_pkg;
     return d;
   endfunction
 
+  // A multicast head (multicast specification, multicast packet): the mcast bit and its type.
+  function automatic bit is_mcast_head(flit_data_t d);
+    mcast_route_hdr_t h;
+    h = mcast_route_hdr_t'(d[ROUTE_HDR_W-1:0]);
+    return h.mcast && (h.pkt_type == PKT_MCAST_INV);
+  endfunction
+
   function automatic int unsigned get_pkt_id(flit_data_t d);
+    if (is_mcast_head(d)) return int'(d[PKT_ID_LSB+:MC_PKT_ID_W]);
     return d[PKT_ID_LSB+:PKT_ID_W];
   endfunction
 

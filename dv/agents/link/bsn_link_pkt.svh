@@ -2,8 +2,10 @@
 // Fields: source and destination coordinates, virtual network, VC, QoS level, packet type and
 // the flits (payload and sideband of every flit; the head carries bsn_pkg::route_hdr_t in its
 // low bits and the testbench packet id just above). The route field is the output port at the
-// first router that receives the packet. The checking fields (exp_sink, exp_route) are filled
-// by the environment that creates the packet; the time stamps by the driver and scoreboard.
+// first router that receives the packet. A multicast packet (set_mcast) has the multicast head
+// and its destination set instead of destination coordinates. The checking fields (exp_sink,
+// exp_route, and a multicast packet's expected copies) are filled by the environment that
+// creates the packet; the time stamps by the driver and scoreboard.
 class bsn_link_pkt;
   static int unsigned next_id = 1;
 
@@ -28,6 +30,17 @@ class bsn_link_pkt;
   // non-XY one, reached only on the adaptive VC) and the route field expected there.
   int exp_sink_alt = -1;
   port_e exp_route_alt = PORT_L;
+  // Multicast packet (PKT_MCAST_INV, mcast_hdr_t head): its destination set and, filled by the
+  // environment that creates it, the expected copies: per branch the sink link and the whole
+  // head expected there (destination set and port set rewritten, route field zero, hpar for
+  // them); every other flit is expected unchanged.
+  bit mcast = 1'b0;
+  logic [MCAST_MASK_W-1:0] dst_set;
+  int mc_sink[$];
+  flit_data_t mc_head[$];
+  // Arrival of every copy (head and tail cycles, -1 until it arrives; set by the scoreboard).
+  longint mc_arr_cycle[$];
+  longint mc_arr_tail[$];
   // Injection link (set by the driver) and time stamps (cycles on the link).
   int inj_link = -1;
   longint inj_cycle = -1;  // head sent
@@ -118,6 +131,91 @@ class bsn_link_pkt;
     data[0][PKT_ID_LSB+:PKT_ID_W] = id;
   endfunction
 
+  // Directed multicast packet from (sx, sy) on request VC v: destination set set, port set
+  // ports at the first router, QoS q, beats W beats (the head and beats flits); transaction
+  // fields carry the packet id, slot offset random; payload and sideband random. The head
+  // takes the low 64 bits of the flit (bits above zero).
+  function void set_mcast(coord_t sx, coord_t sy, logic [MCAST_MASK_W-1:0] set,
+                          logic [NUM_PORTS-1:0] ports, vc_t v, logic [QOS_LEVEL_W-1:0] q,
+                          int unsigned beats, int unsigned w);
+    mcast_hdr_t h;
+    if (id >= (1 << MC_PKT_ID_W)) tb_error($sformatf("bsn_link_pkt: id %0d too wide", id));
+    mcast    = 1'b1;
+    dst_set  = set;
+    src_x    = sx;
+    src_y    = sy;
+    dst_x    = '0;
+    dst_y    = '0;
+    vc       = v;
+    vnet     = VNET_REQ;
+    qos      = q;
+    pkt_type = PKT_MCAST_INV;
+    route    = PORT_L;
+    flit_w   = w;
+    build_flits(beats + 1);
+    h             = '0;
+    h.rt.pkt_type = PKT_MCAST_INV;
+    h.rt.vnet     = VNET_REQ;
+    h.rt.qos      = q;
+    h.rt.route    = PORT_L;
+    h.rt.ports    = ports;
+    h.rt.src_x    = sx;
+    h.rt.src_y    = sy;
+    h.rt.mcast    = 1'b1;
+    h.txn         = txn_hdr_t'(id);
+    h.dst_mask    = set;
+    h.ofs         = (MCAST_OFS_W)'($urandom());
+    h.len         = (MCAST_LEN_W)'(beats - 1);
+    data[0]       = mc_fix_hpar(flit_data_t'(h[MCAST_HDR_USED_W-1:0]));
+  endfunction
+
+  // A multicast head with its destination set and port set replaced, the route field zero and
+  // hpar regenerated: the head expected on a branch.
+  static function flit_data_t mc_branch_head(flit_data_t d, logic [MCAST_MASK_W-1:0] set,
+                                             logic [NUM_PORTS-1:0] ports);
+    mcast_route_hdr_t r;
+    r                               = mcast_route_hdr_t'(d[ROUTE_HDR_W-1:0]);
+    r.ports                         = ports;
+    r.route                         = PORT_L;
+    d[ROUTE_HDR_W-1:0]              = r;
+    d[MCAST_MASK_LSB+:MCAST_MASK_W] = set;
+    return mc_fix_hpar(d);
+  endfunction
+
+  // hpar: even parity of the other routing bits (error-protection document).
+  static function flit_data_t mc_fix_hpar(flit_data_t d);
+    d[ROUTE_HDR_W-1] = ^d[ROUTE_HDR_W-2:0];
+    return d;
+  endfunction
+
+  // Compares a received multicast copy with the expected copy k: flit count and types, the
+  // whole head against mc_head[k], every other payload and sideband bit. why explains.
+  function bit compare_copy(bsn_link_pkt act, int k, output string why);
+    why = "";
+    if (act.data.size() != data.size()) begin
+      why = $sformatf("%0d flits, expected %0d", act.data.size(), data.size());
+      return 1'b0;
+    end
+    foreach (data[i]) begin
+      flit_data_t e;
+      e = (i == 0) ? mc_head[k] : data[i];
+      if (act.arr_ftype.size() == data.size() && act.arr_ftype[i] != ftype_of(i)) begin
+        why = $sformatf("flit %0d type %s, expected %s", i, act.arr_ftype[i].name(),
+                        ftype_of(i).name());
+        return 1'b0;
+      end
+      if (mask_width(act.data[i], flit_w) != mask_width(e, flit_w)) begin
+        why = $sformatf("flit %0d data %h, expected %h", i, act.data[i], e);
+        return 1'b0;
+      end
+      if (act.side[i] != side[i]) begin
+        why = $sformatf("flit %0d sideband %h, expected %h", i, act.side[i], side[i]);
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // Rewrites the route field of the head (the route at the first router).
   function void set_first_route(port_e r);
     route   = r;
@@ -138,16 +236,18 @@ class bsn_link_pkt;
     route_hdr_t  h;
     p = new();
     next_id--;  // a received copy takes no new id
-    h            = get_hdr(f[0].data);
-    p.id         = get_pkt_id(f[0].data);
-    p.src_x      = h.src_x;
-    p.src_y      = h.src_y;
-    p.dst_x      = h.dst_x;
-    p.dst_y      = h.dst_y;
-    p.vnet       = h.vnet;
-    p.qos        = h.qos;
-    p.pkt_type   = h.pkt_type;
-    p.route      = h.route;
+    h          = get_hdr(f[0].data);
+    p.id       = get_pkt_id(f[0].data);
+    p.src_x    = h.src_x;
+    p.src_y    = h.src_y;
+    p.dst_x    = h.dst_x;
+    p.dst_y    = h.dst_y;
+    p.vnet     = h.vnet;
+    p.qos      = h.qos;
+    p.pkt_type = h.pkt_type;
+    p.route    = h.route;
+    p.mcast    = is_mcast_head(f[0].data);
+    if (p.mcast) p.dst_set = f[0].data[MCAST_MASK_LSB+:MCAST_MASK_W];
     p.flit_w     = w;
     p.data       = new[f.size()];
     p.side       = new[f.size()];
@@ -205,6 +305,17 @@ class bsn_link_pkt;
   endfunction
 
   function string sprint();
+    if (mcast)
+      return $sformatf(
+          "multicast pkt %0d (%0d,%0d)->set %h vc %0d qos %0d %0d flits",
+          id,
+          src_x,
+          src_y,
+          dst_set,
+          vc,
+          qos,
+          data.size()
+      );
     return $sformatf(
         "pkt %0d (%0d,%0d)->(%0d,%0d) vc %0d qos %0d %0d flits",
         id,

@@ -60,6 +60,7 @@ module bsn_router_flit_mon
     reset_seen = 1'b0;
     hc         = bsn_link_hop_chk::get();
     hc.mesh_x  = MESH_X;
+    hc.mesh_y  = MESH_Y;
     #1 make_sel();
   end
 
@@ -103,7 +104,10 @@ module bsn_router_flit_mon
         if (in_link[p].valid && flit_is_head(in_link[p].ftype)) begin
           bsn_link_hop_chk::get().on_in_head(pos_x, pos_y, port_e'(p), in_link[p].vc,
                                              flit_data_t'(in_link[p].data), cycle);
-          sel.on_in_head(port_e'(p), flit_data_t'(in_link[p].data), in_link[p].vc, cycle);
+          // A multicast head is a request: no route selection.
+          if (!is_mcast_head(flit_data_t'(in_link[p].data))) begin
+            sel.on_in_head(port_e'(p), flit_data_t'(in_link[p].data), in_link[p].vc, cycle);
+          end
         end
         // Node bypass: nothing from or toward a failed router but on a bypass port.
         if (in_link[p].valid) bsn_link_hop_chk::get().on_in_flit(pos_x, pos_y, port_e'(p));

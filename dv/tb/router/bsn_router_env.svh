@@ -7,28 +7,101 @@
 // response with two productive ports here may also leave on the other one (on VC 3, with the
 // route field of that port). The bench drives cong_base from the field cong_base; the bound
 // flit monitor's selection checker (sel()) checks cong_value and every adaptive head's port.
+// Multicast packets (make_mcast, rand_mcast) carry a destination set that a branch arriving on
+// the chosen input may carry under XY replication (the own node too from the local port), the
+// port set of that set here, and their expected copies: one per port of that set, with the
+// branch mask of the port and the port set at the next router, from the routing model's branch
+// partition (bsn_route_model::mcast_branch, written from the specification).
 class bsn_router_env extends bsn_link_env;
-  int unsigned mesh_x;
-  int unsigned mesh_y;
-  int unsigned x;
-  int unsigned y;
-  int unsigned age_bound;
-  bit          present   [NUM_PORTS];
-  int unsigned cong_base              = CONG_BASE_RESET;
+  int unsigned                         mesh_x;
+  int unsigned                         mesh_y;
+  int unsigned                         x;
+  int unsigned                         y;
+  int unsigned                         age_bound;
+  bit                                  present   [NUM_PORTS];
+  int unsigned                         cong_base              = CONG_BASE_RESET;
+  bsn_route_model_pkg::bsn_route_model rm;
 
   function new(int unsigned mesh_x, int unsigned mesh_y, int unsigned x, int unsigned y,
                int unsigned flit_w, int unsigned vc_depth, int unsigned age_bound);
     super.new(NUM_PORTS, NUM_PORTS, vc_depth, flit_w);
-    this.mesh_x     = mesh_x;
-    this.mesh_y     = mesh_y;
-    this.x          = x;
-    this.y          = y;
-    this.age_bound  = age_bound;
-    present[PORT_L] = 1'b1;
-    present[PORT_N] = (y + 1 < mesh_y);
-    present[PORT_E] = (x + 1 < mesh_x);
-    present[PORT_S] = (y > 0);
-    present[PORT_W] = (x > 0);
+    this.mesh_x         = mesh_x;
+    this.mesh_y         = mesh_y;
+    this.x              = x;
+    this.y              = y;
+    this.age_bound      = age_bound;
+    present[PORT_L]     = 1'b1;
+    present[PORT_N]     = (y + 1 < mesh_y);
+    present[PORT_E]     = (x + 1 < mesh_x);
+    present[PORT_S]     = (y > 0);
+    present[PORT_W]     = (x > 0);
+    rm                  = bsn_route_model_pkg::bsn_route_model::ring(mesh_x, mesh_y);
+    sb.check_sink_order = 1'b1;
+  endfunction
+
+  // Node n may be in the destination set of a multicast branch that enters on port i: a node
+  // XY replication sends through this router from i (from the local port every node).
+  function bit mc_legal(port_e i, int unsigned n);
+    if (i == PORT_L) return n < num_nodes();
+    return legal(i, n);
+  endfunction
+
+  function int unsigned node_here();
+    return y * mesh_x + x;
+  endfunction
+
+  // Multicast packet on input i, request VC vc, destination set set (nodes legal from i),
+  // beats W beats, with its expected copies.
+  function bsn_link_pkt make_mcast(port_e i, logic [MCAST_MASK_W-1:0] set, vc_t vc,
+                                   int unsigned beats, int unsigned qos);
+    bsn_link_pkt                 p;
+    coord_t                      sx;
+    coord_t                      sy;
+    logic        [NUM_PORTS-1:0] ports;
+    src_for(i, sx, sy);
+    ports = rm.mcast_ports(node_here(), 64'(set));
+    p     = new();
+    p.set_mcast(sx, sy, set, ports, vc, (QOS_LEVEL_W)'(qos), beats, flit_w);
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      logic [MCAST_MASK_W-1:0] br;
+      logic [   NUM_PORTS-1:0] nxt;
+      if (!ports[q]) continue;
+      br  = MCAST_MASK_W'(rm.mcast_branch(node_here(), port_e'(q), 64'(set)));
+      nxt = (q == PORT_L) ? '0 : rm.mcast_ports(rm.next_node(node_here(), port_e'(q)), 64'(br));
+      p.mc_sink.push_back(q);
+      p.mc_head.push_back(bsn_link_pkt::mc_branch_head(p.data[0], br, nxt));
+    end
+    return p;
+  endfunction
+
+  // The most beats of a multicast packet: the header and its beats fit one VC buffer.
+  function int unsigned mc_max_beats();
+    return vc_depth - 1;
+  endfunction
+
+  // Random multicast packet on input i: a random request VC, a random non-empty set of the
+  // nodes legal from i (each with probability pct percent, at least one), 1..mc_max_beats()
+  // beats. Null when no node is legal from i.
+  function bsn_link_pkt rand_mcast(port_e i, int unsigned pct = 50);
+    int unsigned                    d   [$];
+    logic        [MCAST_MASK_W-1:0] set;
+    for (int unsigned n = 0; n < num_nodes(); n++) if (mc_legal(i, n)) d.push_back(n);
+    if (d.size() == 0) return null;
+    set = '0;
+    foreach (d[k]) if ($urandom_range(99) < pct) set[d[k]] = 1'b1;
+    if (set == '0) set[d[$urandom_range(d.size()-1)]] = 1'b1;
+    return make_mcast(
+        i,
+        set,
+        vc_t'($urandom_range(
+            VCS_PER_VNET - 1
+        )),
+        $urandom_range(
+            mc_max_beats(), 1
+        ),
+        $urandom_range(
+            NUM_QOS_LEVELS - 1)
+    );
   endfunction
 
   // The selection checker of the router under test.

@@ -169,6 +169,26 @@ module bsn_router_tb
         c = new(env);
         t = c;
       end
+      "mc_all_ports": begin
+        bsn_router_test_mc_all_ports c;
+        c = new(env);
+        t = c;
+      end
+      "mc_blocked": begin
+        bsn_router_test_mc_blocked c;
+        c = new(env);
+        t = c;
+      end
+      "mc_random": begin
+        bsn_router_test_mc_random c;
+        c = new(env);
+        t = c;
+      end
+      "mc_back_to_back": begin
+        bsn_router_test_mc_back_to_back c;
+        c = new(env);
+        t = c;
+      end
       default: begin
         tb_error($sformatf("unknown test %s", name));
         env.finish();

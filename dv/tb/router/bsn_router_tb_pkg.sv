@@ -19,4 +19,8 @@ package bsn_router_tb_pkg;
   `include "bsn_router_out_rec.svh"
   `include "bsn_router_test_handover_credit.svh"
   `include "bsn_router_test_pkt17_stream.svh"
+  `include "bsn_router_test_mc_all_ports.svh"
+  `include "bsn_router_test_mc_blocked.svh"
+  `include "bsn_router_test_mc_random.svh"
+  `include "bsn_router_test_mc_back_to_back.svh"
 endpackage

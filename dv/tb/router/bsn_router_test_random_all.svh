@@ -11,6 +11,11 @@ class bsn_router_test_random_all extends bsn_router_test;
     super.new(env);
   endfunction
 
+  // The next packet of input i (a random unicast packet within cfg).
+  virtual function bsn_link_pkt next_pkt(port_e i, bsn_link_pkt_cfg cfg);
+    return env.rand_pkt(i, cfg);
+  endfunction
+
   // Phase knobs: 0 free flowing, 1 light backpressure, 2 heavy backpressure.
   function void set_phase(int unsigned ph);
     foreach (env.rcv[o]) begin
@@ -48,7 +53,7 @@ class bsn_router_test_random_all extends bsn_router_test;
       foreach (env.drv[i]) begin
         if (env.drv[i] == null) continue;
         for (int unsigned k = 0; k < pkts_per_input / 6; k++) begin
-          env.drv[i].push(env.rand_pkt(port_e'(i), cfg));
+          env.drv[i].push(next_pkt(port_e'(i), cfg));
         end
       end
       // Let the phase run with traffic queued, then move on without draining.
