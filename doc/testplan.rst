@@ -1025,7 +1025,10 @@ packet (a single-branch packet for node 5, resp. node 0, leaves on the local por
 ``00001`` unchanged, ``a_mc_branch_head``), ``mc_blocked`` at the first request (``PORT_L``
 where the order gives E, ``a_mc_req_first``), ``mc_random`` and ``mc_back_to_back`` at a request
 of ``PORT_L`` outside the pending set (``a_mc_req_pending``). The tile link multiplexer checker
-is compiled against the multiplexer's port list (a lint run) and bound in no build yet.
+is compiled against the multiplexer's port list (a lint run) and bound in no build yet. With the
+multicast-aware agents and checkers, the 16 ``mesh_edge`` lines of ``mesh.list`` and the
+``top_edge`` lines ``zero_load_rw``, ``byp_tgt``, ``byp_regs`` and ``rand_rw`` (seeds 1, 2, 200
+transactions) were run: 21 passed.
 
 Code coverage
 -------------
