@@ -51,12 +51,6 @@ Failing tests and missed targets
   document disagree, and with the generation bit alone such a response can also be taken for
   the slot's current transaction. ``top_server rsp_timeout`` not run (``make test LIST=top``,
   top test ``rsp_timeout``).
-* ``mesh_server pm_phases``: failed on one coverage bin (a flit arriving in REQ after some
-  acknowledgements, which no flit reaches); every other phase bin reached (273 flits in REQ
-  before any acknowledgement, 270 in RELEASE, 457 wakes while gated), every packet delivered
-  and every gated-cycle count equal; the bin now counts REQ or RELEASE, with which
-  ``mesh_edge pm_phases`` passes (5 flits after some acknowledgements); not run again at
-  server-mesh (``make test LIST=mesh``; weaknesses below).
 * ``make synth`` (server-mesh, slow corner, before placement): the router +66.3 ps with header
   protection and node bypass (98,501 cells), short of its +80 ps floor (+99.8 ps before either;
   +62.3 ps with header protection alone, +66.3 ps with node bypass alone); worst path from an
@@ -101,7 +95,8 @@ Features not yet built
   judges flits and credits at or toward the failed router under the old map until the first
   head under a new one leaves a router, so after a map is removed the NI's first flits into its
   own router are flagged (a testbench weakness; no data, response or order error in either).
-  At server-mesh ``byp_single``, ``byp_tgt`` and ``byp_regs`` pass (``byp_ini`` not run).
+  At server-mesh ``byp_single``, ``byp_ini``, ``byp_tgt`` and ``byp_regs`` pass (clean-clone
+  ``.ci/run``).
   ``top_edge byp_smoke`` is the designer's bring-up check, not an independent test; it fails
   because it writes FAULT_MAP without telling the flit checkers of the new map.
 * Node bypass, specification: the VC rule of the router document (a head that entered on N or S,
@@ -244,14 +239,14 @@ Weaknesses found by tests, probes or review
   after the request) or its wake aborts the request first, so it arrives in RELEASE; the bin
   now counts REQ or RELEASE. ``pm_phases`` failed on the REQ-only bin at both mesh sizes
   (``make test LIST=mesh``; every other bin reached, every packet and count checked); with the
-  REQ-or-RELEASE bin it passes at edge-pair and has not run at server-mesh, whose line stays in
-  the known failures.
+  REQ-or-RELEASE bin it passes at both (clean-clone ``.ci/run``).
 * ``top_server qch_clkstop`` (12 transactions per initiator, sized for run time) stops the clock
   once and sees no traffic after the exit (the traffic had completed); ``qch_drain`` there accepts
   2 requests (``make test``, list ``top``). At edge-pair 3 stops and 5 accepts, each resumed.
-  ``top_server cg_race`` took 536 CPU-seconds (828 s on the loaded machine), past the two
-  minutes the server-mesh lines are sized for: the test has no size setting (every initiator,
-  49 delay steps each).
+  ``top_server cg_race`` took 690 s and ``excl_adapters`` 783 s in one line each (clean-clone
+  ``.ci/run``; ``excl_adapters`` then passed the 900 s per-test limit of the test runner on one
+  machine and not on another): each now runs in two list lines of half its initiators or
+  targets (``+part=``), which together cover every case of the one line.
 * Clock crossings: metastability is not modelled and no CDC tool is run; Verilator is two-state,
   so X checks act only in the gate-level reset run.
 * Verilator 5.052 runs the one-router tests wrong when the router is not inlined, so only the mesh

@@ -6,7 +6,8 @@
 # Builds run in parallel, as many as memory and cores allow, each with a parallel C++ compile;
 # the tests of a build start, in parallel, as soon as that build is done.
 # A list line may give its own seed as +verilator+seed+<n>; otherwise the seed is 1. A test's
-# own seed plusarg +seed=<n> also names the log, so several seeds of one test keep apart logs.
+# own seed plusarg +seed=<n> also names the log, so several seeds of one test keep apart logs;
+# so does +part=<n>, for a test whose lines each run a part of it (a range of its targets).
 # With COV=1 (make coverage) the builds carry line and branch coverage: every test writes its own
 # coverage data file beside its log (overriding a file its list line names), and
 # build/logs/coverage_files.list names the data files of the run, for make coverage-report.
@@ -92,12 +93,14 @@ build_group() {
 
 # Run test number $1 and record ok or fail.
 run_one() {
-  local n=$1 b t args seed tseed log tag
+  local n=$1 b t args seed tseed part log tag
   read -r _ b t args < <(awk -v n="$n" '$1 == n' "$run/tests.txt")
   seed=$(echo "$args" | sed -n 's/.*+verilator+seed+\([0-9]*\).*/\1/p')
   tseed=$(echo "$args" | sed -n 's/.*+seed=\([0-9]*\).*/\1/p')
-  # Runs of one test on several seeds (simulator seed or the test's own +seed=) keep apart logs.
-  tag=${seed:+__seed$seed}${tseed:+__tseed$tseed}
+  part=$(echo "$args" | sed -n 's/.*+part=\([0-9]*\).*/\1/p')
+  # Runs of one test on several seeds (simulator seed or the test's own +seed=) or in several
+  # parts (+part=) keep apart logs.
+  tag=${seed:+__seed$seed}${tseed:+__tseed$tseed}${part:+__part$part}
   [ -n "$seed" ] || args="+verilator+seed+1 $args"
   log="$logs/${b}__${t}${tag}.log"
   echo "$log" > "$run/log_$n"
@@ -143,7 +146,8 @@ while read -r n b t args; do
   key="$b $t"
   seed=$(echo "$args" | sed -n 's/.*+verilator+seed+\([0-9]*\).*/\1/p')
   tseed=$(echo "$args" | sed -n 's/.*+seed=\([0-9]*\).*/\1/p')
-  shown="$key${seed:+ (seed $seed)}${tseed:+ (+seed=$tseed)}"
+  part=$(echo "$args" | sed -n 's/.*+part=\([0-9]*\).*/\1/p')
+  shown="$key${seed:+ (seed $seed)}${tseed:+ (+seed=$tseed)}${part:+ (part $part)}"
   log=$(cat "$run/log_$n" 2>/dev/null)
   [ "$(cat "$run/build_$b" 2>/dev/null)" = ok ] || log="$logs/build_$b.log"
   [ -n "$t" ] || log="unparsed line in the test lists"

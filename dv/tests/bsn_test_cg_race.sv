@@ -6,13 +6,17 @@
 // step two initiators send together (two neighbours waking one router). Every transaction is
 // checked by the model and the flit monitors; none may be lost or late past the watchdog. The
 // largest read latency against the same reads with gating off gives the wake cost.
+// +cgr_ini_lo=<i> and +cgr_ini_hi=<i> sweep initiators i_lo .. i_hi only (default all), so a
+// long configuration can run its initiators in separate test lines that together cover all.
 class bsn_test_cg_race extends bsn_test_pm_base;
   localparam int unsigned IDLE = 8;
   localparam int unsigned SPAN = IDLE + 40;
   // Wake cost per sleeping router a packet meets (router document, clock gating).
   localparam int unsigned WAKE_PER_ROUTER = 3;
   longint lat_off[];  // worst read latency per initiator with gating off, ps
-  longint lat_on [];  // with gating on
+  longint lat_on[];  // with gating on
+  int unsigned ini_lo;
+  int unsigned ini_hi;
 
   function new(bsn_top_env env);
     super.new("cg_race", env, 1);
@@ -20,6 +24,11 @@ class bsn_test_cg_race extends bsn_test_pm_base;
 
   virtual function void configure();
     env.set_all_timing_zero_wait();
+    if (!$value$plusargs("cgr_ini_lo=%d", ini_lo)) ini_lo = 0;
+    if (!$value$plusargs("cgr_ini_hi=%d", ini_hi) || ini_hi >= cfg.num_ini)
+      ini_hi = cfg.num_ini - 1;
+    if (ini_lo > ini_hi)
+      bsn_tb_log::error(name, $sformatf("empty initiator range %0d..%0d", ini_lo, ini_hi));
   endfunction
 
   // One single-beat transaction of initiator i to target 0.
@@ -46,7 +55,7 @@ class bsn_test_cg_race extends bsn_test_pm_base;
   task sweep(ref longint worst[]);
     worst = new[cfg.num_ini];
     foreach (worst[i]) worst[i] = 0;
-    for (int unsigned i = 0; i < cfg.num_ini; i++)
+    for (int unsigned i = ini_lo; i <= ini_hi; i++)
       for (int unsigned k = 0; k <= SPAN; k++) begin
         bsn_axi_txn a;
         bsn_axi_txn b;
@@ -79,9 +88,12 @@ class bsn_test_cg_race extends bsn_test_pm_base;
 
   virtual function void check();
     foreach (lat_on[i]) begin
-      int unsigned n = 2 * path_routers(cfg.ini_nodes[i], cfg.tgt_nodes[0]);
+      int unsigned n;
+      longint      bound;
+      if (i < ini_lo || i > ini_hi) continue;
+      n     = 2 * path_routers(cfg.ini_nodes[i], cfg.tgt_nodes[0]);
       // An asynchronous port's latency varies with its clock phase by up to two cycles.
-      longint      bound = longint'(WAKE_PER_ROUTER * n + (cfg.ini_sync(i) ? 0 : 2)) * period;
+      bound = longint'(WAKE_PER_ROUTER * n + (cfg.ini_sync(i) ? 0 : 2)) * period;
       $display(
           "%s",
           $sformatf(

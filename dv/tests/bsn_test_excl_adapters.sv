@@ -5,8 +5,13 @@
 // updated; an ordinary write of another initiator between a pair: OKAY and memory unchanged;
 // then two adapted initiators (or an adapted one and initiator 0) run increment loops on one
 // counter (as excl_incr), checked for the exact final count.
+// +excl_tgt_lo=<t> and +excl_tgt_hi=<t> run targets t_lo .. t_hi only (default all), so a long
+// configuration can run its targets in separate test lines; together the lines cover every
+// target.
 class bsn_test_excl_adapters extends bsn_test_excl_base;
   int unsigned adapted[$];
+  int unsigned tgt_lo;
+  int unsigned tgt_hi;
 
   function new(bsn_top_env env);
     super.new("excl_adapters", env, 6);
@@ -16,6 +21,11 @@ class bsn_test_excl_adapters extends bsn_test_excl_base;
     for (int unsigned i = 0; i < cfg.num_ini; i++)
     if (cfg.ini_bus_bytes(i) != cfg.tgt_bus_bytes()) adapted.push_back(i);
     if (adapted.size() == 0) bsn_tb_log::error(name, "no initiator with a width adapter");
+    if (!$value$plusargs("excl_tgt_lo=%d", tgt_lo)) tgt_lo = 0;
+    if (!$value$plusargs("excl_tgt_hi=%d", tgt_hi) || tgt_hi >= cfg.num_tgt)
+      tgt_hi = cfg.num_tgt - 1;
+    if (tgt_lo > tgt_hi)
+      bsn_tb_log::error(name, $sformatf("empty target range %0d..%0d", tgt_lo, tgt_hi));
   endfunction
 
   task loops(int unsigned t, int unsigned a, int unsigned b, int unsigned n);
@@ -80,7 +90,7 @@ class bsn_test_excl_adapters extends bsn_test_excl_base;
     foreach (adapted[x]) begin
       int unsigned i = adapted[x];
       int unsigned j = (i == 0) ? 1 : 0;
-      for (int unsigned t = 0; t < cfg.num_tgt; t++) begin
+      for (int unsigned t = tgt_lo; t <= tgt_hi; t++) begin
         int unsigned slot = 0;
         for (int s = 0; s <= int'(max_size(i)); s++)
         for (int unsigned lg = 0; lg <= 4; lg++) begin
@@ -106,7 +116,7 @@ class bsn_test_excl_adapters extends bsn_test_excl_base;
         end
       end
     end
-    for (int unsigned t = 0; t < cfg.num_tgt; t++)
+    for (int unsigned t = tgt_lo; t <= tgt_hi; t++)
       loops(t, adapted[0], (adapted.size() > 1) ? adapted[1] : 0, txns);
   endtask
 endclass
