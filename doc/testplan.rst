@@ -105,11 +105,20 @@ End of test
   model's image byte for byte (which also finds writes to the wrong target or address).
 Links
   NI flit monitors: framing, VCs of the right virtual network per direction, packet type and
-  vnet agree, mcast zero (hpar and tpar carry parity and are flipped by the injection tests:
+  vnet agree, mcast zero in unicast packets (hpar and tpar carry parity and are flipped by the injection tests:
   the routers, the NIs and the error log check them), source and XY route field of packets leaving an NI,
   destination of packets entering one, requests only to target NIs and responses only to
-  initiator NIs, packet length from the header, credits within 0 and VC_DEPTH. Router flit
-  monitors (link agents): per-hop route and VC rules. The router's input and output unit
+  initiator NIs, packet length from the header, credits within 0 and VC_DEPTH. Multicast
+  packets (multicast document, multicast packet): leaving an initiator NI, on a request VC with
+  route field zero, its node as source, a set of invalidation nodes and the XY port set of its
+  destinations at its node, one header flit and ``len`` + 1 beats, none while a fault map is
+  applied; a unicast write to an invalidation node only under a fault map (an unrolled copy,
+  counted). Router flit monitors (link agents): per-hop route and VC rules; a multicast head
+  (``bsn_link_mcast_chk``, with its own XY branch partition) leaves each router once on every
+  port of its port set and on no other, on its VC, each copy with the branch's destinations, the
+  next router's port set (empty on the local port), a valid hpar and every other header bit
+  unchanged; the copies delivered per node (multicast and unrolled unicast) are counted and
+  must equal the copies at the invalidation ports' AXI monitors. The router's input and output unit
   checkers (``dv/assert/bsn_router_chk.f``: VC FIFO, VC state and credit assertions) are bound in
   every top-level build, as in the router and mesh builds.
 Exclusive accesses

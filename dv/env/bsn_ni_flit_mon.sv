@@ -2,7 +2,8 @@
 // out) on a bsn_tb_flit_if that a bound probe copies from the NI's bsn_link_if port.
 // Function: the link agents' monitor (bsn_link_mon) rebuilds the packets and checks their
 // framing; as its listener this class checks every packet: VCs of the right virtual network
-// for the direction; the head's packet type and vnet agree with the VC; mcast and poison zero;
+// for the direction; the head's packet type and vnet agree with the VC; mcast zero (multicast:
+// below);
 // on links leaving an NI the source is the NI's node and the route field is the XY output port
 // at the first router; on links entering an NI the destination is the NI's node; requests go to
 // target NIs and responses to initiator NIs; request length from the header (read: header flits
@@ -14,17 +15,22 @@
 // R(first, D, M) at the NI's first router (its own, or its bypass neighbour's when its router is
 // the failed one), and with a failed router every request starts on VC 0 and every response on
 // VC 2; while a written map is not yet applied, the old or the new map may explain a packet.
+// Multicast (multicast specification): multicast packets leaving an initiator NI and entering an
+// invalidation NI are checked as such (mcast_packet); a unicast write to an invalidation node is
+// a copy of an unrolled multicast, allowed only under a fault map.
 class bsn_ni_flit_mon extends bsn_link_pkg::bsn_link_listener;
-  string                               name;
-  virtual bsn_tb_flit_if               vif;
-  bsn_noc_cfg                          cfg;
-  bsn_top_cov_base                     cov;
-  bsn_tb_flit_port                     port;
-  bsn_link_pkg::bsn_link_mon           lmon;
-  protected int                        credit_out [bsn_pkg::NUM_VCS];
-  protected longint                    cyc;
-  protected bit                        reset_seen;
-  int unsigned                         n_pkts     [               4];
+  string name;
+  virtual bsn_tb_flit_if vif;
+  bsn_noc_cfg cfg;
+  bsn_top_cov_base cov;
+  bsn_tb_flit_port port;
+  bsn_link_pkg::bsn_link_mon lmon;
+  protected int credit_out[bsn_pkg::NUM_VCS];
+  protected longint cyc;
+  protected bit reset_seen;
+  int unsigned n_pkts[4];
+  int unsigned n_mcast;  // multicast packets
+  int unsigned n_unrolled;  // unicast copies of unrolled multicasts
   bsn_route_model_pkg::bsn_route_model rm;
 
   function new(virtual bsn_tb_flit_if vif, bsn_noc_cfg cfg, bsn_top_cov_base cov);
@@ -101,6 +107,10 @@ class bsn_ni_flit_mon extends bsn_link_pkg::bsn_link_listener;
     if (is_req != exp_req)
       err($sformatf("packet on VC %0d, which is not a %s VC", p.vc, exp_req ? "request" : "response"
           ));
+    if (rt.mcast || rt.pkt_type == bsn_pkg::PKT_MCAST_INV) begin
+      mcast_packet(p, is_req);
+      return;
+    end
     if (rt.vnet != (is_req ? bsn_pkg::VNET_REQ : bsn_pkg::VNET_RSP))
       err($sformatf("head on VC %0d carries vnet %0d", p.vc, rt.vnet));
     if (is_req &&
@@ -113,7 +123,10 @@ class bsn_ni_flit_mon extends bsn_link_pkg::bsn_link_listener;
     if (rt.mcast) err("head with mcast set");
     if (rt.dst_x >= cfg.mesh_x || rt.dst_y >= cfg.mesh_y)
       err($sformatf("destination (%0d,%0d) outside the mesh", rt.dst_x, rt.dst_y));
-    else if (cfg.node_table[dst].kind != (is_req ? bsn_pkg::NI_TGT : bsn_pkg::NI_INI))
+    else if (cfg.node_table[dst].kind != (is_req ? bsn_pkg::NI_TGT : bsn_pkg::NI_INI) &&
+             !unrolled_copy(
+            rt, dst
+        ))
       err($sformatf(
           "%s to node %0d, which has no %s NI",
           is_req ? "request" : "response",
@@ -147,6 +160,83 @@ class bsn_ni_flit_mon extends bsn_link_pkg::bsn_link_listener;
     endcase
     if (rt.pkt_type < 4) n_pkts[rt.pkt_type]++;
     cov.sample_flit(vif.is_tgt, vif.is_out, rt.pkt_type, p.vc, nf);
+  endfunction
+
+  // A unicast write to a node with an invalidation port: a copy of a multicast write, which the
+  // initiator NIs unroll only while a fault map is applied (or announced).
+  protected function bit unrolled_copy(bsn_pkg::route_hdr_t rt, int unsigned dst);
+    if (rt.pkt_type != bsn_pkg::PKT_WR_REQ || !is_inv_node(dst)) return 1'b0;
+    if (rm != null && (rm.any_failed() || rm.next_valid)) begin
+      n_unrolled++;
+      return 1'b1;
+    end
+    err($sformatf("unicast write to invalidation node %0d while no fault map is applied", dst));
+    return 1'b1;
+  endfunction
+
+  protected function bit is_inv_node(int unsigned n);
+    foreach (cfg.inv_nodes[k]) if (cfg.inv_nodes[k] == n) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A multicast packet (multicast specification, multicast packet): on a request VC with vnet 0
+  // and route field zero, one header flit and len + 1 beats (len at most VC_DEPTH - 2), a
+  // destination set of invalidation nodes. Leaving an initiator NI: its source is this node and
+  // its port set is the XY port set of its destinations here (computed by the router checker's
+  // own partition); none while a fault map is applied (the NI unrolls). Entering a target-side NI
+  // (the invalidation NI): this node alone in its set and an empty port set.
+  protected function void mcast_packet(bsn_link_pkg::bsn_link_pkt p, bit is_req);
+    bsn_link_pkg::bsn_link_mcast_chk        mc = bsn_link_pkg::bsn_link_hop_chk::get().mc;
+    bsn_pkg::mcast_route_hdr_t              rt = bsn_pkg::mcast_route_hdr_t'(p.data[0][23:0]);
+    logic                            [15:0] m = mc.get_mask(p.data[0]);
+    int unsigned                            len = p.data[0][63:62];
+    int unsigned                            src = rt.src_y * cfg.mesh_x + rt.src_x;
+    logic                            [15:0] inv = '0;
+    logic                            [ 4:0] exp_ps;
+    foreach (cfg.inv_nodes[k]) inv[cfg.inv_nodes[k]] = 1'b1;
+    if (!is_req || rt.vnet != bsn_pkg::VNET_REQ || !rt.mcast ||
+        rt.pkt_type != bsn_pkg::PKT_MCAST_INV || rt.route != bsn_pkg::PORT_L)
+      err($sformatf(
+          "multicast head %016h on VC %0d: type/vnet/mcast/route not %0d/0/1/0",
+          p.data[0][63:0],
+          p.vc,
+          bsn_pkg::PKT_MCAST_INV
+          ));
+    if (len > vif.vc_depth - 2 || p.nflits() != len + 2)
+      err($sformatf(
+          "multicast packet of %0d flits with len %0d (VC depth %0d)", p.nflits(), len, vif.vc_depth
+          ));
+    if (m == 0 || (m & ~inv) != 0)
+      err($sformatf("multicast destination set %04h, invalidation nodes %04h", m, inv));
+    n_mcast++;
+    if (!vif.is_tgt && vif.is_out) begin
+      exp_ps = mc.port_set(int'(cfg.node_x(vif.node)), int'(cfg.node_y(vif.node)), m);
+      if (src != vif.node) err($sformatf("multicast source node %0d, expected %0d", src, vif.node));
+      if (rt.ports != exp_ps)
+        err($sformatf(
+            "multicast from node %0d to %04h with port set %s, the XY port set is %s",
+            vif.node,
+            m,
+            mc.ports_str(
+                rt.ports
+            ),
+            mc.ports_str(
+                exp_ps
+            )
+            ));
+      if (rm != null && rm.any_failed())
+        err($sformatf("multicast packet to %04h while fault map %h is applied", m, rm.get_map()));
+    end else if (vif.is_tgt && !vif.is_out) begin
+      if (m != 16'(1) << vif.node || rt.ports != '0)
+        err($sformatf(
+            "multicast copy at node %0d with destinations %04h, port set %s",
+            vif.node,
+            m,
+            mc.ports_str(
+                rt.ports
+            )
+            ));
+    end else err("multicast packet on a link that carries no requests of this direction");
   endfunction
 
   // Route field and VC of a packet leaving this NI: XY from its node with no routing model or an

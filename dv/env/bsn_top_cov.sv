@@ -6,10 +6,16 @@
 // class, per initiator the QoS class x direction; exclusive outcomes per initiator-target pair
 // (the target's kind, target NI monitor or pass-through, is fixed per target); atomics by kind,
 // operation, endianness, size, where they ran and response; AXI5 poison per granule at the
-// initiator R and target W ports, poisoned and clean.
+// initiator R and target W ports, poisoned and clean; multicast packets per router and branch
+// count (1 to the most ports of a router) and port, copies per invalidation port (multicast and
+// unrolled unicast), destination-set sizes (1 to NUM_INV) of the completed writes and their
+// response, unrolled or not.
 class bsn_top_cov #(
-    int unsigned NUM_INI = 12,
-    int unsigned NUM_TGT = 4
+    int unsigned NUM_INI   = 12,
+    int unsigned NUM_TGT   = 4,
+    int unsigned NUM_NODES = 16,
+    int unsigned NUM_INV   = 10,
+    int unsigned MAX_BR    = 5
 ) extends bsn_top_cov_base;
 
   covergroup cg_burst with function sample (
@@ -189,6 +195,29 @@ class bsn_top_cov #(
     x_gran_pois: cross cp_gran, cp_pois;
   endgroup
 
+  // Multicast replication at a router: its node, the number of branches of the packet, and
+  // each port it left on (sampled once per port).
+  covergroup cg_mcast_rtr with function sample (int unsigned node, int unsigned nbr);
+    cp_node: coverpoint node {bins node[] = {[0 : NUM_NODES - 1]};}
+    cp_nbr: coverpoint nbr {bins n[] = {[1 : MAX_BR]};}
+  endgroup
+
+  covergroup cg_mcast_port with function sample (int unsigned port);
+    cp_port: coverpoint port {bins l = {0}; bins n = {1}; bins e = {2}; bins s = {3}; bins w = {4};}
+  endgroup
+
+  covergroup cg_mcast_copy with function sample (int unsigned inv, bit unicast);
+    cp_inv: coverpoint inv {bins inv[] = {[0 : NUM_INV - 1]};}
+    cp_kind: coverpoint unicast {bins mcast = {0}; bins unrolled = {1};}
+    x_inv_kind: cross cp_inv, cp_kind;
+  endgroup
+
+  covergroup cg_mcast_set with function sample (int unsigned size, bit unrolled, bit [1:0] resp);
+    cp_size: coverpoint size {bins size[] = {[1 : NUM_INV]};}
+    cp_unrolled: coverpoint unrolled {bins tree = {0}; bins unrolled = {1};}
+    cp_resp: coverpoint resp {bins okay = {0}; bins slverr = {2};}
+  endgroup
+
   int unsigned flit_bytes;
 
   function new(int unsigned flit_bytes);
@@ -205,6 +234,23 @@ class bsn_top_cov #(
     cg_amo_sc       = new();
     cg_pois_r       = new();
     cg_pois_w       = new();
+    cg_mcast_rtr    = new();
+    cg_mcast_port   = new();
+    cg_mcast_copy   = new();
+    cg_mcast_set    = new();
+  endfunction
+
+  virtual function void sample_mcast_branch(int unsigned node, logic [4:0] ports);
+    cg_mcast_rtr.sample(node, $countones(ports));
+    for (int unsigned p = 0; p < 5; p++) if (ports[p]) cg_mcast_port.sample(p);
+  endfunction
+
+  virtual function void sample_mcast_copy(int unsigned inv, bit unicast);
+    cg_mcast_copy.sample(inv, unicast);
+  endfunction
+
+  virtual function void sample_mcast_set(int unsigned size, bit unrolled, bit [1:0] resp);
+    cg_mcast_set.sample(size, unrolled, resp);
   endfunction
 
   virtual function void sample_poison(bit tgt_side, int unsigned port, int unsigned gran,

@@ -19,4 +19,13 @@ virtual class bsn_top_cov_base;
   virtual function void sample_poison(bit tgt_side, int unsigned port, int unsigned gran,
                                       bit poisoned);
   endfunction
+  // Multicast: the last branch of a packet left router node on the port set ports.
+  virtual function void sample_mcast_branch(int unsigned node, logic [4:0] ports);
+  endfunction
+  // Multicast: a copy delivered toward invalidation port inv (unicast: of an unrolled write).
+  virtual function void sample_mcast_copy(int unsigned inv, bit unicast);
+  endfunction
+  // Multicast: the B of a delivered multicast write to a set of size destinations.
+  virtual function void sample_mcast_set(int unsigned size, bit unrolled, bit [1:0] resp);
+  endfunction
 endclass

@@ -62,6 +62,23 @@ class bsn_top_env;
     mcast_sb = new(model.mcast);
     route    = bsn_route_model_pkg::bsn_route_model::ring(cfg.mesh_x, cfg.mesh_y);
     bsn_link_pkg::bsn_link_hop_chk::set_model(route);
+    mcast_chk_setup();
+  endfunction
+
+  // The routers' multicast checker: the invalidation nodes of the configuration (a unicast write
+  // delivered to one is a copy of an unrolled multicast) and the coverage listener.
+  function void mcast_chk_setup();
+    bsn_link_pkg::bsn_link_mcast_chk mc = bsn_link_pkg::bsn_link_hop_chk::get().mc;
+    bsn_top_mcast_cov                l = new(cov, cfg);
+    mc.inv_mask = '0;
+    foreach (cfg.inv_nodes[k]) mc.inv_mask[cfg.inv_nodes[k]] = 1'b1;
+    mc.listeners.push_back(l);
+  endfunction
+
+  // Copies delivered to invalidation port k as the router flit monitors counted them (multicast
+  // and unicast copies at its node).
+  function int unsigned router_copies(int unsigned k);
+    return bsn_link_pkg::bsn_link_hop_chk::get().mc.copies_at(cfg.inv_nodes[k]);
   endfunction
 
   // The Q-Channel of the top, from the harness.

@@ -16,6 +16,7 @@ package bsn_top_env_pkg;
   `include "bsn_quiesce_watch.sv"
   `include "bsn_tb_flit_port.sv"
   `include "bsn_ni_flit_mon.sv"
+  `include "bsn_top_mcast_cov.sv"
   `include "bsn_top_traffic_seq.sv"
   `include "bsn_mcast_seq.sv"
   `include "bsn_top_watchdog.sv"

@@ -215,6 +215,8 @@ class bsn_top_scoreboard extends bsn_axi_listener;
           "initiator %0d: B of %s: BRESP %0d, expected %0d", m.port, t.sprint(), resp, t.exp_resp));
     t.bresp = resp;
     model.write_done(t);
+    if (model.mcast.in_window(t.addr) && model.mcast.last_size != 0)
+      cov.sample_mcast_set(model.mcast.last_size, model.mcast.unroll, resp);
     if (t.t_done != 0) id_done(m.port, t);
     accepted(m.port, 0);
     cov.sample_done(t, resp);

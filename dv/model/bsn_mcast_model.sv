@@ -46,6 +46,9 @@ class bsn_mcast_model;
   longint n_bytes_chk;
   int unsigned copies_per_node[int unsigned];
   int unsigned set_sizes[int unsigned];  // completed multicasts per destination-set size
+  int unsigned owed[int unsigned];  // copies the completed writes owed each destination node
+  int unsigned last_size;  // destinations of the write b_done last took (0: a refused one)
+  bit unroll;  // a fault map is applied: the initiator NIs unroll (for the coverage only)
 
   localparam int unsigned GRAN_SH = 3;
 
@@ -311,10 +314,13 @@ class bsn_mcast_model;
   // destination has had exactly one whole copy.
   function void b_done(bsn_axi_txn t);
     bsn_mcast_rec r;
+    last_size = 0;
     if (!recs.exists(t.uid)) return;
-    r = recs[t.uid];
+    r         = recs[t.uid];
+    last_size = r.dests.size();
     foreach (r.dests[k]) begin
       int unsigned d = r.dests[k];
+      owed[d] = (owed.exists(d) ? owed[d] : 0) + 1;
       if (r.copies[d] != 1)
         err($sformatf(
             "B of %s with %0d copies at node %0d (one expected)", t.sprint(), r.copies[d], d));

@@ -20,6 +20,8 @@
 // router toward the failed router except a head for the bypassed NI (and its packet) on the
 // bypass port of the bypass neighbour. A map announced with expect_map() (written, not yet
 // applied) is taken on the first head that only it explains; after that the old map is wrong.
+// Multicast heads (mcast set) are checked by the multicast checker mc (bsn_link_mcast_chk), which
+// also counts the unicast writes delivered to the nodes of its invalidation-port set.
 class bsn_link_hop_chk;
   typedef struct {
     port_e  in_port;
@@ -59,6 +61,8 @@ class bsn_link_hop_chk;
   longint unsigned byp_heads;
   longint unsigned byp_deliveries;
   longint unsigned layer_turns;
+  // Multicast heads go to their own checker (replication along the XY tree).
+  bsn_link_mcast_chk mc = new();
 
   static function bsn_link_hop_chk get();
     if (inst == null) inst = new();
@@ -97,6 +101,7 @@ class bsn_link_hop_chk;
           end while (pend.next(k));
     end
     foreach (drop[i]) pend.delete(drop[i]);
+    mc.reset_router(x, y);
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) sent.delete(crd_key(x, y, p, vc_t'(v)));
     end
@@ -104,6 +109,10 @@ class bsn_link_hop_chk;
 
   function void on_in_head(int x, int y, port_e p, vc_t vc, flit_data_t d, longint cycle);
     hop_t h;
+    if (get_hdr(d).mcast) begin
+      mc.on_in_head(x, y, p, vc, d, cycle);
+      return;
+    end
     h.in_port  = p;
     h.in_vc    = vc;
     h.in_route = get_hdr(d).route;
@@ -121,6 +130,10 @@ class bsn_link_hop_chk;
     hop_key_t   k;
     hop_t       in;
     h = get_hdr(d);
+    if (h.mcast) begin
+      mc.on_out_head(x, y, q, vc, d, cycle);
+      return;
+    end
     heads++;
     k = key(x, y, d);
     if (!pend.exists(k) || pend[k].size() == 0) begin
@@ -297,6 +310,7 @@ class bsn_link_hop_chk;
     deliver = (q == PORT_L) || (byp && q == rm.ni_port(h.dst_y * mesh_x + h.dst_x) &&
                                 y * mesh_x + x == rm.serving(h.dst_y * mesh_x + h.dst_x));
     if (byp && deliver && q != PORT_L) byp_deliveries++;
+    if (deliver) mc.on_unicast_delivery(h.dst_y * mesh_x + h.dst_x, h.pkt_type);
     if (byp && vc != in.in_vc) layer_turns++;
     // With testbench packet ids (record_paths): the packet's whole path, not only this hop.
     id = get_pkt_id(d);
@@ -422,6 +436,7 @@ class bsn_link_hop_chk;
   endfunction
 
   function void final_check();
+    mc.final_check();
     if (in_flight() != 0) begin
       tb_error($sformatf("hop checker: %0d head flits entered a router and never left", in_flight()
                ));

@@ -2,9 +2,9 @@
 // Function: packet transaction and its randomization knobs, a port adapter that reads and drives
 // one link through a virtual interface, a transmitter driver with per-VC credit counters, a
 // receiver that returns credits with a programmable delay, a monitor that rebuilds packets, a
-// scoreboard, a per-hop checker and a route selection checker (with a congestion monitor model)
-// fed by the flit monitor bound into every router, and a small
-// environment base that ticks them once per clock.
+// scoreboard, a per-hop checker with its multicast replication checker, and a route selection
+// checker (with a congestion monitor model) fed by the flit monitor bound into every router,
+// and a small environment base that ticks them once per clock.
 // The agents are called once per rising clock edge through tick(): they sample the link values
 // of the cycle before the edge and drive the next cycle's values with non-blocking assignments,
 // so they behave as registers on the link.
@@ -91,6 +91,7 @@ package bsn_link_pkg;
   `include "bsn_link_rcv.svh"
   `include "bsn_link_mon.svh"
   `include "bsn_link_sb.svh"
+  `include "bsn_link_mcast_chk.svh"
   `include "bsn_link_hop_chk.svh"
   `include "bsn_link_sel_chk.svh"
   `include "bsn_link_env.svh"

@@ -56,10 +56,12 @@ module bsn_router_flit_mon
 
   initial begin
     bsn_link_hop_chk hc;
-    cycle      = 0;
-    reset_seen = 1'b0;
-    hc         = bsn_link_hop_chk::get();
-    hc.mesh_x  = MESH_X;
+    cycle        = 0;
+    reset_seen   = 1'b0;
+    hc           = bsn_link_hop_chk::get();
+    hc.mesh_x    = MESH_X;
+    hc.mc.mesh_x = MESH_X;
+    hc.mc.mesh_y = MESH_Y;
     #1 make_sel();
   end
 

@@ -469,15 +469,15 @@ module bsn_tb_top_server;
   // Every port of the top has a signal of the same name here.
   // ---- Test ----
   initial begin
-    string                          tname;
-    bsn_noc_cfg                     cfg;
-    bsn_top_cov #(NUM_INI, NUM_TGT) cov;
-    bsn_top_env                     env;
-    bsn_top_test                    test;
-    bsn_axi_vif_t                   iv    [];
-    bsn_clk_vif_t                   ic    [];
-    bsn_axi_vif_t                   tv    [];
-    bsn_clk_vif_t                   tc    [];
+    string                                                                          tname;
+    bsn_noc_cfg                                                                     cfg;
+    bsn_top_cov #(NUM_INI, NUM_TGT, NUM_NODES, bsn_cfg_server_mesh_pkg::NUM_INV, 5) cov;
+    bsn_top_env                                                                     env;
+    bsn_top_test                                                                    test;
+    bsn_axi_vif_t                                                                   iv    [];
+    bsn_clk_vif_t                                                                   ic    [];
+    bsn_axi_vif_t                                                                   tv    [];
+    bsn_clk_vif_t                                                                   tc    [];
     #1;
     if (!$value$plusargs("test=%s", tname)) tname = "rand_rw";
     cfg = bsn_noc_cfg::server_mesh(SYNC_NODES);
