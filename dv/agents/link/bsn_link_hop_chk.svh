@@ -5,7 +5,8 @@
 // escape VC 2, leave on the XY route at (x,y); a response on the adaptive VC 3 leaves on a
 // productive (minimal) port, and on VC 3 when that port is not the XY port. It also checks that
 // the head entered that router (matched on its head flit with the route field masked) with the
-// XY route at (x,y) in its route field, that no packet turns back the way it came, that its new
+// XY route at (x,y) in its route field (or a route field naming a port not built there, which
+// the route filter replaces), that no packet turns back the way it came, that its new
 // route field is the XY route at the next router (PORT_L on the local port), and the VC rules (a
 // request keeps its VC; a response on the escape VC stays on it, at this hop and, by packet id
 // when record_paths is set, at every later hop). It records each router's head latency, per
@@ -35,6 +36,7 @@ class bsn_link_hop_chk;
   longint sent[int][$];  // key: node, port, VC
   longint unsigned link_flits[int];  // flits sent per key, cumulative
   int unsigned mesh_x = 4;
+  int unsigned mesh_y = 4;
 
   longint unsigned heads;
   longint hop_lat_min = -1;
@@ -111,6 +113,21 @@ class bsn_link_hop_chk;
     pend[key(x, y, d)].push_back(h);
   endfunction
 
+  // Route field r names a port built at router (x,y) (values 5-7 never; N, E, S, W not at the
+  // mesh edge). A head that enters with an unbuilt route field has it replaced by the route
+  // computation's route (header protection, route filter): the rules below then take the route
+  // at (x,y) in place of the route field it entered with.
+  function bit route_built(int x, int y, port_e r);
+    case (r)
+      PORT_L:  return 1'b1;
+      PORT_N:  return y + 1 < int'(mesh_y);
+      PORT_E:  return x + 1 < int'(mesh_x);
+      PORT_S:  return y > 0;
+      PORT_W:  return x > 0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // Node bypass in force (a failed router in the model's map).
   function bit bypass_on();
     return rm != null && rm.any_failed();
@@ -170,14 +187,16 @@ class bsn_link_hop_chk;
       port_e                 xy = rm.xy_port(cur, dst);
       logic  [NUM_PORTS-1:0] prod = productive_ports(coord_t'(x), coord_t'(y), h.dst_x, h.dst_y);
       if (in.in_vc == VC_RSP_ADAPTIVE) return prod[q] ? "" : "adaptive head not minimal";
-      return (q == xy && in.in_route == xy) ? "" : "head not on its XY route";
+      return (q == xy && (in.in_route == xy || !route_built(
+          x, y, in.in_route
+      ))) ? "" : "head not on its XY route";
     end
     if (rm.failed[cur]) return $sformatf("head to node %0d passed the failed router", dst);
     if (q != exp_q)
       return $sformatf(
           "head to node %0d left on %s, R(C, D, M) is %s", dst, q.name(), exp_q.name()
       );
-    if (in.in_route != exp_q)
+    if (in.in_route != exp_q && route_built(x, y, in.in_route))
       return $sformatf(
           "head to node %0d came in with route field %s, R(C, D, M) is %s",
           dst,
@@ -231,7 +250,7 @@ class bsn_link_hop_chk;
                ));
     end
     xy = xy_route(coord_t'(x), coord_t'(y), h.dst_x, h.dst_y);
-    if (in.in_route != xy) begin
+    if (in.in_route != xy && route_built(x, y, in.in_route)) begin
       tb_error($sformatf(
                "router (%0d,%0d): head to (%0d,%0d) came in with route field %s, XY route is %s",
                x,
@@ -340,38 +359,74 @@ class bsn_link_hop_chk;
     if (lat > hop_lat_max) hop_lat_max = lat;
   endfunction
 
-  // A flit on input port p of router (x,y): never at a failed router (its links are held idle),
-  // never from one (its outputs are zero) except from the bypassed NI on the bypass port.
-  function void on_in_flit(int x, int y, port_e p);
+  // Kinds of link traffic at or toward a failed router that the bypass rules judge.
+  typedef enum int {
+    LINK_IN_FLIT,
+    LINK_IN_CREDIT,
+    LINK_OUT_FLIT
+  } link_event_e;
+
+  // The node-bypass rule for one flit or credit of router (x,y) port p under the map in force:
+  // "" when it keeps it. A flit on an input never at a failed router (its links are held idle)
+  // and never from one (its outputs are zero) except from the bypassed NI on the bypass port; a
+  // credit an input returns never toward a failed router (no flit came from it) except to the
+  // bypassed NI on the bypass port; a flit an output sends never into a failed router except on
+  // the bypass port (to the NI).
+  function string link_err(link_event_e ev, int x, int y, port_e p);
     int unsigned cur = y * mesh_x + x;
-    if (!bypass_on()) return;
-    if (rm.failed[cur])
-      tb_error($sformatf("router (%0d,%0d): flit on input %s of the failed router", x, y, p.name()
-               ));
-    else if (rm.enters_failed(cur, p) && !rm.is_bypass_port(cur, p))
-      tb_error($sformatf("router (%0d,%0d): flit on input %s from the failed router", x, y, p.name()
-               ));
+    if (!bypass_on()) return "";
+    case (ev)
+      LINK_IN_FLIT: begin
+        if (rm.failed[cur]) return $sformatf("flit on input %s of the failed router", p.name());
+        if (rm.enters_failed(cur, p) && !rm.is_bypass_port(cur, p))
+          return $sformatf("flit on input %s from the failed router", p.name());
+      end
+      LINK_IN_CREDIT: begin
+        if (p == PORT_L) return "";
+        if (rm.failed[cur] || (rm.enters_failed(cur, p) && !rm.is_bypass_port(cur, p)))
+          return $sformatf("credit returned on %s toward the failed router", p.name());
+      end
+      default: begin
+        if (p != PORT_L && rm.enters_failed(cur, p) && !rm.is_bypass_port(cur, p))
+          return $sformatf("flit sent on %s into the failed router", p.name());
+      end
+    endcase
+    return "";
   endfunction
 
-  // A credit that router (x,y) returns on input port p: never toward a failed router (no flit
-  // came from it), except to the bypassed NI on the bypass port.
+  // Judges one flit or credit. A map written but not yet applied (announced with expect_map())
+  // is taken on the first flit or credit that only it explains, as for heads: the map changes
+  // only while the fabric is drained, so traffic that the old map forbids and the pending map
+  // allows (an NI's first flits into its own router once its failure is removed) shows that the
+  // fabric applied the pending map.
+  function void link_event(link_event_e ev, int x, int y, port_e p);
+    string why;
+    if (rm == null) return;
+    why = link_err(ev, x, y, p);
+    if (why != "" && rm.next_valid) begin
+      bit [63:0] old = rm.get_map();
+      rm.set_map(rm.next_map);
+      why = link_err(ev, x, y, p);
+      if (why == "") rm.next_valid = 1'b0;
+      else rm.set_map(old);
+    end
+    if (why != "") tb_error($sformatf("router (%0d,%0d): %s", x, y, why));
+  endfunction
+
+  // A flit on input port p of router (x,y).
+  function void on_in_flit(int x, int y, port_e p);
+    link_event(LINK_IN_FLIT, x, y, p);
+  endfunction
+
+  // A credit that router (x,y) returns on input port p.
   function void on_in_credit(int x, int y, port_e p);
-    int unsigned cur = y * mesh_x + x;
-    if (!bypass_on() || p == PORT_L) return;
-    if (rm.failed[cur] || (rm.enters_failed(cur, p) && !rm.is_bypass_port(cur, p)))
-      tb_error($sformatf(
-               "router (%0d,%0d): credit returned on %s toward the failed router", x, y, p.name()));
+    link_event(LINK_IN_CREDIT, x, y, p);
   endfunction
 
   // Credit tracking on inter-router output ports (the local port's receiver is the NI).
   function void on_out_flit(int x, int y, port_e q, vc_t vc, longint cycle);
     if (q == PORT_L) return;
-    // Toward a failed router only its bypass neighbour sends, on the bypass port (to the NI).
-    if (bypass_on() && rm.enters_failed(y * mesh_x + x, q) && !rm.is_bypass_port(y * mesh_x + x, q))
-      tb_error(
-          $sformatf(
-          "router (%0d,%0d): flit on VC %0d sent on %s into the failed router", x, y, vc, q.name()
-          ));
+    link_event(LINK_OUT_FLIT, x, y, q);
     sent[crd_key(x, y, q, vc)].push_back(cycle);
     if (!link_flits.exists(crd_key(x, y, q, vc))) link_flits[crd_key(x, y, q, vc)] = 0;
     link_flits[crd_key(x, y, q, vc)]++;

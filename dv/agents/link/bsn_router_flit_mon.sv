@@ -60,6 +60,7 @@ module bsn_router_flit_mon
     reset_seen = 1'b0;
     hc         = bsn_link_hop_chk::get();
     hc.mesh_x  = MESH_X;
+    hc.mesh_y  = MESH_Y;
     #1 make_sel();
   end
 

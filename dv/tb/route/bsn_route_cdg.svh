@@ -11,7 +11,8 @@
 // a failed router) is a sink. Per pair it also checks one port path for every injection VC and
 // both networks (R depends on router, destination and map only), at most two hops beyond the
 // minimal path from the first router to the replaced destination, at most one Y-to-X turn
-// (where the VC changes layer), the column-aside rule only at the first router, that no working
+// (where the VC changes layer; the exit on a bypass port into a bypassed NI, a sink, is not
+// counted), the column-aside rule only at the first router, that no working
 // router serves the NIs of more than two nodes, and, for the empty map, the XY path.
 class bsn_route_cdg;
   string          name;
@@ -126,7 +127,10 @@ class bsn_route_cdg;
           hops[k].node, hops[k].in_port
       ) && (hops[k].out_port == PORT_E || hops[k].out_port == PORT_W);
       port_e xy = rm.xy_port(hops[k].node, rm.serving(d));
-      if (yx) turns++;
+      // The exit on the bypass port into a bypassed NI (the last hop toward a failed node's
+      // tile) changes the layer too but is a sink: the turn count leaves it out.
+      bit byp_exit = (k + 1 == hops.size()) && rm.failed[d];
+      if (yx && !byp_exit) turns++;
       // The column-aside rule (an X hop where XY is in the Y phase) only at the first router.
       if (map != 0 && k > 0 && (xy == PORT_N || xy == PORT_S) &&
           (hops[k].out_port == PORT_E || hops[k].out_port == PORT_W))

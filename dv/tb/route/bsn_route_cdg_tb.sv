@@ -46,7 +46,7 @@ module bsn_route_cdg_tb;
       errors += example(rm, 5, 4, 7, "4.PORT_N 8.PORT_E* 9.PORT_E 10.PORT_E 11.PORT_S 7.PORT_L");
       errors += example(rm, 5, 13, 1, "13.PORT_E 14.PORT_S 10.PORT_S 6.PORT_S 2.PORT_W* 1.PORT_L");
       errors += example(rm, 5, 12, 1, "12.PORT_S 8.PORT_S 4.PORT_S 0.PORT_E* 1.PORT_L");
-      errors += example(rm, 5, 15, 5, "15.PORT_W 14.PORT_S 10.PORT_S 6.PORT_W");
+      errors += example(rm, 5, 15, 5, "15.PORT_W 14.PORT_S 10.PORT_S 6.PORT_W*");
       errors += example(rm, 5, 5, 13, "6.PORT_N 10.PORT_W* 9.PORT_N 13.PORT_L");
     end else begin
       errors += example(rm, 1, 0, 3, "0.PORT_N 2.PORT_E* 3.PORT_L");
