@@ -137,9 +137,22 @@ Features not yet built
 * Node bypass costs while a map is applied: the high-QoS request class shares VC 0 until a
   detour turn, responses are deterministic (no adaptive VC selection), each target NI has one
   response packet open at a time (one VC's credit loop), and detours add up to two hops.
-* Multicast invalidations: specified (``units/mcast``, the window in the address tables and the
-  header type in ``bsn_pkg``); its registers, router replication, the initiator NI side, the
-  invalidation ports, B gathering and its tests are not in this tree.
+* Multicast invalidations: specified (``units/mcast``). Built in this tree: the registers
+  (``MCAST_GROUP``, ``MCAST_STATUS``, ``IRQ_STATUS.MCAST_ERR``, error kinds 12 to 14), the
+  initiator NI side (window decode, error cases, the multicast packet, unrolling while a fault map
+  is applied) and B gathering in the reorder buffer, with unit tests (``make test LIST=rob``,
+  ``LIST=regblock``, ``LIST=ini_ni_smoke``: ``rob b_gather``, ``regblock mcast``, ``ini_ni_mcast
+  mcast``). Router replication, the invalidation ports and the top-level tests are other parts of
+  the feature; the initiator NI's multicast packet has not met a router or an invalidation NI in
+  any run of this tree.
+* Multicast at the initiator NI: a narrow INCR write of more than one beat in the window (AWSIZE
+  below the flit width) is not refused (the specification's table does not list it) and is sent
+  with its beats at flit-width addresses, so its bytes land at other offsets at the
+  invalidation port; the unit tests send flit-width writes only. The group set is read in the
+  decode cycle from the ``noc_clk`` copy without a check that ``MCAST_STATUS.PENDING`` is low:
+  software must poll it (``bsn_mcast_set_group``). A multicast write's B count is the popcount of
+  its set at decode; it is not re-read when the fault map changes (the specification changes the
+  map only while the fabric is quiesced).
 * Error protection (units/ras): data parity, poison, header protection (generation, router
   check and route filter, NI checks and sinks) and error injection are built; the initiator NI
   response timeout with the ``gen`` bit is specified and has its registers (``RAS_CTRL.TO_EN``,

@@ -130,6 +130,17 @@ itself does its own crossings (``bsn_qos_cfg_if``, regulator document).
 * ``QOS_STATUS.SAT`` and ``URG`` are set from accepted snapshots (a saturation flag not in the
   previous accepted snapshot; an escalation count different from the previous one), and each
   such event also sets ``IRQ_STATUS.QOS_SAT`` or ``QOS_URG`` (the OR over all regulators).
+* Multicast (``bsn_mcast_regs``, multicast document, section Registers). ``MCAST_GROUP[0..7]``
+  are apb_clk registers that keep only the bits of ``INV_NODE_MASK`` (the others are written as
+  zero and read as zero). A group write marks the control bundle pending; the eight sets travel
+  in it (128 bits beside the congestion base) to one noc_clk copy, the ``mcast_mask`` output of
+  the register block, which every initiator NI reads. ``MCAST_STATUS.PENDING`` is set by the
+  write and cleared when a bundle transfer that started after the write has completed its
+  four-phase handshake (the noc_clk copy is loaded one cycle after the destination's capture,
+  well before the acknowledge returns low). ``IRQ_STATUS.MCAST_ERR`` (bit 12): the error log
+  keeps a flag of a multicast-kind error (``ERR_KIND_MCAST_*``) reported since its previous
+  snapshot and sends it with the next snapshot; every arriving snapshot with the flag sets the
+  bit, also one that the log drops for its clear epoch, so every refused multicast access sets it.
 * Congestion. ``CONG_BASE`` and ``CONG_SEL`` travel with the target cap and the log clear in the
   control bundle to noc_clk. There ``bsn_cong_readout`` registers the selected port's value
   (a multiplexer indexed by the selection, zero outside the mesh) together with the selection,

@@ -106,6 +106,8 @@ Split bursts: one burst, one RLAST         ``random_ooo``, ``write_merge``  RLAS
 Write merge over parts                     ``write_merge``                  BRESP; all four merged
                                                                             codes seen
 Local read and write DECERR, lerr_valid    ``local_decerr``                 R, B, per-ID order
+B gathering (multicast: several responses  ``b_gather``                     BRESP merge, no early
+per write slot)                                                             B, per-ID order
 R and B backpressure, long stalls          ``r_backpressure``               handshakes, order
 Stream reuse by another ID                 all random tests (more IDs       retirement, order
                                            than streams)
@@ -147,6 +149,15 @@ Each test is a class (``bsn_rob_tb_test_<name>``) selected with ``+test=<name>``
   Mostly writes of up to 256 beats (up to 16 parts) with mixed part codes (network OKAY, EXOKAY,
   SLVERR, DECERR and local DECERR parts); then phases with every part EXOKAY and with EXOKAY and
   OKAY only. Each of the four merged outcomes must occur.
+``b_gather``
+  Write slots allocated with a B count above 1 (a multicast write), written by the reorder
+  buffer's designer from the multicast document. Directed: single-beat writes gathering 2, 3, 4,
+  10 and 16 responses with chosen codes (the one B must carry the worst and come after the last
+  response); on one ID a gathered write with its three responses held, a unicast write and a
+  second gathered write behind it with their responses first (B in AXI order, the first only
+  after its last response, released over 60 cycles). Then 800 random transactions with a
+  quarter of the single-part network writes gathering 2 to 16 responses. The network model sends
+  one flit per response, each on its own delay, and the scoreboard merges the codes it chose.
 ``local_decerr``
   Directed, per direction and on two IDs: a held transaction, then DECERR and normal ones of the
   same ID and a split one with a DECERR middle part; nothing younger may complete before the held

@@ -7,6 +7,7 @@ rtl/ni/bsn_ini_alloc.sv
 rtl/ni/bsn_par_check.sv
 rtl/ni/bsn_ni_hdr_check.sv
 rtl/ni/bsn_ni_inj.sv
+rtl/ni/bsn_ini_mc_unroll.sv
 rtl/ni/bsn_ini_inject.sv
 rtl/ni/bsn_ini_ni.sv
 rtl/ni/bsn_rob_ingress.sv

@@ -6,4 +6,5 @@ rtl/regs/bsn_ras_log.sv
 rtl/regs/bsn_ras_regs.sv
 rtl/regs/bsn_pm_regs.sv
 rtl/regs/bsn_fault_regs.sv
+rtl/regs/bsn_mcast_regs.sv
 rtl/regs/bsn_regblock.sv

@@ -151,6 +151,24 @@ void bsn_cong_base_set(const struct bsn_dev *dev, unsigned base)
     wr(dev, BSN_REG_CONG_BASE, BSN_PUT(base, BSN_CONG_BASE_BASE));
 }
 
+int bsn_mcast_set_group(const struct bsn_dev *dev, unsigned group, uint32_t mask,
+                        unsigned max_polls)
+{
+    if (group >= BSN_REG_MCAST_MAX) {
+        return BSN_ERR_ARG;
+    }
+    wr(dev, BSN_REG_MCAST_GROUP(group), BSN_PUT(mask, BSN_MCAST_GROUP_MASK));
+    return poll_clear(dev, BSN_REG_MCAST_STATUS, BSN_MCAST_STATUS_PENDING_MASK, max_polls);
+}
+
+uint32_t bsn_mcast_get_group(const struct bsn_dev *dev, unsigned group)
+{
+    if (group >= BSN_REG_MCAST_MAX) {
+        return 0u;
+    }
+    return BSN_FIELD(rd(dev, BSN_REG_MCAST_GROUP(group)), BSN_MCAST_GROUP_MASK);
+}
+
 int bsn_cong_read(const struct bsn_dev *dev, unsigned node, unsigned port, unsigned *value,
                   unsigned max_polls)
 {
@@ -225,6 +243,11 @@ uint32_t bsn_irq_service(const struct bsn_dev *dev, struct bsn_err_log *log,
                 qos->urg |= (uint32_t)BSN_FIELD(qs, BSN_QOS_STATUS_URG) << i;
             }
         }
+    }
+
+    /* A refused multicast access is also in the error log (served below). */
+    if (status & BSN_IRQ_STATUS_MCAST_ERR_MASK) {
+        wr(dev, BSN_REG_IRQ_STATUS, BSN_IRQ_STATUS_MCAST_ERR_MASK);
     }
 
     /* Read and clear the log, then clear the status. An error that reaches the log after the

@@ -104,6 +104,13 @@ void bsn_cong_base_set(const struct bsn_dev *dev, unsigned base);
  * CONG_VALUE until it shows a value taken with that selection; *value receives it. */
 int bsn_cong_read(const struct bsn_dev *dev, unsigned node, unsigned port, unsigned *value,
                   unsigned max_polls);
+/* Sets the destination set of multicast group group (bit n: node n) and polls
+ * MCAST_STATUS.PENDING until the new set is in effect at every initiator NI; only then may a
+ * write to the group be issued that must use the new set. */
+int bsn_mcast_set_group(const struct bsn_dev *dev, unsigned group, uint32_t mask,
+                        unsigned max_polls);
+/* Returns the destination set of multicast group group as the register block holds it. */
+uint32_t bsn_mcast_get_group(const struct bsn_dev *dev, unsigned group);
 /* Reads the decode-error log. */
 void bsn_err_log_read(const struct bsn_dev *dev, struct bsn_err_log *log);
 /* Clears the decode-error log so that the next error is logged. */

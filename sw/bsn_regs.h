@@ -53,6 +53,8 @@
 #define BSN_IRQ_STATUS_PM_SAT_MASK 0x00000400u
 #define BSN_IRQ_STATUS_FAULT_SHIFT 11u
 #define BSN_IRQ_STATUS_FAULT_MASK 0x00000800u
+#define BSN_IRQ_STATUS_MCAST_ERR_SHIFT 12u
+#define BSN_IRQ_STATUS_MCAST_ERR_MASK 0x00001000u
 
 /* IRQ_ENABLE (RW): Interrupt enable, one bit per IRQ_STATUS bit */
 #define BSN_REG_IRQ_ENABLE 0x014u
@@ -78,8 +80,10 @@
 #define BSN_IRQ_ENABLE_PM_SAT_MASK 0x00000400u
 #define BSN_IRQ_ENABLE_FAULT_SHIFT 11u
 #define BSN_IRQ_ENABLE_FAULT_MASK 0x00000800u
+#define BSN_IRQ_ENABLE_MCAST_ERR_SHIFT 12u
+#define BSN_IRQ_ENABLE_MCAST_ERR_MASK 0x00001000u
 
-/* ERR_STATUS (W1C): Error log of the first decode error or refused exclusive since the last clear */
+/* ERR_STATUS (W1C): Error log of the first decode error, refused exclusive or refused multicast access since the last clear */
 #define BSN_REG_ERR_STATUS 0x020u
 #define BSN_ERR_STATUS_VALID_SHIFT 0u
 #define BSN_ERR_STATUS_VALID_MASK 0x00000001u
@@ -272,6 +276,11 @@
 #define BSN_FAULT_STATUS_REFUSED_SHIFT 17u
 #define BSN_FAULT_STATUS_REFUSED_MASK 0x00020000u
 
+/* MCAST_STATUS (RO): Multicast group settings in transfer to the initiator NIs */
+#define BSN_REG_MCAST_STATUS 0x7c0u
+#define BSN_MCAST_STATUS_PENDING_SHIFT 0u
+#define BSN_MCAST_STATUS_PENDING_MASK 0x00000001u
+
 /* Array QOS: QoS regulator of initiator i (i below NUM_INI, others return PSLVERR) */
 #define BSN_REG_QOS_BASE 0x100u
 #define BSN_REG_QOS_STRIDE 0x040u
@@ -365,5 +374,15 @@
 #define BSN_REG_QOS_WR_STALL(i) (BSN_REG_QOS_BASE + BSN_REG_QOS_STRIDE * (unsigned)(i) + 0x030u)
 #define BSN_QOS_WR_STALL_COUNT_SHIFT 0u
 #define BSN_QOS_WR_STALL_COUNT_MASK 0xffffffffu
+
+/* Array MCAST: Destination set of multicast group i (i below MCAST_GROUPS) */
+#define BSN_REG_MCAST_BASE 0x780u
+#define BSN_REG_MCAST_STRIDE 0x004u
+#define BSN_REG_MCAST_MAX 8u
+
+/* MCAST_GROUP (RW): Destination set of the group: node bit mask */
+#define BSN_REG_MCAST_GROUP(i) (BSN_REG_MCAST_BASE + BSN_REG_MCAST_STRIDE * (unsigned)(i) + 0x000u)
+#define BSN_MCAST_GROUP_MASK_SHIFT 0u
+#define BSN_MCAST_GROUP_MASK_MASK 0x0000ffffu
 
 #endif /* BSN_REGS_H */

@@ -26,6 +26,8 @@ Parameter              Default     Meaning
 ``REGION_TABLE``       ``'0``      address regions (``bsn_pkg::region_t``)
 ``NUM_MEM``            4           interleaved memory set (a power of two)
 ``MEM_NODES``          ``'0``      node id of each memory set entry
+``MCAST_BASE``         ``'0``      multicast window base (configuration package)
+``INV_NODE_MASK``      ``'0``      nodes with an invalidation port; ``'0``: no multicast window
 =====================  ==========  ==========================================================
 
 =====================  ====  ================================================================
@@ -47,6 +49,9 @@ Port                   Dir   Meaning
 ``tmo_vc``
 ``late_err``,          out   one-cycle LATE event and the response VC of the dropped packet
 ``late_vc``
+``mcast_mask``         in    ``mcast_mask_t [MCAST_GROUPS-1:0]``: the group sets, the register
+                             block's ``noc_clk`` copy (default zero)
+``fault_map_any``      in    a node-bypass fault map is applied (multicast is unrolled)
 =====================  ====  ================================================================
 
 Structure
@@ -76,6 +81,7 @@ Module              Function
 ``bsn_ini_alloc``   one reorder slot per cycle between the two directions, decode-error event
 ``bsn_ini_inject``  injection queues, W path, per-VC packet sequencing, credit counters,
                     output register (the link stage), local completion of unmapped writes
+``bsn_ini_mc_unroll`` multicast beat buffer and copy sequence of an unrolled multicast write
 ==================  ========================================================================
 
 Pipeline and latency
@@ -131,6 +137,27 @@ overlap, ``NUM_MEM`` is a power of two, every target coordinate is inside the me
 
 The decode is computed from the head of the input FIFO and registered with the header in the
 injection queue (cycle t0 .. t0+1 above). Addresses reach the target unchanged.
+
+Multicast (the multicast document, sections Address window and groups and Initiator NI, is the
+specification). With ``INV_NODE_MASK`` non-zero, the window compare (``addr[39:12] ==
+MCAST_BASE[39:12]``) and the format checks of a write (more than ``VC_DEPTH-1`` beats, non-INCR
+past one beat, past its 512-byte slot, AWLOCK, AWATOP) are computed from the AXI address channel
+and held with the request in the input buffer; in the decode cycle the group's set is taken from
+``mcast_mask`` and ANDed with ``INV_NODE_MASK``, and its popcount is the part's B count. The window
+takes precedence over the regions and adds no cycle to unicast requests. A read in the window, a
+refused write and an empty group are local errors (DECERR, SLVERR, DECERR) with the kinds
+``ERR_KIND_MCAST_RD``, ``_FMT``, ``_EMPTY`` in the decode-error event, answered as unmapped
+requests (a write after its W beats drained); a refused atomic allocates its two slots as an
+unmapped atomic does, with SLVERR. Any other window write is one part: the write queue entry
+carries the set, and the injection stage sends one header flit (``mcast_hdr_t``, the port set
+``mcast_port_set`` at this node, slot offset, length, tag) and the W beats as a write does. The
+reorder slot is allocated with the B count and gathers that many B (see the reorder buffer's
+section). With ``fault_map_any`` high at the decode, the part is unrolled: ``bsn_ini_mc_unroll``
+loads its beats from the W FIFO into the multicast beat buffer (``VC_DEPTH-1`` beats in flops) and
+the injection stage sends one unicast ``PKT_WR_REQ`` per destination, in ascending node order, with
+the fault-aware first-hop route, address = slot offset, size = flit width, INCR and the part's
+tag, one idle cycle between copies (the copy header is registered), and pops the part after the
+last copy.
 
 Burst splitting
 ---------------

@@ -218,3 +218,24 @@ Status
 ------
 
 See the end of this section, updated with the RTL.
+
+Initiator NI and registers. Built: the registers (``bsn_mcast_regs`` in the register block, the
+sets in the control bundle, ``MCAST_STATUS.PENDING``, ``IRQ_STATUS.MCAST_ERR`` from the error
+log's multicast flag, error kinds 12 to 14), the driver's ``bsn_mcast_set_group`` and
+``bsn_mcast_get_group``, the window decode and error cases of the initiator NI
+(``bsn_ini_req``), the multicast packet (``bsn_ini_inject``), unrolling while a fault map is
+applied (``bsn_ini_mc_unroll``) and B gathering (``bsn_rob_slots``); ``bsn_noc`` connects the
+register block's ``mcast_mask`` and ``fault_map_any`` (the OR of the applied fault map) to every
+initiator NI. An unrolled copy is an ordinary ``PKT_WR_REQ``: its destination coordinates are
+the invalidation node itself (delivered on that router's local port, or on the bypass
+neighbour's port toward a failed router), address = slot offset, ``size`` = flit width, INCR,
+the multicast write's ``txn`` (so its B is gathered); the invalidation NI needs nothing else to
+tell it from a multicast packet. Unit tests (the designer's, from this document):
+``ini_ni_mcast mcast`` (both configurations: packet and header fields, port set, beats, every
+error case with its kind and response, unrolled copies in node order, B after the last
+response with the worst code, B order with a unicast write of the same ID), ``rob b_gather`` and
+``rob_edge b_gather`` (merge of 2 to 16 responses, B order per ID, random traffic with gathered
+slots), ``regblock mcast`` and ``regblock_edge mcast`` (masks with the ignored bits, PENDING
+against the ``noc_clk`` copy, the interrupt for every multicast error kind). Results are in the
+known issues. Not run: any top-level multicast test (written elsewhere) and the multicast
+packet through a router or into an invalidation NI.

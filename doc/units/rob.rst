@@ -263,6 +263,15 @@ B release and write merge
 
 - A write slot is done when its write response flit has been received (response = the flit's
   ``resp``) or, for a local DECERR write, when ``lerr_valid`` names it (response DECERR).
+- B gathering (multicast, section Initiator NI of the multicast document): a write slot is
+  allocated with ``alloc_bcnt``, the number of write responses it waits for (the destinations of
+  a multicast write, 1 for every other write; 0 is taken as 1), held in a 5-bit count per slot in
+  flops (``bsn_rob_slots``) beside a 2-bit merged code that starts at EXOKAY. Each write response
+  flit of the slot's tag merges its ``resp`` into the code with ``bsn_pkg::resp_merge`` and
+  counts down; the one that finds the count at 1 makes the slot done, so no B is released before
+  the last response. A slot of one response takes that response's code unchanged (EXOKAY of an
+  exclusive survives). The response timeout expires a gathered slot as any other (SLVERR), and a
+  response arriving after the expiry is dropped as late by the ingress (its slot has expired).
 - Stage 1: among the B streams whose head is done, a round-robin arbiter (``bsn_arb_rr``,
   advanced at each grant) grants one per cycle while the B output queue has a credit; the head
   of the granted stream is removed.

@@ -5,7 +5,8 @@ bind bsn_ini_ni bsn_ini_ni_chk #(
     .VC_DEPTH      (VC_DEPTH),
     .AXI_ID_W      (AXI_ID_W),
     .ROB_ENTRIES   (ROB_ENTRIES),
-    .ID_TRK_ENTRIES(ID_TRK_ENTRIES)
+    .ID_TRK_ENTRIES(ID_TRK_ENTRIES),
+    .MESH_X        (MESH_X)
 ) u_ini_ni_chk (
     .clk            (clk),
     .rst            (rst),
@@ -70,6 +71,8 @@ bind bsn_ini_ni bsn_ini_ni_chk #(
     .retire_r_stream(rob_slot.retire_r_stream),
     .retire_b_valid (rob_slot.retire_b_valid),
     .retire_b_stream(rob_slot.retire_b_stream),
+    .alloc_heads    (rob_slot.alloc_bcnt),
+    .alloc_unroll   (u_alloc.wr_gnt && wr_mc && wr_unroll),
     .decerr_valid   (decerr_valid),
     .link_req       (u_inject.link_req),
     .vc_send        (u_inject.vc_send)

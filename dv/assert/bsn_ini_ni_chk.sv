@@ -17,6 +17,10 @@
 // part's length, last flag and address in its header; the mapped parts of one stream leave on
 // the link in allocation order; the link sends VC 1 when both VCs request unless VC 1 went in
 // the last LINK_HI_RUN such cycles, so a requesting VC 0 waits at most LINK_HI_RUN cycles.
+// Multicast: a multicast head is one flit at every width, with its part's slot offset and
+// length, a non-empty destination set and the port set of that set at its source; an unrolled
+// multicast part (alloc_heads copies) sends that many unicast heads with the one tag, each with
+// the slot offset as its address; the tag stays pending until the last.
 // Checks start after the first reset and are off while rst is high.
 module bsn_ini_ni_chk
   import bsn_pkg::*;
@@ -25,7 +29,8 @@ module bsn_ini_ni_chk
     parameter int unsigned VC_DEPTH       = 4,
     parameter int unsigned AXI_ID_W       = 8,
     parameter int unsigned ROB_ENTRIES    = 64,
-    parameter int unsigned ID_TRK_ENTRIES = 16
+    parameter int unsigned ID_TRK_ENTRIES = 16,
+    parameter int unsigned MESH_X         = 4
 ) (
     input logic                                    clk,
     input logic                                    rst,
@@ -97,6 +102,10 @@ module bsn_ini_ni_chk
     input logic       [$clog2(ID_TRK_ENTRIES)-1:0] retire_r_stream,
     input logic                                    retire_b_valid,
     input logic       [$clog2(ID_TRK_ENTRIES)-1:0] retire_b_stream,
+    // Multicast: heads that the allocated part sends (unrolled: one per destination), and
+    // whether it is an unrolled multicast part
+    input logic       [                       4:0] alloc_heads,
+    input logic                                    alloc_unroll,
     // Decode-error event
     input logic                                    decerr_valid,
     // Link arbitration inside the injection stage: VCs with a flit and a credit, VC sent
@@ -127,6 +136,8 @@ module bsn_ini_ni_chk
   int credits[NumReqVcs];
   bit in_pkt[NumReqVcs];
   bit inj_pending[ROB_ENTRIES];
+  int unsigned heads_due[ROB_ENTRIES];  // head flits still to come for the slot
+  bit unroll_tag[ROB_ENTRIES];  // slot of an unrolled multicast part
   bit lerr_pending[ROB_ENTRIES];
   int unsigned parts_due[2];
   int unsigned stream_slots[2][ID_TRK_ENTRIES];
@@ -177,13 +188,43 @@ module bsn_ini_ni_chk
     return ok;
   endfunction
 
-  // Address and length of a request header against its slot's part.
+  // Multicast head: slot offset and length of its part, destination set and port set.
+  task automatic check_mc_hdr(logic [HDR_W-1:0] bits);
+    mcast_hdr_t m;
+    m = mcast_hdr_t'(bits);
+    if (int'(m.txn.tag) < ROB_ENTRIES) begin
+      a_mc_hdr :
+      assert (m.rt.pkt_type == PKT_MCAST_INV && m.ofs == exp_addr[m.txn.tag][MCAST_OFS_LSB+:MCAST_OFS_W]
+              && 4'(m.len) == 4'(exp_len[m.txn.tag]) && m.dst_mask != '0 &&
+              m.rt.ports == mcast_port_set(
+          MESH_X, m.rt.src_x, m.rt.src_y, m.dst_mask
+      ) && m.rsvd_hi == '0)
+      else
+        $error(
+            "bsn_ini_ni_chk: slot %0d multicast header ofs %h len %0d set %h ports %b",
+            m.txn.tag,
+            m.ofs,
+            m.len,
+            m.dst_mask,
+            m.rt.ports
+        );
+    end
+  endtask
+
+  // Address and length of a request header against its slot's part (an unrolled multicast
+  // copy: the slot offset as its address).
   task automatic check_hdr(logic [HDR_W-1:0] bits);
     req_hdr_t h;
+    addr_t    a;
     h = req_hdr_t'(bits);
     if (int'(h.txn.tag) < ROB_ENTRIES) begin
+      a = exp_addr[h.txn.tag];
+      if (unroll_tag[h.txn.tag]) begin
+        a                             = '0;
+        a[MCAST_OFS_LSB+:MCAST_OFS_W] = exp_addr[h.txn.tag][MCAST_OFS_LSB+:MCAST_OFS_W];
+      end
       a_part_hdr :
-      assert (h.addr == exp_addr[h.txn.tag] && h.len == exp_len[h.txn.tag])
+      assert (h.addr == a && h.len == exp_len[h.txn.tag])
       else
         $error(
             "bsn_ini_ni_chk: slot %0d header addr %h len %0d, its part addr %h len %0d",
@@ -307,11 +348,15 @@ module bsn_ini_ni_chk
             a_head_tag :
             assert ((int'(head_tag) < ROB_ENTRIES) && inj_pending[head_tag])
             else $error("bsn_ini_ni_chk: head flit with tag %0d that was not allocated", head_tag);
-            if (int'(head_tag) < ROB_ENTRIES) inj_pending[head_tag] = 1'b0;
+            if (int'(head_tag) < ROB_ENTRIES) begin
+              if (heads_due[head_tag] > 0) heads_due[head_tag]--;
+              if (heads_due[head_tag] == 0) inj_pending[head_tag] = 1'b0;
+            end
             begin
               int d;
               int st;
-              d  = (head_rt.pkt_type == PKT_WR_REQ || head_rt.pkt_type == PKT_ATOMIC_REQ) ? 1 : 0;
+              d  = (head_rt.pkt_type == PKT_WR_REQ || head_rt.pkt_type == PKT_ATOMIC_REQ ||
+                    head_rt.pkt_type == PKT_MCAST_INV) ? 1 : 0;
               st = int'(head_txn.stream);
               if (st < ID_TRK_ENTRIES) begin
                 a_stream_order :
@@ -323,7 +368,9 @@ module bsn_ini_ni_chk
                       d,
                       head_tag
                   );
-                if (stream_tags[d][st].size() != 0) void'(stream_tags[d][st].pop_front());
+                if (stream_tags[d][st].size() != 0 && !inj_pending[head_tag]) begin
+                  void'(stream_tags[d][st].pop_front());
+                end
                 if (pin_valid[d][st]) begin
                   a_vc_pinned :
                   assert (out_vc == pin_vc[d][st])
@@ -356,7 +403,9 @@ module bsn_ini_ni_chk
             else $error("bsn_ini_ni_chk: body or tail flit outside a packet on VC %0d", out_vc);
           end
           // Header address and length of the part, once the whole header is on the link.
-          if (flit_is_head(out_ftype) && HdrFlits == 1) begin
+          if (flit_is_head(out_ftype) && head_rt.mcast) begin
+            check_mc_hdr(HDR_W'(out_data[MCAST_HDR_USED_W-1:0]));
+          end else if (flit_is_head(out_ftype) && HdrFlits == 1) begin
             check_hdr(HDR_W'(out_data));
           end else if (flit_is_head(out_ftype)) begin
             hdr_lo[out_vc]   = out_data;
@@ -419,7 +468,11 @@ module bsn_ini_ni_chk
         a_alloc_once :
         assert (!inj_pending[free_slot] && !lerr_pending[free_slot])
         else $error("bsn_ini_ni_chk: slot %0d allocated again before its packet", free_slot);
-        if (!alloc_decerr && !alloc_rslot) inj_pending[free_slot] = 1'b1;
+        if (!alloc_decerr && !alloc_rslot) begin
+          inj_pending[free_slot] = 1'b1;
+          heads_due[free_slot]   = (alloc_unroll && alloc_heads != 0) ? int'(alloc_heads) : 1;
+          unroll_tag[free_slot]  = alloc_unroll;
+        end
         if (alloc_decerr && alloc_write) lerr_pending[free_slot] = 1'b1;
         begin
           int k;

@@ -16,3 +16,4 @@ dv/tb/regblock/bsn_regblock_tb.sv
 -GMESH_Y=2
 -GFLIT_W=64
 -GCONFIG_ID=1
+-GINV_NODE_MASK=7

@@ -11,7 +11,9 @@
 // accepted on the AXI port, so the request path can count per-stream outstanding packets.
 // free_gen is the generation bit that the offered slot takes when it is allocated (the request
 // carries it in txn.gen; a response with another gen is late). alloc_vc is the request VC of the
-// packet (0 normal, 1 high), reported with a timeout of the slot.
+// packet (0 normal, 1 high), reported with a timeout of the slot. alloc_bcnt is the number of B
+// responses that complete a write slot (the destinations of a multicast write, 1 otherwise; 0 is
+// taken as 1); their responses merge into the one B.
 // Latency: free_slot is valid in the cycle free_valid is high; an allocation takes effect the next
 // cycle. Handshakes: alloc_valid only while free_valid; at most one allocation per cycle.
 interface bsn_rob_if #(
@@ -38,6 +40,7 @@ interface bsn_rob_if #(
   logic                    alloc_decerr;  // answered locally with DECERR, no network traffic
   logic                    alloc_slverr;  // with alloc_decerr: SLVERR instead of DECERR
   logic                    alloc_vc;  // request VC of the packet: 0 normal, 1 high
+  logic [             4:0] alloc_bcnt;  // B responses to gather (write slots)
   // Local completion of a decode-error write after its W beats drained
   logic                    lerr_valid;
   logic [      SLOT_W-1:0] lerr_slot;
@@ -60,6 +63,7 @@ interface bsn_rob_if #(
       output alloc_decerr,
       output alloc_slverr,
       output alloc_vc,
+      output alloc_bcnt,
       output lerr_valid,
       output lerr_slot,
       input retire_r_valid,
@@ -81,6 +85,7 @@ interface bsn_rob_if #(
       input alloc_decerr,
       input alloc_slverr,
       input alloc_vc,
+      input alloc_bcnt,
       input lerr_valid,
       input lerr_slot,
       output retire_r_valid,
@@ -102,6 +107,7 @@ interface bsn_rob_if #(
       input alloc_decerr,
       input alloc_slverr,
       input alloc_vc,
+      input alloc_bcnt,
       input lerr_valid,
       input lerr_slot,
       input retire_r_valid,

@@ -14,45 +14,49 @@ module bsn_ini_alloc #(
     parameter int unsigned STREAM_IDX_W   = $clog2(ID_TRK_ENTRIES)
 ) (
     // Clock and synchronous reset
-    input  logic                                            clk,
-    input  logic                                            rst,
+    input  logic                                             clk,
+    input  logic                                             rst,
     // Initiator index in decode-error events (strap, constant)
-    input  logic                   [                   3:0] ini_index,
+    input  logic                   [                    3:0] ini_index,
     // Read path part
-    input  logic                                            rd_req,
-    output logic                                            rd_gnt,
-    input  bsn_pkg::req_hdr_t                               rd_hdr,
-    input  logic                   [          AXI_ID_W-1:0] rd_id,
-    input  logic                                            rd_decerr,
-    input  logic                                            rd_refused,
-    input  logic                                            rd_first,
-    input  logic                                            rd_last,
-    input  logic                                            rd_vc_class,
+    input  logic                                             rd_req,
+    output logic                                             rd_gnt,
+    input  bsn_pkg::req_hdr_t                                rd_hdr,
+    input  logic                   [           AXI_ID_W-1:0] rd_id,
+    input  logic                                             rd_decerr,
+    input  logic                                             rd_refused,
+    input  logic                                             rd_first,
+    input  logic                                             rd_last,
+    input  logic                                             rd_vc_class,
+    input  logic                   [bsn_pkg::ERR_KIND_W-1:0] rd_err_kind,
     // Write path part
-    input  logic                                            wr_req,
-    output logic                                            wr_gnt,
-    input  bsn_pkg::req_hdr_t                               wr_hdr,
-    input  logic                   [          AXI_ID_W-1:0] wr_id,
-    input  logic                                            wr_decerr,
-    input  logic                                            wr_refused,
-    input  logic                                            wr_first,
-    input  logic                                            wr_last,
-    input  logic                                            wr_rslot,      // R slot of an atomic
-    input  logic                                            wr_vc_class,
+    input  logic                                             wr_req,
+    output logic                                             wr_gnt,
+    input  bsn_pkg::req_hdr_t                                wr_hdr,
+    input  logic                   [           AXI_ID_W-1:0] wr_id,
+    input  logic                                             wr_decerr,
+    input  logic                                             wr_refused,
+    input  logic                                             wr_first,
+    input  logic                                             wr_last,
+    input  logic                                             wr_rslot,      // R slot of an atomic
+    input  logic                                             wr_vc_class,
+    input  logic                   [bsn_pkg::ERR_KIND_W-1:0] wr_err_kind,
+    input  logic                   [                    4:0] wr_bcnt,       // B count of the part
     // Reorder buffer slot offer and allocation (bsn_rob_if, ni side)
-    input  logic                                            free_valid,
-    output logic                                            alloc_valid,
-    output logic                                            alloc_write,
-    output logic                   [          AXI_ID_W-1:0] alloc_id,
-    output logic                   [      STREAM_IDX_W-1:0] alloc_stream,
-    output logic                   [bsn_pkg::PKT_LEN_W-1:0] alloc_len,
-    output logic                                            alloc_last,
-    output logic                                            alloc_decerr,
-    output logic                                            alloc_slverr,
-    output logic                                            alloc_vc,
+    input  logic                                             free_valid,
+    output logic                                             alloc_valid,
+    output logic                                             alloc_write,
+    output logic                   [           AXI_ID_W-1:0] alloc_id,
+    output logic                   [       STREAM_IDX_W-1:0] alloc_stream,
+    output logic                   [ bsn_pkg::PKT_LEN_W-1:0] alloc_len,
+    output logic                                             alloc_last,
+    output logic                                             alloc_decerr,
+    output logic                                             alloc_slverr,
+    output logic                                             alloc_vc,
+    output logic                   [                    4:0] alloc_bcnt,
     // Decode-error event
-    output logic                                            decerr_valid,
-    output bsn_pkg::decerr_event_t                          decerr_info
+    output logic                                             decerr_valid,
+    output bsn_pkg::decerr_event_t                           decerr_info
 );
   import bsn_pkg::*;
 
@@ -103,6 +107,8 @@ module bsn_ini_alloc #(
   assign alloc_decerr = sel_decerr;
   assign alloc_slverr = sel_refused;
   assign alloc_vc     = wr_gnt ? wr_vc_class : rd_vc_class;
+  // B responses that complete the slot: the destinations of a multicast write, 1 otherwise.
+  assign alloc_bcnt   = wr_gnt ? wr_bcnt : 5'd1;
 
   // Error event (decode error or refused exclusive): one per AXI transaction, at the allocation
   // of its first part.
@@ -126,7 +132,7 @@ module bsn_ini_alloc #(
       decerr_info_q.id       <= ERR_ID_W'(sel_id);
       decerr_info_q.is_write <= wr_gnt;
       decerr_info_q.ini      <= ini_index;
-      decerr_info_q.kind     <= sel_refused ? ERR_KIND_EXCL : ERR_KIND_DECERR;
+      decerr_info_q.kind     <= wr_gnt ? wr_err_kind : rd_err_kind;
     end
   end
 

@@ -15,9 +15,14 @@
 // Protection: W granule parity is generated as a beat enters the W FIFO and travels with it and
 // its poison (zero on headers); hpar and tpar are generated from the queue heads before the
 // output register, where bsn_ni_inj inverts an armed injection's bit.
+// Multicast: a multicast write part (wr_mc) sends one header flit (mcast_hdr_t, its port set at
+// this node from the destination set) and then its beats as a unicast write does. An unrolled
+// one (wr_unroll, a fault map in use) loads its beats into the multicast beat buffer and is sent
+// as one unicast write copy per destination (bsn_ini_mc_unroll), popped after the last copy.
 // Handshakes: rd_push/wr_push only while the queue is not full; w_valid/w_ready (AXI); the
 // link has no ready: a flit is sent on a VC only with a credit (bsn_credit_cnt per VC).
 module bsn_ini_inject #(
+    parameter int unsigned MESH_X      = 4,
     parameter int unsigned FLIT_W      = 128,
     parameter int unsigned VC_DEPTH    = 4,
     parameter int unsigned ROB_ENTRIES = 64,
@@ -28,6 +33,8 @@ module bsn_ini_inject #(
     // Clock and synchronous reset
     input logic clk,
     input logic rst,
+    // Applied node-bypass fault configuration (route of unrolled multicast copies)
+    input bsn_pkg::byp_cfg_t fault_cfg,
     // Read-request parts from the allocator
     input logic rd_push,
     input logic rd_vc_class,  // 0: VC_REQ_NORMAL, 1: VC_REQ_HIGH
@@ -38,6 +45,9 @@ module bsn_ini_inject #(
     input logic wr_vc_class,
     input logic wr_decerr,  // unmapped: drain the W beats locally
     input bsn_pkg::req_hdr_t wr_hdr,
+    input logic wr_mc,  // multicast part: one mcast_hdr_t header flit
+    input bsn_pkg::mcast_mask_t wr_mc_set,  // its destination set
+    input logic wr_unroll,  // multicast part sent as unicast copies
     output logic wrq_full,
     // AW handshake of the write path (permits one more write's W beats)
     input logic aw_accept,
@@ -97,9 +107,12 @@ module bsn_ini_inject #(
 
   // Write queue entry.
   typedef struct packed {
-    logic     vc_class;
-    logic     decerr;
-    req_hdr_t hdr;
+    logic        vc_class;
+    logic        decerr;
+    logic        mc;
+    logic        un;
+    mcast_mask_t mc_set;
+    req_hdr_t    hdr;
   } wr_part_t;
 
   localparam int unsigned WrPartW = $bits(wr_part_t);
@@ -113,6 +126,28 @@ module bsn_ini_inject #(
       return bits[FLIT_W-1:0];
     end
     return bits[HDR_W-1-:FLIT_W];
+  endfunction
+
+  // Multicast header of a write part: routing fields as the unicast header's, except the port
+  // set at this node (the source) in place of the destination coordinates; upper half zero.
+  function automatic logic [HDR_W-1:0] mc_hdr(
+      logic [QOS_LEVEL_W-1:0] qos, coord_t src_x, coord_t src_y, txn_hdr_t txn,
+      logic [MCAST_OFS_W-1:0] ofs, logic [MCAST_LEN_W-1:0] len, mcast_mask_t set);
+    mcast_hdr_t m;
+    m             = '0;
+    m.rt.pkt_type = PKT_MCAST_INV;
+    m.rt.vnet     = VNET_REQ;
+    m.rt.qos      = qos;
+    m.rt.route    = PORT_L;
+    m.rt.ports    = mcast_port_set(MESH_X, src_x, src_y, set);
+    m.rt.src_x    = src_x;
+    m.rt.src_y    = src_y;
+    m.rt.mcast    = 1'b1;
+    m.txn         = txn;
+    m.dst_mask    = set;
+    m.ofs         = ofs;
+    m.len         = len;
+    return m;
   endfunction
 
   // -----------------------------------------------------------------------------------------
@@ -152,7 +187,14 @@ module bsn_ini_inject #(
   logic                              wrq_pop;
   logic                              wrq_empty;
 
-  assign wrq_in = '{vc_class: wr_vc_class, decerr: wr_decerr, hdr: wr_hdr};
+  assign wrq_in = '{
+          vc_class: wr_vc_class,
+          decerr: wr_decerr,
+          mc: wr_mc,
+          un: wr_unroll,
+          mc_set: wr_mc_set,
+          hdr: wr_hdr
+      };
 
   bsn_fifo #(
       .WIDTH(WrPartW),
@@ -260,14 +302,29 @@ module bsn_ini_inject #(
   logic                 wr_start_ok;
   logic                 wr_next_ok;
 
-  assign wr_mapped    = !wrq_empty && !wrq_head.decerr;
-  assign wr_drain     = !wrq_empty && wrq_head.decerr && w_beat_valid;
-  assign wr_started   = (wr_hdr_cnt_q != '0);
-  assign wr_hdr_left  = (wr_hdr_cnt_q != HdrCntW'(HdrFlits));
+  // Unrolled multicast part at the head: beat buffer and copy sequence.
+  logic                 un_head;
+  logic                 un_load;
+  logic                 un_loaded;
+  logic                 un_cp_ok;
+  logic [    HDR_W-1:0] un_cp_hdr;
+  logic                 un_last_copy;
+  logic                 un_copy_done;
+  logic [   WBeatW-1:0] un_beat;
+  logic                 beat_step;
+
+  assign un_head = !wrq_empty && wrq_head.un;
+  assign wr_mapped = !wrq_empty && !wrq_head.decerr;
+  assign wr_drain = !wrq_empty && wrq_head.decerr && w_beat_valid;
+  assign wr_started = (wr_hdr_cnt_q != '0);
+  // A multicast header is one flit; an unrolled copy has a unicast header.
+  assign wr_hdr_left  = (wr_hdr_cnt_q != ((wrq_head.mc && !wrq_head.un) ? HdrCntW'(1) :
+                                          HdrCntW'(HdrFlits)));
   assign wr_beat_last = (wr_beat_q == wrq_head.hdr.len);
   // A part starts only when its first W beat is present, so it does not hold its VC waiting.
-  assign wr_start_ok  = wr_mapped && !wr_started && w_beat_valid;
-  assign wr_next_ok   = wr_hdr_left || w_beat_valid;
+  assign wr_start_ok  = wr_mapped && !wr_started && (un_head ? (un_loaded && un_cp_ok) :
+                                                                  w_beat_valid);
+  assign wr_next_ok = wr_hdr_left || un_head || w_beat_valid;
 
   // -----------------------------------------------------------------------------------------
   // Per-VC packet state and packet selection
@@ -368,7 +425,19 @@ module bsn_ini_inject #(
   for (genvar v = 0; v < NumReqVcs; v++) begin : g_rd_prot
     assign rdq_prot[v] = bsn_ras_pkg::hdr_protect(rdq_head[v], 1'b0);
   end
-  assign wrq_prot = bsn_ras_pkg::hdr_protect(wrq_head.hdr, 1'b0);
+  // A multicast head is protected like a unicast write (its upper half is zero).
+  assign wrq_prot = bsn_ras_pkg::hdr_protect(
+      wrq_head.mc ? mc_hdr(
+          wrq_head.hdr.rt.qos,
+          wrq_head.hdr.rt.src_x,
+          wrq_head.hdr.rt.src_y,
+          wrq_head.hdr.txn,
+          wrq_head.hdr.addr[MCAST_OFS_LSB+:MCAST_OFS_W],
+          wrq_head.hdr.len[MCAST_LEN_W-1:0],
+          wrq_head.mc_set
+      ) : wrq_head.hdr,
+      1'b0
+  );
 
   logic                     send_any;
   logic                     send_vc;  // granted VC class
@@ -405,8 +474,13 @@ module bsn_ini_inject #(
         nxt_ftype = rd_flit_idx ? FLIT_TAIL : FLIT_HEAD;
       end
     end else if (send_wr_hdr) begin
-      nxt_data  = hdr_flit(wrq_prot, wr_hdr_cnt_q[0]);
+      nxt_data  = hdr_flit(un_head ? req_hdr_t'(un_cp_hdr) : wrq_prot, wr_hdr_cnt_q[0]);
       nxt_ftype = wr_started ? FLIT_BODY : FLIT_HEAD;
+    end else if (un_head) begin
+      nxt_data  = un_beat[FLIT_W-1:0];
+      nxt_side  = un_beat[FLIT_W+:SIDE_W];
+      nxt_prot  = un_beat[WBeatW-1-:2*PAR_N];
+      nxt_ftype = wr_beat_last ? FLIT_TAIL : FLIT_BODY;
     end else begin
       nxt_side  = w_beat_strb;
       nxt_prot  = w_beat_prot;
@@ -429,9 +503,38 @@ module bsn_ini_inject #(
   // Write sequencer next state.
   logic wr_beat_done;
 
-  assign w_beat_pop   = send_wr_beat || wr_drain;
-  assign wr_beat_done = w_beat_pop && wr_beat_last;
-  assign wrq_pop      = wr_beat_done;
+  // A beat of the head part sent or drained; the W FIFO pops for it unless the beats come from
+  // the multicast beat buffer, which itself pops the FIFO while it loads.
+  assign beat_step    = send_wr_beat || wr_drain;
+  assign w_beat_pop   = (beat_step && !un_head) || un_load;
+  assign wr_beat_done = beat_step && wr_beat_last;
+  assign un_copy_done = wr_beat_done && un_head;
+  assign wrq_pop      = wr_beat_done && (!un_head || un_last_copy);
+
+  bsn_ini_mc_unroll #(
+      .MESH_X  (MESH_X),
+      .FLIT_W  (FLIT_W),
+      .VC_DEPTH(VC_DEPTH),
+      .BEAT_W  (WBeatW)
+  ) u_unroll (
+      .clk         (clk),
+      .rst         (rst),
+      .fault_cfg   (fault_cfg),
+      .head_valid  (un_head),
+      .head_hdr    (wrq_head.hdr),
+      .head_set    (wrq_head.mc_set),
+      .w_beat_valid(w_beat_valid),
+      .w_beat      (w_beat),
+      .load_pop    (un_load),
+      .loaded      (un_loaded),
+      .cp_ok       (un_cp_ok),
+      .cp_hdr      (un_cp_hdr),
+      .last_copy   (un_last_copy),
+      .copy_done   (un_copy_done),
+      .part_pop    (wrq_pop),
+      .beat_idx    (wr_beat_q),
+      .beat_out    (un_beat)
+  );
 
   always_comb begin
     wr_hdr_cnt_d = wr_hdr_cnt_q;
@@ -439,7 +542,7 @@ module bsn_ini_inject #(
     if (send_wr_hdr) begin
       wr_hdr_cnt_d = wr_hdr_cnt_q + HdrCntW'(1);
     end
-    if (w_beat_pop) begin
+    if (beat_step) begin
       wr_beat_d = wr_beat_q + PKT_LEN_W'(1);
     end
     if (wr_beat_done) begin

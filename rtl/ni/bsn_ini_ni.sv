@@ -10,7 +10,9 @@
 // drives RPOISON from the stored poison and any parity mismatch. Header protection: every head
 // on net_in is checked (bsn_ni_hdr_check, HDR_INI); request-network flits are sunk here, and the
 // reorder buffer drops a response of bad header. Response timeout: the reorder buffer expires
-// slots that wait too long (SLVERR) and drops late responses (tmo_err, late_err).
+// slots that wait too long (SLVERR) and drops late responses (tmo_err, late_err). Multicast
+// (doc/units/mcast.rst): a write into the window goes as one PKT_MCAST_INV packet to its
+// group's set, and its reorder slot gathers one B per destination into the one B.
 // Latency: AR (or AW with its first W beat one cycle later) accepted at edge t0, head flit on
 // net_out from edge t0+2. Response latency: see bsn_rob.
 // Handshakes: AXI4 valid/ready on all channels (arready, awready, wready from flops); net_out
@@ -18,66 +20,72 @@
 // The node's coordinates and initiator index are strap inputs, constant per instance, so that
 // every initiator NI of one configuration is one module.
 module bsn_ini_ni #(
-    parameter int unsigned                         MESH_X         = 4,
-    parameter int unsigned                         FLIT_W         = 128,  // also the AXI data width
-    parameter int unsigned                         VC_DEPTH       = 4,
-    parameter int unsigned                         AXI_ID_W       = 8,
-    parameter int unsigned                         ROB_ENTRIES    = 64,
-    parameter int unsigned                         ID_TRK_ENTRIES = 16,
-    parameter int unsigned                         NUM_REGIONS    = 2,
-    parameter bsn_pkg::region_t  [NUM_REGIONS-1:0] REGION_TABLE   = '0,
-    parameter int unsigned                         NUM_MEM        = 4,
-    parameter bsn_pkg::node_id_t [    NUM_MEM-1:0] MEM_NODES      = '0
+    parameter int unsigned MESH_X = 4,
+    parameter int unsigned FLIT_W = 128,  // also the AXI data width
+    parameter int unsigned VC_DEPTH = 4,
+    parameter int unsigned AXI_ID_W = 8,
+    parameter int unsigned ROB_ENTRIES = 64,
+    parameter int unsigned ID_TRK_ENTRIES = 16,
+    parameter int unsigned NUM_REGIONS = 2,
+    parameter bsn_pkg::region_t [NUM_REGIONS-1:0] REGION_TABLE = '0,
+    parameter int unsigned NUM_MEM = 4,
+    parameter bsn_pkg::node_id_t [NUM_MEM-1:0] MEM_NODES = '0,
+    // Multicast window base and the nodes with an invalidation port (none: no window)
+    parameter bsn_pkg::addr_t MCAST_BASE = '0,
+    parameter bsn_pkg::mcast_mask_t INV_NODE_MASK = '0
 ) (
     // Clock and synchronous reset
-    input  logic                          clk,
-    input  logic                          rst,
+    input  logic                                               clk,
+    input  logic                                               rst,
     // Straps, constant: this node's coordinates (inside the mesh) and the initiator index
     // reported in decode-error events
-    input  bsn_pkg::coord_t               node_x,
-    input  bsn_pkg::coord_t               node_y,
-    input  logic                   [ 3:0] ini_index,
+    input  bsn_pkg::coord_t                                    node_x,
+    input  bsn_pkg::coord_t                                    node_y,
+    input  logic                   [                      3:0] ini_index,
     // Applied node-bypass fault configuration (noc_clk register, static while traffic flows)
-    input  bsn_pkg::byp_cfg_t             fault_cfg = '0,
+    input  bsn_pkg::byp_cfg_t                                  fault_cfg = '0,
+    // Multicast (noc_clk): the group sets (register block copy), and a fault map in use
+    input  bsn_pkg::mcast_mask_t   [bsn_pkg::MCAST_GROUPS-1:0] mcast_mask = '0,
+    input  logic                                               fault_map_any = 1'b0,
     // AXI4 subordinate port (ADDR_W = bsn_pkg::ADDR_W, DATA_W = FLIT_W)
-           bsn_axi_if.sub                 axi,
+           bsn_axi_if.sub                                      axi,
     // Request flits into the local router
-           bsn_link_if.tx                 net_out,
+           bsn_link_if.tx                                      net_out,
     // Response flits from the local router
-           bsn_link_if.rx                 net_in,
+           bsn_link_if.rx                                      net_in,
     // Decode-error event: one-cycle pulse per unmapped AXI request
-    output logic                          decerr_valid,
-    output bsn_pkg::decerr_event_t        decerr_info,
+    output logic                                               decerr_valid,
+    output bsn_pkg::decerr_event_t                             decerr_info,
     // Error protection (noc_clk): data parity check enable, R data parity error pulse
-    input  logic                          dpar_en,
-    output logic                          dpar_err,
+    input  logic                                               dpar_en,
+    output logic                                               dpar_err,
     // Header protection (noc_clk): check enable, header error event (HDR_INI pulse) and its VC
-    input  logic                          hpar_en = 1'b1,
-    output logic                          hdr_err,
-    output bsn_pkg::vc_t                  hdr_err_vc,
+    input  logic                                               hpar_en = 1'b1,
+    output logic                                               hdr_err,
+    output bsn_pkg::vc_t                                       hdr_err_vc,
     // Error injection (noc_clk): arm pulse for this NI, kind, granule; done pulse
-    input  logic                          inj_arm = 1'b0,
-    input  logic                   [ 1:0] inj_kind = '0,
-    input  logic                          inj_gran = 1'b0,
-    output logic                          inj_done,
+    input  logic                                               inj_arm = 1'b0,
+    input  logic                   [                      1:0] inj_kind = '0,
+    input  logic                                               inj_gran = 1'b0,
+    output logic                                               inj_done,
     // Response timeout (noc_clk): enable, prescaler, bound; TIMEOUT and LATE event pulses with
     // the VC of the request (TIMEOUT) or of the late response (LATE)
-    input  logic                          to_en = 1'b0,
-    input  logic                   [15:0] to_prescale = '0,
-    input  logic                   [ 3:0] to_bound = '0,
-    output logic                          tmo_err,
-    output bsn_pkg::vc_t                  tmo_vc,
-    output logic                          late_err,
-    output bsn_pkg::vc_t                  late_vc,
+    input  logic                                               to_en = 1'b0,
+    input  logic                   [                     15:0] to_prescale = '0,
+    input  logic                   [                      3:0] to_bound = '0,
+    output logic                                               tmo_err,
+    output bsn_pkg::vc_t                                       tmo_vc,
+    output logic                                               late_err,
+    output bsn_pkg::vc_t                                       late_vc,
     // Fabric quiesce: hold new AXI requests; idle (registered, nothing outstanding or in
     // flight); an AR or AW request at the AXI port (held or not)
-    input  logic                          hold = 1'b0,
-    output logic                          idle,
-    output logic                          req_pending,
+    input  logic                                               hold = 1'b0,
+    output logic                                               idle,
+    output logic                                               req_pending,
     // Sleep handshake of the local router's input link L (this NI transmits; bsn_pm_if signals)
-    input  logic                          pm_sleep_req = 1'b0,
-    output logic                          pm_sleep_ack,
-    output logic                          pm_wake
+    input  logic                                               pm_sleep_req = 1'b0,
+    output logic                                               pm_sleep_ack,
+    output logic                                               pm_wake
 );
   import bsn_pkg::*;
 
@@ -96,67 +104,78 @@ module bsn_ini_ni #(
   // -----------------------------------------------------------------------------------------
   // Read and write request paths
   // -----------------------------------------------------------------------------------------
-  logic                                  rd_req;
-  logic                                  rd_gnt;
-  req_hdr_t                              rd_hdr;
-  logic     [              AXI_ID_W-1:0] rd_id;
-  logic                                  rd_vc_class;
-  logic                                  rd_decerr;
-  logic                                  rd_refused;
-  logic                                  rd_first;
-  logic                                  rd_last;
-  logic     [                       1:0] rdq_full;
-  logic                                  ar_accept;
-  logic                                  rd_buf_empty;
-  logic                                  wr_buf_empty;
-  logic                                  net_hold;
-  logic                                  flit_ready;
-  logic                                  inj_idle;
-  logic                                  rob_free;
-  logic                                  idle_q;
+  logic                                     rd_req;
+  logic                                     rd_gnt;
+  req_hdr_t                                 rd_hdr;
+  logic        [              AXI_ID_W-1:0] rd_id;
+  logic                                     rd_vc_class;
+  logic                                     rd_decerr;
+  logic                                     rd_refused;
+  logic                                     rd_first;
+  logic                                     rd_last;
+  logic        [                       1:0] rdq_full;
+  logic                                     ar_accept;
+  logic                                     rd_buf_empty;
+  logic                                     wr_buf_empty;
+  logic                                     net_hold;
+  logic                                     flit_ready;
+  logic                                     inj_idle;
+  logic                                     rob_free;
+  logic                                     idle_q;
 
-  logic                                  wr_req;
-  logic                                  wr_gnt;
-  req_hdr_t                              wr_hdr;
-  logic     [              AXI_ID_W-1:0] wr_id;
-  logic                                  wr_vc_class;
-  logic                                  wr_decerr;
-  logic                                  wr_refused;
-  logic                                  wr_first;
-  logic                                  wr_last;
-  logic                                  wr_rslot;
-  logic                                  rd_rslot;
-  logic     [              AXI_ID_W-1:0] x_id;
-  logic                                  x_hit;
-  logic                                  x_amo;
-  logic                                  x_free;
-  logic     [$clog2(ID_TRK_ENTRIES)-1:0] x_idx;
+  logic                                     wr_req;
+  logic                                     wr_gnt;
+  req_hdr_t                                 wr_hdr;
+  logic        [              AXI_ID_W-1:0] wr_id;
+  logic                                     wr_vc_class;
+  logic                                     wr_decerr;
+  logic                                     wr_refused;
+  logic                                     wr_first;
+  logic                                     wr_last;
+  logic                                     wr_rslot;
+  logic                                     rd_rslot;
+  logic        [              AXI_ID_W-1:0] x_id;
+  logic                                     x_hit;
+  logic                                     x_amo;
+  logic                                     x_free;
+  logic        [$clog2(ID_TRK_ENTRIES)-1:0] x_idx;
   // Cross ports: the write path looks up and allocates in the read path's tracker; the read path
   // looks up the write path's tracker (held by the W slot of an atomic that returns R)
-  logic     [              AXI_ID_W-1:0] rd_x_id;
+  logic        [              AXI_ID_W-1:0] rd_x_id;
   // Input buffers of the two request paths, for the registered cross compares
-  logic                                  rd_x_sel;
-  logic     [              AXI_ID_W-1:0] rd_x_buf_id_0;
-  logic     [              AXI_ID_W-1:0] rd_x_buf_id_1;
-  logic     [                       1:0] rd_x_buf_we;
-  logic     [              AXI_ID_W-1:0] rd_x_buf_wr_id;
-  logic                                  wr_x_sel;
-  logic     [              AXI_ID_W-1:0] wr_x_buf_id_0;
-  logic     [              AXI_ID_W-1:0] wr_x_buf_id_1;
-  logic     [                       1:0] wr_x_buf_we;
-  logic     [              AXI_ID_W-1:0] wr_x_buf_wr_id;
-  logic                                  rd_x_hit;
-  logic                                  rd_x_amo;
-  logic                                  unused_rd_xs_amo_r;
-  logic                                  unused_wr_xs_amo;
-  logic                                  unused_rd_x_alloc;
-  logic                                  unused_rd_x_class;
-  logic                                  unused_wr_xs_free;
-  logic     [$clog2(ID_TRK_ENTRIES)-1:0] unused_wr_xs_idx;
-  logic                                  x_alloc;
-  logic                                  x_class;
-  logic                                  wrq_full;
-  logic                                  aw_accept;
+  logic                                     rd_x_sel;
+  logic        [              AXI_ID_W-1:0] rd_x_buf_id_0;
+  logic        [              AXI_ID_W-1:0] rd_x_buf_id_1;
+  logic        [                       1:0] rd_x_buf_we;
+  logic        [              AXI_ID_W-1:0] rd_x_buf_wr_id;
+  logic                                     wr_x_sel;
+  logic        [              AXI_ID_W-1:0] wr_x_buf_id_0;
+  logic        [              AXI_ID_W-1:0] wr_x_buf_id_1;
+  logic        [                       1:0] wr_x_buf_we;
+  logic        [              AXI_ID_W-1:0] wr_x_buf_wr_id;
+  logic                                     rd_x_hit;
+  logic                                     rd_x_amo;
+  logic                                     unused_rd_xs_amo_r;
+  logic                                     unused_wr_xs_amo;
+  logic                                     unused_rd_x_alloc;
+  logic                                     unused_rd_x_class;
+  logic                                     unused_wr_xs_free;
+  logic        [$clog2(ID_TRK_ENTRIES)-1:0] unused_wr_xs_idx;
+  logic                                     x_alloc;
+  logic                                     x_class;
+  logic                                     wrq_full;
+  logic                                     aw_accept;
+  // Error kinds of local errors, and the multicast part of the write path
+  logic        [   bsn_pkg::ERR_KIND_W-1:0] rd_err_kind;
+  logic        [   bsn_pkg::ERR_KIND_W-1:0] wr_err_kind;
+  logic                                     wr_mc;
+  mcast_mask_t                              wr_mc_set;
+  logic        [                       4:0] wr_bcnt;
+  logic                                     unused_rd_mc;
+  logic                                     unused_rd_unroll;
+  logic                                     wr_unroll;
+  mcast_mask_t                              unused_rd_mc_set;
+  logic        [                       4:0] unused_rd_bcnt;
 
   bsn_ini_req #(
       .MESH_X        (MESH_X),
@@ -167,13 +186,18 @@ module bsn_ini_ni #(
       .NUM_REGIONS   (NUM_REGIONS),
       .REGION_TABLE  (REGION_TABLE),
       .NUM_MEM       (NUM_MEM),
-      .MEM_NODES     (MEM_NODES)
+      .MEM_NODES     (MEM_NODES),
+      .MCAST_BASE    (MCAST_BASE),
+      .INV_NODE_MASK (INV_NODE_MASK),
+      .VC_DEPTH      (VC_DEPTH)
   ) u_rd_req (
       .clk          (clk),
       .rst          (rst),
       .node_x       (node_x),
       .node_y       (node_y),
       .fault_cfg    (fault_cfg),
+      .mcast_mask   (mcast_mask),
+      .fault_map_any(1'b0),
       .ax_valid     (axi.arvalid),
       .ax_ready     (axi.arready),
       .ax_id        (axi.arid),
@@ -200,6 +224,11 @@ module bsn_ini_ni #(
       .pkt_first    (rd_first),
       .pkt_last     (rd_last),
       .pkt_rslot    (rd_rslot),
+      .pkt_err_kind (rd_err_kind),
+      .pkt_mc       (unused_rd_mc),
+      .pkt_mc_set   (unused_rd_mc_set),
+      .pkt_unroll   (unused_rd_unroll),
+      .pkt_bcnt     (unused_rd_bcnt),
       .x_id         (rd_x_id),
       .x_sel        (rd_x_sel),
       .x_buf_id_0   (rd_x_buf_id_0),
@@ -240,13 +269,18 @@ module bsn_ini_ni #(
       .NUM_REGIONS   (NUM_REGIONS),
       .REGION_TABLE  (REGION_TABLE),
       .NUM_MEM       (NUM_MEM),
-      .MEM_NODES     (MEM_NODES)
+      .MEM_NODES     (MEM_NODES),
+      .MCAST_BASE    (MCAST_BASE),
+      .INV_NODE_MASK (INV_NODE_MASK),
+      .VC_DEPTH      (VC_DEPTH)
   ) u_wr_req (
       .clk          (clk),
       .rst          (rst),
       .node_x       (node_x),
       .node_y       (node_y),
       .fault_cfg    (fault_cfg),
+      .mcast_mask   (mcast_mask),
+      .fault_map_any(fault_map_any),
       .ax_valid     (axi.awvalid),
       .ax_ready     (axi.awready),
       .ax_id        (axi.awid),
@@ -273,6 +307,11 @@ module bsn_ini_ni #(
       .pkt_first    (wr_first),
       .pkt_last     (wr_last),
       .pkt_rslot    (wr_rslot),
+      .pkt_err_kind (wr_err_kind),
+      .pkt_mc       (wr_mc),
+      .pkt_mc_set   (wr_mc_set),
+      .pkt_unroll   (wr_unroll),
+      .pkt_bcnt     (wr_bcnt),
       .x_id         (x_id),
       .x_sel        (wr_x_sel),
       .x_buf_id_0   (wr_x_buf_id_0),
@@ -308,7 +347,8 @@ module bsn_ini_ni #(
   // of an atomic that returns R.
   logic unused_rd;
   assign unused_rd = ^{rd_rslot, unused_rd_x_alloc, unused_rd_x_class, unused_rd_xs_amo_r,
-                       unused_wr_xs_amo, unused_wr_xs_free, unused_wr_xs_idx};
+                       unused_wr_xs_amo, unused_wr_xs_free, unused_wr_xs_idx, unused_rd_mc,
+                       unused_rd_mc_set, unused_rd_bcnt, unused_rd_unroll};
 
   // -----------------------------------------------------------------------------------------
   // Slot allocation
@@ -329,6 +369,7 @@ module bsn_ini_ni #(
       .rd_first    (rd_first),
       .rd_last     (rd_last),
       .rd_vc_class (rd_vc_class),
+      .rd_err_kind (rd_err_kind),
       .wr_req      (wr_req),
       .wr_gnt      (wr_gnt),
       .wr_hdr      (wr_hdr),
@@ -339,6 +380,8 @@ module bsn_ini_ni #(
       .wr_last     (wr_last),
       .wr_rslot    (wr_rslot),
       .wr_vc_class (wr_vc_class),
+      .wr_err_kind (wr_err_kind),
+      .wr_bcnt     (wr_bcnt),
       .free_valid  (rob_slot.free_valid),
       .alloc_valid (rob_slot.alloc_valid),
       .alloc_write (rob_slot.alloc_write),
@@ -349,6 +392,7 @@ module bsn_ini_ni #(
       .alloc_decerr(rob_slot.alloc_decerr),
       .alloc_slverr(rob_slot.alloc_slverr),
       .alloc_vc    (rob_slot.alloc_vc),
+      .alloc_bcnt  (rob_slot.alloc_bcnt),
       .decerr_valid(decerr_valid),
       .decerr_info (decerr_info)
   );
@@ -357,12 +401,14 @@ module bsn_ini_ni #(
   // Injection and W path
   // -----------------------------------------------------------------------------------------
   bsn_ini_inject #(
+      .MESH_X     (MESH_X),
       .FLIT_W     (FLIT_W),
       .VC_DEPTH   (VC_DEPTH),
       .ROB_ENTRIES(ROB_ENTRIES)
   ) u_inject (
       .clk        (clk),
       .rst        (rst),
+      .fault_cfg  (fault_cfg),
       .rd_push    (rd_gnt && !rd_decerr),
       .rd_vc_class(rd_vc_class),
       .rd_hdr     (rd_hdr),
@@ -371,6 +417,9 @@ module bsn_ini_ni #(
       .wr_vc_class(wr_vc_class),
       .wr_decerr  (wr_decerr),
       .wr_hdr     (wr_hdr),
+      .wr_mc      (wr_mc),
+      .wr_unroll  (wr_mc && wr_unroll),
+      .wr_mc_set  (wr_mc_set),
       .wrq_full   (wrq_full),
       .aw_accept  (aw_accept),
       .w_valid    (axi.wvalid),

@@ -16,92 +16,108 @@
 // AXI5 atomics (writes with AWATOP): offered only when the ID is outstanding in neither
 // direction; one that returns R is two parts, the R slot (counted in the other direction's
 // tracker through the cross port) and the packet (type PKT_ATOMIC_REQ, rtag = the R slot).
+// Multicast window (doc/units/mcast.rst; only with INV_NODE_MASK non-zero): a hit takes
+// precedence over the regions; a read, a refused write (format) or an empty group is a local
+// error of its own kind; any other write is one multicast part with its group's set and B count.
 module bsn_ini_req #(
-    parameter int unsigned                         MESH_X         = 4,
-    parameter int unsigned                         AXI_ID_W       = 8,
-    parameter int unsigned                         ROB_ENTRIES    = 64,
-    parameter int unsigned                         ID_TRK_ENTRIES = 16,
-    parameter bit                                  IS_WRITE       = 1'b0,
-    parameter int unsigned                         NUM_REGIONS    = 2,
-    parameter bsn_pkg::region_t  [NUM_REGIONS-1:0] REGION_TABLE   = '0,
-    parameter int unsigned                         NUM_MEM        = 4,
-    parameter bsn_pkg::node_id_t [    NUM_MEM-1:0] MEM_NODES      = '0,
-    parameter int unsigned                         SLOT_W         = $clog2(ROB_ENTRIES),
-    parameter int unsigned                         STREAM_IDX_W   = $clog2(ID_TRK_ENTRIES)
+    parameter int unsigned                            MESH_X         = 4,
+    parameter int unsigned                            AXI_ID_W       = 8,
+    parameter int unsigned                            ROB_ENTRIES    = 64,
+    parameter int unsigned                            ID_TRK_ENTRIES = 16,
+    parameter bit                                     IS_WRITE       = 1'b0,
+    parameter int unsigned                            NUM_REGIONS    = 2,
+    parameter bsn_pkg::region_t     [NUM_REGIONS-1:0] REGION_TABLE   = '0,
+    parameter int unsigned                            NUM_MEM        = 4,
+    parameter bsn_pkg::node_id_t    [    NUM_MEM-1:0] MEM_NODES      = '0,
+    // Multicast window base and the nodes with an invalidation port (none: no window)
+    parameter bsn_pkg::addr_t                         MCAST_BASE     = '0,
+    parameter bsn_pkg::mcast_mask_t                   INV_NODE_MASK  = '0,
+    parameter int unsigned                            VC_DEPTH       = 4,
+    parameter int unsigned                            SLOT_W         = $clog2(ROB_ENTRIES),
+    parameter int unsigned                            STREAM_IDX_W   = $clog2(ID_TRK_ENTRIES)
 ) (
     // Clock and synchronous reset
-    input  logic                                 clk,
-    input  logic                                 rst,
+    input logic clk,
+    input logic rst,
     // This node's coordinates (straps, constant)
-    input  bsn_pkg::coord_t                      node_x,
-    input  bsn_pkg::coord_t                      node_y,
+    input bsn_pkg::coord_t node_x,
+    input bsn_pkg::coord_t node_y,
     // Applied node-bypass fault configuration (static while traffic flows)
-    input  bsn_pkg::byp_cfg_t                    fault_cfg,
+    input bsn_pkg::byp_cfg_t fault_cfg,
+    // Multicast group sets (noc_clk register copy, static between writes to a group)
+    input bsn_pkg::mcast_mask_t [bsn_pkg::MCAST_GROUPS-1:0] mcast_mask,
+    // A node-bypass fault map is in use: a multicast write is sent as unicast copies
+    input logic fault_map_any,
     // AXI address channel (AR or AW)
-    input  logic                                 ax_valid,
-    output logic                                 ax_ready,
-    input  logic              [    AXI_ID_W-1:0] ax_id,
-    input  bsn_pkg::addr_t                       ax_addr,
-    input  logic              [             7:0] ax_len,
-    input  logic              [             2:0] ax_size,
-    input  logic              [             1:0] ax_burst,
-    input  logic                                 ax_lock,
-    input  logic              [             3:0] ax_cache,
-    input  logic              [             2:0] ax_prot,
-    input  logic              [             3:0] ax_qos,
-    input  logic              [             5:0] ax_atop,        // AWATOP (reads: zero)
-    output logic                                 ax_accept,      // AXI handshake in this cycle
+    input logic ax_valid,
+    output logic ax_ready,
+    input logic [AXI_ID_W-1:0] ax_id,
+    input bsn_pkg::addr_t ax_addr,
+    input logic [7:0] ax_len,
+    input logic [2:0] ax_size,
+    input logic [1:0] ax_burst,
+    input logic ax_lock,
+    input logic [3:0] ax_cache,
+    input logic [2:0] ax_prot,
+    input logic [3:0] ax_qos,
+    input logic [5:0] ax_atop,  // AWATOP (reads: zero)
+    output logic ax_accept,  // AXI handshake in this cycle
     // Space in the queue a part enters, per request VC class (normal, high)
-    input  logic              [             1:0] q_full,
+    input logic [1:0] q_full,
     // Slot allocation
-    output logic                                 alloc_req,
-    input  logic                                 alloc_gnt,
-    input  logic              [      SLOT_W-1:0] alloc_slot,     // offered reorder slot (the tag)
-    input  logic                                 alloc_gen,      // its generation (txn.gen)
+    output logic alloc_req,
+    input logic alloc_gnt,
+    input logic [SLOT_W-1:0] alloc_slot,  // offered reorder slot (the tag)
+    input logic alloc_gen,  // its generation (txn.gen)
     // Part descriptor, valid with alloc_req
-    output bsn_pkg::req_hdr_t                    pkt_hdr,
-    output logic              [    AXI_ID_W-1:0] pkt_id,
-    output logic                                 pkt_vc_class,   // 0: VC_REQ_NORMAL, 1: VC_REQ_HIGH
-    output logic                                 pkt_decerr,     // local error: no network traffic
-    output logic                                 pkt_refused,    // refused exclusive (SLVERR)
-    output logic                                 pkt_first,      // first part of the request
-    output logic                                 pkt_last,       // last part of the request
-    output logic                                 pkt_rslot,      // R slot of an atomic (no packet)
+    output bsn_pkg::req_hdr_t pkt_hdr,
+    output logic [AXI_ID_W-1:0] pkt_id,
+    output logic pkt_vc_class,  // 0: VC_REQ_NORMAL, 1: VC_REQ_HIGH
+    output logic pkt_decerr,  // local error: no network traffic
+    output logic pkt_refused,  // refused exclusive (SLVERR)
+    output logic pkt_first,  // first part of the request
+    output logic pkt_last,  // last part of the request
+    output logic pkt_rslot,  // R slot of an atomic (no packet)
+    output logic [bsn_pkg::ERR_KIND_W-1:0] pkt_err_kind,  // kind of a local error
+    output logic pkt_mc,  // multicast write part
+    output bsn_pkg::mcast_mask_t pkt_mc_set,  // its destination set
+    output logic pkt_unroll,  // multicast sent as unicast copies
+    output logic [4:0] pkt_bcnt,  // B responses to gather
     // Cross lookup in the other direction's ID tracker (atomics): the offered request's ID, and
     // this direction's input buffer, against which that tracker registers its compares
-    output logic              [    AXI_ID_W-1:0] x_id,
-    output logic                                 x_sel,          // input entry x_id comes from
-    output logic              [    AXI_ID_W-1:0] x_buf_id_0,
-    output logic              [    AXI_ID_W-1:0] x_buf_id_1,
-    output logic              [             1:0] x_buf_we,
-    output logic              [    AXI_ID_W-1:0] x_buf_wr_id,
-    input  logic                                 x_hit,
-    input  logic                                 x_amo,          // x_hit entry binds this request
-    input  logic                                 x_free,
-    input  logic              [STREAM_IDX_W-1:0] x_idx,
-    output logic                                 x_alloc,
-    output logic                                 x_class,
+    output logic [AXI_ID_W-1:0] x_id,
+    output logic x_sel,  // input entry x_id comes from
+    output logic [AXI_ID_W-1:0] x_buf_id_0,
+    output logic [AXI_ID_W-1:0] x_buf_id_1,
+    output logic [1:0] x_buf_we,
+    output logic [AXI_ID_W-1:0] x_buf_wr_id,
+    input logic x_hit,
+    input logic x_amo,  // x_hit entry binds this request
+    input logic x_free,
+    input logic [STREAM_IDX_W-1:0] x_idx,
+    output logic x_alloc,
+    output logic x_class,
     // Cross port of this direction's ID tracker, served for the other direction
-    input  logic              [    AXI_ID_W-1:0] xs_id,
-    input  logic                                 xs_sel,
-    input  logic              [    AXI_ID_W-1:0] xs_buf_id_0,
-    input  logic              [    AXI_ID_W-1:0] xs_buf_id_1,
-    input  logic              [             1:0] xs_buf_we,
-    input  logic              [    AXI_ID_W-1:0] xs_buf_wr_id,
-    output logic                                 xs_hit,
-    output logic                                 xs_amo,         // xs_hit entry is an atomic's
-    output logic                                 xs_amo_r,       // of an atomic that returns R
-    output logic                                 xs_free,
-    output logic              [STREAM_IDX_W-1:0] xs_idx,
-    input  logic                                 xs_alloc,
-    input  logic                                 xs_class,
+    input logic [AXI_ID_W-1:0] xs_id,
+    input logic xs_sel,
+    input logic [AXI_ID_W-1:0] xs_buf_id_0,
+    input logic [AXI_ID_W-1:0] xs_buf_id_1,
+    input logic [1:0] xs_buf_we,
+    input logic [AXI_ID_W-1:0] xs_buf_wr_id,
+    output logic xs_hit,
+    output logic xs_amo,  // xs_hit entry is an atomic's
+    output logic xs_amo_r,  // of an atomic that returns R
+    output logic xs_free,
+    output logic [STREAM_IDX_W-1:0] xs_idx,
+    input logic xs_alloc,
+    input logic xs_class,
     // Retirement of a reorder slot of this direction
-    input  logic                                 retire_valid,
-    input  logic              [STREAM_IDX_W-1:0] retire_stream,
+    input logic retire_valid,
+    input logic [STREAM_IDX_W-1:0] retire_stream,
     // Fabric quiesce: no new request is taken from the cycle after hold rises; input buffer
     // empty (for the drain)
-    input  logic                                 hold = 1'b0,
-    output logic                                 buf_empty
+    input logic hold = 1'b0,
+    output logic buf_empty
 );
   import bsn_pkg::*;
 
@@ -133,9 +149,56 @@ module bsn_ini_req #(
     logic [3:0]          cache;
     logic [2:0]          prot;
     logic [3:0]          qos;
-    logic                excl_bad;  // exclusive that the burst splitter would split
+    logic                excl_bad;    // exclusive that the burst splitter would split
     logic [5:0]          atop;
+    logic                mc_win;      // address in the multicast window
+    logic                mc_fmt_bad;  // window write refused for its format (SLVERR)
   } ax_t;
+
+  // -----------------------------------------------------------------------------------------
+  // Multicast window (from the AXI address, registered with the request)
+  // -----------------------------------------------------------------------------------------
+  localparam bit McastOn = (INV_NODE_MASK != '0);
+  localparam int unsigned SlotBytes = 1 << MCAST_SLOT_LOG2;
+  localparam int unsigned McLenMax = VC_DEPTH - 2;  // AxLEN limit: VC_DEPTH-1 beats
+
+  if (McastOn && (VC_DEPTH < 2 || McLenMax >= (1 << MCAST_LEN_W))) begin : g_bad_mc_depth
+    $error("bsn_ini_req: the multicast limit VC_DEPTH-1 beats does not fit the header's len");
+  end
+  if (MCAST_MASK_W != 16) begin : g_bad_mc_mask
+    $error("bsn_ini_req: the B count tree is written for a 16-node destination set");
+  end
+  if (McastOn && MCAST_BASE[MCAST_SLOT_LOG2+MCAST_GROUP_W-1:0] != '0) begin : g_bad_mc_base
+    $error("bsn_ini_req: MCAST_BASE is not aligned to the window");
+  end
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_mc_region
+    localparam int unsigned WinLog2 = MCAST_SLOT_LOG2 + MCAST_GROUP_W;
+    localparam int unsigned RegLog2 = int'(REGION_TABLE[r].size_log2);
+    localparam int unsigned BigLog2 = (RegLog2 > WinLog2) ? RegLog2 : WinLog2;
+    localparam logic [63:0] BigMask = ~((64'd1 << BigLog2) - 64'd1);
+    if (McastOn && (((64'(MCAST_BASE) ^ 64'(REGION_TABLE[r].base)) & BigMask) == '0))
+    begin : g_bad_mc_overlap
+      $error("bsn_ini_req: the multicast window overlaps an address region");
+    end
+  end
+
+  logic                       ax_mc_win;
+  logic                       ax_mc_fmt_bad;
+  logic [  MCAST_SLOT_LOG2:0] ax_slot_ofs;  // slot offset aligned to the beat size
+  logic [MCAST_SLOT_LOG2+1:0] ax_slot_end;
+
+  assign ax_mc_win = McastOn && (ax_addr[ADDR_W-1:MCAST_SLOT_LOG2+MCAST_GROUP_W] ==
+                                 MCAST_BASE[ADDR_W-1:MCAST_SLOT_LOG2+MCAST_GROUP_W]);
+  assign ax_slot_ofs = {1'b0, ax_addr[MCAST_SLOT_LOG2-1:0]} &
+                       ~(((MCAST_SLOT_LOG2 + 1)'(1) << ax_size) - (MCAST_SLOT_LOG2 + 1)'(1));
+  // Past its slot: the aligned offset plus (len + 1) beats of 2 ** size bytes beyond the slot,
+  // computed for the lengths within the limit (a longer one is refused anyway).
+  assign ax_slot_end = (MCAST_SLOT_LOG2 + 2)'(ax_slot_ofs) +
+                       ((MCAST_SLOT_LOG2 + 2)'({1'b0, ax_len[MCAST_LEN_W-1:0]} + 3'd1) << ax_size);
+  assign ax_mc_fmt_bad = IS_WRITE && ((ax_len > 8'(McLenMax)) ||
+                                      (ax_burst != BURST_INCR && ax_len != '0) ||
+                                      (ax_slot_end > (MCAST_SLOT_LOG2 + 2)'(SlotBytes)) ||
+                                      ax_lock || (ax_atop != '0));
 
   // -----------------------------------------------------------------------------------------
   // Input buffer: two entries with an age order and a registered offered entry
@@ -181,7 +244,9 @@ module bsn_ini_req #(
           && (
           ax_len[7:4] != '0
           ),
-          atop: IS_WRITE ? ax_atop : 6'd0
+          atop: IS_WRITE ? ax_atop : 6'd0,
+          mc_win: ax_mc_win,
+          mc_fmt_bad: ax_mc_fmt_bad
       };
 
   // AxREADY is one register: both entries free of a request taken in this cycle, and no quiesce
@@ -282,6 +347,34 @@ module bsn_ini_req #(
       .dst_y    (dec_y),
       .route    (dec_route)
   );
+
+  // Multicast group of a window address: its destination set from the noc_clk copy of the
+  // masks, taken in this decode cycle (the masks are registers, the group comes from the entry).
+  mcast_mask_t       mc_set;
+  logic              mc_empty;
+  logic              mc_err;
+  logic        [4:0] mc_count;
+
+  assign mc_set   = mcast_mask[cur.addr[MCAST_SLOT_LOG2+:MCAST_GROUP_W]] & INV_NODE_MASK;
+  assign mc_empty = (mc_set == '0);
+  // A read in the window, a write refused for its format, or an empty group.
+  assign mc_err   = cur.mc_win && (!IS_WRITE || cur.mc_fmt_bad || mc_empty);
+
+  // Popcount as a balanced tree of adds (pairs, then nibbles, then bytes, then the halves).
+  logic [7:0][1:0] mc_cnt2;
+  logic [3:0][2:0] mc_cnt4;
+  logic [1:0][3:0] mc_cnt8;
+
+  for (genvar k = 0; k < 8; k++) begin : g_mc_cnt2
+    assign mc_cnt2[k] = 2'(mc_set[2*k]) + 2'(mc_set[2*k+1]);
+  end
+  for (genvar k = 0; k < 4; k++) begin : g_mc_cnt4
+    assign mc_cnt4[k] = 3'(mc_cnt2[2*k]) + 3'(mc_cnt2[2*k+1]);
+  end
+  for (genvar k = 0; k < 2; k++) begin : g_mc_cnt8
+    assign mc_cnt8[k] = 4'(mc_cnt4[2*k]) + 4'(mc_cnt4[2*k+1]);
+  end
+  assign mc_count = 5'(mc_cnt8[0]) + 5'(mc_cnt8[1]);
 
   // -----------------------------------------------------------------------------------------
   // Burst splitting
@@ -478,7 +571,8 @@ module bsn_ini_req #(
   // -----------------------------------------------------------------------------------------
   always_comb begin
     pkt_hdr = '0;
-    pkt_hdr.rt.pkt_type = !IS_WRITE ? PKT_RD_REQ : cur_amo ? PKT_ATOMIC_REQ : PKT_WR_REQ;
+    pkt_hdr.rt.pkt_type = !IS_WRITE ? PKT_RD_REQ : cur_amo ? PKT_ATOMIC_REQ :
+                          pkt_mc ? PKT_MCAST_INV : PKT_WR_REQ;
     pkt_hdr.rt.vnet = VNET_REQ;
     pkt_hdr.rt.qos = cur.qos[3:2];
     pkt_hdr.rt.route = dec_route;
@@ -486,7 +580,7 @@ module bsn_ini_req #(
     pkt_hdr.rt.dst_y = dec_y;
     pkt_hdr.rt.src_x = node_x;
     pkt_hdr.rt.src_y = node_y;
-    pkt_hdr.rt.mcast = 1'b0;
+    pkt_hdr.rt.mcast = pkt_mc;
     pkt_hdr.rt.hpar = 1'b0;
     pkt_hdr.txn.tag[SLOT_W-1:0] = alloc_slot;
     pkt_hdr.txn.gen = alloc_gen;
@@ -510,12 +604,30 @@ module bsn_ini_req #(
   assign pkt_id       = cur.id;
   assign pkt_vc_class = trk_class;
   // A refused exclusive is answered locally like an unmapped request, with SLVERR; an unmapped
-  // one is a decode error whatever its shape.
-  assign pkt_decerr   = !dec_hit || cur.excl_bad;
-  assign pkt_refused  = dec_hit && cur.excl_bad;
-  assign pkt_first    = (part_q == '0);
-  assign pkt_last     = part_last || cur_amo;
-  assign pkt_rslot    = rslot;
+  // one is a decode error whatever its shape. The multicast window takes precedence (it lies
+  // outside every region): its read and empty-group errors are DECERR, its format refusals
+  // SLVERR.
+  assign pkt_decerr   = cur.mc_win ? mc_err : (!dec_hit || cur.excl_bad);
+  assign pkt_refused  = cur.mc_win ? (IS_WRITE && cur.mc_fmt_bad) : (dec_hit && cur.excl_bad);
+  assign pkt_mc       = cur.mc_win && !mc_err;
+  assign pkt_mc_set   = mc_set;
+  assign pkt_unroll   = fault_map_any;
+  assign pkt_bcnt     = pkt_mc ? mc_count : 5'd1;
+
+  always_comb begin
+    if (!cur.mc_win) begin
+      pkt_err_kind = cur.excl_bad && dec_hit ? ERR_KIND_EXCL : ERR_KIND_DECERR;
+    end else if (!IS_WRITE) begin
+      pkt_err_kind = ERR_KIND_MCAST_RD;
+    end else if (cur.mc_fmt_bad) begin
+      pkt_err_kind = ERR_KIND_MCAST_FMT;
+    end else begin
+      pkt_err_kind = ERR_KIND_MCAST_EMPTY;
+    end
+  end
+  assign pkt_first = (part_q == '0);
+  assign pkt_last  = part_last || cur_amo;
+  assign pkt_rslot = rslot;
 
   // trk_hit is used by the bound checker only (a new entry versus a pinned one).
   logic unused_trk_hit;

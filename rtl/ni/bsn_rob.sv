@@ -197,6 +197,7 @@ module bsn_rob
       .alloc_last  (slot.alloc_last),
       .alloc_decerr(slot.alloc_decerr),
       .alloc_slverr(slot.alloc_slverr),
+      .alloc_bcnt  (slot.alloc_bcnt),
       .alloc_en    (alloc_en),
       .wrsp_valid  (wrsp_valid),
       .wrsp_slot   (wrsp_slot),

@@ -3,7 +3,10 @@
 // slot attributes at allocation (direction, AXI ID, stream, length, last part, local DECERR),
 // and the completion state of write slots (done bit and response, from a write response flit
 // or from a local decode-error completion).
-// A write slot that expires (response timeout) completes with SLVERR.
+// A write slot that expires (response timeout) completes with SLVERR. A write slot gathers
+// alloc_bcnt responses (a multicast write: one per destination): each merges its code into the
+// slot's (DECERR over SLVERR over OKAY) and counts down; the one that brings the count to zero
+// completes the slot. Count and merged code are flops per slot.
 // Latency: free_valid and free_slot are registers; an allocation in cycle t removes the slot
 // from the offer of cycle t+1, and a free request in cycle t makes the slot offerable from t+1.
 // Attributes and completion state are registers, visible the cycle after the event.
@@ -35,6 +38,7 @@ module bsn_rob_slots
     input  logic                                            alloc_last,
     input  logic                                            alloc_decerr,
     input  logic                                            alloc_slverr,
+    input  logic [                4:0]                      alloc_bcnt,
     output logic                                            alloc_en,
     // Write completions: response flit, local decode error
     input  logic                                            wrsp_valid,
@@ -65,6 +69,7 @@ module bsn_rob_slots
 
   localparam int unsigned SlotW = $clog2(ENTRIES);
   localparam int unsigned StreamW = $clog2(STREAMS);
+  localparam int unsigned BcntW = 5;
 
   logic [ENTRIES-1:0]                free_q;
   logic [ENTRIES-1:0]                free_d;
@@ -92,6 +97,8 @@ module bsn_rob_slots
   logic [ENTRIES-1:0]                done_d;
   logic [ENTRIES-1:0][          1:0] resp_q;
   logic [ENTRIES-1:0][          1:0] resp_d;
+  logic [ENTRIES-1:0][    BcntW-1:0] bcnt_q;  // responses still to come (write slots)
+  logic [ENTRIES-1:0][    BcntW-1:0] bcnt_d;
 
   assign alloc_en = alloc_valid && free_valid_q;
 
@@ -182,18 +189,23 @@ module bsn_rob_slots
     end
   end
 
-  // Write completion: cleared at allocation, set by the response flit, the local DECERR
-  // completion or the expiry (one of them per slot: an expired slot takes no response, and a
-  // local DECERR slot does not time out).
+  // Write completion: cleared at allocation, set by the last gathered response flit, the local
+  // DECERR completion or the expiry (one of them per slot: an expired slot takes no response, and
+  // a local DECERR slot does not time out). The merged code starts as EXOKAY, the identity of
+  // the merge, so a slot of one response takes that response's code unchanged.
   always_comb begin
     done_d = done_q;
     resp_d = resp_q;
+    bcnt_d = bcnt_q;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       if (alloc_oh[e]) begin
         done_d[e] = 1'b0;
+        resp_d[e] = RESP_EXOKAY;
+        bcnt_d[e] = alloc_bcnt;
       end else if (wrsp_valid && (wrsp_slot == SlotW'(e))) begin
-        done_d[e] = 1'b1;
-        resp_d[e] = wrsp_resp;
+        done_d[e] = (bcnt_q[e] <= BcntW'(1));
+        resp_d[e] = resp_merge(axi_resp_e'(resp_q[e]), axi_resp_e'(wrsp_resp));
+        bcnt_d[e] = bcnt_q[e] - BcntW'(bcnt_q[e] != '0);
       end else if (lerr_valid && (lerr_slot == SlotW'(e))) begin
         done_d[e] = 1'b1;
         resp_d[e] = slverr_q[e] ? RESP_SLVERR : RESP_DECERR;
@@ -207,6 +219,7 @@ module bsn_rob_slots
   always_ff @(posedge clk) begin
     done_q <= done_d;
     resp_q <= resp_d;
+    bcnt_q <= bcnt_d;
   end
 
   assign free_valid  = free_valid_q;

@@ -9,7 +9,9 @@
 // pulse; snap_valid / snap_ready: the snapshot is taken when both are high; the latest log state
 // is always sent (a snapshot that could not be sent is replaced by a newer one).
 // Each snapshot carries the clear epoch, a two-bit count of the clears applied, so that the
-// register block can drop a snapshot taken before its clear was applied.
+// register block can drop a snapshot taken before its clear was applied, and the multicast flag:
+// a multicast error (kinds ERR_KIND_MCAST_*) was reported since the previous snapshot was taken
+// (each such event is in exactly one snapshot; it raises IRQ_STATUS.MCAST_ERR).
 module bsn_err_log
   import bsn_pkg::*;
 #(
@@ -29,7 +31,8 @@ module bsn_err_log
     output logic                        snap_log_valid,
     output decerr_event_t               snap_info,
     output logic          [COUNT_W-1:0] snap_count,
-    output logic          [        1:0] snap_epoch
+    output logic          [        1:0] snap_epoch,
+    output logic                        snap_mcast
 );
   localparam int unsigned POP_W = $clog2(NUM_INI + 1);
 
@@ -51,6 +54,9 @@ module bsn_err_log
   logic          [        1:0] epoch_q;
   logic                        dirty_q;
   logic                        dirty_d;
+  logic                        mcast_q;
+  logic                        mcast_d;
+  logic                        ev_mcast;
 
   // Selected event and number of events this cycle.
   decerr_event_t               first_info;
@@ -87,6 +93,25 @@ module bsn_err_log
     end
   end
 
+  // A multicast error among the registered events of this cycle.
+  always_comb begin
+    ev_mcast = 1'b0;
+    for (int i = 0; i < NUM_INI; i++) begin
+      if (ev_valid_q[i] && ((ev_info_q[i].kind == ERR_KIND_MCAST_RD) ||
+                            (ev_info_q[i].kind == ERR_KIND_MCAST_FMT) ||
+                            (ev_info_q[i].kind == ERR_KIND_MCAST_EMPTY))) begin
+        ev_mcast = 1'b1;
+      end
+    end
+  end
+
+  // The flag goes with the snapshot taken in this cycle; an event of this cycle sets it again.
+  always_comb begin
+    mcast_d = mcast_q;
+    if (snap_valid && snap_ready) mcast_d = 1'b0;
+    if (ev_mcast) mcast_d = 1'b1;
+  end
+
   // A clear and a new event in the same cycle: the clear wins for the log contents already
   // held, and the new event is logged as the first one after the clear.
   assign log_capture = (|ev_valid_q) && (!log_valid_q || clear);
@@ -115,11 +140,13 @@ module bsn_err_log
       count_q     <= '0;
       epoch_q     <= '0;
       dirty_q     <= 1'b0;
+      mcast_q     <= 1'b0;
     end else begin
       log_valid_q <= log_valid_d;
       count_q     <= count_d;
       epoch_q     <= epoch_q + 2'(clear);
       dirty_q     <= dirty_d;
+      mcast_q     <= mcast_d;
     end
   end
 
@@ -134,5 +161,6 @@ module bsn_err_log
   assign snap_info      = log_valid_q ? log_info_q : '0;
   assign snap_count     = count_q;
   assign snap_epoch     = epoch_q;
+  assign snap_mcast     = mcast_q;
 
 endmodule

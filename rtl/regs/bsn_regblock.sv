@@ -3,10 +3,11 @@
 // noc_clk, first error since the last clear with a saturating count), interrupt status (W1C) and
 // enable with one level interrupt, the target NIs' low-class cap, the congestion base and the
 // congestion read-out (bsn_cong_readout), and one block of QoS regulator registers per initiator
-// (bsn_qos_regs), and the error-protection registers with their own log and crossings
-// (bsn_ras_regs). The cap, the log clear, the congestion base and the congestion selection cross
-// to noc_clk as one handshake bundle (latest value wins); the error log and the congestion value
-// return as handshake snapshots. The regulators do their own crossings (bsn_qos_cfg_if).
+// (bsn_qos_regs), the error-protection registers with their own log and crossings
+// (bsn_ras_regs), and the multicast group sets (bsn_mcast_regs). The cap, the log clear, the
+// congestion base, the congestion selection and the eight multicast sets cross to noc_clk as one
+// handshake bundle (latest value wins); the error log and the congestion value return as
+// handshake snapshots. The regulators do their own crossings (bsn_qos_cfg_if).
 // Latency: zero-wait APB (PREADY high in every access phase); a register write reaches noc_clk
 // after one handshake (a few cycles of each clock); an error reaches ERR_STATUS and IRQ_STATUS
 // about six cycles of each clock after the NI reports it.
@@ -26,7 +27,9 @@ module bsn_regblock
     parameter int unsigned CONFIG_ID = 0,
     parameter int unsigned NUM_RAS_SRC = 16,  // error-protection event sources
     // Node bypass: bypass-neighbour direction of every tile (node table column)
-    parameter byp_table_t BYP_DIR = circle_byp_table(MESH_X, MESH_Y)
+    parameter byp_table_t BYP_DIR = circle_byp_table(MESH_X, MESH_Y),
+    // Multicast: nodes with an invalidation port (configuration package)
+    parameter mcast_mask_t INV_NODE_MASK = '1
 ) (
     // APB4 port (apb_clk domain)
     input  logic                                                      apb_clk,
@@ -76,21 +79,25 @@ module bsn_regblock
     output logic                                                      fault_req,
     output logic                   [MESH_X*MESH_Y-1:0]                fault_map,
     output byp_cfg_t                                                  fault_cfg,
+    // noc_clk domain: multicast destination sets of the groups, read by every initiator NI
+    output mcast_mask_t            [ MCAST_GROUPS-1:0]                mcast_mask,
     // Interrupt (apb_clk domain)
     output logic                                                      irq
 );
   localparam int unsigned COUNT_W = ERR_STATUS_COUNT_W;
-  localparam int unsigned SNAP_W = 2 + 1 + $bits(decerr_event_t) + COUNT_W;
-  localparam int unsigned CTRL_W = 1 + CONG_SEL_PORT_W + CONG_SEL_NODE_W + CONG_BASE_BASE_W +
-      TGT_LO_CAP_CAP_W;
-  localparam int unsigned IRQ_W = 12;
+  localparam int unsigned SNAP_W = 1 + 2 + 1 + $bits(decerr_event_t) + COUNT_W;
+  localparam int unsigned MCAST_SETS_W = MCAST_GROUPS * MCAST_MASK_W;
+  localparam int unsigned CTRL_W = 1 + MCAST_SETS_W + CONG_SEL_PORT_W + CONG_SEL_NODE_W +
+      CONG_BASE_BASE_W + TGT_LO_CAP_CAP_W;
+  localparam int unsigned IRQ_W = 13;
   // Interrupt bits that this block defines; the others of IRQ_W are reserved and read as zero.
   localparam logic [IRQ_W-1:0] IRQ_DEFINED = IRQ_W'((1 << IRQ_STATUS_DECERR_LSB) |
       (1 << IRQ_STATUS_QOS_SAT_LSB) | (1 << IRQ_STATUS_QOS_URG_LSB) |
       (1 << IRQ_STATUS_DPAR_LSB) | (1 << IRQ_STATUS_HPAR_LSB) |
       (1 << IRQ_STATUS_TIMEOUT_LSB) | (1 << IRQ_STATUS_LATE_LSB) |
       (1 << IRQ_STATUS_QUIESCED_LSB) | (1 << IRQ_STATUS_QDENIED_LSB) |
-      (1 << IRQ_STATUS_PM_SAT_LSB) | (1 << IRQ_STATUS_FAULT_LSB));
+      (1 << IRQ_STATUS_PM_SAT_LSB) | (1 << IRQ_STATUS_FAULT_LSB) |
+      (1 << IRQ_STATUS_MCAST_ERR_LSB));
 
   if (CONFIG_ID > 255 || MESH_X > 15 || MESH_Y > 15 || NUM_INI > REG_QOS_MAX || NUM_TGT > 255)
   begin : g_bad_params
@@ -102,7 +109,8 @@ module bsn_regblock
   if (IRQ_STATUS_DECERR_LSB >= IRQ_W || IRQ_STATUS_QOS_SAT_LSB >= IRQ_W ||
       IRQ_STATUS_QOS_URG_LSB >= IRQ_W || IRQ_STATUS_LATE_LSB >= IRQ_W ||
       IRQ_STATUS_QUIESCED_LSB >= IRQ_W || IRQ_STATUS_QDENIED_LSB >= IRQ_W ||
-      IRQ_STATUS_PM_SAT_LSB >= IRQ_W || IRQ_STATUS_FAULT_LSB >= IRQ_W) begin : g_bad_irq
+      IRQ_STATUS_PM_SAT_LSB >= IRQ_W || IRQ_STATUS_FAULT_LSB >= IRQ_W ||
+      IRQ_STATUS_MCAST_ERR_LSB >= IRQ_W) begin : g_bad_irq
     $error("bsn_regblock: an interrupt bit lies outside IRQ_W");
   end
 
@@ -116,12 +124,14 @@ module bsn_regblock
   cong_t                               cong_base_q;
   logic          [CONG_SEL_NODE_W-1:0] noc_sel_node_q;
   logic          [CONG_SEL_PORT_W-1:0] noc_sel_port_q;
+  mcast_mask_t   [   MCAST_GROUPS-1:0] noc_mcast_q;
   logic                                snap_valid;
   logic                                snap_ready;
   logic                                snap_log_valid;
   decerr_event_t                       snap_info;
   logic          [        COUNT_W-1:0] snap_count;
   logic          [                1:0] snap_epoch;
+  logic                                snap_mcast;
 
   assign noc_clear = ctrl_dst_valid && ctrl_dst_data[CTRL_W-1];
 
@@ -131,13 +141,16 @@ module bsn_regblock
       cong_base_q    <= CONG_BASE_BASE_RESET;
       noc_sel_node_q <= CONG_SEL_NODE_RESET;
       noc_sel_port_q <= CONG_SEL_PORT_RESET;
+      noc_mcast_q    <= '0;
     end else if (ctrl_dst_valid) begin
-      {noc_sel_port_q, noc_sel_node_q, cong_base_q, lo_cap_q} <= ctrl_dst_data[CTRL_W-2:0];
+      {noc_mcast_q, noc_sel_port_q, noc_sel_node_q, cong_base_q, lo_cap_q} <=
+          ctrl_dst_data[CTRL_W-2:0];
     end
   end
 
   assign tgt_lo_cap = lo_cap_q;
   assign cong_base  = cong_base_q;
+  assign mcast_mask = noc_mcast_q;
 
   logic [   CONG_VALUE_VALUE_W-1:0] cong_rd_value;
   logic [CONG_VALUE_SEL_NODE_W-1:0] cong_rd_node;
@@ -173,7 +186,8 @@ module bsn_regblock
       .snap_log_valid(snap_log_valid),
       .snap_info     (snap_info),
       .snap_count    (snap_count),
-      .snap_epoch    (snap_epoch)
+      .snap_epoch    (snap_epoch),
+      .snap_mcast    (snap_mcast)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -192,7 +206,7 @@ module bsn_regblock
       .src_rst  (noc_rst),
       .src_valid(snap_valid),
       .src_ready(snap_ready),
-      .src_data ({snap_epoch, snap_log_valid, snap_info, snap_count}),
+      .src_data ({snap_mcast, snap_epoch, snap_log_valid, snap_info, snap_count}),
       .dst_clk  (apb_clk),
       .dst_rst  (apb_rst),
       .dst_valid(snap_dst_valid),
@@ -410,8 +424,35 @@ module bsn_regblock
       .fault_cfg  (fault_cfg)
   );
 
-  assign hit   = flat_hit || (|qos_hit) || ras_hit || pm_hit || fault_hit;
-  assign rdata = flat_rdata | qos_rdata_or | (ras_hit ? ras_rdata : '0) | pm_rdata | fault_rdata;
+  // ---------------------------------------------------------------------------------------------
+  // Multicast group sets (0x780-0x79f) and MCAST_STATUS (0x7c0)
+  // ---------------------------------------------------------------------------------------------
+  logic                           mcast_hit;
+  logic        [            31:0] mcast_rdata;
+  logic                           wr_mcast;
+  mcast_mask_t [MCAST_GROUPS-1:0] mcast_apb;
+
+  bsn_mcast_regs #(
+      .INV_NODE_MASK(INV_NODE_MASK)
+  ) u_mcast_regs (
+      .apb_clk   (apb_clk),
+      .apb_rst   (apb_rst),
+      .access    (access),
+      .write     (apb.pwrite),
+      .ofs       (ofs),
+      .wdata     (apb.pwdata),
+      .wmask     (wmask),
+      .hit       (mcast_hit),
+      .rdata     (mcast_rdata),
+      .group_wr  (wr_mcast),
+      .ctrl_fire (ctrl_src_valid && ctrl_src_ready),
+      .ctrl_ready(ctrl_src_ready),
+      .masks     (mcast_apb)
+  );
+
+  assign hit = flat_hit || (|qos_hit) || ras_hit || pm_hit || fault_hit || mcast_hit;
+  assign rdata = flat_rdata | qos_rdata_or | (ras_hit ? ras_rdata : '0) | pm_rdata | fault_rdata |
+      mcast_rdata;
 
   // ---------------------------------------------------------------------------------------------
   // apb_clk domain: registers
@@ -443,6 +484,7 @@ module bsn_regblock
   logic snap_accept;
   logic [1:0] snap_epoch_in;
   logic snap_log_valid_in;
+  logic snap_mcast_in;
   decerr_event_t snap_info_in;
   logic [COUNT_W-1:0] snap_count_in;
 
@@ -453,7 +495,8 @@ module bsn_regblock
   assign wr_cong_base = wr_access && (ofs == REG_CONG_BASE);
   assign wr_cong_sel = wr_access && (ofs == REG_CONG_SEL);
 
-  assign {snap_epoch_in, snap_log_valid_in, snap_info_in, snap_count_in} = snap_dst_data;
+  assign {snap_mcast_in, snap_epoch_in, snap_log_valid_in, snap_info_in, snap_count_in} =
+      snap_dst_data;
   // A snapshot taken before the last clear reached noc_clk carries an older epoch: drop it. While
   // a clear waits to be sent, every snapshot predates it: drop those too. Clears that are written
   // while one is pending merge into one, and epoch_q counts the clears actually sent.
@@ -462,18 +505,20 @@ module bsn_regblock
   // Interrupt status events: a newly accepted error-log snapshot that shows a logged error not
   // shown before, and the status events of the regulators (the OR over all of them).
   always_comb begin
-    irq_set                          = '0;
-    irq_set[IRQ_STATUS_DECERR_LSB]   = snap_accept && snap_log_valid_in && !log_valid_q;
-    irq_set[IRQ_STATUS_QOS_SAT_LSB]  = |qos_sat_event;
-    irq_set[IRQ_STATUS_QOS_URG_LSB]  = |qos_urg_event;
-    irq_set[IRQ_STATUS_DPAR_LSB]     = ras_dpar_event;
-    irq_set[IRQ_STATUS_HPAR_LSB]     = ras_hpar_event;
-    irq_set[IRQ_STATUS_TIMEOUT_LSB]  = ras_timeout_event;
-    irq_set[IRQ_STATUS_LATE_LSB]     = ras_late_event;
-    irq_set[IRQ_STATUS_QUIESCED_LSB] = pm_quiesced_event;
-    irq_set[IRQ_STATUS_QDENIED_LSB]  = pm_denied_event;
-    irq_set[IRQ_STATUS_PM_SAT_LSB]   = pm_sat_event;
-    irq_set[IRQ_STATUS_FAULT_LSB]    = fault_event;
+    irq_set                           = '0;
+    irq_set[IRQ_STATUS_DECERR_LSB]    = snap_accept && snap_log_valid_in && !log_valid_q;
+    irq_set[IRQ_STATUS_QOS_SAT_LSB]   = |qos_sat_event;
+    irq_set[IRQ_STATUS_QOS_URG_LSB]   = |qos_urg_event;
+    irq_set[IRQ_STATUS_DPAR_LSB]      = ras_dpar_event;
+    irq_set[IRQ_STATUS_HPAR_LSB]      = ras_hpar_event;
+    irq_set[IRQ_STATUS_TIMEOUT_LSB]   = ras_timeout_event;
+    irq_set[IRQ_STATUS_LATE_LSB]      = ras_late_event;
+    irq_set[IRQ_STATUS_QUIESCED_LSB]  = pm_quiesced_event;
+    irq_set[IRQ_STATUS_QDENIED_LSB]   = pm_denied_event;
+    irq_set[IRQ_STATUS_PM_SAT_LSB]    = pm_sat_event;
+    irq_set[IRQ_STATUS_FAULT_LSB]     = fault_event;
+    // Every snapshot counts here, also one dropped for the log: its multicast flag is sent once.
+    irq_set[IRQ_STATUS_MCAST_ERR_LSB] = snap_dst_valid && snap_mcast_in;
   end
 
   // Interrupt status: set by its event; a W1C write clears it (a set in the same cycle wins).
@@ -491,7 +536,7 @@ module bsn_regblock
     end
   end
 
-  // Control bundle toward noc_clk: a cap, base or selection write or a log clear marks it
+  // Control bundle toward noc_clk: a cap, base, selection or group write or a log clear marks it
   // pending; it is sent as soon as the synchronizer is free, with the latest values.
   always_comb begin
     ctrl_pending_d  = ctrl_pending_q;
@@ -500,12 +545,16 @@ module bsn_regblock
       ctrl_pending_d  = 1'b0;
       clear_pending_d = 1'b0;
     end
-    if (wr_cap || wr_cong_base || wr_cong_sel || wr_err_clear) ctrl_pending_d = 1'b1;
+    if (wr_cap || wr_cong_base || wr_cong_sel || wr_err_clear || wr_mcast) begin
+      ctrl_pending_d = 1'b1;
+    end
     if (wr_err_clear) clear_pending_d = 1'b1;
   end
 
   assign ctrl_src_valid = ctrl_pending_q;
-  assign ctrl_src_data  = {clear_pending_q, sel_port_q, sel_node_q, cong_base_apb_q, cap_q};
+  assign ctrl_src_data = {
+    clear_pending_q, mcast_apb, sel_port_q, sel_node_q, cong_base_apb_q, cap_q
+  };
 
   always_ff @(posedge apb_clk) begin
     if (apb_rst) begin

@@ -76,6 +76,9 @@ package bsn_regs_pkg;
   localparam int unsigned IRQ_STATUS_FAULT_LSB = 11;
   localparam int unsigned IRQ_STATUS_FAULT_W = 1;
   localparam logic [0:0] IRQ_STATUS_FAULT_RESET = 1'h0;
+  localparam int unsigned IRQ_STATUS_MCAST_ERR_LSB = 12;
+  localparam int unsigned IRQ_STATUS_MCAST_ERR_W = 1;
+  localparam logic [0:0] IRQ_STATUS_MCAST_ERR_RESET = 1'h0;
 
   // IRQ_ENABLE (RW): Interrupt enable, one bit per IRQ_STATUS bit
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h014;
@@ -112,8 +115,11 @@ package bsn_regs_pkg;
   localparam int unsigned IRQ_ENABLE_FAULT_LSB = 11;
   localparam int unsigned IRQ_ENABLE_FAULT_W = 1;
   localparam logic [0:0] IRQ_ENABLE_FAULT_RESET = 1'h0;
+  localparam int unsigned IRQ_ENABLE_MCAST_ERR_LSB = 12;
+  localparam int unsigned IRQ_ENABLE_MCAST_ERR_W = 1;
+  localparam logic [0:0] IRQ_ENABLE_MCAST_ERR_RESET = 1'h0;
 
-  // ERR_STATUS (W1C): Error log of the first decode error or refused exclusive since the last clear
+  // ERR_STATUS (W1C): Error log of the first decode error, refused exclusive or refused multicast access since the last clear
   localparam logic [11:0] REG_ERR_STATUS = 12'h020;
   localparam int unsigned ERR_STATUS_VALID_LSB = 0;
   localparam int unsigned ERR_STATUS_VALID_W = 1;
@@ -362,6 +368,12 @@ package bsn_regs_pkg;
   localparam int unsigned FAULT_STATUS_REFUSED_W = 1;
   localparam logic [0:0] FAULT_STATUS_REFUSED_RESET = 1'h0;
 
+  // MCAST_STATUS (RO): Multicast group settings in transfer to the initiator NIs
+  localparam logic [11:0] REG_MCAST_STATUS = 12'h7c0;
+  localparam int unsigned MCAST_STATUS_PENDING_LSB = 0;
+  localparam int unsigned MCAST_STATUS_PENDING_W = 1;
+  localparam logic [0:0] MCAST_STATUS_PENDING_RESET = 1'h0;
+
   // Array QOS: QoS regulator of initiator i (i below NUM_INI, others return PSLVERR)
   localparam logic [11:0] REG_QOS_BASE = 12'h100;
   localparam logic [11:0] REG_QOS_STRIDE = 12'h040;
@@ -480,5 +492,16 @@ package bsn_regs_pkg;
   localparam int unsigned QOS_WR_STALL_COUNT_LSB = 0;
   localparam int unsigned QOS_WR_STALL_COUNT_W = 32;
   localparam logic [31:0] QOS_WR_STALL_COUNT_RESET = 32'h0;
+
+  // Array MCAST: Destination set of multicast group i (i below MCAST_GROUPS)
+  localparam logic [11:0] REG_MCAST_BASE = 12'h780;
+  localparam logic [11:0] REG_MCAST_STRIDE = 12'h004;
+  localparam int unsigned REG_MCAST_MAX = 8;
+
+  // MCAST_GROUP (RW): Destination set of the group: node bit mask
+  localparam logic [11:0] REG_MCAST_GROUP = 12'h000;
+  localparam int unsigned MCAST_GROUP_MASK_LSB = 0;
+  localparam int unsigned MCAST_GROUP_MASK_W = 16;
+  localparam logic [15:0] MCAST_GROUP_MASK_RESET = 16'h0;
 
 endpackage

@@ -35,7 +35,10 @@ module bsn_noc
     parameter node_id_t [NUM_MEM-1:0] MEM_NODES = '0,
     parameter logic [NUM_INI-1:0][3:0] AGENT_CLK_IDX = '0,
     parameter region_t [NUM_REGIONS-1:0] REGION_TABLE = '0,
-    parameter int unsigned MAX_AXI_W = 128
+    parameter int unsigned MAX_AXI_W = 128,
+    // Multicast window base and the nodes with an invalidation port (configuration package)
+    parameter addr_t MCAST_BASE = '0,
+    parameter mcast_mask_t INV_NODE_MASK = '0
 ) (
     // noc_clk domain
     input  logic                                        noc_clk,
@@ -443,6 +446,13 @@ module bsn_noc
     assign ras_ev_loc[RAS_TO_BASE+NUM_INI+i].vc   = ini_late_vc[i];
   end
 
+  // Multicast: the group sets (noc_clk copy of the register block) and a fault map in use, read
+  // by every initiator NI (a window write is then sent as unicast copies).
+  mcast_mask_t [MCAST_GROUPS-1:0] mcast_mask;
+  logic                           fault_map_any;
+
+  assign fault_map_any = |fault_map;
+
   // Regulator settings, commit, clear and status, one per initiator (apb_clk domain).
   bsn_qos_cfg_if qos_cfg[NUM_INI] ();
 
@@ -572,7 +582,9 @@ module bsn_noc
           .NUM_REGIONS   (NUM_REGIONS),
           .REGION_TABLE  (REGION_TABLE),
           .NUM_MEM       (NUM_MEM),
-          .MEM_NODES     (MEM_NODES)
+          .MEM_NODES     (MEM_NODES),
+          .MCAST_BASE    (MCAST_BASE),
+          .INV_NODE_MASK (INV_NODE_MASK)
       ) u_ini_ni (
           .clk         (noc_clk),
           .rst         (noc_rst),
@@ -606,7 +618,11 @@ module bsn_noc
           .req_pending (ini_req_pending[I]),
           .pm_sleep_req(local_sleep_req[n]),
           .pm_sleep_ack(local_sleep_ack[n]),
-          .pm_wake     (local_wake[n])
+          .pm_wake     (local_wake[n]),
+
+          // Multicast: the group sets and the fault map in use
+          .mcast_mask   (mcast_mask),
+          .fault_map_any(fault_map_any)
       );
     end else if (NC.kind == NI_TGT) begin : g_tgt
       localparam int unsigned T = 32'(NC.index);
@@ -764,7 +780,9 @@ module bsn_noc
       .FLIT_W     (FLIT_W),
       .CONFIG_ID  (CONFIG_ID),
       .NUM_RAS_SRC(NUM_RAS_SRC),
-      .BYP_DIR    (BYP_DIR)
+      .BYP_DIR    (BYP_DIR),
+
+      .INV_NODE_MASK(INV_NODE_MASK)
   ) u_regblock (
       .apb_clk        (apb_clk),
       .apb_rst        (apb_rst),
@@ -806,7 +824,8 @@ module bsn_noc
       .qch_deny_cnt   (qch_deny_cnt),
       .fault_req      (fault_req),
       .fault_map      (fault_map),
-      .fault_cfg      (fault_cfg)
+      .fault_cfg      (fault_cfg),
+      .mcast_mask     (mcast_mask)
   );
 
 endmodule

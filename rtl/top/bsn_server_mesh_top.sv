@@ -152,6 +152,8 @@ module bsn_server_mesh_top
       .MEM_NODES       (MEM_NODES),
       .AGENT_CLK_IDX   (AGENT_CLK_IDX),
       .REGION_TABLE    (REGION_TABLE),
+      .MCAST_BASE      (MCAST_BASE),
+      .INV_NODE_MASK   (INV_NODE_MASK),
       .MAX_AXI_W       (MAX_AXI_W)
   ) u_noc (
       .*

@@ -72,6 +72,8 @@ module bsn_regblock_synth_top
     output logic                                                     fault_req,
     output logic                  [MESH_X*MESH_Y-1:0]                fault_map,
     output byp_cfg_t                                                 fault_cfg,
+    // noc_clk domain: multicast group sets to the initiator NIs
+    output mcast_mask_t           [ MCAST_GROUPS-1:0]                mcast_mask,
     // Interrupt (apb_clk domain, level)
     output logic                                                     irq
 );
@@ -121,7 +123,8 @@ module bsn_regblock_synth_top
       .MESH_Y   (MESH_Y),
       .FLIT_W   (FLIT_W),
       .CONFIG_ID(0),
-      .NUM_RAS_SRC(NUM_RAS_SRC)
+      .NUM_RAS_SRC(NUM_RAS_SRC),
+      .INV_NODE_MASK(INV_NODE_MASK)
   ) u_regblock (
       .apb_clk        (apb_clk),
       .apb_rst        (apb_rst),
@@ -151,6 +154,7 @@ module bsn_regblock_synth_top
       .fault_req      (fault_req),
       .fault_map      (fault_map),
       .fault_cfg      (fault_cfg),
+      .mcast_mask     (mcast_mask),
       .irq            (irq)
   );
 

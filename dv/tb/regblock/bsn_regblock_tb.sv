@@ -7,12 +7,13 @@
 // build's file lists.
 // Latency: none. Handshakes: APB4 on bsn_apb_if, decerr_valid pulses on noc_clk.
 module bsn_regblock_tb #(
-    parameter int unsigned NUM_INI   = 12,
-    parameter int unsigned NUM_TGT   = 4,
-    parameter int unsigned MESH_X    = 4,
-    parameter int unsigned MESH_Y    = 4,
-    parameter int unsigned FLIT_W    = 128,
-    parameter int unsigned CONFIG_ID = 0
+    parameter int unsigned        NUM_INI       = 12,
+    parameter int unsigned        NUM_TGT       = 4,
+    parameter int unsigned        MESH_X        = 4,
+    parameter int unsigned        MESH_Y        = 4,
+    parameter int unsigned        FLIT_W        = 128,
+    parameter int unsigned        CONFIG_ID     = 0,
+    parameter logic        [15:0] INV_NODE_MASK = 16'h9ff0
 );
   import bsn_pkg::*;
   import bsn_regblock_tb_pkg::*;
@@ -41,7 +42,8 @@ module bsn_regblock_tb #(
       .MESH_X   (MESH_X),
       .MESH_Y   (MESH_Y),
       .FLIT_W   (FLIT_W),
-      .CONFIG_ID(CONFIG_ID)
+      .CONFIG_ID(CONFIG_ID),
+      .INV_NODE_MASK(INV_NODE_MASK)
   ) u_dut (
       .apb_clk     (tb_if.apb_clk),
       .apb_rst     (tb_if.apb_rst),
@@ -59,6 +61,7 @@ module bsn_regblock_tb #(
       .cong_base   (tb_if.cong_base),
       .cong_value  (tb_if.cong_value[MESH_X*MESH_Y-1:0]),
       .qos         (qos_if),
+      .mcast_mask  (tb_if.mcast_mask),
       .irq         (tb_if.irq)
   );
 
@@ -88,15 +91,16 @@ module bsn_regblock_tb #(
     tb_if.cong_value   = '0;
     // The regulator interface handles are set by the generate blocks at time zero.
     #1;
-    apb_if.psel    = 1'b0;
-    apb_if.penable = 1'b0;
-    apb_if.pwrite  = 1'b0;
-    apb_if.paddr   = '0;
-    apb_if.pwdata  = '0;
-    apb_if.pstrb   = '0;
-    apb_if.pprot   = '0;
-    cfg            = new(NUM_INI, NUM_TGT, MESH_X, MESH_Y, FLIT_W, CONFIG_ID);
-    env            = new(cfg, tb_if, apb_if);
+    apb_if.psel       = 1'b0;
+    apb_if.penable    = 1'b0;
+    apb_if.pwrite     = 1'b0;
+    apb_if.paddr      = '0;
+    apb_if.pwdata     = '0;
+    apb_if.pstrb      = '0;
+    apb_if.pprot      = '0;
+    cfg               = new(NUM_INI, NUM_TGT, MESH_X, MESH_Y, FLIT_W, CONFIG_ID);
+    cfg.inv_node_mask = INV_NODE_MASK;
+    env               = new(cfg, tb_if, apb_if);
     for (int i = 0; i < NUM_INI; i++) env.qos_vif[i] = qos_vifs[i];
     if (!$value$plusargs("test=%s", name)) name = "";
     case (name)
@@ -147,6 +151,11 @@ module bsn_regblock_tb #(
       end
       "qos_commit": begin
         bsn_regblock_tb_test_qos_commit t;
+        t    = new(env);
+        test = t;
+      end
+      "mcast": begin
+        bsn_regblock_tb_test_mcast t;
         t    = new(env);
         test = t;
       end

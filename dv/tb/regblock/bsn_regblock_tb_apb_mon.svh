@@ -61,7 +61,7 @@ class bsn_regblock_tb_apb_mon;
       if (irq) begin
         irq_high_cycles++;
         if (irq_first_high == NEVER) irq_first_high = $time;
-        if (en_now == 0 && !model.fault_irq_en())
+        if (en_now == 0 && !model.fault_irq_en() && !model.mcast_irq_en())
           tb_error("irq high while every IRQ_ENABLE bit is 0", "irq_en");
       end
       irq_prev = irq;
@@ -111,7 +111,9 @@ class bsn_regblock_tb_apb_mon;
         };
         if (irq !== (((st & en_now) != 0) || (r.get(
                 apb.prdata, "FAULT"
-            ) != 0 && model.fault_irq_en()))) begin
+            ) != 0 && model.fault_irq_en()) || (r.get(
+                apb.prdata, "MCAST_ERR"
+            ) != 0 && model.mcast_irq_en()))) begin
           tb_error($sformatf("irq %b while IRQ_STATUS reads %h with IRQ_ENABLE set", irq, apb.prdata
                    ), "irq_status");
         end

@@ -14,6 +14,7 @@ class bsn_regblock_tb_cfg;
   int unsigned mesh_y;
   int unsigned flit_w;
   int unsigned config_id;
+  logic [15:0] inv_node_mask;  // multicast: nodes with an invalidation port
   // clocks: apb_clk 100 MHz, noc_clk 625 MHz; noc edges offset so that edges rarely coincide
   int unsigned apb_half_ps = 5000;
   int unsigned noc_half_ps = 800;

@@ -10,22 +10,23 @@ interface bsn_regblock_tb_if;
   localparam int unsigned MaxIni = 16;
   localparam int unsigned MaxNodes = 64;
 
-  logic                                        apb_clk;
-  logic                                        noc_clk;
-  logic                                        apb_rst;
-  logic                                        noc_rst;
+  logic                                            apb_clk;
+  logic                                            noc_clk;
+  logic                                            apb_rst;
+  logic                                            noc_rst;
   // clock settings, written by the test before clk_run is set
-  bit                                          clk_run;
-  int unsigned                                 apb_half_ps;
-  int unsigned                                 noc_half_ps;
-  int unsigned                                 noc_offset_ps;
+  bit                                              clk_run;
+  int unsigned                                     apb_half_ps;
+  int unsigned                                     noc_half_ps;
+  int unsigned                                     noc_offset_ps;
   // decode-error events (noc_clk)
-  logic          [  MaxIni-1:0]                decerr_valid;
-  decerr_event_t [  MaxIni-1:0]                decerr_info;
+  logic          [      MaxIni-1:0]                decerr_valid;
+  decerr_event_t [      MaxIni-1:0]                decerr_info;
   // congestion values of every node and output port (noc_clk), widest mesh (64 node ids)
-  cong_t         [MaxNodes-1:0][NUM_PORTS-1:0] cong_value;
+  cong_t         [    MaxNodes-1:0][NUM_PORTS-1:0] cong_value;
   // outputs of the unit
-  logic          [         7:0]                tgt_lo_cap;
-  cong_t                                       cong_base;
-  logic                                        irq;
+  logic          [             7:0]                tgt_lo_cap;
+  cong_t                                           cong_base;
+  logic                                            irq;
+  mcast_mask_t   [MCAST_GROUPS-1:0]                mcast_mask;
 endinterface

@@ -17,6 +17,10 @@
 //   IRQ_STATUS.FAULT set) while PENDING is 1, or when the merged map has a bit outside the mesh or
 //   more than one bit; an accepted write sets PENDING, which stays 1 in this bench (its quiesce
 //   state input stays RUN, so no map is applied; APPLIED reads zero);
+// - MCAST_GROUP[g] (multicast): RW, bits of nodes without an invalidation port (cfg
+//   inv_node_mask) read zero; MCAST_STATUS.PENDING is open after a group write until the
+//   crossings have settled, then zero; IRQ_STATUS.MCAST_ERR is set by every error event of a
+//   multicast kind (12 to 14), whether or not it enters the log;
 // The model changes state at the edge where the unit samples the event or the APB write; values
 // read back through the crossings lag it and are compared exactly only after settling.
 class bsn_regblock_tb_model;
@@ -36,6 +40,9 @@ class bsn_regblock_tb_model;
   bit fault_pending;
   bit fault_refused;
   bit fault_irq;
+  // multicast: IRQ_STATUS.MCAST_ERR, and no group write since the crossings settled
+  bit mcast_irq;
+  bit mcast_quiet;
   // regulator blocks: QOS_STATUS (SAT bit 0, URG bit 1) and the stand-in regulators
   logic [1:0] qos_status[MAX_INI];
   bsn_regblock_tb_qos_sub qos_sub[MAX_INI];
@@ -82,6 +89,8 @@ class bsn_regblock_tb_model;
     fault_pending = 1'b0;
     fault_refused = 1'b0;
     fault_irq     = 1'b0;
+    mcast_irq     = 1'b0;
+    mcast_quiet   = 1'b1;
     foreach (qos_status[i]) begin
       qos_status[i]      = '0;
       commits_written[i] = 0;
@@ -124,6 +133,7 @@ class bsn_regblock_tb_model;
       v = r.put(v, "VALID", 1);
       v = r.put(v, "IS_WRITE", log_first.is_write);
       v = r.put(v, "INI", log_first.ini);
+      v = r.put(v, "KIND", log_first.kind);
       v = r.put(v, "COUNT", log_count);
     end
     return v;
@@ -143,8 +153,13 @@ class bsn_regblock_tb_model;
     return map.get("IRQ_ENABLE").get(rw_val["IRQ_ENABLE"], "FAULT") != 0;
   endfunction
 
+  function bit mcast_irq_en();
+    return map.get("IRQ_ENABLE").get(rw_val["IRQ_ENABLE"], "MCAST_ERR") != 0;
+  endfunction
+
   function bit irq_level();
-    return ((irq_status & irq_enable()) != 0) || (fault_irq && fault_irq_en());
+    return ((irq_status & irq_enable()) != 0) || (fault_irq && fault_irq_en()) ||
+        (mcast_irq && mcast_irq_en());
   endfunction
 
   // A write of wdata with strb to addr is a refused FAULT_MAP write (before the write).
@@ -192,8 +207,9 @@ class bsn_regblock_tb_model;
 
   // After the environment let every crossing settle.
   function void settled();
-    sel_quiet  = 1'b1;
-    snap_quiet = 1'b1;
+    sel_quiet   = 1'b1;
+    snap_quiet  = 1'b1;
+    mcast_quiet = 1'b1;
   endfunction
 
   function logic [31:0] qos_read(bsn_regblock_tb_reg r, int i, string base, output bit known);
@@ -265,6 +281,11 @@ class bsn_regblock_tb_model;
             irq_status[2]
         );
         exp = r.put(exp, "FAULT", fault_irq);
+        exp = r.put(exp, "MCAST_ERR", mcast_irq);
+      end
+      "MCAST_STATUS": begin
+        if (!mcast_quiet) return 1'b0;
+        exp = r.put('0, "PENDING", 0);
       end
       "FAULT_STATUS": begin
         exp = r.put(r.put('0, "PENDING", fault_pending), "REFUSED", fault_refused);
@@ -293,7 +314,8 @@ class bsn_regblock_tb_model;
         int    i;
         bit    known;
         i = blk_of(r.name, base);
-        if (i >= 0) begin
+        // Regulator blocks follow their stand-in regulators; other arrays are plain registers.
+        if (i >= 0 && base.substr(0, 3) == "QOS_") begin
           exp = qos_read(r, i, base, known);
           return known;
         end
@@ -325,6 +347,10 @@ class bsn_regblock_tb_model;
         int    i;
         rw_val[r.name] = strb_merge(rw_val[r.name], wdata, strb) & r.rw_mask();
         i              = blk_of(r.name, base);
+        if (i >= 0 && base == "MCAST_GROUP") begin
+          rw_val[r.name] &= 32'(cfg.inv_node_mask);
+          mcast_quiet = 1'b0;
+        end
         if (r.name == "CONG_SEL" || r.name == "PM_CNT_SEL") sel_quiet = 1'b0;
         if (i >= 0 && base == "QOS_COMMIT") begin
           if ((ones & r.field_mask("COMMIT")) != 0) begin
@@ -349,6 +375,7 @@ class bsn_regblock_tb_model;
           if ((ones & r.field_mask("QOS_SAT")) != 0) irq_status[1] = 1'b0;
           if ((ones & r.field_mask("QOS_URG")) != 0) irq_status[2] = 1'b0;
           if ((ones & r.field_mask("FAULT")) != 0) fault_irq = 1'b0;
+          if ((ones & r.field_mask("MCAST_ERR")) != 0) mcast_irq = 1'b0;
         end
         begin
           string base;
@@ -380,6 +407,10 @@ class bsn_regblock_tb_model;
     for (int i = 0; i < cfg.num_ini; i++) begin
       if (!vec[i]) continue;
       n++;
+      if (info[i].kind inside {ERR_KIND_MCAST_RD, ERR_KIND_MCAST_FMT, ERR_KIND_MCAST_EMPTY}) begin
+        mcast_irq  = 1'b1;
+        snap_quiet = 1'b0;
+      end
       if (!log_valid) begin
         log_valid     = 1'b1;
         log_first     = info[i];

@@ -2,23 +2,31 @@
 // (sw/bsn_regs.tsv: tab-separated "reg NAME OFFSET ACCESS DESCRIPTION" and
 // "fld REG FIELD LSB WIDTH RESET DESCRIPTION [ACCESS]" and "arr PREFIX BASE STRIDE MAX
 // DESCRIPTION" lines, '#' comments). The reg lines after an arr line are the registers of one
-// block of the array (offsets within the block, names starting with PREFIX_); the map holds one
-// copy per present block, named NAME[i] at BASE + STRIDE * i for i below num_blocks, and the
-// words of the absent blocks stay unmapped. The typed part of the model is only the list of
+// block of that array (offsets within the block, names starting with PREFIX_), up to the next
+// arr line; the map holds one copy per present block, named NAME[i] at BASE + STRIDE * i, for i
+// below num_blocks in the regulator array (QOS) and below MAX in the others, and the words of
+// the absent blocks stay unmapped. The typed part of the model is only the list of
 // registers the tests name and, in bsn_regblock_tb_model, the behaviour the register
 // specification gives them; a description without one of those registers fails.
 class bsn_regblock_tb_reg_map;
   bsn_regblock_tb_reg regs[$];
   bsn_regblock_tb_reg by_name[string];
   bsn_regblock_tb_reg by_word[int unsigned];
-  // register array (one per description): template registers and placement
+  // register arrays: template registers, the array each belongs to, and placement
   bsn_regblock_tb_reg arr_regs[$];
   bsn_regblock_tb_reg arr_by_name[string];
+  int unsigned arr_of[string];  // template register name -> index in the lists below
+  string arr_prefixes[$];
+  int unsigned arr_bases[$];
+  int unsigned arr_strides[$];
+  int unsigned arr_maxes[$];
+  // placement of the regulator array (QOS)
   string arr_prefix;
   int unsigned arr_base;
   int unsigned arr_stride;
   int unsigned arr_max;
-  int unsigned num_blocks;  // blocks present (set before load)
+  int unsigned num_blocks;  // regulator blocks present (set before load)
+  static string qos_prefix = "QOS";
 
   // Registers whose behaviour the model and the tests know from the register specification.
   static
@@ -54,7 +62,8 @@ class bsn_regblock_tb_reg_map;
       "QOS_RD_BYTES",
       "QOS_WR_BYTES",
       "QOS_RD_STALL",
-      "QOS_WR_STALL"
+      "QOS_WR_STALL",
+      "MCAST_GROUP"
   };
 
   // Name of register rname (an array register) in block i.
@@ -127,29 +136,38 @@ class bsn_regblock_tb_reg_map;
         logic [31:0] b;
         logic [31:0] st;
         logic [31:0] mx;
-        if (in_arr || !parse_num(
+        bit          dup;
+        dup = 1'b0;
+        foreach (arr_prefixes[k]) if (arr_prefixes[k] == cols[1]) dup = 1'b1;
+        if (dup || !parse_num(
                 cols[2], b
             ) || !parse_num(
                 cols[3], st
             ) || !parse_num(
                 cols[4], mx
             ) || st == 0 || st[1:0] != 0 || b + st * mx > 4 * APB_WORDS) begin
-          tb_error($sformatf("%s:%0d: bad or second register array line", path, lineno));
+          tb_error($sformatf("%s:%0d: bad or repeated register array line", path, lineno));
           continue;
         end
-        in_arr     = 1'b1;
-        arr_prefix = cols[1];
-        arr_base   = b;
-        arr_stride = st;
-        arr_max    = mx;
+        in_arr = 1'b1;
+        arr_prefixes.push_back(cols[1]);
+        arr_bases.push_back(b);
+        arr_strides.push_back(st);
+        arr_maxes.push_back(mx);
+        if (cols[1] == qos_prefix) begin
+          arr_prefix = cols[1];
+          arr_base   = b;
+          arr_stride = st;
+          arr_max    = mx;
+        end
         continue;
       end
       if (cols[0] == "reg" && cols.size() >= 4 && in_arr) begin
         if (!parse_num(
                 cols[2], offset
-            ) || offset[1:0] != 0 || offset >= arr_stride || cols[1].substr(
-                0, arr_prefix.len()
-            ) != {arr_prefix, "_"} || arr_by_name.exists(
+            ) || offset[1:0] != 0 || offset >= arr_strides[$] || cols[1].substr(
+                0, arr_prefixes[$].len()
+            ) != {arr_prefixes[$], "_"} || arr_by_name.exists(
                 cols[1]
             ) || !(cols[3] == "RO" || cols[3] == "RW" || cols[3] == "W1C")) begin
           tb_error($sformatf("%s:%0d: bad register of the array", path, lineno));
@@ -159,6 +177,7 @@ class bsn_regblock_tb_reg_map;
         r   = new(cols[1], offset, acc);
         arr_regs.push_back(r);
         arr_by_name[r.name] = r;
+        arr_of[r.name]      = arr_prefixes.size() - 1;
         continue;
       end
       if (cols[0] == "fld" && cols.size() >= 6 && arr_by_name.exists(cols[1])) begin
@@ -230,19 +249,26 @@ class bsn_regblock_tb_reg_map;
     if (num_blocks > arr_max) begin
       tb_error($sformatf("%0d regulator blocks present, the array holds %0d", num_blocks, arr_max));
     end
-    for (int unsigned i = 0; i < num_blocks && i < arr_max; i++) begin
-      foreach (arr_regs[k]) begin
-        int unsigned o;
-        o = arr_base + arr_stride * i + arr_regs[k].offset;
-        if (by_word.exists(o >> 2)) begin
-          tb_error($sformatf(
-                   "array register %s overlaps %s", blk(arr_regs[k].name, i), by_word[o>>2].name));
-          continue;
+    foreach (arr_prefixes[a]) begin
+      int unsigned nb;
+      nb = (arr_prefixes[a] == qos_prefix) ? num_blocks : arr_maxes[a];
+      if (nb > arr_maxes[a]) nb = arr_maxes[a];
+      for (int unsigned i = 0; i < nb; i++) begin
+        foreach (arr_regs[k]) begin
+          int unsigned o;
+          if (arr_of[arr_regs[k].name] != a) continue;
+          o = arr_bases[a] + arr_strides[a] * i + arr_regs[k].offset;
+          if (by_word.exists(o >> 2)) begin
+            tb_error($sformatf(
+                     "array register %s overlaps %s", blk(arr_regs[k].name, i), by_word[o>>2].name
+                     ));
+            continue;
+          end
+          r = arr_regs[k].copy_as(blk(arr_regs[k].name, i), o);
+          regs.push_back(r);
+          by_name[r.name] = r;
+          by_word[o>>2]   = r;
         end
-        r = arr_regs[k].copy_as(blk(arr_regs[k].name, i), o);
-        regs.push_back(r);
-        by_name[r.name] = r;
-        by_word[o>>2]   = r;
       end
     end
     foreach (required_arr[i]) begin

@@ -65,7 +65,7 @@ module bsn_rob_tb #(
     port = new(slot_if, net_if, tb_if);
     env  = new(cfg, port);
     port.put_rst(1'b1);
-    port.put_alloc(1'b0, 1'b0, 0, 0, 0, 1'b0, 1'b0);
+    port.put_alloc(1'b0, 1'b0, 0, 0, 0, 1'b0, 1'b0, 1);
     port.put_lerr(1'b0, 0);
     port.put_flit(1'b0, FLIT_BODY, VC_RSP_ESCAPE, '0, '0);
     port.put_ready(1'b0, 1'b0);
@@ -83,6 +83,11 @@ module bsn_rob_tb #(
       end
       "r_backpressure": begin
         bsn_rob_tb_test_r_backpressure t;
+        t    = new(env);
+        test = t;
+      end
+      "b_gather": begin
+        bsn_rob_tb_test_b_gather t;
         t    = new(env);
         test = t;
       end

@@ -19,6 +19,10 @@ class bsn_rob_tb_cfg;
   int unsigned max_active = 2;  // transactions per direction allocating at the same time
   int unsigned alloc_gap_pct = 10;  // cycles in which the driver does not allocate
   int unsigned lerr_delay_max = 40;  // cycles from allocation to lerr_valid (at least 1)
+  // Gathered writes (multicast): share of single-part network writes that gather 2..bcnt_max
+  // responses in their slot
+  int unsigned gather_pct = 0;
+  int unsigned bcnt_max = 16;
 
   // Network model
   int unsigned rsp_delay_min = 2;  // cycles from allocation to the first possible response flit

@@ -84,7 +84,7 @@ class bsn_rob_tb_env;
       sb.flush();
       sink.flush();
       prev_rst = 1'b1;
-      port.put_alloc(1'b0, 1'b0, 0, 0, 0, 1'b0, 1'b0);
+      port.put_alloc(1'b0, 1'b0, 0, 0, 0, 1'b0, 1'b0, 1);
       port.put_lerr(1'b0, 0);
       port.put_flit(1'b0, FLIT_BODY, VC_RSP_ESCAPE, '0, '0);
       sink.drive(cycle);

@@ -1,6 +1,7 @@
 // bsn_rob_tb_net: the response network as the reorder buffer sees it. For every allocated slot
 // that is not a local DECERR it creates the responses: a write response as one HEAD_TAIL flit
-// with a random code; a read response as one or several packets cut at random beats, each with
+// with a random code (a part with bcnt > 1: bcnt such flits, each with its own code, each
+// released on its own delay); a read response as one or several packets cut at random beats, each with
 // its beat_ofs, random data and RRESP per beat. Each packet gets its own release delay, so the
 // packets of one slot and of different slots arrive in random order. A packet takes VC 2 or 3
 // (whichever is idle) and the flits of the two VCs interleave; idle gaps are random. The ingress
@@ -62,9 +63,15 @@ class bsn_rob_tb_net;
     bsn_rob_tb_pkt k;
     if (p.decerr) return;
     if (p.write) begin
-      p.wresp = pick_resp(cfg.wresp_w);
-      k       = new(p, 0, 0, p.txn.hold ? NEVER : pick_delay(c), seq++);
-      pool.push_back(k);
+      p.wresps.delete();
+      for (int unsigned i = 0; i < p.bcnt; i++) begin
+        if (p.wresps.size() < p.forced_wresps.size()) p.wresps.push_back(p.forced_wresps[i]);
+        else p.wresps.push_back(pick_resp(cfg.wresp_w));
+        k       = new(p, 0, 0, p.txn.hold ? NEVER : pick_delay(c), seq++);
+        k.wresp = p.wresps[i];
+        pool.push_back(k);
+      end
+      p.wresp = p.wresps[0];
       return;
     end
     n = p.beats();
@@ -149,7 +156,9 @@ class bsn_rob_tb_net;
       end
       if (drv_flit + 1 == drv_pkt.num_flits()) drv_pkt.tail_cycle = c;
       if (drv_pkt.part.write) begin
-        drv_pkt.part.done_cycle = c;
+        // The slot completes with its last gathered response.
+        drv_pkt.part.wresp_seen++;
+        if (drv_pkt.part.wresp_seen >= drv_pkt.part.bcnt) drv_pkt.part.done_cycle = c;
       end else if (drv_flit > 0) begin
         k = drv_pkt.beat_ofs + drv_flit - 1;
         if (drv_pkt.part.beat_cycle[k] >= 0) tb_error("network model sent a beat twice");
@@ -214,7 +223,7 @@ class bsn_rob_tb_net;
           h.txn.gen             = k.part.gen;
           h.txn.stream          = STREAM_W'($urandom());  // not used by the unit
           h.beat_ofs            = BEAT_OFS_W'(k.beat_ofs);
-          h.resp                = k.part.write ? axi_resp_e'(k.part.wresp) : RESP_OKAY;
+          h.resp                = k.part.write ? axi_resp_e'(k.wresp) : RESP_OKAY;
           d                     = '0;
           d[RSP_HDR_USED_W-1:0] = h[RSP_HDR_USED_W-1:0];
           sd                    = '0;

@@ -21,7 +21,13 @@ class bsn_rob_tb_part;
   longint beat_cycle[MAX_PKT_BEATS];  // cycle the beat was on net_in, -1 before
   longint r_cycle[MAX_PKT_BEATS];  // cycle of the beat's R handshake
   int unsigned cuts[$];  // reads: beats where a new response packet starts (empty: random)
-  bit [1:0] wresp;
+  bit [1:0] wresp;  // writes: the code of the first response; with bcnt > 1 see wresps
+  // Writes that gather several responses (a multicast write): bcnt responses of the one slot,
+  // each with its own code; the slot completes with the last of them.
+  int unsigned bcnt = 1;
+  bit [1:0] wresps[$];
+  int unsigned wresp_seen = 0;  // responses of the slot on the link so far
+  bit [1:0] forced_wresps[$];  // codes chosen by a directed test (the rest random)
   longint done_cycle = -1;  // writes: response flit or lerr_valid cycle
   longint lerr_due = -1;  // local write DECERR: earliest lerr_valid cycle
   longint head0_cycle = -1;  // reads: head flit of the packet that carries beat 0
@@ -64,9 +70,15 @@ class bsn_rob_tb_part;
     return decerr ? alloc_cycle : beat_cycle[k];
   endfunction
 
-  // Write part's response code as the unit must merge it.
+  // Write part's response code as the unit must merge it: the merge of every gathered response
+  // (DECERR over SLVERR over OKAY; EXOKAY only if all are EXOKAY).
   function bit [1:0] exp_wresp();
-    return decerr ? RESP_DECERR : wresp;
+    bit [1:0] m;
+    if (decerr) return RESP_DECERR;
+    if (wresps.size() == 0) return wresp;
+    m = RESP_EXOKAY;
+    foreach (wresps[i]) m = resp_merge(axi_resp_e'(m), axi_resp_e'(wresps[i]));
+    return m;
   endfunction
 
   function string name();

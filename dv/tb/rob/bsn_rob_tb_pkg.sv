@@ -153,5 +153,6 @@ package bsn_rob_tb_pkg;
   `include "bsn_rob_tb_test_latency.svh"
   `include "bsn_rob_tb_test_throughput.svh"
   `include "bsn_rob_tb_test_reset_traffic.svh"
+  `include "bsn_rob_tb_test_b_gather.svh"
 
 endpackage

@@ -8,6 +8,7 @@ class bsn_rob_tb_pkt;
   int unsigned seq;  // creation order, for the in-order mode
   longint head_cycle = -1;  // cycle of its head flit on net_in
   longint tail_cycle = -1;
+  bit [1:0] wresp;  // code of a write response packet
 
   function new(bsn_rob_tb_part part, int unsigned beat_ofs, int unsigned nbeats, longint rel_cycle,
                int unsigned seq);

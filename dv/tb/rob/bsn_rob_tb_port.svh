@@ -73,7 +73,7 @@ class bsn_rob_tb_port #(
   endfunction
 
   virtual function void put_alloc(bit req, bit write, int unsigned id, int unsigned stream,
-                                  int unsigned len, bit last, bit decerr);
+                                  int unsigned len, bit last, bit decerr, int unsigned bcnt);
     tb_vif.alloc_req      <= req;
     slot_vif.alloc_write  <= write;
     slot_vif.alloc_id     <= ID_W'(id);
@@ -82,6 +82,7 @@ class bsn_rob_tb_port #(
     slot_vif.alloc_last   <= last;
     slot_vif.alloc_decerr <= decerr;
     slot_vif.alloc_slverr <= 1'b0;  // local errors of this bench are decode errors
+    slot_vif.alloc_bcnt   <= 5'(bcnt);
   endfunction
 
   virtual function void put_lerr(bit valid, int unsigned slot);

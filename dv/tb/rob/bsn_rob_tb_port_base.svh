@@ -7,7 +7,7 @@ virtual class bsn_rob_tb_port_base;
   pure virtual function void sample (output rob_smp_t s);
   pure virtual function void put_rst(bit rst);
   pure virtual function void put_alloc(bit req, bit write, int unsigned id, int unsigned stream,
-                                       int unsigned len, bit last, bit decerr);
+                                       int unsigned len, bit last, bit decerr, int unsigned bcnt);
   pure virtual function void put_lerr(bit valid, int unsigned slot);
   pure virtual function void put_flit(bit valid, flit_type_e ftype, vc_t vc, data_t data,
                                       side_t side);

@@ -171,11 +171,12 @@ class bsn_rob_tb_req_drv;
     end
     p = req_part;
     if (p != null) begin
+      // A read slot ignores the B count: it is random there.
       port.put_alloc(1'b1, p.write, p.id, p.stream, p.write ? $urandom_range(15, 0) : p.len, p.last,
-                     p.decerr);
+                     p.decerr, p.write ? p.bcnt : $urandom_range(31, 0));
     end else begin
       port.put_alloc(1'b0, 1'($urandom()), $urandom(), $urandom(), $urandom(), 1'($urandom()),
-                     1'($urandom()));
+                     1'($urandom()), $urandom_range(31, 0));
     end
     // lerr_valid for the waiting part whose delay is over, the oldest due first.
     best = -1;

@@ -44,6 +44,9 @@ class bsn_rob_tb_txn;
     if ((r_long % 100) < cfg.long_pct) nbeats = 1 + (r_beats % 256);
     else nbeats = 1 + (r_beats % cfg.max_beats);
     make_parts((r_split % 100) < cfg.limit_split_pct);
+    if (write && parts.size() == 1 && !parts[0].decerr && chance(cfg.gather_pct)) begin
+      parts[0].bcnt = $urandom_range(cfg.bcnt_max, 2);
+    end
   endfunction
 
   // Split nbeats into parts: at the packet limit (16, 16, ..., rest) or in random sizes of at

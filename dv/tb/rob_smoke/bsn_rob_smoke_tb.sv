@@ -280,6 +280,7 @@ module bsn_rob_smoke_tb;
         slot_if.alloc_last   <= part_q[0].last;
         slot_if.alloc_decerr <= part_q[0].decerr;
         slot_if.alloc_slverr <= 1'b0;  // local errors of this bench are decode errors
+        slot_if.alloc_bcnt   <= 5'd1;  // one response per write slot
       end
       // Local DECERR write completion
       if ((lerr_slots.size() != 0) && (lerr_cycle[0] <= cycle)) begin

@@ -84,10 +84,17 @@ block. The RTL is written for 625 MHz on ASAP7 and simulated in Verilator 5.052.
   stops; both networks route around it with a fault-aware lookahead (no cycle added per hop) on
   two VC layers per network, so the channel dependency graph stays acyclic for every single
   failed router of either mesh.
-- APB4 register block: identification, error log (decode errors, refused exclusives), target
-  low-class cap, congestion base and read-out, one block of regulator registers per initiator,
-  error-protection log and counters, clock-gating and quiesce settings and status, interrupt
-  (decode error, counter saturation, urgency escalation, parity, quiesce).
+- Multicast for cache invalidations, initiator side (unit-tested; router replication and the
+  invalidation ports are separate parts): a write into the multicast window (8 group slots of
+  512 bytes) goes as one packet with its group's destination set, or, while a node-bypass fault
+  map is applied, as one unicast copy per destination; reads, over-long, non-INCR, exclusive and
+  atomic writes and empty groups are refused locally and logged; the reorder buffer gathers one
+  B per destination into one B with the worst response.
+- APB4 register block: identification, error log (decode errors, refused exclusives, refused
+  multicast accesses), target low-class cap, congestion base and read-out, one block of
+  regulator registers per initiator, error-protection log and counters, clock-gating and quiesce
+  settings and status, multicast group sets (0x780) with their transfer status, interrupt
+  (decode error, counter saturation, urgency escalation, parity, quiesce, multicast error).
 
 ## Configurations
 
