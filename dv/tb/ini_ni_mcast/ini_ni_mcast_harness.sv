@@ -90,6 +90,12 @@ module ini_ni_mcast_harness #(
     errors++;
   endtask
 
+  // What the run checked, for the log.
+  int unsigned n_mc_pkts;
+  int unsigned n_copies;
+  int unsigned n_rsps;
+  int unsigned n_refused;
+
   // ---------------------------------------------------------------------------------------------
   // Request link sink: every flit recorded, its credit returned in the next cycle
   // ---------------------------------------------------------------------------------------------
@@ -337,13 +343,14 @@ module ini_ni_mcast_harness #(
         err($sformatf(
             "%s: header %h (ports %b, expected %b)", ctx, h[63:0], h.rt.ports, exp_ports(set)));
       end
-      if (FLIT_W > MCAST_HDR_USED_W && flits[0].data[FLIT_W-1:MCAST_HDR_USED_W] != '0) begin
+      if ((flits[0].data >> MCAST_HDR_USED_W) != '0) begin
         err({ctx, ": header bits above 63 not zero"});
       end
       check_beats(1, len, ctx);
       tag = h.txn.tag;
       gen = h.txn.gen;
       cnt = 1;
+      n_mc_pkts++;
     end else begin
       wait_flits(nodes.size() * (HdrFlits + len + 1));
       f = 0;
@@ -381,6 +388,7 @@ module ini_ni_mcast_harness #(
         end
         check_beats(f + HdrFlits, len, $sformatf("%s copy %0d", ctx, i));
         f += HdrFlits + len + 1;
+        n_copies++;
       end
       cnt = nodes.size();
     end
@@ -397,6 +405,7 @@ module ini_ni_mcast_harness #(
       exp = worst(exp, c);
     end
     foreach (codes[i]) begin
+      n_rsps++;
       send_wrsp(tag, gen, codes[i]);
       if (i + 1 < codes.size()) expect_no_b(3, ctx);
     end
@@ -418,6 +427,7 @@ module ini_ni_mcast_harness #(
     join
     wait_b(AXI_ID_W'(1), exp, ctx);
     repeat (10) @(posedge clk);
+    n_refused++;
     if (flits.size() != 0) err({ctx, ": flits on the link"});
     if (events.size() != 1 || events[0].kind != kind || events[0].addr != a ||
         !events[0].is_write) begin
@@ -504,6 +514,10 @@ module ini_ni_mcast_harness #(
   initial begin
     errors          = 0;
     done            = 0;
+    n_mc_pkts       = 0;
+    n_copies        = 0;
+    n_rsps          = 0;
+    n_refused       = 0;
     masks           = '0;
     fault_any       = 1'b0;
     axi.awvalid     = 1'b0;
@@ -541,6 +555,9 @@ module ini_ni_mcast_harness #(
                   "empty group");
     order_case();
     repeat (50) @(posedge clk);
+    $display("INFO  %s: %0d multicast packets, %0d unrolled copies, %0d responses gathered,", NAME,
+             n_mc_pkts, n_copies, n_rsps);
+    $display("INFO  %s: %0d refused writes and one refused read checked", NAME, n_refused);
     done = 1;
   end
 

@@ -37,12 +37,22 @@ class bsn_rob_tb_test_b_gather extends bsn_rob_tb_test;
   task merge_case(bit [1:0] codes[$], bit [1:0] exp);
     bsn_rob_tb_txn t;
     t = gathered(1, codes);
-    if (t.parts[0].exp_wresp() != exp) begin
-      tb_error($sformatf("b_gather: case table and merge disagree for %0d responses", codes.size()
-               ));
-    end
     env.send(t);
     wait_done(t);
+    // The scoreboard compared BRESP with the merge of the codes sent; the case table gives the
+    // worst code of the case.
+    if (t.parts[0].exp_wresp() != exp) begin
+      tb_error($sformatf(
+               "b_gather: case of %0d responses merged to %s, the table says %s",
+               codes.size(),
+               resp_name(
+                   t.parts[0].exp_wresp()
+               ),
+               resp_name(
+                   exp
+               )
+               ));
+    end
   endtask
 
   task order_case(int unsigned id);
