@@ -2,9 +2,9 @@
 // Function: packet transaction and its randomization knobs, a port adapter that reads and drives
 // one link through a virtual interface, a transmitter driver with per-VC credit counters, a
 // receiver that returns credits with a programmable delay, a monitor that rebuilds packets, a
-// scoreboard, a per-hop checker and a route selection checker (with a congestion monitor model)
-// fed by the flit monitor bound into every router, and a small
-// environment base that ticks them once per clock.
+// scoreboard, a per-hop checker with its multicast replication checker, and a route selection
+// checker (with a congestion monitor model) fed by the flit monitor bound into every router,
+// and a small environment base that ticks them once per clock.
 // The agents are called once per rising clock edge through tick(): they sample the link values
 // of the cycle before the edge and drive the next cycle's values with non-blocking assignments,
 // so they behave as registers on the link.
@@ -17,9 +17,12 @@ package bsn_link_pkg;
   localparam int unsigned MAX_SIDE_W = MAX_FLIT_W / 8;
 
   // Testbench packet identity, carried in the head flit just above the routing fields (these
-  // bits are opaque to the routers, so every router must pass them unchanged).
+  // bits are opaque to the routers, so every router must pass them unchanged). A multicast head
+  // carries it in its transaction fields (MC_PKT_ID_W bits), below the destination set, which
+  // the routers rewrite.
   localparam int unsigned PKT_ID_LSB = ROUTE_HDR_W;
   localparam int unsigned PKT_ID_W = 32;
+  localparam int unsigned MC_PKT_ID_W = TXN_HDR_W;
 
   typedef logic [MAX_FLIT_W-1:0] flit_data_t;
   typedef logic [MAX_SIDE_W-1:0] flit_side_t;
@@ -68,7 +71,15 @@ package bsn_link_pkg;
     return d;
   endfunction
 
+  // A multicast head (multicast specification, multicast packet): the mcast bit and its type.
+  function automatic bit is_mcast_head(flit_data_t d);
+    mcast_route_hdr_t h;
+    h = mcast_route_hdr_t'(d[ROUTE_HDR_W-1:0]);
+    return h.mcast && (h.pkt_type == PKT_MCAST_INV);
+  endfunction
+
   function automatic int unsigned get_pkt_id(flit_data_t d);
+    if (is_mcast_head(d)) return int'(d[PKT_ID_LSB+:MC_PKT_ID_W]);
     return d[PKT_ID_LSB+:PKT_ID_W];
   endfunction
 
@@ -91,6 +102,7 @@ package bsn_link_pkg;
   `include "bsn_link_rcv.svh"
   `include "bsn_link_mon.svh"
   `include "bsn_link_sb.svh"
+  `include "bsn_link_mcast_chk.svh"
   `include "bsn_link_hop_chk.svh"
   `include "bsn_link_sel_chk.svh"
   `include "bsn_link_env.svh"
