@@ -278,6 +278,8 @@ reset_mid          pass      pass
 cong               pass      pass
 qos_commit         pass      pass
 qos_snap           pass      pass
+mcast              pass      pass           26 of 34 group updates read PENDING 1 at the first
+                                            read (both builds)
 =================  ========  =============  ===============================================
 
 Measured figures (``make test LIST=regblock``, ``MEASURE`` lines; both builds alike except

@@ -226,6 +226,13 @@ first write response to first ``retire_b``        5 cycles              5 (deriv
 Also run, by hand: every test of both builds with seeds 2 to 9 (``+verilator+seed+<n>``, 128
 runs): all pass.
 
+With B gathering (``alloc_bcnt``): ``bash dv/scripts/run_tests.sh rob`` (seed 1): the 16 earlier
+tests pass; ``b_gather`` passes at both builds after a fix of its own case-table check (it had
+compared the table with the merge before the network model chose the codes; the scoreboard's
+BRESP checks passed in that run too). ``b_gather`` at ``rob``: 498 B, merged BRESP OKAY 216,
+EXOKAY 24, SLVERR 156, DECERR 102. Seeds 2 to 9 were not run with B gathering, and the fault
+sensitivity of ``b_gather`` was not measured.
+
 The sensitivity of the bench was checked once, outside the project flow, with 14 one-line
 faults applied to a copy of the RTL at ``rob_edge`` sizes and all eight tests run on each: R
 priority rotated after every beat, bypass allowed in the cycle after a RAM read, the write merge

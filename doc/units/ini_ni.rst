@@ -159,6 +159,11 @@ the fault-aware first-hop route, address = slot offset, size = flit width, INCR 
 tag, one idle cycle between copies (the copy header is registered), and pops the part after the
 last copy.
 
+Synthesis with multicast (``bash syn/synth.sh ini_ni``, the wrapper now with ``mcast_mask`` and
+``fault_map_any`` as flat inputs and the server-mesh window): 83,841 cells, 17,576.8 um2, worst
+setup slack +209.0 ps (from the ``fault_cfg`` input through the slot allocation into the R order
+list, 26 cells); the window decode, B count and multicast header are not on the worst path.
+
 Burst splitting
 ---------------
 

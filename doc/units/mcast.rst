@@ -236,6 +236,13 @@ error case with its kind and response, unrolled copies in node order, B after th
 response with the worst code, B order with a unicast write of the same ID), ``rob b_gather`` and
 ``rob_edge b_gather`` (merge of 2 to 16 responses, B order per ID, random traffic with gathered
 slots), ``regblock mcast`` and ``regblock_edge mcast`` (masks with the ignored bits, PENDING
-against the ``noc_clk`` copy, the interrupt for every multicast error kind). Results are in the
-known issues. Not run: any top-level multicast test (written elsewhere) and the multicast
-packet through a router or into an invalidation NI.
+against the ``noc_clk`` copy, the interrupt for every multicast error kind). Run on this tree
+(``bash dv/scripts/run_tests.sh rob regblock ini_ni_smoke rob_smoke``, seed 1): 54 of 54 pass
+(``b_gather`` after a fix of its own case-table check). ``ini_ni_mcast`` checked 24 multicast
+packets, 61 unrolled copies and 187 gathered responses at server-mesh, 24, 22 and 65 at
+edge-pair, and every refused case. Synthesis (``bash syn/synth.sh ini_ni regblock``, slow
+corner, before placement): initiator NI +209.0 ps (83,841 cells, 17,576.8 um2; worst path from
+the ``fault_cfg`` input into the reorder buffer's R order list, not a multicast path); register
+block ``noc_clk`` +257.0 ps, ``apb_clk`` +5,230.9 ps, crossings +1,421.8 and +1,421.3 ps (43,675
+cells). Not run: any top-level multicast test (written elsewhere) and the multicast packet
+through a router or into an invalidation NI.
