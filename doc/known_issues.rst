@@ -58,8 +58,14 @@ Failing tests and missed targets
   second-stage arbiters of VC 1 and VC 3) to an input VC's state; not yet fixed in the RTL. The
   initiator NI with its reorder buffer +125.6 ps on the same tree (floor +80 ps met; 78,623
   cells; the order lists' next pointers written from registered tails); ``bash syn/synth.sh
-  router ini_ni``. The target NI +258.8 ps with header protection (``bash syn/synth.sh
-  tgt_ni``).
+  router ini_ni``; with multicast +209.0 ps (83,841 cells, worst path from the ``fault_cfg``
+  input into the R order list) and the register block ``noc_clk`` +257.0 ps (``bash
+  syn/synth.sh ini_ni regblock``). The target NI +258.8 ps with header protection (``bash
+  syn/synth.sh tgt_ni``).
+* The layout wrappers of the edge-pair initiator NI and register block (``syn/pnr/ini_ni``,
+  ``syn/pnr/regblock``) do not carry multicast: the NI there has no window (``INV_NODE_MASK``
+  zero) and the register block's ``mcast_mask`` output is left open, so a layout of them leaves
+  the multicast logic out; they were not changed with multicast.
 * ``make pnr`` (edge-pair, unit by unit): adapter_sync (setup +376.3 ps, hold +50.5 ps at
   worst, DRC 0, 71 minutes) and qos (setup +83.7 ps, hold +47.6 ps, DRC 0, 25 minutes) pass on
   the RTL before header protection, the response timeout and node bypass; the adapter's run
