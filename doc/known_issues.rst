@@ -58,8 +58,14 @@ Failing tests and missed targets
   second-stage arbiters of VC 1 and VC 3) to an input VC's state; not yet fixed in the RTL. The
   initiator NI with its reorder buffer +125.6 ps on the same tree (floor +80 ps met; 78,623
   cells; the order lists' next pointers written from registered tails); ``bash syn/synth.sh
-  router ini_ni``. The target NI +258.8 ps with header protection (``bash syn/synth.sh
-  tgt_ni``).
+  router ini_ni``; with multicast +209.0 ps (83,841 cells, worst path from the ``fault_cfg``
+  input into the R order list) and the register block ``noc_clk`` +257.0 ps (``bash
+  syn/synth.sh ini_ni regblock``). The target NI +258.8 ps with header protection (``bash
+  syn/synth.sh tgt_ni``).
+* The layout wrappers of the edge-pair initiator NI and register block (``syn/pnr/ini_ni``,
+  ``syn/pnr/regblock``) do not carry multicast: the NI there has no window (``INV_NODE_MASK``
+  zero) and the register block's ``mcast_mask`` output is left open, so a layout of them leaves
+  the multicast logic out; they were not changed with multicast.
 * ``make pnr`` (edge-pair, unit by unit): adapter_sync (setup +376.3 ps, hold +50.5 ps at
   worst, DRC 0, 71 minutes) and qos (setup +83.7 ps, hold +47.6 ps, DRC 0, 25 minutes) pass on
   the RTL before header protection, the response timeout and node bypass; the adapter's run
@@ -138,9 +144,22 @@ Features not yet built
 * Node bypass costs while a map is applied: the high-QoS request class shares VC 0 until a
   detour turn, responses are deterministic (no adaptive VC selection), each target NI has one
   response packet open at a time (one VC's credit loop), and detours add up to two hops.
-* Multicast invalidations: specified (``units/mcast``, the window in the address tables and the
-  header type in ``bsn_pkg``); its registers, router replication, the initiator NI side, the
-  invalidation ports, B gathering and its tests are not in this tree.
+* Multicast invalidations: specified (``units/mcast``). Built in this tree: the registers
+  (``MCAST_GROUP``, ``MCAST_STATUS``, ``IRQ_STATUS.MCAST_ERR``, error kinds 12 to 14), the
+  initiator NI side (window decode, error cases, the multicast packet, unrolling while a fault map
+  is applied) and B gathering in the reorder buffer, with unit tests (``make test LIST=rob``,
+  ``LIST=regblock``, ``LIST=ini_ni_smoke``: ``rob b_gather``, ``regblock mcast``, ``ini_ni_mcast
+  mcast``). Router replication, the invalidation ports and the top-level tests are other parts of
+  the feature; the initiator NI's multicast packet has not met a router or an invalidation NI in
+  any run of this tree.
+* Multicast at the initiator NI: a narrow INCR write of more than one beat in the window (AWSIZE
+  below the flit width) is not refused (the specification's table does not list it) and is sent
+  with its beats at flit-width addresses, so its bytes land at other offsets at the
+  invalidation port; the unit tests send flit-width writes only. The group set is read in the
+  decode cycle from the ``noc_clk`` copy without a check that ``MCAST_STATUS.PENDING`` is low:
+  software must poll it (``bsn_mcast_set_group``). A multicast write's B count is the popcount of
+  its set at decode; it is not re-read when the fault map changes (the specification changes the
+  map only while the fabric is quiesced).
 * Error protection (units/ras): data parity, poison, header protection (generation, router
   check and route filter, NI checks and sinks) and error injection are built; the initiator NI
   response timeout with the ``gen`` bit is specified and has its registers (``RAS_CTRL.TO_EN``,
