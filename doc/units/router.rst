@@ -207,7 +207,12 @@ Input unit (bsn_router_input)
 Per VC:
 
 * a ``bsn_router_vc_buf`` of ``VC_DEPTH`` entries (a flop FIFO that also shows the entry behind
-  the front); an entry is the flit type, the sideband and the payload as they arrived. Written
+  the front); an entry is the flit type, the sideband and the payload as they arrived. The
+  buffer also keeps registered copies of the flit type and of a head's route and QoS fields of
+  its front entry and of the entry behind it, loaded on every write or read from the entries at
+  the next pointers (a flit written in the same cycle from the link). The allocation requests
+  (``req_tail``, the ``ROUTING`` route and QoS, the flit-behind test) read these copies, so no
+  FIFO read multiplexer is on the allocation path; switch traversal reads the entry itself. Written
   when ``in_link.valid`` is high and ``in_link.vc`` selects the VC; read (popped) in the cycle
   after the switch allocator's final grant selected the VC. There is no bypass: a flit written
   in cycle t is at the front in cycle t+1 at the earliest.
@@ -363,7 +368,9 @@ Two separable allocators run in parallel in the allocation cycle:
 * non-speculative: input VCs in ``ACTIVE`` with a flit to send (the front flit, or the flit
   behind it while the front flit is being read). A request whose output VC has a credit (the
   output unit's registered credit flag, which already counts the grant of the previous cycle)
-  is credit-holding; one whose output VC has none is credit-waiting;
+  is credit-holding; one whose output VC has none is credit-waiting. An ``ACTIVE`` VC's port is
+  its registered port (``ns_port``, the route register or the adaptive selection), not the VA
+  request's port multiplexer, whose ``ROUTING`` input only a head can use;
 * speculative: input VCs in ``ROUTING`` or ``WAIT_VC`` that request VA this cycle, for their
   selected port.
 
@@ -728,8 +735,12 @@ level selects afterwards), then the grant combination; its results go to registe
 credit flags, VC state, output VC allocation, age counters, pointers). Everything that follows a
 grant (FIFO read and pointer update, credit counter, output VC release, state after a tail) runs
 in the ST cycle from the registered grant, next to the FIFO read and crossbar mux. The
-buffer-write cycle holds only the FIFO write and the route and lookahead decode. The synthesis
-result is recorded below.
+buffer-write cycle holds only the FIFO write and the route and lookahead decode. The FIFO
+contents that the requests need (flit type of the front and next entries, route and QoS of the
+next entry) come from registered copies in the VC buffer, and the non-speculative switch
+requests take the VC's registered port: the FIFO read multiplexer and the VA request port
+multiplexer, which were at the start of the worst paths, are off the allocation cycle. The
+synthesis result is recorded below.
 
 Adaptive response routing
 -------------------------

@@ -96,10 +96,14 @@ module bsn_router
   vc_t                     va_pick_vc  [NUM_IVCS];
   logic  [   NUM_IVCS-1:0] va_gnt;
   logic  [  NUM_PORTS-1:0] req_port_oh [NUM_IVCS];
+  logic  [  NUM_PORTS-1:0] route_oh    [NUM_IVCS];
 
   // Port decode and VC number of the VA pick, shared by both allocators and the input units.
   for (genvar k = 0; k < NUM_IVCS; k++) begin : g_ivc
     assign req_port_oh[k] = port_onehot(req_port[k]);
+    // The registered port of a VC, which an ACTIVE VC's flits request the switch on (no VA
+    // request multiplexer in that path).
+    assign route_oh[k]    = port_onehot(route_reg[k]);
 
     always_comb begin
       va_pick_vc[k] = '0;
@@ -327,6 +331,7 @@ module bsn_router
       .va_pick     (va_pick),
       .va_gnt      (va_gnt),
       .req_port    (req_port_oh),
+      .ns_port     (route_oh),
       .qos         (qos),
       .crd_avail   (crd_avail_sa),
       .crd_in      (crd_in),
@@ -423,7 +428,7 @@ module bsn_router
   always_comb begin
     out_want = '0;
     for (int unsigned k = 0; k < NUM_IVCS; k++) begin
-      if (vc_open[k]) out_want = out_want | port_onehot(route_reg[k]);
+      if (vc_open[k]) out_want = out_want | route_oh[k];
     end
   end
 

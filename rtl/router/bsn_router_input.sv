@@ -89,6 +89,21 @@ module bsn_router_input
   localparam int unsigned ProtW = 2 * bsn_ras_pkg::grans(FLIT_W);
   localparam int unsigned FifoW = ProtW + TypeW + SideW + FLIT_W;
   localparam int unsigned CountW = $clog2(VC_DEPTH + 1);
+  localparam int unsigned TypeLsb = FLIT_W + SideW;
+
+  // FIFO entry bits with registered front and next copies in the VC buffer: the flit type and
+  // the route and QoS fields of a head, which the allocation requests read.
+  function automatic logic [FifoW-1:0] ctl_mask();
+    logic       [FifoW-1:0] m;
+    route_hdr_t             h;
+    h                  = '0;
+    h.route            = port_e'('1);
+    h.qos              = '1;
+    m                  = '0;
+    m[TypeLsb+:TypeW]  = '1;
+    m[ROUTE_HDR_W-1:0] = ROUTE_HDR_W'(h);
+    return m;
+  endfunction
 
   if (FLIT_W < ROUTE_HDR_W) begin : g_bad_flit_w
     $error("bsn_router_input: FLIT_W must hold the routing fields");
@@ -147,6 +162,19 @@ module bsn_router_input
       tile_x, tile_y, link_hdr.dst_x, link_hdr.dst_y
   );
 
+  // Fault map applied, registered for the VC candidates, so that the fault input (a register
+  // of the mesh, timed as a port input) reaches no allocation path. A head written from the link
+  // requests VA in the next cycle and sees the flag its lookahead was computed under; the map
+  // changes only while the fabric is quiesced, so no request sees a flag one cycle old.
+  logic fault_on_q;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fault_on_q <= 1'b0;
+    end else begin
+      fault_on_q <= fault_cfg.on;
+    end
+  end
+
   // A head entering on N or S, other than from a bypassed NI, turns when it leaves on E or W.
   localparam bit InY = (IN_PORT == PORT_N) || (IN_PORT == PORT_S);
   logic y_entry;
@@ -180,9 +208,13 @@ module bsn_router_input
     logic       [     CountW-1:0] fifo_count;
     logic       [      FifoW-1:0] pop_data;
     logic       [      FifoW-1:0] next_data;
+    logic       [      FifoW-1:0] front_ctl;
+    logic       [      FifoW-1:0] next_ctl;
+    flit_type_e                   ctl_front_type;
+    flit_type_e                   ctl_next_type;
+    route_hdr_t                   ctl_next_hdr;
     flit_type_e                   front_type;
     route_hdr_t                   front_hdr;
-    flit_type_e                   next_type;
     route_hdr_t                   next_hdr;
     port_e                        next_la_f;
     port_e                        next_la_x;
@@ -217,8 +249,9 @@ module bsn_router_input
     assign pop       = rd_vc_q[v];
 
     bsn_router_vc_buf #(
-        .WIDTH(FifoW),
-        .DEPTH(VC_DEPTH)
+        .WIDTH   (FifoW),
+        .DEPTH   (VC_DEPTH),
+        .CTL_MASK(ctl_mask())
     ) u_fifo (
         .clk(clk),
         .rst(rst),
@@ -235,13 +268,19 @@ module bsn_router_input
         .pop(pop),
         .pop_data(pop_data),
         .next_data(next_data),
+        .front_ctl(front_ctl),
+        .next_ctl(next_ctl),
         .empty(fifo_empty),
         .count(fifo_count)
     );
 
-    assign front_type = flit_type_e'(pop_data[FLIT_W+SideW+:TypeW]);
+    assign front_type = flit_type_e'(pop_data[TypeLsb+:TypeW]);
+    // The same fields from the registered copies: type of the front and of the entry behind it,
+    // route and QoS of the entry behind it, for the requests.
+    assign ctl_front_type = flit_type_e'(front_ctl[TypeLsb+:TypeW]);
+    assign ctl_next_type = flit_type_e'(next_ctl[TypeLsb+:TypeW]);
+    assign ctl_next_hdr = route_hdr_t'(next_ctl[ROUTE_HDR_W-1:0]);
     assign front_hdr = route_hdr_t'(pop_data[ROUTE_HDR_W-1:0]);
-    assign next_type = flit_type_e'(next_data[FLIT_W+SideW+:TypeW]);
     assign next_hdr = route_hdr_t'(next_data[ROUTE_HDR_W-1:0]);
     assign next_la_f = lookahead_fault(
         tile_x, tile_y, next_hdr.route, next_hdr.dst_x, next_hdr.dst_y, fault_cfg
@@ -252,14 +291,15 @@ module bsn_router_input
     assign next_la_y = fault_cfg.on ? next_la_f : lookahead_y(
         tile_x, tile_y, next_hdr.dst_x, next_hdr.dst_y
     );
-    assign pop_tail = pop && flit_is_tail(front_type);
+    assign pop_tail = pop && flit_is_tail(ctl_front_type);
     assign vc_state[v] = state_q;
     assign vc_count[v] = fifo_count;
     assign in_routing = (vc_state[v] == VC_ROUTING);
 
     // The flit this VC requests the switch for is a tail: the entry behind the front while the
-    // front is read (also in ROUTING), else the front. Registers and the read muxes only.
-    assign req_tail[v] = flit_is_tail(pop ? next_type : front_type);
+    // front is read (also in ROUTING), else the front. Registers only (the copies of the FIFO's
+    // front and next entries).
+    assign req_tail[v] = flit_is_tail(pop ? ctl_next_type : ctl_front_type);
     assign gnt_tail = sa_gnt && sa_gnt_vc[v] && req_tail[v];
     // A flit behind the granted tail in the tail's read cycle (it may be written in this cycle).
     assign more_next = (int'(vc_count[v]) + int'(push) - int'(pop)) > 1;
@@ -346,14 +386,15 @@ module bsn_router_input
       end
     end
 
-    // Requests. In ROUTING the route fields come straight from the entry behind the front (a
-    // flop and the FIFO read mux), so the queued head loses no cycle. An ACTIVE VC whose front
-    // flit is being read requests for the flit behind it, unless the front flit is the tail.
+    // Requests. In ROUTING the route fields come from the registered copy of the entry behind
+    // the front, so the queued head loses no cycle and no FIFO read mux is on the allocation
+    // path. An ACTIVE VC whose front flit is being read requests for the flit behind it, unless
+    // the front flit is the tail.
     assign next_flit = pop ? ((vc_count[v] > CountW'(1)) && !flit_is_tail(
-        front_type
+        ctl_front_type
     )) : !fifo_empty;
-    assign req_port[v] = in_routing ? next_hdr.route : sel_port;
-    assign qos[v] = in_routing ? next_hdr.qos : qos_q;
+    assign req_port[v] = in_routing ? ctl_next_hdr.route : sel_port;
+    assign qos[v] = in_routing ? ctl_next_hdr.qos : qos_q;
     assign va_req[v] = in_routing || (vc_state[v] == VC_WAIT_VC);
     assign sa_ready[v] = (vc_state[v] == VC_ACTIVE) && next_flit;
     // A selected non-XY port offers the adaptive VC only; the XY port (also under escape
@@ -361,7 +402,7 @@ module bsn_router_input
     // With a fault map applied, the layer rule replaces the filter: the own VC, or the layer-1
     // VC of the virtual network at a Y-to-X turn.
     assign turn = y_entry && ((req_port[v] == PORT_E) || (req_port[v] == PORT_W));
-    assign va_cand[v] = fault_cfg.on ? layer_candidates(
+    assign va_cand[v] = fault_on_q ? layer_candidates(
         VcNum, turn
     ) : vc_candidates(
         VcNum, !in_routing && sel_nonxy, EscapeOnly
@@ -477,7 +518,7 @@ module bsn_router_input
 
     // Of the entry behind the front only the type and the routing fields are used.
     logic unused_next;
-    assign unused_next = ^{next_data, next_hdr};
+    assign unused_next = ^{next_data, next_hdr, front_ctl, next_ctl, ctl_next_hdr};
 
     // Occupancy is tracked through fifo_count; the credits upstream keep the FIFO from filling
     // past VC_DEPTH.

@@ -9,12 +9,17 @@
 // Handshakes: push is illegal while full unless pop is high in the same cycle; pop is illegal
 // while empty. An illegal push or pop is ignored, so the array and the pointers stay consistent
 // (the bound checker reports it).
+// front_ctl and next_ctl are registered copies of the CTL_MASK bits of the same two entries
+// (the other bits zero), for the allocation requests: no read multiplexer in their path.
 // Implementation: read and write pointers wrap by compare with DEPTH-1 (no modulo), a second
 // read pointer one entry ahead, an occupancy count register, and full and empty flags
-// registered from the next count. Array entries are flops with a write enable and no reset.
+// registered from the next count. Array entries are flops with a write enable and no reset; the
+// copies are loaded on every push or pop from the entries at the next pointers, the entry
+// written in the same cycle taken from push_data.
 module bsn_router_vc_buf #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4
+    parameter int unsigned             WIDTH    = 8,
+    parameter int unsigned             DEPTH    = 4,
+    parameter logic        [WIDTH-1:0] CTL_MASK = '0  // bits with registered front/next copies
 ) (
     // Clock and synchronous reset (empties the FIFO)
     input  logic                       clk,
@@ -27,6 +32,9 @@ module bsn_router_vc_buf #(
     input  logic                       pop,
     output logic [          WIDTH-1:0] pop_data,
     output logic [          WIDTH-1:0] next_data,  // entry behind the front
+    // Registered copies of the CTL_MASK bits of pop_data and next_data (other bits zero)
+    output logic [          WIDTH-1:0] front_ctl,
+    output logic [          WIDTH-1:0] next_ctl,
     output logic                       empty,
     // Occupancy
     output logic [$clog2(DEPTH+1)-1:0] count
@@ -113,6 +121,36 @@ module bsn_router_vc_buf #(
       mem_q[wr_ptr_q] <= push_data;
     end
   end
+
+  // Control copies: the entries at the next read pointers as they are after this cycle's write.
+  logic [WIDTH-1:0] front_nx;
+  logic [WIDTH-1:0] next_nx;
+  logic             ctl_en;
+  assign ctl_en   = push_en || pop_en;
+  assign front_nx = (push_en && (wr_ptr_q == rd_ptr_d)) ? push_data : mem_q[rd_ptr_d];
+  assign next_nx  = (push_en && (wr_ptr_q == nx_ptr_d)) ? push_data : mem_q[nx_ptr_d];
+
+  for (genvar i = 0; i < WIDTH; i++) begin : g_ctl
+    if (CTL_MASK[i]) begin : g_copy
+      logic front_q;
+      logic next_q;
+      always_ff @(posedge clk) begin
+        if (ctl_en) begin
+          front_q <= front_nx[i];
+          next_q  <= next_nx[i];
+        end
+      end
+      assign front_ctl[i] = front_q;
+      assign next_ctl[i]  = next_q;
+    end else begin : g_none
+      assign front_ctl[i] = 1'b0;
+      assign next_ctl[i]  = 1'b0;
+    end
+  end
+
+  // Bits without a copy have no use here.
+  logic unused_nx;
+  assign unused_nx = ^{front_nx & ~CTL_MASK, next_nx & ~CTL_MASK};
 
   assign pop_data  = mem_q[rd_ptr_q];
   assign next_data = mem_q[nx_ptr_q];

@@ -2,9 +2,10 @@
 // Function: the non-speculative allocator serves ACTIVE input VCs with a flit to send: those whose
 // output VC has a registered credit, and below them, as the lowest class of both stages, the
 // credit-waiting ones, whose grant stands only with the credit of their output VC arriving on
-// the link in this cycle (crd_in). The speculative one serves heads that request VA in this
-// cycle. Each is separable: stage 1 per input port (bsn_sa_in_arb, cooperation priority with the
-// favoured output rotated one position per cycle across the input ports), stage 2 per output
+// the link in this cycle (crd_in), on their registered port (ns_port). The speculative one
+// serves heads that request VA in this cycle, on their VA port (req_port). Each is separable:
+// stage 1 per input port (bsn_sa_in_arb, cooperation priority with the favoured output rotated
+// one position per cycle across the input ports), stage 2 per output
 // port (bsn_sa_out_arb, QoS level, and for the non-speculative allocator the age lift). Non-
 // speculative grants (also a credit-waiting one that is dropped) mask speculative ones per input
 // port and per output port; a speculative grant survives only when, in addition, the same VC
@@ -32,6 +33,7 @@ module bsn_sw_alloc
     input  logic [    NUM_VCS-1:0] va_pick     [ NUM_IVCS],  // VA stage-1 pick (one-hot)
     input  logic [   NUM_IVCS-1:0] va_gnt,                   // VA granted this cycle
     input  logic [  NUM_PORTS-1:0] req_port    [ NUM_IVCS],  // output port (one-hot)
+    input  logic [  NUM_PORTS-1:0] ns_port     [ NUM_IVCS],  // the same while ACTIVE: a register
     input  logic [QOS_LEVEL_W-1:0] qos         [ NUM_IVCS],  // QoS level of the packet
     // Credit available per output VC (registered), and credit arriving on the link now
     input  logic [    NUM_VCS-1:0] crd_avail   [NUM_PORTS],
@@ -84,15 +86,25 @@ module bsn_sw_alloc
   for (genvar k = 0; k < NUM_IVCS; k++) begin : g_ivc
     logic [NUM_VCS-1:0] crd_at_port;
     logic [NUM_VCS-1:0] crd_in_at_port;
+    logic [NUM_VCS-1:0] sp_crd_at_port;
+    logic [NUM_VCS-1:0] sp_crd_in_at_port;
 
-    // Credits of the output VCs at the packet's port, held and arriving (one-hot AND-OR mux).
+    // Credits of the output VCs at the packet's port, held and arriving (one-hot AND-OR mux):
+    // for a flit of an ACTIVE VC from its registered port (ns_port), for a head from the port
+    // it requests VA on.
     always_comb begin
-      crd_at_port    = '0;
-      crd_in_at_port = '0;
+      crd_at_port       = '0;
+      crd_in_at_port    = '0;
+      sp_crd_at_port    = '0;
+      sp_crd_in_at_port = '0;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (req_port[k][p]) begin
+        if (ns_port[k][p]) begin
           crd_at_port    = crd_at_port | crd_avail[p];
           crd_in_at_port = crd_in_at_port | crd_in[p];
+        end
+        if (req_port[k][p]) begin
+          sp_crd_at_port    = sp_crd_at_port | crd_avail[p];
+          sp_crd_in_at_port = sp_crd_in_at_port | crd_in[p];
         end
       end
     end
@@ -107,7 +119,7 @@ module bsn_sw_alloc
     assign ns_req[k]     = ns_ready[k] && ((crd_at_port & ovc_oh[k]) != '0);
     assign ns_wait[k]    = ns_ready[k] && ((crd_at_port & ovc_oh[k]) == '0);
     assign ns_crd_now[k] = (crd_in_at_port & ovc_oh[k]) != '0;
-    assign sp_crd[k]     = ((crd_at_port | crd_in_at_port) & va_pick[k]) != '0;
+    assign sp_crd[k]     = ((sp_crd_at_port | sp_crd_in_at_port) & va_pick[k]) != '0;
     assign lifted[k]     = (age_q[k] == AgeMax);
   end
 
@@ -122,10 +134,12 @@ module bsn_sw_alloc
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
     logic [NUM_PORTS-1:0] vc_port          [NUM_VCS];
+    logic [NUM_PORTS-1:0] ns_vc_port       [NUM_VCS];
     logic                 sp_unused_lifted;
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
-      assign vc_port[v] = req_port[i*NUM_VCS+v];
+      assign vc_port[v]    = req_port[i*NUM_VCS+v];
+      assign ns_vc_port[v] = ns_port[i*NUM_VCS+v];
     end
 
     bsn_sa_in_arb #(
@@ -136,7 +150,7 @@ module bsn_sw_alloc
         .clk       (clk),
         .rst       (rst),
         .req       (ns_req[i*NUM_VCS+:NUM_VCS]),
-        .req_port  (vc_port),
+        .req_port  (ns_vc_port),
         .lifted    (lifted[i*NUM_VCS+:NUM_VCS]),
         .req_wait  (ns_wait[i*NUM_VCS+:NUM_VCS]),
         .fav       (fav_q[i]),
@@ -197,9 +211,9 @@ module bsn_sw_alloc
       // Per VC: requests this output, lifted, with a registered credit, credit-waiting.
       for (genvar v = 0; v < NUM_VCS; v++) begin : g_term
         assign to_o[v]   = req_port[i*NUM_VCS+v][o];
-        assign hold_o[v] = req_port[i*NUM_VCS+v][o] && !ns_wait[i*NUM_VCS+v];
+        assign hold_o[v] = ns_port[i*NUM_VCS+v][o] && !ns_wait[i*NUM_VCS+v];
         assign lift_o[v] = hold_o[v] && lifted[i*NUM_VCS+v];
-        assign wait_o[v] = req_port[i*NUM_VCS+v][o] && ns_wait[i*NUM_VCS+v];
+        assign wait_o[v] = ns_port[i*NUM_VCS+v][o] && ns_wait[i*NUM_VCS+v];
       end
 
       for (genvar l = 0; l < NUM_QOS_LEVELS; l++) begin : g_lvl
