@@ -51,17 +51,6 @@ Failing tests and missed targets
   document disagree, and with the generation bit alone such a response can also be taken for
   the slot's current transaction. ``top_server rsp_timeout`` not run (``make test LIST=top``,
   top test ``rsp_timeout``).
-* ``make synth`` (server-mesh, slow corner, before placement): the router +66.3 ps with header
-  protection and node bypass (98,501 cells), short of its +80 ps floor (+99.8 ps before either;
-  +62.3 ps with header protection alone, +66.3 ps with node bypass alone); worst path from an
-  input VC's state register through VC allocation (the layer-rule candidates and the wider
-  second-stage arbiters of VC 1 and VC 3) to an input VC's state; not yet fixed in the RTL. The
-  initiator NI with its reorder buffer +125.6 ps on the same tree (floor +80 ps met; 78,623
-  cells; the order lists' next pointers written from registered tails); ``bash syn/synth.sh
-  router ini_ni``; with multicast +209.0 ps (83,841 cells, worst path from the ``fault_cfg``
-  input into the R order list) and the register block ``noc_clk`` +257.0 ps (``bash
-  syn/synth.sh ini_ni regblock``). The target NI +258.8 ps with header protection (``bash
-  syn/synth.sh tgt_ni``).
 * The layout wrappers of the edge-pair initiator NI and register block (``syn/pnr/ini_ni``,
   ``syn/pnr/regblock``) do not carry multicast: the NI there has no window (``INV_NODE_MASK``
   zero) and the register block's ``mcast_mask`` output is left open, so a layout of them leaves

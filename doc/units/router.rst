@@ -1160,10 +1160,14 @@ OpenSTA on the netlist at the slow corner (SS liberty, 0.63 V, 100 C) with
 ``syn/router/bsn_router.sdc``: ``noc_clk`` 1.6 ns, 320 ps (20 percent) input and output delay on
 every port, the reset input excluded (before placement it is one unbuffered net).
 
-Floor: the server-mesh router must meet +50 ps of setup slack at 1.6 ns before placement (every
-other unit +80 ps). The router's floor is lower because the credit-to-grant path is the
-architecture's: a returning credit is used by the switch allocator in its arrival cycle (see
-Credit round trip), so the allocation cycle holds a link input besides the allocators.
+Floor: the server-mesh router must meet +80 ps of setup slack at 1.6 ns before placement, as
+the initiator NI with its reorder buffer, so that the margin survives placement. The
+credit-to-grant path is the architecture's: a returning credit is used by the switch allocator
+in its arrival cycle (see Credit round trip), so the allocation cycle holds a link input besides
+the allocators. On the RTL with allocation requests from registered copies of the VC buffer's
+front entries: +151.2 ps (99,495 cells, 13,400.9 um2; worst path from the bypass input
+``byp_in`` to an input VC's state register, 24 cells; ``bash syn/synth.sh router``). The table
+below is of an earlier RTL.
 
 ===================================  ===========================================================
 Figure                               Result
