@@ -209,6 +209,17 @@ Weaknesses found by tests, probes or review
   order cyclically; after a branch's tail only "a pending port" is checked. The router tests'
   destination sets take every node of the mesh, the channel-dependency test only the
   invalidation nodes' sets.
+* ``bsn_router_mcast_chk``, read against a replicating router that is not in this tree: its
+  "read offset 0 is a head" check also fires on the last branch's second flit (the offset stays
+  0 while the last branch frees each flit), and its header-rewrite mask leaves out ``tpar``,
+  which covers ``dst_mask``, so a router that corrects ``tpar`` for a rewritten mask (as the NIs'
+  check needs) is flagged; the multicast document names hpar only. Found by reasoning on the
+  router designer's branch; neither is fixed.
+* Node bypass with clock gating: a failed router's gating controller keeps running after the map
+  is applied, so its sleep handshake toward the bypass neighbour breaks (``sleep_ack`` on port E
+  falls while ``sleep_req`` stays; found by a test at edge-pair, ``byp_cg``, on a branch not in
+  this tree). The router document is to choose: hold a failed router's controller out of sleep,
+  or apply a map only with every router awake.
 * ``bsn_tile_link_mux_chk`` is written from the multicast document and the multiplexer's port
   list; it is bound in no build of this tree (the multiplexer is not in it).
 * Target NI: counting the lanes' hold time from the last beat (the document's rule) made
