@@ -58,8 +58,11 @@ Failing tests and missed targets
 * ``make pnr`` (edge-pair, unit by unit): adapter_sync (setup +376.3 ps, hold +50.5 ps at
   worst, DRC 0, 71 minutes) and qos (setup +83.7 ps, hold +47.6 ps, DRC 0, 25 minutes) pass on
   the RTL before header protection, the response timeout and node bypass; the adapter's run
-  ended in detailed routing without a result (cause not found); router stopped after clock-tree
-  synthesis; regblock passed on older RTL; router, tgt_ni, ini_ni and regblock not laid out on
+  ended in detailed routing without a result (cause not found); router: three runs without a
+  final database, stopped after clock-tree synthesis (+37.7 ps setup, +33.6 ps hold at WC), then
+  ended by the kernel for memory in global routing and, on this tree's previous RTL, in detailed
+  routing (20 percent routed, 0 violations open, 5.4 GB peak) on the shared machine; regblock
+  passed on older RTL; router, tgt_ni, ini_ni and regblock not laid out on
   this RTL (layout document).
 * ``make pnr-gate``: ``gate_edge_reset`` passes on the netlist of the RTL before this release's
   error-protection and bypass changes (RLAST and WLAST known after reset); not run on this RTL.
