@@ -122,9 +122,9 @@ class bsn_fabric_model;
       add_page(top, seen);
       if (cfg.regions[r].size_log2 > 12) begin
         // Just outside the region: unmapped unless another region covers it.
-        if (decode(top + 4096) < 0 && !mcast.in_window(top + 4096))
+        if (decode(top + 4096) < 0 && !in_mcast_space(top + 4096))
           unmapped_pages.push_back(top + 4096);
-        if (base != 0 && decode(base - 4096) < 0 && !mcast.in_window(base - 4096))
+        if (base != 0 && decode(base - 4096) < 0 && !in_mcast_space(base - 4096))
           unmapped_pages.push_back(base - 4096);
       end
     end
@@ -151,7 +151,7 @@ class bsn_fabric_model;
     end
     while (unmapped_pages.size() < 16) begin
       tb_addr_t a = tb_addr_t'({$urandom(), $urandom()}) & ~tb_addr_t'(12'hfff);
-      if (decode(a) < 0 && !mcast.in_window(a)) unmapped_pages.push_back(a);
+      if (decode(a) < 0 && !in_mcast_space(a)) unmapped_pages.push_back(a);
     end
   endfunction
 
@@ -169,6 +169,12 @@ class bsn_fabric_model;
 
   function tb_addr_t any_page(int unsigned tgt);
     return tgt_pages[tgt][$urandom_range(tgt_pages[tgt].size()-1)];
+  endfunction
+
+  // The configuration's multicast window (multicast document): the initiator NI decodes it in
+  // every test, whether or not the test drives multicast, so it is never an unmapped page.
+  function bit in_mcast_space(tb_addr_t a);
+    return (a >> cfg.mcast_log2) == (cfg.mcast_base >> cfg.mcast_log2);
   endfunction
 
   function tb_addr_t unmapped_page();
