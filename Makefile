@@ -19,10 +19,18 @@ SV_FILES    = $(shell git ls-files -co --exclude-standard -- '*.sv' '*.svh')
 # (2026-12-20, loaded 8-core machine): -O0 halves the compile (167 against 346 CPU-seconds)
 # and runs the tests about eight times slower (uniform_random 9.0 against 1.1 CPU-seconds).
 SIM_O0_BUILDS := top_server_sync router_smoke
+# The 16-router builds compile their C++ in LARGE_GROUPS units rather than one unit per job
+# (Verilator's default): with four units, top_server's four compiles held about 2.5 GB each
+# beside Verilator's own 4 GB, 15 GB in all (measured 2026-12-20); with 32 units a compile
+# holds under 1 GB. make build runs Verilator and then the C++ compile as two steps, so that
+# Verilator's memory is freed before the compile starts (--build would keep it resident).
+LARGE_BUILDS  := top_server top_server_sync mesh_server
+LARGE_GROUPS  ?= 32
 SIM_OPT    ?= $(if $(filter $(B),$(SIM_O0_BUILDS)),-O0,-O1)
-SIM_FLAGS   = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+SIM_FLAGS   = --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) \
-              -CFLAGS "$(SIM_OPT)" --output-split 20000
+              -CFLAGS "$(SIM_OPT)" --output-split 20000 \
+              $(if $(filter $(B),$(LARGE_BUILDS)),--output-groups $(LARGE_GROUPS))
 # Line and branch coverage of the RTL in the simulation builds with COV=1 (make coverage), so
 # that make test writes the coverage data and no second set of builds is needed: the testbench,
 # agents, checkers and models are left out (dv/coverage/scope.vlt); excluded RTL regions carry
@@ -81,6 +89,8 @@ build:
 	@mkdir -p $(BUILD_DIR)/$(B)
 	$(VERILATOR) $(SIM_FLAGS) $(if $(filter 1,$(COV)),$(COV_FLAGS)) -f dv/builds/$(B).f --Mdir $(BUILD_DIR)/$(B) \
 	  -o sim
+	@mk=$$(ls $(BUILD_DIR)/$(B)/V*.mk | grep -v '_classes\.mk$$'); \
+	  $(MAKE) -s -C $(BUILD_DIR)/$(B) -f $$(basename $$mk) -j $(JOBS)
 
 # make test [LIST=<area>]: every test of every list, or of one list; with COV=1 each test writes
 # its own coverage data file beside its log (build/logs/coverage_files.list names them)

@@ -15,19 +15,23 @@
 # data is written.
 # Usage: run_tests.sh [LIST...]   (list names under dv/tests/lists/, default: all)
 # Environment overrides: JOBS (cores), BUILD_PAR, BUILD_JOBS, LARGE_PAR, LARGE_JOBS, TEST_JOBS,
-# TEST_TIMEOUT (seconds per test).
+# TEST_TIMEOUT (seconds per test), MEM_WAIT (seconds a build waits for its memory, 1800).
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 2
 export TMPDIR=${TMPDIR:-/tmp}
 cores=${JOBS:-$(nproc)}
-# Peak resident memory of one build (Verilator stays resident while the C++ compiles): a
-# 16-router build near LARGE_MB (top_server measured with a two-job compile), others below
-# SMALL_MB. Builds at a time: half the cores and what memory allows; of them, 16-router builds only
-# as many as leave SMALL_MB for each of the others. RESERVE_MB stays free for the tests that run
-# beside the builds and for the system: three 16-router builds beside one other build on 23 GB
-# left no memory at all.
-large_mb=7000
+# Peak resident memory of one build: Verilator, then the C++ compile (make build runs them one
+# after the other). A 16-router build is planned at LARGE_MB: top_server held 4.2 GB in
+# Verilator and under 4 GB in a four-job compile of its 32 units (measured 2026-12-20); with
+# Verilator resident during a compile of four units it had held 15 GB, and two such builds side
+# by side were ended by the kernel on a 24 GB machine. Other builds stay below SMALL_MB. Builds
+# at a time: half the cores and what memory allows; of them, 16-router builds only as many as
+# leave SMALL_MB for each of the others. RESERVE_MB stays free for the tests that run beside the
+# builds and for the system. With coverage (COV=1) a 16-router build is planned at 10 GB (not
+# measured in the two-step build).
+large_mb=5000
+[ "${COV:-0}" != 1 ] || large_mb=10000
 small_mb=2500
 reserve_mb=4000
 large_re='^(top_server|top_server_sync|mesh_server)$'
@@ -40,8 +44,9 @@ by_mem=$(((avail_mb - build_par * small_mb) / (large_mb - small_mb)))
 large_par=${LARGE_PAR:-$((build_par < by_mem ? build_par : by_mem))}
 [ "$large_par" -ge 1 ] || large_par=1
 # Compile jobs: the cores shared by the builds at a time, twice that for a 16-router build, the
-# longest path of the run (Verilator groups its C++ output into one unit per job). A different
-# count regroups the units and so recompiles a build that is up to date.
+# longest path of the run (Verilator groups the C++ of a build other than a 16-router one into
+# one unit per job, so a different count regroups the units and recompiles a build that is up to
+# date).
 build_jobs=${BUILD_JOBS:-$((cores / build_par))}
 [ "$build_jobs" -ge 1 ] || build_jobs=1
 large_jobs=${LARGE_JOBS:-$((2 * build_jobs < cores ? 2 * build_jobs : cores))}
@@ -67,19 +72,36 @@ trap 'rm -rf "$run"' EXIT
 # One numbered line per test: <n> <build> <test> [plusargs]
 sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "${lists[@]}" | awk '{print NR, $0}' > "$run/tests.txt"
 [ -s "$run/tests.txt" ] || { echo "no tests selected"; exit 2; }
-export logs run timeout_s build_jobs large_jobs large_re cov sim_root
+mem_wait=${MEM_WAIT:-1800}
+export logs run timeout_s build_jobs large_jobs large_re cov sim_root small_mb large_mb mem_wait
 echo "run_tests: $(wc -l < "$run/tests.txt") tests; $build_par builds at a time" \
   "($large_par of 16 routers), $build_jobs compile jobs each ($large_jobs for 16 routers);" \
   "$test_par tests at a time;" \
   "${mem_mb} MB available, ${reserve_mb} MB of it kept free"
 
-# Build each named build in turn, then print the numbers of its tests for the test stage.
+# Wait until MemAvailable reaches $1 MB, or at most MEM_WAIT seconds (the planned peak of a build
+# may never be free on a small machine; the build then starts anyway, as the plan above assumed).
+wait_mem() {
+  local need=$1 t0=$SECONDS avail
+  while [ $((SECONDS - t0)) -lt "$mem_wait" ]; do
+    avail=$(awk '/^MemAvailable:/ {print int($2 / 1024)}' /proc/meminfo)
+    [ "$avail" -ge "$need" ] && return 0
+    sleep 15
+  done
+  echo "run_tests: starting a build with ${avail} MB available (planned ${need} MB)" >&2
+}
+
+# Build each named build in turn, then print the numbers of its tests for the test stage. A
+# build starts when its planned peak is available: other work on the machine, or this run's own
+# tests, may hold memory that the plan at the start counted as free.
 build_group() {
-  local b t0 j
+  local b t0 j need
   for b in "$@"; do
-    t0=$SECONDS
     j=$build_jobs
-    if [[ $b =~ $large_re ]]; then j=$large_jobs; fi
+    need=$small_mb
+    if [[ $b =~ $large_re ]]; then j=$large_jobs; need=$large_mb; fi
+    wait_mem "$need"
+    t0=$SECONDS
     if make -s build B="$b" JOBS="$j" COV="${cov:-0}" > "$logs/build_$b.log" 2>&1; then
       echo ok > "$run/build_$b"
       echo "built $b in $((SECONDS - t0)) s" >&2
@@ -120,7 +142,7 @@ run_one() {
     echo ok > "$run/test_$n"
   fi
 }
-export -f build_group run_one
+export -f wait_mem build_group run_one
 
 # Build order, longest first, so that no long build and its tests start late and hold the end of
 # the run: the builds of long_first in that order (the 16-router builds, then the edge-pair top

@@ -198,6 +198,13 @@ How the run is spread over the machine:
 - A list line may carry its own `+verilator+seed+<n>`; otherwise the seed is 1.
   `dv/tests/lists/top_random.list` runs the top-level random test on four seeds.
 
+Build memory. `make build` runs Verilator and then the C++ compile as two steps, and the three
+16-router builds compile in 32 units (`LARGE_GROUPS`): `top_server` held 4.3 GB in Verilator and
+at most 4.2 GB in its four-job compile (41 minutes wall, 68 CPU-minutes, on the shared machine at
+load average about 22, 2026-12-20). In one step, with Verilator resident over a compile of four
+units, the same build held 15 GB, and two 16-router builds side by side ran out of memory on a
+24 GB machine. The test runner plans a 16-router build at 5 GB.
+
 CI time. The requirements aim at ten minutes, and half an hour for the full sign-off set; the
 run is above both. `make mutants` is not in `.ci/run`: on all 30 rows of this release's tree
 it took 64 minutes of wall time and 2,710 CPU-seconds on one build slot (two builds at a time,
