@@ -84,6 +84,34 @@ corrupt; the fabric carries it end to end and adds poison where its own data par
 (error-protection document). A subordinate or agent without poison ties the inputs to zero and may
 leave the outputs open; the data and responses are the same with or without poison.
 
+Invalidation ports (write-only AXI4 managers toward the core-cluster tiles, multicast document),
+index = invalidation port index k, at node ``INV_NODES[k]`` (10 ports at server-mesh, nodes 4 to
+12 and 15; 3 at edge-pair, nodes 0, 1, 2). Each runs on its tile's agent clock, the clock of the
+initiator at that node (``noc_clk`` when that initiator is synchronous), and at its tile's width
+in ``INV_DATA_W`` = 128-bit lanes (a narrower tile uses the low bits; the upper output bits are
+zero). The write channels pass the width and clock adapter (downsizer, upsizer or asynchronous
+FIFOs as for the tile's initiator); no read channel exists.
+
+=======================================================  ====  ===============================
+Port                                                     Dir   Width per port
+=======================================================  ====  ===============================
+``inv_awid``                                             out   1 (always 0)
+``inv_awaddr``                                           out   ``ADDR_W`` = 40
+``inv_awlen``, ``inv_awsize``, ``inv_awburst``           out   8, 3, 2
+``inv_awcache``, ``inv_awprot``, ``inv_awqos``           out   4 (0), 3 (0), 4
+``inv_awvalid`` / ``inv_awready``                        out   1 / in 1
+``inv_wdata``, ``inv_wstrb``, ``inv_wpoison``            out   ``INV_DATA_W``, /8, /64
+``inv_wlast``, ``inv_wvalid`` / ``inv_wready``           out   1, 1 / in 1
+``inv_bid``, ``inv_bresp``, ``inv_bvalid``               in    1, 2, 1
+``inv_bready``                                           out   1
+=======================================================  ====  ===============================
+
+An invalidation write has AWADDR = the slot offset aligned to 8 bytes (below 512), AWLEN up to
+the multicast limit (one flit-width beat at edge-pair, three at server-mesh, before the adapter),
+INCR, AWCACHE 0, AWPROT 0 and AWQOS = the request's QoS level times four; at most four writes are
+outstanding per port and B must return in order (one ID). A subordinate without poison leaves
+``inv_wpoison`` open.
+
 APB4 (``apb_clk``): ``psel, penable, pwrite, paddr[11:0], pwdata[31:0], pstrb[3:0], pprot[2:0]``
 in; ``prdata[31:0], pready, pslverr`` out. Interrupt: ``irq`` out, level, active high, synchronous
 to ``apb_clk``.
@@ -96,7 +124,8 @@ NUM_TGT, NUM_MEM, ROB_ENTRIES, ID_TRK_ENTRIES, AXI_ID_W, TGT_ID_W, TGT_TRK_ENTRI
 TGT_HI_RESERVED, TGT_EXCL_ENTRIES, SA_AGE_BOUND, NUM_REGIONS, NUM_AGENT_CLKS``, the node table
 ``NODE_TABLE`` (per node: NI kind, agent AXI width, synchronous or not, initiator or target index,
 exclusive monitor, atomic unit), the index maps
-``INI_NODES, TGT_NODES, MEM_NODES, AGENT_CLK_IDX`` and the address map ``REGION_TABLE``. ``bsn_noc``
+``INI_NODES, TGT_NODES, MEM_NODES, AGENT_CLK_IDX``, the address map ``REGION_TABLE``, and
+for multicast ``MCAST_BASE, INV_NODE_MASK, NUM_INV, INV_NODES, INV_DATA_W, INV_POIS_W``. ``bsn_noc``
 takes all of them as parameters and checks them at elaboration (``bsn_cfg_check``).
 
 Fabric quiesce (Q-Channel) and router clock gating

@@ -140,6 +140,17 @@ Features not yet built
 * Multicast invalidations: specified (``units/mcast``, the window in the address tables and the
   header type in ``bsn_pkg``); its registers, router replication, the initiator NI side, the
   invalidation ports, B gathering and its tests are not in this tree.
+* Multicast, target side (``units/mcast``, Status): the invalidation NIs, the tile link
+  multiplexer and the ``inv_*`` ports are built in both tops, and a unit bench
+  (``make test LIST=inv_ni``) drives them with multicast packets and unrolled copies; no
+  multicast packet reaches them in a top-level run until the initiator NI sends one, so the
+  ports carry no traffic in the top-level tests of this tree. An invalidation NI has no error
+  injection (``RAS_INJ`` for its node arms the initiator NI only). Its events (``DATA_W``,
+  ``HDR_TGT``) are error-log sources after the timeouts, so in a cycle with an earlier source's
+  event they lose the first-error slot to it regardless of kind order. The adapter of an
+  invalidation port synthesizes its read path with constant inputs (no write-only form).
+  The register block's synthesis wrapper counts fewer error-log sources than the tops
+  (no timeouts, no invalidation NIs).
 * Error protection (units/ras): data parity, poison, header protection (generation, router
   check and route filter, NI checks and sinks) and error injection are built; the initiator NI
   response timeout with the ``gen`` bit is specified and has its registers (``RAS_CTRL.TO_EN``,

@@ -30,3 +30,4 @@ rtl/ni/bsn_tgt_rsp.sv
 rtl/ni/bsn_tgt_amo_alu.sv
 rtl/ni/bsn_tgt_amo.sv
 rtl/ni/bsn_tgt_ni.sv
+rtl/ni/bsn_inv_ni.sv

@@ -16,4 +16,5 @@ rtl/router/bsn_link_reg.sv
 rtl/router/bsn_rtr_pm.sv
 rtl/router/bsn_router.sv
 rtl/router/bsn_tile_bypass.sv
+rtl/router/bsn_tile_link_mux.sv
 rtl/router/bsn_mesh.sv

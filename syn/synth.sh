@@ -16,7 +16,7 @@ for tool in yosys sta make; do
 done
 export TMPDIR=/tmp
 
-all_units=(router ini_ni tgt_ni adapter_128 adapter_64 regblock qos)
+all_units=(router ini_ni tgt_ni inv_ni adapter_128 adapter_64 regblock qos)
 units=("$@")
 [ ${#units[@]} -gt 0 ] || units=("${all_units[@]}")
 jobs_max=${SYNTH_JOBS:-2}

@@ -366,7 +366,10 @@ Injection
 ---------
 
 ``bsn_ini_inject`` sends one flit per cycle from the output register, the link stage of the local
-port (``net_out`` is driven from flops only).
+port (``net_out`` is driven from flops only). At a tile with an invalidation port the tile link
+multiplexer (multicast document) shares the local link: while its ``net_stall`` is high (the other
+NI's flit goes in this cycle) the output register keeps its flit and no new flit is sent, so a
+flit waits at most one cycle; ``net_stall`` is zero at every other tile.
 
 * Credits: one ``bsn_credit_cnt`` per request VC, reset to ``VC_DEPTH``, decremented per flit
   sent, incremented per ``net_out`` credit return of that VC. A flit is sent on VC ``v`` only when

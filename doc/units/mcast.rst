@@ -189,8 +189,20 @@ width and clock adapter (a downsizer when the tile is narrower than the flit, an
 is wider, asynchronous FIFOs when it is asynchronous).
 
 - Ejection: request packets (``PKT_MCAST_INV``, or the unrolled ``PKT_WR_REQ``) from both request
-  VCs of the tile's local link; a packet is accepted whole, when a tracker entry and write data
-  space for ``VC_DEPTH-1`` beats are free (packet-boundary backpressure).
+  VCs of the tile's local link; a packet is accepted whole, when a tracker entry, AW queue room and
+  write data space for its beats (at most ``VC_DEPTH-1``) are free (packet-boundary
+  backpressure). The write data buffer holds the beats of four such packets, so an accepted
+  packet always drains into it and ejection never waits on the network. A multicast header is
+  decided on its one flit at either flit width. Any other packet (a read, a reserved type, a
+  write of more than ``VC_DEPTH-1`` beats) is taken to its tail and dropped.
+- Header check (the target NI's, ``bsn_ni_hdr_check``): hpar over the routing bits, tpar over the
+  header bits above them (for a multicast header ``dst_mask``, ``ofs`` and ``len`` included, so a
+  router that rewrites ``dst_mask`` or ``ports`` keeps both protection bits correct, as for the
+  unicast route rewrite); a multicast header's ``dst_mask`` must be this node alone (the local
+  branch of the last router), a ``PKT_WR_REQ`` copy's destination this node. A bad header is an
+  ``HDR_TGT`` event at the node and its packet is sunk to its tail, nothing on AXI.
+- Data protection: each W beat's parity is checked as it leaves the write data buffer, as at a
+  target NI: a mismatching granule is poisoned (WPOISON) and a ``DATA_W`` event is logged.
 - AXI: one AWID (invalidations complete in order); up to 4 outstanding writes; B in order. The
   B becomes a one-flit ``PKT_WR_RSP`` to the request's source with its txn fields and BRESP,
   injected on the response VCs of the local link.
@@ -218,3 +230,18 @@ Status
 ------
 
 See the end of this section, updated with the RTL.
+
+Target side (invalidation ports, tile link multiplexer)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Built: ``bsn_inv_ni`` (the target NI's ejection, write data buffer, response path and header and
+parity checks reused, with a 4-entry in-order tracker and a 2-entry AW queue of its own),
+``bsn_tile_link_mux`` on every tile with an invalidation port (wires on the other initiator
+tiles), the ``inv_*`` ports of both tops through the write channels of ``bsn_axi_adapter``, the
+initiator NI's and the response path's ``net_stall``, the invalidation NIs' ``DATA_W`` and
+``HDR_TGT`` events in the error log (sources after the timeouts), and their bound checkers
+(``bsn_inv_ni_chk``, ``bsn_tile_link_mux_chk``). The top-level benches connect every invalidation
+port to a zero-wait subordinate agent of the environment.
+
+Not built: error injection at an invalidation NI (its response path's injection inputs are tied
+off; ``RAS_INJ`` for such a node arms the initiator NI only).

@@ -69,6 +69,14 @@ Structure
 Exclusive accesses) and connects them; it holds no logic of its own beyond
 wiring and the elaboration checks.
 
+The invalidation NI (``bsn_inv_ni``, multicast document) reuses three of the parts: the ejection
+with ``INV_PORT`` = 1 (multicast invalidations read as ``mcast_hdr_t`` and decided on their one
+header flit at either flit width, unrolled ``PKT_WR_REQ`` copies, both of at most ``VC_DEPTH - 1``
+beats; every other packet, a read included, dropped like a reserved type; the header check in its
+``MCAST`` form), the write data buffer at a smaller ``BEATS`` (a power of two, at most
+``WDB_BEATS``), and the response path with its read inputs tied off and ``net_stall`` (the tile
+link multiplexer holds the output register; ``0`` in the target NI).
+
 Ejection buffers (bsn_tgt_eject)
 --------------------------------
 

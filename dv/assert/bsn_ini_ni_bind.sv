@@ -48,7 +48,8 @@ bind bsn_ini_ni bsn_ini_ni_chk #(
     .bready         (axi.bready),
     .bid            (axi.bid),
     .bresp          (axi.bresp),
-    .out_valid      (net_out.valid),
+    // A stalled flit (tile link multiplexer) is sent in the cycle its stall ends.
+    .out_valid      (net_out.valid && !net_stall),
     .out_ftype      (net_out.ftype),
     .out_vc         (net_out.vc),
     .out_data       (net_out.data),

@@ -9,6 +9,7 @@ dv/builds/no_inline.vlt
 -f dv/assert/bsn_ni_ras_chk.f
 -f dv/assert/bsn_rob_chk.f
 -f dv/assert/bsn_tgt_ni_chk.f
+-f dv/assert/bsn_inv_ni_chk.f
 -f dv/assert/bsn_qos_chk.f
 -f dv/assert/bsn_regs_chk.f
 -f dv/assert/bsn_link_chk.f

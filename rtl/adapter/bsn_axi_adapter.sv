@@ -13,7 +13,9 @@
 // SYNC = 0 they are asserted together for at least four cycles of the slower clock.
 module bsn_axi_adapter #(
     parameter int unsigned AGENT_W    = 128,   // agent data width: 32, 64 or 128
-    parameter int unsigned NI_W       = 128,   // NI data width = flit width: 64 or 128
+    // NI data width: the flit width, 64 or 128; 32 where an invalidation port's tile is the NI
+    // side (manager-to-tile direction, a downsizer from the flit width)
+    parameter int unsigned NI_W       = 128,
     parameter int unsigned ID_W       = 8,
     parameter bit          SYNC       = 1'b0,  // 1: agent_clk is noc_clk, FIFOs bypassed
     parameter int unsigned FIFO_DEPTH = 8      // per channel, power of two
@@ -51,8 +53,8 @@ module bsn_axi_adapter #(
   if (!(AGENT_W inside {32, 64, 128})) begin : g_bad_agent_w
     $error("bsn_axi_adapter: AGENT_W must be 32, 64 or 128");
   end
-  if (!(NI_W inside {64, 128})) begin : g_bad_ni_w
-    $error("bsn_axi_adapter: NI_W must be 64 or 128");
+  if (!(NI_W inside {32, 64, 128})) begin : g_bad_ni_w
+    $error("bsn_axi_adapter: NI_W must be 32, 64 or 128");
   end
   if (ID_W < 1) begin : g_bad_id_w
     $error("bsn_axi_adapter: ID_W must be at least 1");

@@ -65,6 +65,8 @@ module bsn_ini_inject #(
     // on some request VC, and idle (queues, W path and output register empty, credits back)
     input logic net_hold = 1'b0,
     output logic flit_ready,
+    // Link stall (tile link multiplexer): the output register keeps its flit, nothing is sent
+    input logic net_stall = 1'b0,
     output logic inj_idle,
     // Error injection (bsn_ni_inj): arm pulse for this NI, kind, granule; done pulse
     input logic inj_arm = 1'b0,
@@ -318,7 +320,7 @@ module bsn_ini_inject #(
     assign src_wr[v] = wr_on_vc[v] || (!vc_mid[v] && pick_wr[v]);
     assign flit_ok[v] = rd_busy_q[v] || (wr_on_vc[v] && wr_next_ok) ||
                         (!vc_mid[v] && (rd_start[v] || wr_start[v]));
-    assign link_req[v] = flit_ok[v] && crd_avail[v] && !net_hold;
+    assign link_req[v] = flit_ok[v] && crd_avail[v] && !net_hold && !net_stall;
     assign crd_full[v] = (crd_count == ($clog2(VC_DEPTH + 1))'(VC_DEPTH));
 
     bsn_credit_cnt #(
@@ -480,7 +482,7 @@ module bsn_ini_inject #(
       out_valid_q  <= 1'b0;
       lerr_valid_q <= 1'b0;
     end else begin
-      out_valid_q  <= send_any;
+      out_valid_q  <= send_any || (out_valid_q && net_stall);
       lerr_valid_q <= lerr_fire;
     end
   end

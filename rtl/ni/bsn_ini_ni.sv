@@ -43,6 +43,8 @@ module bsn_ini_ni #(
            bsn_axi_if.sub                 axi,
     // Request flits into the local router
            bsn_link_if.tx                 net_out,
+    // Stall of net_out (tile link multiplexer): the output register keeps its flit
+    input  logic                          net_stall = 1'b0,
     // Response flits from the local router
            bsn_link_if.rx                 net_in,
     // Decode-error event: one-cycle pulse per unmapped AXI request
@@ -391,6 +393,7 @@ module bsn_ini_ni #(
       .lerr_valid (rob_slot.lerr_valid),
       .lerr_slot  (rob_slot.lerr_slot),
       .net_hold   (net_hold),
+      .net_stall  (net_stall),
       .flit_ready (flit_ready),
       .inj_idle   (inj_idle),
       .inj_arm    (inj_arm),

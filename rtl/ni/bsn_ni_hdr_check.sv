@@ -5,7 +5,10 @@
 // odd parity (hpar), tpar does not match the header bits above the routing fields (a request's
 // bits [127:24], a response's bits [63:24]), its destination is not this node, or its virtual
 // network, packet type or VC is not one of the network it arrived on (requests: read, write,
-// atomic on VC 0 or 1; responses: read, write on VC 2 or 3). hdr_bad is combinational from the header; the error event is
+// atomic on VC 0 or 1; responses: read, write on VC 2 or 3). With MCAST (the invalidation NI) the
+// request network's types are a write and a multicast invalidation only; a multicast header
+// (mcast bit set) is read as mcast_hdr_t: its destination set must be this node alone (the
+// local branch of the last router). hdr_bad is combinational from the header; the error event is
 // registered: err_valid is a one-cycle pulse in the cycle after a check (check_fire) of a bad
 // header, with the VC given at the check.
 // Latency: hdr_bad combinational (an XOR tree of up to 104 bits and two 3-bit compares); event
@@ -13,7 +16,9 @@
 module bsn_ni_hdr_check
   import bsn_pkg::*;
 #(
-    parameter bit IS_RSP = 1'b0  // 0: request network (target NI), 1: response network
+    parameter bit          IS_RSP = 1'b0,  // 0: request network (target NI), 1: response network
+    parameter bit          MCAST  = 1'b0,  // request network at an invalidation NI
+    parameter int unsigned MESH_X = 4      // node id = y * MESH_X + x (MCAST only)
 ) (
     // Clock and synchronous reset
     input  logic               clk,
@@ -46,12 +51,26 @@ module bsn_ni_hdr_check
   ) && bsn_ras_pkg::hdr_tpar_ok(
       hdr, IS_RSP
   );
-  assign dst_ok = (rt.dst_x == node_x) && (rt.dst_y == node_y);
+  // A multicast header's destination set sits above the transaction fields.
+  mcast_hdr_t mh;
+  logic       is_mc;
+  node_id_t   own_id;
+
+  assign mh = mcast_hdr_t'(hdr);
+  assign is_mc = MCAST && rt.mcast;
+  assign own_id = node_id_t'(32'(node_y) * MESH_X + 32'(node_x));
+  assign dst_ok = is_mc ? (mh.dst_mask == (mcast_mask_t'(1) << own_id)) :
+                          ((rt.dst_x == node_x) && (rt.dst_y == node_y));
+  logic unused_mh;
+  assign unused_mh = ^{mh.rsvd_hi, mh.len, mh.ofs, mh.txn, mh.rt};
 
   always_comb begin
     if (IS_RSP) begin
       type_ok = (rt.vnet == VNET_RSP) && ((rt.pkt_type == PKT_RD_RSP) ||
                                           (rt.pkt_type == PKT_WR_RSP));
+    end else if (MCAST) begin
+      type_ok = (rt.vnet == VNET_REQ) && (is_mc ? (rt.pkt_type == PKT_MCAST_INV) :
+                                                  (rt.pkt_type == PKT_WR_REQ));
     end else begin
       type_ok = (rt.vnet == VNET_REQ) && ((rt.pkt_type == PKT_RD_REQ) ||
                                           (rt.pkt_type == PKT_WR_REQ) ||

@@ -15,14 +15,20 @@
 // FIFO is on net_in.crd_valid in the next cycle (a register); at most one credit per cycle.
 // Handshakes: net_in has no ready: the upstream router sends only on credits, so a FIFO never
 // overflows. acc_valid and beat_valid are single-cycle events, at most one of them per cycle.
+// Invalidation NI (INV_PORT): the packets taken are multicast invalidations (mcast_hdr_t, one
+// header flit at every flit width, given on acc_hdr as the equivalent write header: address
+// ofs << MCAST_OFS_LSB, len, flit-width size, INCR) and writes (the unrolled copies) of at most
+// VC_DEPTH - 1 beats; every other packet, a read included, is dropped like a reserved type.
 module bsn_tgt_eject
   import bsn_pkg::*;
   import bsn_tgt_pkg::*;
 #(
-    parameter  int unsigned FLIT_W   = 128,
-    parameter  int unsigned VC_DEPTH = 4,
+    parameter int unsigned FLIT_W = 128,
+    parameter int unsigned VC_DEPTH = 4,
+    parameter bit INV_PORT = 1'b0,  // 1: ejection of an invalidation NI
+    parameter int unsigned MESH_X = 4,  // node id = y * MESH_X + x (INV_PORT only)
     // Granules (64 bits) of a flit: one data parity and one poison bit each
-    localparam int unsigned PAR_N    = bsn_ras_pkg::grans(FLIT_W)
+    localparam int unsigned PAR_N = bsn_ras_pkg::grans(FLIT_W)
 ) (
     // Clock and synchronous reset
     input  logic                          clk,
@@ -80,6 +86,7 @@ module bsn_tgt_eject
 
   // Per-VC FIFO heads and decoded header
   ej_flit_t                                         head           [NumReqVcs];
+  logic     [    HDR_W-1:0]                         hdr_raw        [NumReqVcs];
   logic     [NumReqVcs-1:0]                         empty;
   logic     [NumReqVcs-1:0]                         push;
   logic     [NumReqVcs-1:0]                         gnt;
@@ -141,10 +148,22 @@ module bsn_tgt_eject
         .count    (unused_count[v])
     );
 
+    // A multicast head at the FIFO head: its header is this one flit (INV_PORT only).
+    route_hdr_t head_rt;
+    route_hdr_t hdr_rt;
+    mcast_hdr_t mh;
+    req_hdr_t   mc_hdr;
+    logic       mc_head;
+
+    assign head_rt = route_hdr_t'(head[v].data[ROUTE_HDR_W-1:0]);
+    assign mc_head = INV_PORT && flit_is_head(head[v].ftype) && (head_rt.pkt_type == PKT_MCAST_INV);
+
     if (HdrFlits == 1) begin : g_hdr_one_flit
-      assign hdr_bits      = head[v].data;
-      assign hdr_avail     = !in_pkt_q[v] && !empty[v];
-      assign first_cand[v] = 1'b0;
+      logic unused_mc_head;
+      assign unused_mc_head = mc_head;
+      assign hdr_bits       = head[v].data;
+      assign hdr_avail      = !in_pkt_q[v] && !empty[v];
+      assign first_cand[v]  = 1'b0;
     end else begin : g_hdr_two_flits
       // The first header flit (bits [63:0]) waits here for the second one; its credit is
       // returned when it leaves the FIFO, and this register is the one extra slot beyond
@@ -153,9 +172,10 @@ module bsn_tgt_eject
       logic              hdr_lo_vld_d;
       logic [FLIT_W-1:0] hdr_lo_q;
 
-      assign hdr_bits      = {head[v].data, hdr_lo_q};
-      assign hdr_avail     = !in_pkt_q[v] && hdr_lo_vld_q && !empty[v];
-      assign first_cand[v] = !in_pkt_q[v] && !hdr_lo_vld_q && !empty[v];
+      // A multicast header is decided on its first flit (the upper header half is zero).
+      assign hdr_bits      = hdr_lo_vld_q ? {head[v].data, hdr_lo_q} : HDR_W'(head[v].data);
+      assign hdr_avail     = !in_pkt_q[v] && (hdr_lo_vld_q || mc_head) && !empty[v];
+      assign first_cand[v] = !in_pkt_q[v] && !hdr_lo_vld_q && !mc_head && !empty[v];
 
       always_comb begin
         hdr_lo_vld_d = hdr_lo_vld_q;
@@ -181,12 +201,44 @@ module bsn_tgt_eject
       end
     end
 
-    assign hdr[v] = req_hdr_t'(hdr_bits);
+    // The header as read, and as a write header when it is a multicast one.
+    assign hdr_raw[v] = hdr_bits;
+    // Write header of a multicast invalidation: the slot offset as the address, its len, the
+    // flit width as the size, INCR; the routing and transaction fields as they came.
+    assign mh         = mcast_hdr_t'(hdr_bits);
+    always_comb begin
+      mc_hdr             = '0;
+      mc_hdr.rt.pkt_type = mh.rt.pkt_type;
+      mc_hdr.rt.vnet     = mh.rt.vnet;
+      mc_hdr.rt.qos      = mh.rt.qos;
+      mc_hdr.rt.src_x    = mh.rt.src_x;
+      mc_hdr.rt.src_y    = mh.rt.src_y;
+      mc_hdr.rt.mcast    = mh.rt.mcast;
+      mc_hdr.rt.hpar     = mh.rt.hpar;
+      mc_hdr.txn         = mh.txn;
+      mc_hdr.addr        = addr_t'(mh.ofs) << MCAST_OFS_LSB;
+      mc_hdr.len         = PKT_LEN_W'(mh.len);
+      mc_hdr.size        = 3'($clog2(FLIT_W / 8));
+      mc_hdr.burst       = BURST_INCR;
+    end
+
+    assign hdr_rt = route_hdr_t'(hdr_bits[ROUTE_HDR_W-1:0]);
+    assign hdr[v] = (INV_PORT && hdr_rt.mcast) ? mc_hdr : req_hdr_t'(hdr_bits);
+
+    // The header check reads the raw header; the fields unused here are its.
+    logic unused_mc;
+    assign unused_mc = ^{head_rt, hdr_rt, mh};
     // A bad header is neither a read nor a write: its packet is dropped like a reserved type.
-    assign is_rd[v] = !is_bad[v] && (hdr[v].rt.pkt_type == PKT_RD_REQ);
-    // An atomic request is accepted and drained as a write (header, then its W beats).
-    assign is_wr[v] = !is_bad[v] && ((hdr[v].rt.pkt_type == PKT_WR_REQ) ||
-                                     (hdr[v].rt.pkt_type == PKT_ATOMIC_REQ));
+    if (INV_PORT) begin : g_inv_types
+      assign is_rd[v] = 1'b0;
+      assign is_wr[v] = !is_bad[v] && (32'(hdr[v].len) < VC_DEPTH - 1) &&
+          ((hdr[v].rt.pkt_type == PKT_WR_REQ) || (hdr[v].rt.pkt_type == PKT_MCAST_INV));
+    end else begin : g_tgt_types
+      assign is_rd[v] = !is_bad[v] && (hdr[v].rt.pkt_type == PKT_RD_REQ);
+      // An atomic request is accepted and drained as a write (header, then its W beats).
+      assign is_wr[v] = !is_bad[v] && ((hdr[v].rt.pkt_type == PKT_WR_REQ) ||
+                                       (hdr[v].rt.pkt_type == PKT_ATOMIC_REQ));
+    end
 
     // Acceptance at the packet boundary: everything the packet needs must be free now.
     assign entry_ok = (v == VcHi) ? hi_entry_ok : lo_entry_ok;
@@ -245,14 +297,16 @@ module bsn_tgt_eject
     assign hdr_fire[v] = gnt[v] && hdr_cand[v];
 
     bsn_ni_hdr_check #(
-        .IS_RSP(1'b0)
+        .IS_RSP(1'b0),
+        .MCAST (INV_PORT),
+        .MESH_X(MESH_X)
     ) u_hdr_check (
         .clk       (clk),
         .rst       (rst),
         .node_x    (node_x),
         .node_y    (node_y),
         .hpar_en   (hpar_en),
-        .hdr       (HDR_W'(hdr[v])),
+        .hdr       (hdr_raw[v]),
         .hdr_vc    ((v == VcHi) ? VC_REQ_HIGH : VC_REQ_NORMAL),
         .check_fire(hdr_fire[v]),
         .hdr_bad   (is_bad[v]),

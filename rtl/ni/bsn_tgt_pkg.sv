@@ -12,7 +12,6 @@ package bsn_tgt_pkg;
   // Write data buffer: two packets of the largest size, a power of two so that its pointers
   // wrap without a compare.
   localparam int unsigned WDB_BEATS = 2 * MAX_PKT_BEATS;
-  localparam int unsigned WDB_PTR_W = $clog2(WDB_BEATS);
   localparam int unsigned WDB_CNT_W = $clog2(WDB_BEATS + 1);
 
   // Arrays above this size go through the RAM wrapper; smaller ones are flops.

@@ -68,6 +68,8 @@ module bsn_tgt_rsp
     // ready to send
     input  logic                                    net_hold = 1'b0,
     output logic                                    flit_ready,
+    // Link stall (tile link multiplexer): the output register keeps its flit, nothing is sent
+    input  logic                                    net_stall = 1'b0,
     // Error injection (bsn_ni_inj): arm pulse for this NI, kind, granule; done pulse
     input  logic                                    inj_arm = 1'b0,
     input  logic          [                    1:0] inj_kind = '0,
@@ -545,7 +547,7 @@ module bsn_tgt_rsp
     if (rst) begin
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= send;
+      out_valid_q <= send || (out_valid_q && net_stall);
     end
   end
 
@@ -605,8 +607,9 @@ module bsn_tgt_rsp
         .count(unused_crd_count[l])
     );
 
-    // While the local router asks to sleep no credit is offered (none arrives meanwhile).
-    assign crd_ok[l] = crd_raw[l] && !net_hold;
+    // While the local router asks to sleep no credit is offered (none arrives meanwhile); while
+    // the link is stalled the output register is not free.
+    assign crd_ok[l] = crd_raw[l] && !net_hold && !net_stall;
   end
 
   // RID bits above the entry index are zero for a legal subordinate, and a B always finds its

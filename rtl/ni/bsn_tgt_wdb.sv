@@ -1,22 +1,24 @@
 // bsn_tgt_wdb: write data buffer and W issue of the target NI.
-// Function: WDB_BEATS beats of {poison, dpar, WSTRB, WDATA} (the data protection bits of each
-// beat are stored with it and leave on wprot); a bsn_ram_1r1w when the array exceeds 4,096 bits,
-// flops with the same registered read otherwise. An accepted write reserves len + 1 consecutive
-// slots (circular, in acceptance order = AW order); the VC it arrived on keeps the write pointer
-// of its packet, so the beats of two writes on the two request VCs may arrive interleaved. A
-// beat-valid bit and a WLAST bit per slot are flops. W issue reads the slot at the read pointer
-// when its beat has arrived and the AW of its write has been handshaken, frees the slot, and
-// pushes the read word into a three-entry W output FIFO that drives the W channel.
+// Function: BEATS beats (WDB_BEATS in the target NI) of {poison, dpar, WSTRB, WDATA} (the data
+// protection bits of each beat are stored with it and leave on wprot); a bsn_ram_1r1w when the
+// array exceeds 4,096 bits, flops with the same registered read otherwise. An accepted write
+// reserves len + 1 consecutive slots (circular, in acceptance order = AW order); the VC it arrived
+// on keeps the write pointer of its packet, so the beats of two writes on the two request VCs may
+// arrive interleaved. A beat-valid bit and a WLAST bit per slot are flops. W issue reads the slot
+// at the read pointer when its beat has arrived and the AW of its write has been handshaken, frees
+// the slot, and pushes the read word into a three-entry W output FIFO that drives the W channel.
 // Latency: a beat written in cycle t can be read in t+1 and is on WVALID in t+3 at the earliest
 // (read, RAM output, FIFO). The free count changes on the clock edge after a reservation or read.
 // Handshakes: rsv_valid only while free >= rsv_len + 1 (the ejection checks it). W follows AXI4:
-// WVALID stays with stable data until WREADY. The FIFO never overflows: a read is issued only
-// when the FIFO has room for it and for the read in flight.
+// WVALID stays with stable data until WREADY. The FIFO never overflows: a read is issued only when
+// the FIFO has room for it and for the read in flight.
 module bsn_tgt_wdb
   import bsn_pkg::*;
   import bsn_tgt_pkg::*;
 #(
     parameter  int unsigned FLIT_W = 128,
+    // Beats of the buffer: a power of two, at most WDB_BEATS (the free count's range)
+    parameter  int unsigned BEATS  = WDB_BEATS,
     // Granules (64 bits) of a flit: one data parity and one poison bit each
     localparam int unsigned PAR_N  = bsn_ras_pkg::grans(FLIT_W)
 ) (
@@ -53,19 +55,24 @@ module bsn_tgt_wdb
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCntW = $clog2(OutDepth + 1);
   // AWs handshaken whose W burst is not yet read out: at most one per write in the buffer.
-  localparam int unsigned PendW = $clog2(WDB_BEATS + 2);
+  localparam int unsigned PendW = $clog2(BEATS + 2);
   localparam int unsigned NumReqVcs = 2;
+  localparam int unsigned PtrW = $clog2(BEATS);
 
-  logic [WDB_PTR_W-1:0] alloc_ptr_q;
-  logic [WDB_PTR_W-1:0] alloc_ptr_d;
-  logic [WDB_PTR_W-1:0] wr_ptr_q        [NumReqVcs];
-  logic [WDB_PTR_W-1:0] wr_addr;
-  logic [WDB_PTR_W-1:0] rd_ptr_q;
+  if ((BEATS < 2) || (BEATS > WDB_BEATS) || ((1 << PtrW) != BEATS)) begin : g_bad_beats
+    $error("bsn_tgt_wdb: BEATS must be a power of two from 2 to WDB_BEATS");
+  end
+
+  logic [     PtrW-1:0] alloc_ptr_q;
+  logic [     PtrW-1:0] alloc_ptr_d;
+  logic [     PtrW-1:0] wr_ptr_q        [NumReqVcs];
+  logic [     PtrW-1:0] wr_addr;
+  logic [     PtrW-1:0] rd_ptr_q;
   logic [WDB_CNT_W-1:0] free_q;
   logic [WDB_CNT_W-1:0] free_d;
-  logic [WDB_BEATS-1:0] beat_vld_q;
-  logic [WDB_BEATS-1:0] beat_vld_d;
-  logic [WDB_BEATS-1:0] beat_last_q;
+  logic [    BEATS-1:0] beat_vld_q;
+  logic [    BEATS-1:0] beat_vld_d;
+  logic [    BEATS-1:0] beat_last_q;
   logic [    PendW-1:0] aw_pend_q;
   logic [    PendW-1:0] aw_pend_d;
   logic                 rd_go;
@@ -82,7 +89,7 @@ module bsn_tgt_wdb
   // Reservation and write pointers
   // ---------------------------------------------------------------------------------------------
   // The buffer has a power-of-two size, so the pointers wrap by overflow.
-  assign alloc_ptr_d = alloc_ptr_q + WDB_PTR_W'(rsv_len) + WDB_PTR_W'(1);
+  assign alloc_ptr_d = alloc_ptr_q + PtrW'(rsv_len) + PtrW'(1);
   assign wr_addr     = beat_hi ? wr_ptr_q[1] : wr_ptr_q[0];
 
   always_ff @(posedge clk) begin
@@ -98,12 +105,12 @@ module bsn_tgt_wdb
       if (rsv_valid && !rsv_hi) begin
         wr_ptr_q[0] <= alloc_ptr_q;
       end else if (beat_valid && !beat_hi) begin
-        wr_ptr_q[0] <= wr_ptr_q[0] + WDB_PTR_W'(1);
+        wr_ptr_q[0] <= wr_ptr_q[0] + PtrW'(1);
       end
       if (rsv_valid && rsv_hi) begin
         wr_ptr_q[1] <= alloc_ptr_q;
       end else if (beat_valid && beat_hi) begin
-        wr_ptr_q[1] <= wr_ptr_q[1] + WDB_PTR_W'(1);
+        wr_ptr_q[1] <= wr_ptr_q[1] + PtrW'(1);
       end
     end
   end
@@ -144,13 +151,13 @@ module bsn_tgt_wdb
   always_ff @(posedge clk) begin
     if (rst) begin
       rd_ptr_q      <= '0;
-      free_q        <= WDB_CNT_W'(WDB_BEATS);
+      free_q        <= WDB_CNT_W'(BEATS);
       beat_vld_q    <= '0;
       aw_pend_q     <= '0;
       rd_inflight_q <= 1'b0;
     end else begin
       if (rd_go) begin
-        rd_ptr_q <= rd_ptr_q + WDB_PTR_W'(1);
+        rd_ptr_q <= rd_ptr_q + PtrW'(1);
       end
       free_q        <= free_d;
       beat_vld_q    <= beat_vld_d;
@@ -174,10 +181,10 @@ module bsn_tgt_wdb
   // ---------------------------------------------------------------------------------------------
   // Beat storage: RAM wrapper above FLOP_ARRAY_MAX_BITS, flops otherwise; both read in one cycle
   // ---------------------------------------------------------------------------------------------
-  if (WordW * WDB_BEATS > FLOP_ARRAY_MAX_BITS) begin : g_ram
+  if (WordW * BEATS > FLOP_ARRAY_MAX_BITS) begin : g_ram
     bsn_ram_1r1w #(
         .WIDTH(WordW),
-        .DEPTH(WDB_BEATS)
+        .DEPTH(BEATS)
     ) u_ram (
         .clk    (clk),
         .wr_en  (beat_valid),
@@ -188,7 +195,7 @@ module bsn_tgt_wdb
         .rd_data(rd_word)
     );
   end else begin : g_flops
-    logic [WordW-1:0] mem_q     [WDB_BEATS];
+    logic [WordW-1:0] mem_q     [BEATS];
     logic [WordW-1:0] rd_word_q;
 
     always_ff @(posedge clk) begin

@@ -104,5 +104,9 @@ package bsn_cfg_edge_pair_pkg;
       node_id_t'(1),  // [1]
       node_id_t'(0)  // [0]
   };
+  // Data width of the invalidation ports at the top: the widest tile of INV_NODES (a narrower
+  // tile uses the low lanes).
+  localparam int unsigned INV_DATA_W = 128;
+  localparam int unsigned INV_POIS_W = INV_DATA_W / 64;  // poison bits of an invalidation port
 
 endpackage

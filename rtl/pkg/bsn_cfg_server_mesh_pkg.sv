@@ -257,5 +257,9 @@ package bsn_cfg_server_mesh_pkg;
       node_id_t'(5),  // [1]
       node_id_t'(4)  // [0]
   };
+  // Data width of the invalidation ports at the top: the widest tile of INV_NODES (a narrower
+  // tile uses the low lanes).
+  localparam int unsigned INV_DATA_W = 128;
+  localparam int unsigned INV_POIS_W = INV_DATA_W / 64;  // poison bits of an invalidation port
 
 endpackage

@@ -1,8 +1,10 @@
 // bsn_edge_pair_top: shipped top of the edge-pair configuration (2 x 2 mesh, 64-bit flits,
 // 3 initiators, 1 target).
 // Function: fixes bsn_cfg_edge_pair_pkg and instantiates bsn_noc; every port is flat (packed
-// arrays indexed by initiator or target index), as listed in doc/integration.rst.
-// Latency and handshakes: those of bsn_noc (AXI4 on initiator and target ports, APB4, level irq).
+// arrays indexed by initiator, target or invalidation port index), as listed in
+// doc/integration.rst.
+// Latency and handshakes: those of bsn_noc (AXI4 on initiator, target and invalidation ports,
+// APB4, level irq).
 module bsn_edge_pair_top
   import bsn_pkg::*;
   import bsn_cfg_edge_pair_pkg::*;
@@ -105,6 +107,29 @@ module bsn_edge_pair_top
     input  logic [       NUM_TGT-1:0]                   tgt_rlast,
     input  logic [       NUM_TGT-1:0]                   tgt_rvalid,
     output logic [       NUM_TGT-1:0]                   tgt_rready,
+    // Invalidation ports (write-only AXI4 managers, the tile's clock): write address
+    output logic [       NUM_INV-1:0]                   inv_awid,
+    output logic [       NUM_INV-1:0][      ADDR_W-1:0] inv_awaddr,
+    output logic [       NUM_INV-1:0][             7:0] inv_awlen,
+    output logic [       NUM_INV-1:0][             2:0] inv_awsize,
+    output logic [       NUM_INV-1:0][             1:0] inv_awburst,
+    output logic [       NUM_INV-1:0][             3:0] inv_awcache,
+    output logic [       NUM_INV-1:0][             2:0] inv_awprot,
+    output logic [       NUM_INV-1:0][             3:0] inv_awqos,
+    output logic [       NUM_INV-1:0]                   inv_awvalid,
+    input  logic [       NUM_INV-1:0]                   inv_awready,
+    // Invalidation ports: write data
+    output logic [       NUM_INV-1:0][  INV_DATA_W-1:0] inv_wdata,
+    output logic [       NUM_INV-1:0][INV_DATA_W/8-1:0] inv_wstrb,
+    output logic [       NUM_INV-1:0][  INV_POIS_W-1:0] inv_wpoison,
+    output logic [       NUM_INV-1:0]                   inv_wlast,
+    output logic [       NUM_INV-1:0]                   inv_wvalid,
+    input  logic [       NUM_INV-1:0]                   inv_wready,
+    // Invalidation ports: write response
+    input  logic [       NUM_INV-1:0]                   inv_bid,
+    input  logic [       NUM_INV-1:0][             1:0] inv_bresp,
+    input  logic [       NUM_INV-1:0]                   inv_bvalid,
+    output logic [       NUM_INV-1:0]                   inv_bready,
     // APB4 register port (apb_clk domain)
     input  logic                                        apb_clk,
     input  logic                                        presetn,
@@ -152,7 +177,10 @@ module bsn_edge_pair_top
       .MEM_NODES       (MEM_NODES),
       .AGENT_CLK_IDX   (AGENT_CLK_IDX),
       .REGION_TABLE    (REGION_TABLE),
-      .MAX_AXI_W       (MAX_AXI_W)
+      .MAX_AXI_W       (MAX_AXI_W),
+      .NUM_INV         (NUM_INV),
+      .INV_NODES       (INV_NODES),
+      .INV_DATA_W      (INV_DATA_W)
   ) u_noc (
       .*
   );

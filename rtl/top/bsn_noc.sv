@@ -35,7 +35,13 @@ module bsn_noc
     parameter node_id_t [NUM_MEM-1:0] MEM_NODES = '0,
     parameter logic [NUM_INI-1:0][3:0] AGENT_CLK_IDX = '0,
     parameter region_t [NUM_REGIONS-1:0] REGION_TABLE = '0,
-    parameter int unsigned MAX_AXI_W = 128
+    parameter int unsigned MAX_AXI_W = 128,
+    // Invalidation ports: number, port -> node, data width at the top (the widest tile) and its
+    // poison bits
+    parameter int unsigned NUM_INV = 1,
+    parameter node_id_t [NUM_INV-1:0] INV_NODES = '0,
+    parameter int unsigned INV_DATA_W = 128,
+    localparam int unsigned INV_POIS_W = INV_DATA_W / 64
 ) (
     // noc_clk domain
     input  logic                                        noc_clk,
@@ -133,6 +139,29 @@ module bsn_noc
     input  logic [       NUM_TGT-1:0]                   tgt_rlast,
     input  logic [       NUM_TGT-1:0]                   tgt_rvalid,
     output logic [       NUM_TGT-1:0]                   tgt_rready,
+    // Invalidation ports (write-only AXI4 managers, the tile's clock): write address
+    output logic [       NUM_INV-1:0]                   inv_awid,
+    output logic [       NUM_INV-1:0][      ADDR_W-1:0] inv_awaddr,
+    output logic [       NUM_INV-1:0][             7:0] inv_awlen,
+    output logic [       NUM_INV-1:0][             2:0] inv_awsize,
+    output logic [       NUM_INV-1:0][             1:0] inv_awburst,
+    output logic [       NUM_INV-1:0][             3:0] inv_awcache,
+    output logic [       NUM_INV-1:0][             2:0] inv_awprot,
+    output logic [       NUM_INV-1:0][             3:0] inv_awqos,
+    output logic [       NUM_INV-1:0]                   inv_awvalid,
+    input  logic [       NUM_INV-1:0]                   inv_awready,
+    // Invalidation ports: write data
+    output logic [       NUM_INV-1:0][  INV_DATA_W-1:0] inv_wdata,
+    output logic [       NUM_INV-1:0][INV_DATA_W/8-1:0] inv_wstrb,
+    output logic [       NUM_INV-1:0][  INV_POIS_W-1:0] inv_wpoison,
+    output logic [       NUM_INV-1:0]                   inv_wlast,
+    output logic [       NUM_INV-1:0]                   inv_wvalid,
+    input  logic [       NUM_INV-1:0]                   inv_wready,
+    // Invalidation ports: write response
+    input  logic [       NUM_INV-1:0]                   inv_bid,
+    input  logic [       NUM_INV-1:0][             1:0] inv_bresp,
+    input  logic [       NUM_INV-1:0]                   inv_bvalid,
+    output logic [       NUM_INV-1:0]                   inv_bready,
     // APB4 register port (apb_clk domain)
     input  logic                                        apb_clk,
     input  logic                                        presetn,
@@ -210,6 +239,14 @@ module bsn_noc
   // ---------------------------------------------------------------------------------------------
   bsn_link_if #(.FLIT_W(FLIT_W)) ni_to_mesh[NUM_NODES] ();
   bsn_link_if #(.FLIT_W(FLIT_W)) mesh_to_ni[NUM_NODES] ();
+  // An initiator NI's own links, its output stall, idle and sleep handshake outputs: to the local
+  // link through the tile link multiplexer (invalidation ports below).
+  bsn_link_if #(.FLIT_W(FLIT_W)) ini_net_out[NUM_NODES] ();
+  bsn_link_if #(.FLIT_W(FLIT_W)) ini_net_in[NUM_NODES] ();
+  logic  [NUM_NODES-1:0]                ini_stall;
+  logic  [NUM_NODES-1:0]                ini_idle;
+  logic  [NUM_NODES-1:0]                ini_pm_ack;
+  logic  [NUM_NODES-1:0]                ini_pm_wake;
 
   // Congestion base from the register block to every router, and every router output port's
   // congestion value back to the register block's read-out (noc_clk domain).
@@ -339,10 +376,14 @@ module bsn_noc
   localparam int unsigned RAS_SRC_DPAR = NUM_TGT + NUM_INI;
   localparam int unsigned RAS_SRC_HDR = NUM_NODES * NUM_PORTS + NUM_TGT + NUM_INI;
   localparam int unsigned NUM_RAS_TO_SRC = 2 * NUM_INI;
-  localparam int unsigned NUM_RAS_SRC = RAS_SRC_DPAR + RAS_SRC_HDR + NUM_RAS_TO_SRC;
+  // Invalidation NIs: W data (DATA_W) and header (HDR_TGT) events, after the timeouts.
+  localparam int unsigned NUM_RAS_INV_SRC = 2 * NUM_INV;
+  localparam int unsigned NUM_RAS_SRC = RAS_SRC_DPAR + RAS_SRC_HDR + NUM_RAS_TO_SRC +
+                                        NUM_RAS_INV_SRC;
   // First source of the NI header errors, and of the timeout events.
   localparam int unsigned RAS_SRC_NI_HDR = RAS_SRC_DPAR + NUM_NODES * NUM_PORTS;
   localparam int unsigned RAS_TO_BASE = RAS_SRC_DPAR + RAS_SRC_HDR;
+  localparam int unsigned RAS_INV_BASE = RAS_TO_BASE + NUM_RAS_TO_SRC;
   logic                                     ras_dpar_en;
   logic                                     ras_to_en;
   logic                   [           15:0] ras_to_prescale;
@@ -581,8 +622,9 @@ module bsn_noc
           .fault_cfg   (fault_cfg),
           .ini_index   (NC.index),
           .axi         (ni_axi),
-          .net_out     (ni_to_mesh[n]),
-          .net_in      (mesh_to_ni[n]),
+          .net_out     (ini_net_out[n]),
+          .net_stall   (ini_stall[n]),
+          .net_in      (ini_net_in[n]),
           .decerr_valid(decerr_valid[I]),
           .decerr_info (decerr_info[I]),
           .dpar_en     (ras_dpar_en),
@@ -602,11 +644,11 @@ module bsn_noc
           .late_err    (ini_late_err[I]),
           .late_vc     (ini_late_vc[I]),
           .hold        (qch_hold),
-          .idle        (ni_idle[n]),
+          .idle        (ini_idle[n]),
           .req_pending (ini_req_pending[I]),
           .pm_sleep_req(local_sleep_req[n]),
-          .pm_sleep_ack(local_sleep_ack[n]),
-          .pm_wake     (local_wake[n])
+          .pm_sleep_ack(ini_pm_ack[n]),
+          .pm_wake     (ini_pm_wake[n])
       );
     end else if (NC.kind == NI_TGT) begin : g_tgt
       localparam int unsigned T = 32'(NC.index);
@@ -735,6 +777,266 @@ module bsn_noc
       assign unused_local = ^{mesh_to_ni[n].ftype, mesh_to_ni[n].data, mesh_to_ni[n].side,
                               mesh_to_ni[n].dpar, mesh_to_ni[n].poison};
     end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Invalidation ports, one per node of INV_NODES: the invalidation NI's write-only AXI4 manager
+  // port (flit width, noc_clk) through the write channels of the width and clock adapter to the
+  // tile's port (the tile's width and its initiator's clock, noc_clk when that is synchronous).
+  // The adapter is used in the manager-to-tile direction: its agent side is the NI (noc_clk, flit
+  // width), its NI side the tile (a downsizer when the tile is narrower than the flit, an
+  // upsizer when it is wider). The read channels are tied off on both sides.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned InvIdW = 1;
+
+  // Node n has an invalidation port.
+  function automatic logic [NUM_NODES-1:0] inv_node_set();
+    logic [NUM_NODES-1:0] m;
+    m = '0;
+    for (int unsigned n = 0; n < NUM_NODES; n++) begin
+      for (int unsigned k = 0; k < NUM_INV; k++) begin
+        if (INV_NODES[k] == node_id_t'(n)) m[n] = 1'b1;
+      end
+    end
+    return m;
+  endfunction
+
+  localparam logic [NUM_NODES-1:0] InvNodeSet = inv_node_set();
+
+  // An initiator tile without an invalidation port: the tile link multiplexer is wires.
+  for (genvar n = 0; n < NUM_NODES; n++) begin : g_ini_link
+    if ((NODE_TABLE[n].kind == NI_INI) && !InvNodeSet[n]) begin : g_plain
+      bsn_link_if #(.FLIT_W(FLIT_W)) no_inv_out ();
+      bsn_link_if #(.FLIT_W(FLIT_W)) no_inv_in ();
+      logic unused_stall;
+      logic unused_idle;
+
+      assign no_inv_out.valid    = 1'b0;
+      assign no_inv_out.ftype    = FLIT_BODY;
+      assign no_inv_out.vc       = '0;
+      assign no_inv_out.data     = '0;
+      assign no_inv_out.side     = '0;
+      assign no_inv_out.dpar     = '0;
+      assign no_inv_out.poison   = '0;
+      assign no_inv_in.crd_valid = 1'b0;
+      assign no_inv_in.crd_vc    = '0;
+
+      bsn_tile_link_mux #(
+          .FLIT_W  (FLIT_W),
+          .VC_DEPTH(VC_DEPTH),
+          .INV_PORT(1'b0)
+      ) u_tile_link_mux (
+          .clk      (noc_clk),
+          .rst      (noc_rst),
+          .rtr_in   (ni_to_mesh[n]),
+          .rtr_out  (mesh_to_ni[n]),
+          .ini_out  (ini_net_out[n]),
+          .ini_in   (ini_net_in[n]),
+          .ini_stall(ini_stall[n]),
+          .inv_out  (no_inv_out),
+          .inv_in   (no_inv_in),
+          .inv_stall(unused_stall),
+          .idle     (unused_idle)
+      );
+
+      assign local_sleep_ack[n] = ini_pm_ack[n];
+      assign local_wake[n]      = ini_pm_wake[n];
+      assign ni_idle[n]         = ini_idle[n];
+    end else if (NODE_TABLE[n].kind != NI_INI) begin : g_no_ini
+      // No initiator NI here: its links and outputs are not used.
+      assign ini_net_out[n].valid     = 1'b0;
+      assign ini_net_out[n].ftype     = FLIT_BODY;
+      assign ini_net_out[n].vc        = '0;
+      assign ini_net_out[n].data      = '0;
+      assign ini_net_out[n].side      = '0;
+      assign ini_net_out[n].dpar      = '0;
+      assign ini_net_out[n].poison    = '0;
+      assign ini_net_out[n].crd_valid = 1'b0;
+      assign ini_net_out[n].crd_vc    = '0;
+      assign ini_net_in[n].valid      = 1'b0;
+      assign ini_net_in[n].ftype      = FLIT_BODY;
+      assign ini_net_in[n].vc         = '0;
+      assign ini_net_in[n].data       = '0;
+      assign ini_net_in[n].side       = '0;
+      assign ini_net_in[n].dpar       = '0;
+      assign ini_net_in[n].poison     = '0;
+      assign ini_net_in[n].crd_valid  = 1'b0;
+      assign ini_net_in[n].crd_vc     = '0;
+      assign ini_stall[n]             = 1'b0;
+      assign ini_idle[n]              = 1'b1;
+      assign ini_pm_ack[n]            = 1'b0;
+      assign ini_pm_wake[n]           = 1'b0;
+
+      logic unused_no_ini;
+      assign unused_no_ini = ^{ini_net_out[n].valid, ini_net_out[n].ftype, ini_net_out[n].vc,
+                               ini_net_out[n].data, ini_net_out[n].side, ini_net_out[n].dpar,
+                               ini_net_out[n].poison, ini_net_out[n].crd_valid,
+                               ini_net_out[n].crd_vc, ini_net_in[n].valid, ini_net_in[n].ftype,
+                               ini_net_in[n].vc, ini_net_in[n].data, ini_net_in[n].side,
+                               ini_net_in[n].dpar, ini_net_in[n].poison,
+                               ini_net_in[n].crd_valid, ini_net_in[n].crd_vc, ini_stall[n],
+                               ini_idle[n], ini_pm_ack[n], ini_pm_wake[n]};
+    end
+  end
+
+  if ((INV_DATA_W != 64) && (INV_DATA_W != 128)) begin : g_bad_inv_w
+    $error("bsn_noc: INV_DATA_W must be 64 or 128");
+  end
+
+  for (genvar k = 0; k < NUM_INV; k++) begin : g_inv
+    localparam int unsigned N = 32'(INV_NODES[k]);
+    localparam node_cfg_t NC = NODE_TABLE[N];
+    localparam int unsigned TW = axi_width_bits(NC.axi_width);
+    localparam int unsigned CK = 32'(AGENT_CLK_IDX[NC.index]);
+
+    if ((N >= NUM_NODES) || (NC.kind != NI_INI)) begin : g_bad_node
+      $error("bsn_noc: invalidation port %0d is not at an initiator tile", k);
+    end
+    if (TW > INV_DATA_W) begin : g_bad_width
+      $error("bsn_noc: invalidation port %0d is wider than INV_DATA_W", k);
+    end
+
+    logic tile_clk;
+    logic tile_rst;
+
+    if (NC.sync) begin : g_sync_clk
+      assign tile_clk = noc_clk;
+      assign tile_rst = noc_rst;
+    end else begin : g_async_clk
+      assign tile_clk = agent_clk[CK];
+      assign tile_rst = agent_rst[CK];
+    end
+
+    // The NI's port (noc_clk, flit width) and the tile's port (tile clock and width).
+    bsn_axi_if #(
+        .ADDR_W(ADDR_W),
+        .DATA_W(FLIT_W),
+        .ID_W  (InvIdW)
+    ) ni_axi ();
+    bsn_axi_if #(
+        .ADDR_W(ADDR_W),
+        .DATA_W(TW),
+        .ID_W  (InvIdW)
+    ) tile_axi ();
+
+    // The invalidation NI and the tile link multiplexer between the tile's two NIs and the local
+    // link (the node-bypass multiplexer follows inside the mesh, so a bypassed tile keeps its
+    // invalidation port on its bypass neighbour's router).
+    bsn_link_if #(.FLIT_W(FLIT_W)) inv_net_out ();
+    bsn_link_if #(.FLIT_W(FLIT_W)) inv_net_in ();
+    logic inv_stall;
+    logic inv_idle;
+    logic inv_pm_ack;
+    logic inv_pm_wake;
+    logic mux_idle;
+
+    bsn_inv_ni #(
+        .MESH_X  (MESH_X),
+        .FLIT_W  (FLIT_W),
+        .VC_DEPTH(VC_DEPTH)
+    ) u_inv_ni (
+        .clk         (noc_clk),
+        .rst         (noc_rst),
+        .node_x      (coord_t'(N % MESH_X)),
+        .node_y      (coord_t'(N / MESH_X)),
+        .fault_cfg   (fault_cfg),
+        .net_in      (inv_net_in),
+        .net_out     (inv_net_out),
+        .net_stall   (inv_stall),
+        .axi         (ni_axi),
+        .dpar_en     (ras_dpar_en),
+        .dpar_err    (ras_ev_valid[RAS_INV_BASE+k]),
+        .hpar_en     (ras_hpar_en),
+        .hdr_err     (ras_ev_valid[RAS_INV_BASE+NUM_INV+k]),
+        .hdr_err_vc  (ras_ev_loc[RAS_INV_BASE+NUM_INV+k].vc),
+        .idle        (inv_idle),
+        .pm_sleep_req(local_sleep_req[N]),
+        .pm_sleep_ack(inv_pm_ack),
+        .pm_wake     (inv_pm_wake)
+    );
+
+    assign ras_ev_kind[RAS_INV_BASE+k]             = bsn_ras_pkg::RAS_DATA_W;
+    assign ras_ev_loc[RAS_INV_BASE+k].node         = node_id_t'(N);
+    assign ras_ev_loc[RAS_INV_BASE+k].port         = PORT_L;
+    assign ras_ev_loc[RAS_INV_BASE+k].vc           = '0;
+    assign ras_ev_kind[RAS_INV_BASE+NUM_INV+k]     = bsn_ras_pkg::RAS_HDR_TGT;
+    assign ras_ev_loc[RAS_INV_BASE+NUM_INV+k].node = node_id_t'(N);
+    assign ras_ev_loc[RAS_INV_BASE+NUM_INV+k].port = PORT_L;
+
+    bsn_tile_link_mux #(
+        .FLIT_W  (FLIT_W),
+        .VC_DEPTH(VC_DEPTH),
+        .INV_PORT(1'b1)
+    ) u_tile_link_mux (
+        .clk      (noc_clk),
+        .rst      (noc_rst),
+        .rtr_in   (ni_to_mesh[N]),
+        .rtr_out  (mesh_to_ni[N]),
+        .ini_out  (ini_net_out[N]),
+        .ini_in   (ini_net_in[N]),
+        .ini_stall(ini_stall[N]),
+        .inv_out  (inv_net_out),
+        .inv_in   (inv_net_in),
+        .inv_stall(inv_stall),
+        .idle     (mux_idle)
+    );
+
+    // Both NIs transmit on the local link: the router sleeps when both have acknowledged, and
+    // wakes when either has a flit for it.
+    assign local_sleep_ack[N] = ini_pm_ack[N] && inv_pm_ack;
+    assign local_wake[N]      = ini_pm_wake[N] || inv_pm_wake;
+    assign ni_idle[N]         = ini_idle[N] && inv_idle && mux_idle;
+
+    bsn_axi_adapter #(
+        .AGENT_W(FLIT_W),
+        .NI_W   (TW),
+        .ID_W   (InvIdW),
+        .SYNC   (NC.sync)
+    ) u_inv_adapter (
+        .agent_clk(noc_clk),
+        .agent_rst(noc_rst),
+        .agent    (ni_axi),
+        .noc_clk  (tile_clk),
+        .noc_rst  (tile_rst),
+        .ni       (tile_axi)
+    );
+
+    // Flat invalidation port: the tile's lanes low, the upper lanes zero.
+    assign inv_awid[k]      = tile_axi.awid;
+    assign inv_awaddr[k]    = tile_axi.awaddr;
+    assign inv_awlen[k]     = tile_axi.awlen;
+    assign inv_awsize[k]    = tile_axi.awsize;
+    assign inv_awburst[k]   = tile_axi.awburst;
+    assign inv_awcache[k]   = tile_axi.awcache;
+    assign inv_awprot[k]    = tile_axi.awprot;
+    assign inv_awqos[k]     = tile_axi.awqos;
+    assign inv_awvalid[k]   = tile_axi.awvalid;
+    assign tile_axi.awready = inv_awready[k];
+    assign inv_wdata[k]     = INV_DATA_W'(tile_axi.wdata);
+    assign inv_wstrb[k]     = (INV_DATA_W / 8)'(tile_axi.wstrb);
+    assign inv_wpoison[k]   = INV_POIS_W'(tile_axi.wpoison);
+    assign inv_wlast[k]     = tile_axi.wlast;
+    assign inv_wvalid[k]    = tile_axi.wvalid;
+    assign tile_axi.wready  = inv_wready[k];
+    assign tile_axi.bid     = inv_bid[k];
+    assign tile_axi.bresp   = inv_bresp[k];
+    assign tile_axi.bvalid  = inv_bvalid[k];
+    assign inv_bready[k]    = tile_axi.bready;
+
+    // Read channels of the tile side: no subordinate answers.
+    assign tile_axi.arready = 1'b0;
+    assign tile_axi.rid     = '0;
+    assign tile_axi.rdata   = '0;
+    assign tile_axi.rresp   = '0;
+    assign tile_axi.rpoison = '0;
+    assign tile_axi.rlast   = 1'b0;
+    assign tile_axi.rvalid  = 1'b0;
+
+    logic unused_tile_axi;
+    assign unused_tile_axi = ^{tile_axi.awlock, tile_axi.awatop, tile_axi.arid, tile_axi.araddr,
+                               tile_axi.arlen, tile_axi.arsize, tile_axi.arburst,
+                               tile_axi.arlock, tile_axi.arcache, tile_axi.arprot,
+                               tile_axi.arqos, tile_axi.arvalid, tile_axi.rready};
   end
 
   // ---------------------------------------------------------------------------------------------

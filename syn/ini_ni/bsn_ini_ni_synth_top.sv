@@ -72,6 +72,8 @@ module bsn_ini_ni_synth_top
     output logic          [FLIT_W/64-1:0] net_out_poison,
     input  logic                          net_out_crd_valid,
     input  logic          [     VC_W-1:0] net_out_crd_vc,
+    // Stall of the request link's output register (tile link multiplexer)
+    input  logic                          net_stall,
     // Response link from the local router: flits in, credits out
     input  logic                          net_in_valid,
     input  logic          [          1:0] net_in_ftype,
@@ -208,6 +210,7 @@ module bsn_ini_ni_synth_top
       .ini_index   (4'(INI_INDEX)),
       .axi         (axi),
       .net_out     (net_out),
+      .net_stall   (net_stall),
       .net_in      (net_in),
       .decerr_valid(decerr_valid),
       .decerr_info (decerr_info),

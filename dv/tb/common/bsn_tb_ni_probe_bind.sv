@@ -11,7 +11,8 @@ bind bsn_ini_ni bsn_tb_ni_link_probe #(
     .rst      (rst),
     .node_x   (node_x),
     .node_y   (node_y),
-    .valid    (net_out.valid),
+    // A stalled flit (tile link multiplexer) is sent in the cycle its stall ends.
+    .valid    (net_out.valid && !net_stall),
     .ftype    (net_out.ftype),
     .vc       (net_out.vc),
     .data     (net_out.data),

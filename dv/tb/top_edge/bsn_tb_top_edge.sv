@@ -4,8 +4,9 @@
 // (10 ns), asserts every reset together at time zero and on a test's request, connects one
 // bsn_axi_if per initiator and per target to the flat top ports (a narrow port on the low
 // lanes; the unused upper input lanes carry inverted data, so a port that used them would fail),
-// the AXI5 poison signals beside each port (bsn_axi_poison_if), the APB interface, builds the
-// environment and runs the test named by +test=<name>.
+// the AXI5 poison signals beside each port (bsn_axi_poison_if), one bsn_axi_if per invalidation
+// port (its tile's clock and low lanes; the environment's subordinate agents), the APB
+// interface, builds the environment and runs the test named by +test=<name>.
 module bsn_tb_top_edge;
   import bsn_pkg::*;
   import bsn_tb_common_pkg::*;
@@ -22,6 +23,8 @@ module bsn_tb_top_edge;
   localparam int unsigned AXI_ID_W = bsn_cfg_edge_pair_pkg::AXI_ID_W;
   localparam int unsigned TGT_ID_W = bsn_cfg_edge_pair_pkg::TGT_ID_W;
   localparam int unsigned FLIT_W = bsn_cfg_edge_pair_pkg::FLIT_W;
+  localparam int unsigned NUM_INV = bsn_cfg_edge_pair_pkg::NUM_INV;
+  localparam int unsigned INV_DATA_W = bsn_cfg_edge_pair_pkg::INV_DATA_W;
   localparam int unsigned MAX_AXI_W = 128;
   localparam node_cfg_t [NUM_NODES-1:0] NODE_TABLE = bsn_cfg_edge_pair_pkg::NODE_TABLE;
 
@@ -398,6 +401,81 @@ module bsn_tb_top_edge;
     end
   end
 
+  // ---- Invalidation ports: one zero-wait subordinate agent each, on its tile's clock ----
+  wire [NUM_INV-1:0]                    inv_awid;
+  wire [NUM_INV-1:0][             39:0] inv_awaddr;
+  wire [NUM_INV-1:0][              7:0] inv_awlen;
+  wire [NUM_INV-1:0][              2:0] inv_awsize;
+  wire [NUM_INV-1:0][              1:0] inv_awburst;
+  wire [NUM_INV-1:0][              3:0] inv_awcache;
+  wire [NUM_INV-1:0][              2:0] inv_awprot;
+  wire [NUM_INV-1:0][              3:0] inv_awqos;
+  wire [NUM_INV-1:0]                    inv_awvalid;
+  wire [NUM_INV-1:0]                    inv_awready;
+  wire [NUM_INV-1:0][   INV_DATA_W-1:0] inv_wdata;
+  wire [NUM_INV-1:0][ INV_DATA_W/8-1:0] inv_wstrb;
+  wire [NUM_INV-1:0][INV_DATA_W/64-1:0] inv_wpoison;
+  wire [NUM_INV-1:0]                    inv_wlast;
+  wire [NUM_INV-1:0]                    inv_wvalid;
+  wire [NUM_INV-1:0]                    inv_wready;
+  wire [NUM_INV-1:0]                    inv_bid;
+  wire [NUM_INV-1:0][              1:0] inv_bresp;
+  wire [NUM_INV-1:0]                    inv_bvalid;
+  wire [NUM_INV-1:0]                    inv_bready;
+
+  bsn_axi_if #(
+      .ADDR_W(TB_ADDR_W),
+      .DATA_W(TB_DATA_W),
+      .ID_W  (TB_ID_W)
+  ) inv_if[NUM_INV] ();
+  bsn_axi_vif_t inv_vifs [NUM_INV];
+  bsn_clk_vif_t inv_cifs [NUM_INV];
+  int unsigned  inv_bytes[NUM_INV];
+
+  for (genvar k = 0; k < NUM_INV; k++) begin : g_inv
+    localparam int unsigned NODE = bsn_cfg_edge_pair_pkg::INV_NODES[k];
+    localparam int unsigned INI = NODE_TABLE[NODE].index;
+    localparam int unsigned W = axi_width_bits(NODE_TABLE[NODE].axi_width);
+
+    // The tile's lanes are the low W bits; the port is write-only (no read ever issued).
+    assign inv_if[k].awid    = TB_ID_W'(inv_awid[k]);
+    assign inv_if[k].awaddr  = inv_awaddr[k];
+    assign inv_if[k].awlen   = inv_awlen[k];
+    assign inv_if[k].awsize  = inv_awsize[k];
+    assign inv_if[k].awburst = inv_awburst[k];
+    assign inv_if[k].awlock  = 1'b0;
+    assign inv_if[k].awcache = inv_awcache[k];
+    assign inv_if[k].awprot  = inv_awprot[k];
+    assign inv_if[k].awqos   = inv_awqos[k];
+    assign inv_if[k].awvalid = inv_awvalid[k];
+    assign inv_awready[k]    = inv_if[k].awready;
+    assign inv_if[k].wdata   = TB_DATA_W'(inv_wdata[k][W-1:0]);
+    assign inv_if[k].wstrb   = TB_STRB_W'(inv_wstrb[k][W/8-1:0]);
+    assign inv_if[k].wlast   = inv_wlast[k];
+    assign inv_if[k].wvalid  = inv_wvalid[k];
+    assign inv_wready[k]     = inv_if[k].wready;
+    assign inv_bid[k]        = inv_if[k].bid[0];
+    assign inv_bresp[k]      = inv_if[k].bresp;
+    assign inv_bvalid[k]     = inv_if[k].bvalid;
+    assign inv_if[k].bready  = inv_bready[k];
+    assign inv_if[k].arid    = '0;
+    assign inv_if[k].araddr  = '0;
+    assign inv_if[k].arlen   = '0;
+    assign inv_if[k].arsize  = '0;
+    assign inv_if[k].arburst = '0;
+    assign inv_if[k].arlock  = 1'b0;
+    assign inv_if[k].arcache = '0;
+    assign inv_if[k].arprot  = '0;
+    assign inv_if[k].arqos   = '0;
+    assign inv_if[k].arvalid = 1'b0;
+
+    initial begin
+      inv_vifs[k]  = inv_if[k];
+      inv_cifs[k]  = ini_cif[INI];
+      inv_bytes[k] = W / 8;
+    end
+  end
+
   // ---- APB ----
   bsn_apb_if #(
       .ADDR_W(12),
@@ -463,6 +541,17 @@ module bsn_tb_top_edge;
       env.set_poison_vifs(ip, tp);
     end
     env.set_qch(qch_if);
+    begin
+      bsn_axi_vif_t vv[] = new[NUM_INV];
+      bsn_clk_vif_t vc[] = new[NUM_INV];
+      int unsigned  vb[] = new[NUM_INV];
+      foreach (vv[k]) begin
+        vv[k] = inv_vifs[k];
+        vc[k] = inv_cifs[k];
+        vb[k] = inv_bytes[k];
+      end
+      env.set_inv_ports(vv, vc, vb);
+    end
     test = create_test(tname, env);
     if (test == null) begin
       $display("ERROR: unknown test '%s'", tname);
