@@ -59,7 +59,12 @@ Failing tests and missed targets
   initiator NI with its reorder buffer +125.6 ps on the same tree (floor +80 ps met; 78,623
   cells; the order lists' next pointers written from registered tails); ``bash syn/synth.sh
   router ini_ni``. The target NI +258.8 ps with header protection (``bash syn/synth.sh
-  tgt_ni``).
+  tgt_ni``). On the tree with the invalidation ports: the initiator NI +132.8 ps (78,631 cells,
+  its output stall included), the target NI +83.4 ps (63,121 cells; worst path from the fault
+  configuration input into the tracker's order flags, logic the invalidation ports did not
+  change; no synthesis of the target NI between node bypass and this tree was found to compare),
+  the invalidation NI with its tile link multiplexer +384.7 ps (25,823 cells; ``bash
+  syn/synth.sh inv_ni tgt_ni ini_ni``).
 * ``make pnr`` (edge-pair, unit by unit): adapter_sync (setup +376.3 ps, hold +50.5 ps at
   worst, DRC 0, 71 minutes) and qos (setup +83.7 ps, hold +47.6 ps, DRC 0, 25 minutes) pass on
   the RTL before header protection, the response timeout and node bypass; the adapter's run

@@ -245,3 +245,8 @@ port to a zero-wait subordinate agent of the environment.
 
 Not built: error injection at an invalidation NI (its response path's injection inputs are tied
 off; ``RAS_INJ`` for such a node arms the initiator NI only).
+
+Synthesis (server-mesh parameters, slow corner, before placement; ``bash syn/synth.sh inv_ni
+tgt_ni ini_ni``): the invalidation NI with its tile link multiplexer +384.7 ps (25,823 cells),
+the initiator NI with the stall input +132.8 ps, the target NI +83.4 ps (its worst path, from the
+fault configuration into the tracker, is not in logic that this change touched).
