@@ -61,7 +61,12 @@ Failing tests and missed targets
   router ini_ni``; with multicast +209.0 ps (83,841 cells, worst path from the ``fault_cfg``
   input into the R order list) and the register block ``noc_clk`` +257.0 ps (``bash
   syn/synth.sh ini_ni regblock``). The target NI +258.8 ps with header protection (``bash
-  syn/synth.sh tgt_ni``).
+  syn/synth.sh tgt_ni``). On the tree with the invalidation ports: the initiator NI +132.8 ps
+  (78,631 cells, its output stall included), the target NI +83.4 ps (63,121 cells; worst path
+  from the fault configuration input into the tracker's order flags, logic the invalidation
+  ports did not change), the invalidation NI with its tile link multiplexer +384.7 ps (25,823
+  cells; ``bash syn/synth.sh inv_ni tgt_ni ini_ni``). The initiator NI with both multicast and
+  the stall together is synthesized again below (Status of the multicast document).
 * The layout wrappers of the edge-pair initiator NI and register block (``syn/pnr/ini_ni``,
   ``syn/pnr/regblock``) do not carry multicast: the NI there has no window (``INV_NODE_MASK``
   zero) and the register block's ``mcast_mask`` output is left open, so a layout of them leaves
@@ -144,14 +149,6 @@ Features not yet built
 * Node bypass costs while a map is applied: the high-QoS request class shares VC 0 until a
   detour turn, responses are deterministic (no adaptive VC selection), each target NI has one
   response packet open at a time (one VC's credit loop), and detours add up to two hops.
-* Multicast invalidations: specified (``units/mcast``). Built in this tree: the registers
-  (``MCAST_GROUP``, ``MCAST_STATUS``, ``IRQ_STATUS.MCAST_ERR``, error kinds 12 to 14), the
-  initiator NI side (window decode, error cases, the multicast packet, unrolling while a fault map
-  is applied) and B gathering in the reorder buffer, with unit tests (``make test LIST=rob``,
-  ``LIST=regblock``, ``LIST=ini_ni_smoke``: ``rob b_gather``, ``regblock mcast``, ``ini_ni_mcast
-  mcast``). Router replication, the invalidation ports and the top-level tests are other parts of
-  the feature; the initiator NI's multicast packet has not met a router or an invalidation NI in
-  any run of this tree.
 * Multicast at the initiator NI: a narrow INCR write of more than one beat in the window (AWSIZE
   below the flit width) is not refused (the specification's table does not list it) and is sent
   with its beats at flit-width addresses, so its bytes land at other offsets at the
@@ -160,6 +157,13 @@ Features not yet built
   software must poll it (``bsn_mcast_set_group``). A multicast write's B count is the popcount of
   its set at decode; it is not re-read when the fault map changes (the specification changes the
   map only while the fabric is quiesced).
+* Multicast, target side (``units/mcast``, Status): an invalidation NI has no error injection
+  (``RAS_INJ`` for its node arms the initiator NI only). Its events (``DATA_W``, ``HDR_TGT``) are
+  error-log sources after the timeouts, so in a cycle with an earlier source's event they lose
+  the first-error slot to it regardless of kind order. The adapter of an invalidation port
+  synthesizes its read path with constant inputs (no write-only form). The register block's
+  synthesis wrapper counts fewer error-log sources than the tops (no timeouts, no invalidation
+  NIs).
 * Error protection (units/ras): data parity, poison, header protection (generation, router
   check and route filter, NI checks and sinks) and error injection are built; the initiator NI
   response timeout with the ``gen`` bit is specified and has its registers (``RAS_CTRL.TO_EN``,
