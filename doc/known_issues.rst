@@ -152,6 +152,13 @@ Features not yet built
   software must poll it (``bsn_mcast_set_group``). A multicast write's B count is the popcount of
   its set at decode; it is not re-read when the fault map changes (the specification changes the
   map only while the fabric is quiesced).
+* Multicast, target side (``units/mcast``, Status): an invalidation NI has no error injection
+  (``RAS_INJ`` for its node arms the initiator NI only). Its events (``DATA_W``, ``HDR_TGT``) are
+  error-log sources after the timeouts, so in a cycle with an earlier source's event they lose
+  the first-error slot to it regardless of kind order. The adapter of an invalidation port
+  synthesizes its read path with constant inputs (no write-only form). The register block's
+  synthesis wrapper counts fewer error-log sources than the tops (no timeouts, no invalidation
+  NIs).
 * Error protection (units/ras): data parity, poison, header protection (generation, router
   check and route filter, NI checks and sinks) and error injection are built; the initiator NI
   response timeout with the ``gen`` bit is specified and has its registers (``RAS_CTRL.TO_EN``,

@@ -1,12 +1,13 @@
-// Binds the tile link multiplexer checker into every bsn_tile_link_mux.
-// Included in a build through dv/assert/bsn_tile_link_mux_chk.f.
+// Binds the tile link multiplexer checker into every bsn_tile_link_mux (its INV_PORT form only:
+// the form without an invalidation NI is wires). Included in a build through
+// dv/assert/bsn_tile_link_mux_chk.f or dv/assert/bsn_inv_ni_chk.f.
 bind bsn_tile_link_mux bsn_tile_link_mux_chk #(
     .FLIT_W  ($bits(rtr_in.data)),
     .VC_DEPTH(VC_DEPTH),
     .PAR_N   ($bits(rtr_in.dpar))
 ) u_chk (
     .clk              (clk),
-    .rst              (rst),
+    .rst              (rst || !INV_PORT),
     .rtr_in_valid     (rtr_in.valid),
     .rtr_in_ftype     (rtr_in.ftype),
     .rtr_in_vc        (rtr_in.vc),
