@@ -42,6 +42,14 @@ class bsn_test_qos_reprogram extends bsn_top_test;
     plan.push_back(bsn_qos_prog::make_set(1, 2048, 300, 1, 384, 200, 3, 0));
   endfunction
 
+  function bit write_open(int unsigned i);
+    return env.ini[i].mon.open_writes() != 0;
+  endfunction
+
+  function bit read_open(int unsigned i);
+    return env.model.qos.outst[i][0] != 0;
+  endfunction
+
   // Commits of initiator i at random times while its traffic runs.
   task reprogram(int unsigned i);
     int unsigned k = 0;
@@ -52,10 +60,13 @@ class bsn_test_qos_reprogram extends bsn_top_test;
     while (!traffic_done && k < 2 * plan.size()) begin
       bit ok;
       env.qos.wr_shadow(i, plan[k%plan.size()]);
-      // The commit itself lands while a write burst is open when one is (poll a little).
-      for (int unsigned w = 0; w < 200 && env.ini[i].mon.open_writes() == 0; w++) noc_cycles(1);
-      if (env.ini[i].mon.open_writes() != 0) n_open_w[i]++;
-      if (env.model.qos.outst[i][0] != 0) n_open_r[i]++;
+      // The commit itself lands while a write burst is open and a read is outstanding when
+      // they are: poll a little for both, then a little for the write burst alone. The race
+      // depends on the traffic's timing, which a change anywhere in the fabric moves.
+      for (int unsigned w = 0; w < 400 && !(write_open(i) && read_open(i)); w++) noc_cycles(1);
+      for (int unsigned w = 0; w < 200 && !write_open(i); w++) noc_cycles(1);
+      if (write_open(i)) n_open_w[i]++;
+      if (read_open(i)) n_open_r[i]++;
       env.qos.commit(i, plan[k%plan.size()]);
       n_commits[i]++;
       env.qos.wait_applied(i, ok, 2000);
