@@ -139,11 +139,11 @@ Features not yet built
 * Multicast invalidations: specified (``units/mcast``). Built in this tree: the registers
   (``MCAST_GROUP``, ``MCAST_STATUS``, ``IRQ_STATUS.MCAST_ERR``, error kinds 12 to 14), the
   initiator NI side (window decode, error cases, the multicast packet, unrolling while a fault map
-  is applied) and B gathering in the reorder buffer, with unit tests (``make test LIST=rob``,
-  ``LIST=regblock``, ``LIST=ini_ni_smoke``: ``rob b_gather``, ``regblock mcast``, ``ini_ni_mcast
-  mcast``). Router replication, the invalidation ports and the top-level tests are other parts of
-  the feature; the initiator NI's multicast packet has not met a router or an invalidation NI in
-  any run of this tree.
+  is applied), B gathering in the reorder buffer, the invalidation NIs with their ``inv_*`` ports
+  at both tops and the tile link multiplexer, with unit tests (``make test LIST=rob``,
+  ``LIST=regblock``, ``LIST=ini_ni_smoke``, ``LIST=inv_ni``). The router's replication is not in
+  this tree: a multicast head is routed as a unicast one, so no top-level multicast test runs
+  here.
 * Multicast at the initiator NI: a narrow INCR write of more than one beat in the window (AWSIZE
   below the flit width) is not refused (the specification's table does not list it) and is sent
   with its beats at flit-width addresses, so its bytes land at other offsets at the

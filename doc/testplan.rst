@@ -290,7 +290,9 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
      - Regulator sets committed over APB at random times of random traffic with slow W beats
        (server-mesh initiators 0, 2, 7, each in its own agent_clk domain; every edge-pair
        initiator, including the asynchronous 32-bit one): slow and fast buckets, outstanding
-       limits, disabled; each commit applied (``QOS_COMMIT``) before the next
+       limits, disabled; each commit applied (``QOS_COMMIT``) before the next; each commit
+       waits up to 400 cycles for an open write burst with a read outstanding, then up to 200
+       for an open write burst
      - commits while a write burst is open and while reads are outstanding (required); the model
        finds each commit's quiet point; byte counters equal the model's
    * - ``sw_driver``

@@ -273,6 +273,16 @@ port to a zero-wait subordinate agent of the environment.
 Not built: error injection at an invalidation NI (its response path's injection inputs are tied
 off; ``RAS_INJ`` for such a node arms the initiator NI only).
 
+Run on the tree with the initiator NI side, the invalidation ports and the tile link
+multiplexer on every invalidation tile, without the router's replication (seed 1 unless given):
+``bash dv/scripts/run_tests.sh inv_ni``, 5 of 5 pass; the 46 ``top_edge`` lines of the top and
+random lists (``make test LIST=top``, ``LIST=top_random``), 43 pass, ``hdr_timeout`` and
+``rsp_timeout`` fail as listed in the known failures, and ``qos_reprogram`` failed its own
+coverage check (a commit of initiator 2 with a read outstanding: none of 6) until the test waited
+for that moment; then it passes at seeds 1, 2 and 3. ``par_inject`` passes at edge-pair on this
+tree. No invalidation traffic runs in these tests: they show that the multiplexers pass the
+initiator NIs' traffic unchanged. ``lint-verilator``, ``lint-slang`` and ``format-check`` pass.
+
 Synthesis (server-mesh parameters, slow corner, before placement; ``bash syn/synth.sh inv_ni
 tgt_ni ini_ni``): the invalidation NI with its tile link multiplexer +384.7 ps (25,823 cells),
 the initiator NI with the stall input +132.8 ps, the target NI +83.4 ps (its worst path, from the
