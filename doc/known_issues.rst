@@ -139,11 +139,11 @@ Features not yet built
 * Multicast invalidations: specified (``units/mcast``). Built in this tree: the registers
   (``MCAST_GROUP``, ``MCAST_STATUS``, ``IRQ_STATUS.MCAST_ERR``, error kinds 12 to 14), the
   initiator NI side (window decode, error cases, the multicast packet, unrolling while a fault map
-  is applied) and B gathering in the reorder buffer, with unit tests (``make test LIST=rob``,
-  ``LIST=regblock``, ``LIST=ini_ni_smoke``: ``rob b_gather``, ``regblock mcast``, ``ini_ni_mcast
-  mcast``). Router replication, the invalidation ports and the top-level tests are other parts of
-  the feature; the initiator NI's multicast packet has not met a router or an invalidation NI in
-  any run of this tree.
+  is applied), B gathering in the reorder buffer, the invalidation NIs with their ``inv_*`` ports
+  at both tops and the tile link multiplexer, with unit tests (``make test LIST=rob``,
+  ``LIST=regblock``, ``LIST=ini_ni_smoke``, ``LIST=inv_ni``). The router's replication is not in
+  this tree: a multicast head is routed as a unicast one, so no top-level multicast test runs
+  here.
 * Multicast at the initiator NI: a narrow INCR write of more than one beat in the window (AWSIZE
   below the flit width) is not refused (the specification's table does not list it) and is sent
   with its beats at flit-width addresses, so its bytes land at other offsets at the
@@ -152,6 +152,13 @@ Features not yet built
   software must poll it (``bsn_mcast_set_group``). A multicast write's B count is the popcount of
   its set at decode; it is not re-read when the fault map changes (the specification changes the
   map only while the fabric is quiesced).
+* Multicast, target side (``units/mcast``, Status): an invalidation NI has no error injection
+  (``RAS_INJ`` for its node arms the initiator NI only). Its events (``DATA_W``, ``HDR_TGT``) are
+  error-log sources after the timeouts, so in a cycle with an earlier source's event they lose
+  the first-error slot to it regardless of kind order. The adapter of an invalidation port
+  synthesizes its read path with constant inputs (no write-only form). The register block's
+  synthesis wrapper counts fewer error-log sources than the tops (no timeouts, no invalidation
+  NIs).
 * Error protection (units/ras): data parity, poison, header protection (generation, router
   check and route filter, NI checks and sinks) and error injection are built; the initiator NI
   response timeout with the ``gen`` bit is specified and has its registers (``RAS_CTRL.TO_EN``,
