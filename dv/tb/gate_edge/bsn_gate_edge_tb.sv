@@ -7,11 +7,13 @@
 // then checks, on every noc_clk edge of CHECK_CYCLES noc_clk cycles, that every control output
 // is known: VALID and READY of every AXI channel of the initiator and target ports, RLAST of the
 // initiator ports and WLAST of the target port (in every cycle, VALID high or low: they are
-// control outputs), PREADY, PSLVERR and irq. As the AXI and APB protocols require of an idle
-// subordinate and manager after reset, every VALID output must also be low. Prints TEST PASSED,
-// or TEST FAILED with the first failing check, its time and the outputs by name.
+// control outputs), PREADY, PSLVERR, irq and the Q-Channel's QACCEPTn, QDENY and QACTIVE. As the
+// AXI and APB protocols require of an idle subordinate and manager after reset, every VALID
+// output must also be low; with QREQn held high the Q-Channel must be in Q_RUN (QACCEPTn high,
+// QDENY low). Prints TEST PASSED, or TEST FAILED with the first failing check, its time and the
+// outputs by name.
 // Latency: resets leave the design two cycles of each clock after release (bsn_rst_sync).
-// Handshakes: none (all inputs idle).
+// Handshakes: none (all inputs idle, QREQn high).
 `timescale 1ps / 1ps
 module bsn_gate_edge_tb;
 
@@ -50,6 +52,9 @@ module bsn_gate_edge_tb;
   logic               pready;
   logic               pslverr;
   logic               irq;
+  logic               qaccept_n;
+  logic               qdeny;
+  logic               qactive;
 
   // Data outputs (not checked: datapath registers carry no reset)
   logic [       11:0] ini_bid;
@@ -57,6 +62,7 @@ module bsn_gate_edge_tb;
   logic [       11:0] ini_rid;
   logic [      383:0] ini_rdata;
   logic [        5:0] ini_rresp;
+  logic [        5:0] ini_rpoison;
   logic [        7:0] tgt_awid;
   logic [       39:0] tgt_awaddr;
   logic [        7:0] tgt_awlen;
@@ -69,6 +75,7 @@ module bsn_gate_edge_tb;
   logic [        5:0] tgt_awatop;
   logic [       63:0] tgt_wdata;
   logic [        7:0] tgt_wstrb;
+  logic               tgt_wpoison;
   logic [        7:0] tgt_arid;
   logic [       39:0] tgt_araddr;
   logic [        7:0] tgt_arlen;
@@ -122,6 +129,7 @@ module bsn_gate_edge_tb;
       .ini_rid    (ini_rid),
       .ini_rdata  (ini_rdata),
       .ini_rresp  (ini_rresp),
+      .ini_rpoison(ini_rpoison),
       .ini_rlast  (ini_rlast),
       .ini_rvalid (ini_rvalid),
       .ini_rready (3'd0),
@@ -140,6 +148,7 @@ module bsn_gate_edge_tb;
       .tgt_awready(1'b0),
       .tgt_wdata  (tgt_wdata),
       .tgt_wstrb  (tgt_wstrb),
+      .tgt_wpoison(tgt_wpoison),
       .tgt_wlast  (tgt_wlast),
       .tgt_wvalid (tgt_wvalid),
       .tgt_wready (1'b0),
@@ -178,11 +187,16 @@ module bsn_gate_edge_tb;
       .prdata     (prdata),
       .pready     (pready),
       .pslverr    (pslverr),
-      .irq        (irq)
+      .irq        (irq),
+      // Q-Channel: no quiesce request
+      .qreq_n     (1'b1),
+      .qaccept_n  (qaccept_n),
+      .qdeny      (qdeny),
+      .qactive    (qactive)
   );
 
   // Every control output, and the VALID outputs alone.
-  localparam int CONTROL_W = 27;
+  localparam int CONTROL_W = 30;
   wire [CONTROL_W-1:0] control = {
     ini_awready,
     ini_wready,
@@ -198,7 +212,10 @@ module bsn_gate_edge_tb;
     tgt_rready,
     pready,
     pslverr,
-    irq
+    irq,
+    qaccept_n,
+    qdeny,
+    qactive
   };
   wire [8:0] valids = {ini_bvalid, ini_rvalid, tgt_awvalid, tgt_wvalid, tgt_arvalid};
 
@@ -211,7 +228,8 @@ module bsn_gate_edge_tb;
     $display(
         "  tgt_awvalid %b tgt_wvalid %b tgt_wlast %b tgt_bready %b tgt_arvalid %b tgt_rready %b",
         tgt_awvalid, tgt_wvalid, tgt_wlast, tgt_bready, tgt_arvalid, tgt_rready);
-    $display("  pready %b pslverr %b irq %b", pready, pslverr, irq);
+    $display("  pready %b pslverr %b irq %b qaccept_n %b qdeny %b qactive %b", pready, pslverr,
+             irq, qaccept_n, qdeny, qactive);
   endtask
 
   initial begin
@@ -234,6 +252,13 @@ module bsn_gate_edge_tb;
       end else if (valids !== 9'd0) begin
         if (failures == 0) begin
           $display("TEST FAILED: a VALID output is high after reset at %0t ps:", $time);
+          show_outputs();
+        end
+        failures = failures + 1;
+      end else if (qaccept_n !== 1'b1 || qdeny !== 1'b0) begin
+        if (failures == 0) begin
+          $display("TEST FAILED: Q-Channel not in Q_RUN after reset with QREQn high at %0t ps:",
+                   $time);
           show_outputs();
         end
         failures = failures + 1;
