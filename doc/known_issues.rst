@@ -65,7 +65,15 @@ Failing tests and missed targets
   passed on older RTL; router, tgt_ni, ini_ni and regblock not laid out on
   this RTL (layout document).
 * ``make pnr-gate``: ``gate_edge_reset`` passes on the netlist of the RTL before this release's
-  error-protection and bypass changes (RLAST and WLAST known after reset); not run on this RTL.
+  error-protection and bypass changes (RLAST and WLAST known after reset); not run on this RTL
+  (its bench now checks the Q-Channel outputs too). The flat synthesis of this RTL's whole
+  edge-pair top (``PNR_STEP=synth syn/pnr.sh edge_pair``) ends in a segmentation fault of
+  Yosys 0.69 at a stack guard page in ``OPT_CLEAN`` of the memory pass, with a 1 GB and with a 4
+  GB stack limit (peak 7.1 GB); cause not isolated. ``make pnr-gate`` synthesizes with the units'
+  hierarchy kept instead; that synthesis has not run yet (layout document).
+* The platform's Verilog model of ``DFFASRHQNx1`` does not clock in Icarus (its output moves only
+  with set and reset); the design does not use it (``syn/gate_cells.py`` comparison, layout
+  document).
 * CI time: ``bash .ci/run`` took 48 minutes 36 seconds and 241 CPU-minutes on 8 cores before
   this release's merges and ``make mutants`` (README); not measured on two cores, where that CPU
   time exceeds the 100-minute aim. Verilator 5.052 emits the scheduled code of a module per
@@ -193,7 +201,10 @@ Features not yet built
   and compile time with ``--coverage-line`` are unknown; an earlier ``top_server`` coverage
   build held 9.8 GB before it was stopped.
 * ``make pnr-gate`` ``gate_top_edge`` (a top-level test on the synthesized edge-pair netlist) has
-  never completed: its Verilator build of the flat netlist needs about 10.6 GB and 44 minutes.
+  never completed: its Verilator build of the flat netlist with the platform's cell models
+  needed about 10.6 GB and 44 minutes; the build with the Liberty-view cell models
+  (``syn/gate_cells.py``) has not run yet, so its memory and time are not measured. The same
+  environment with the RTL top passes ``rand_rw`` (layout document).
 * Formal: no proof of the target NI's class arbiter inside ``bsn_tgt_eject`` (its cell
   ``bsn_arb_2class`` is proved), nor of the response lanes' credit counter
   ``bsn_tgt_rsp_crd``.

@@ -87,19 +87,26 @@ Gate-level checks
 -----------------
 
 ``syn/pnr_gate.sh`` (``make pnr-gate``, also run by ``make pnr``) takes the synthesized netlist of
-the whole edge-pair top (``build/pnr/edge_pair``; synthesized again with ``PNR_STEP=synth
-syn/pnr.sh edge_pair`` when it is missing or older than a file of ``rtl/`` or
-``syn/pnr/edge_pair/``), the platform's RVT standard-cell models and ``empty.v``, read where they
-lie in ``FLOW_HOME``, and the project's model of each register-file macro the netlist holds
-(``dv/tech/fakeregfile_32x46.sv``). It runs two checks and prints one PASS or FAIL line for
-each; a synthesis or build failure fails.
+the whole edge-pair top (``build/pnr/edge_pair``; synthesized again with ``SYNTH_HIERARCHICAL=1
+PNR_STEP=synth syn/pnr.sh edge_pair`` when it is missing or older than a file of ``rtl/`` or
+``syn/pnr/edge_pair/``) and the project's model of each register-file macro the netlist holds
+(``dv/tech/``). The synthesis keeps the units' hierarchy (modules above the flow's size threshold
+stay modules): the flat synthesis of this release's top ends in a segmentation fault in Yosys
+(known issues). It runs two checks and prints one PASS or FAIL line for each; a synthesis or
+build failure fails. ``GATE_CHECKS=reset`` or ``GATE_CHECKS=top`` runs one of them (the second is
+a large build) and prints NOT RUN for the other.
 
-``gate_edge_reset`` (Icarus, from X). ``dv/tb/gate_edge/bsn_gate_edge_tb.sv`` starts from an
+``gate_edge_reset`` (Icarus, from X, with the platform's RVT Verilog cell models and ``empty.v``
+read where they lie in ``FLOW_HOME``). ``dv/tb/gate_edge/bsn_gate_edge_tb.sv`` starts from an
 unknown state (every flop and macro word X), runs the three clocks, holds every reset low for 16
-apb_clk cycles with all inputs idle, releases them together and checks for 200 noc_clk cycles
-that every control output is known (VALID and READY of every AXI channel, RLAST of the initiator
-ports and WLAST of the target port in every cycle, whatever their VALID, PREADY, PSLVERR, irq)
-and that every VALID output is low.
+apb_clk cycles with all inputs idle and ``qreq_n`` high, releases them together and checks for 200
+noc_clk cycles that every control output is known (VALID and READY of every AXI channel, RLAST of
+the initiator ports and WLAST of the target port in every cycle, whatever their VALID, PREADY,
+PSLVERR, irq, and the Q-Channel's ``qaccept_n``, ``qdeny`` and ``qactive``), that every VALID output
+is low and that the Q-Channel is in Q_RUN (``qaccept_n`` high, ``qdeny`` low). Before it runs, the
+script reads the output ports of the netlist's top and fails when one is not connected in the
+bench or a control output (a VALID, READY or LAST, PREADY, PSLVERR, irq or a Q-Channel output) is
+not in the checked set.
 
 ``gate_top_edge`` (Verilator, top-level traffic). The class-based top-level environment of
 ``top_edge`` (harness ``dv/tb/top_edge/bsn_tb_top_edge.sv``, agents, reference model,
@@ -109,24 +116,34 @@ hierarchy), from a random initial state (``--x-initial unique``, ``+verilator+ra
 and runs one top-level test, by default ``rand_rw`` with 40 transactions per initiator on seed
 1 (``GATE_TEST``, ``GATE_TXNS``, ``GATE_SEED``): reads and writes of every burst kind through
 all three initiators, the asynchronous 32-bit one included, with backpressure, checked by the
-scoreboard and the model. The test's TEST PASSED decides the check.
+scoreboard and the model. The test's TEST PASSED decides the check. The cells are not the
+platform's Verilog models, which describe a cell as a network of gate primitives and a flop as a
+table primitive with notifier and X inputs, several variables per cell instance:
+``syn/gate_cells.py`` writes, for the cells the netlist uses, one model each from the platform's
+Liberty view (one continuous assignment per output, one register for a flop or latch group, the
+latch and AND of the integrated clock gate). The script first compares them in Icarus with the
+platform's Verilog models (every input combination of a combinational cell; 4,096 random steps of
+a sequential cell, data and clock changing apart, wherever both outputs are known) and fails on a
+difference.
 
-Results (on the netlist synthesized from this release's RTL: 188,685 cells, 28,889 um2, 24
-``fakeregfile_32x46`` macros; synthesis 37 minutes of wall time on the shared machine, load
-average near 35):
+Results on this release's RTL (2026-12-20, shared 8-core machine, builds through the team's slot
+tool; peak memory is the sum of the resident sets of a run's processes, sampled every 2 s):
 
-* ``gate_edge_reset``, run with the Icarus steps of the script: TEST FAILED. RLAST of the three
-  initiator ports and WLAST of the target port are X in all 200 checked cycles (VALID low);
-  every other control output is known and every VALID low. Icarus compile 269 s, run 429 s
-  (load average near 50). An earlier version of the check, which looked at LAST only while its
-  VALID was high, passed.
-* ``gate_top_edge``: not completed. Its one build (Verilator 5.052, two compile jobs, on the
-  shared machine) spent about 44 minutes in Verilator before it wrote its C++ (838 MB), then
-  started the C++ compile, and was stopped 48 minutes after its start with the compile
-  unfinished; the test did not run. Peak memory of the build's processes (sampled every 2 s):
-  4.7 GB in Verilator alone, 10.6 GB with the two C++ compiles beside the resident Verilator,
-  so the build needs a slot for large builds. An earlier build stopped at once on a package
-  missing from the file list, since added.
+* Flat synthesis (``PNR_STEP=synth syn/pnr.sh edge_pair``, as before): segmentation fault of
+  Yosys 0.69 at a stack guard page in ``OPT_CLEAN`` of the memory pass, twice: with the script's
+  1 GB stack limit after 4 minutes (peak 2.8 GB), and with a 4 GB limit, tried once, after 5
+  minutes (peak 7.1 GB, the growth being the stack). The earlier netlist of this release (188,685
+  cells, 28,889 um2, 24 ``fakeregfile_32x46`` macros) was synthesized before the initiator NI's
+  multicast landed.
+* Cell models: ``syn/gate_cells.py`` over all 202 RVT cells of the platform's Verilog models (a
+  netlist instantiating each once): 201 agree with their platform models in Icarus.
+  ``DFFASRHQNx1`` does not: its platform model does not clock in Icarus (its delayed timing-check
+  nets, named by checks in both directions, stay undriven), so its output moves only with set and
+  reset. The flop is not used by the design (every reset is synchronous).
+* The gate-level environment with the RTL top in place of the netlist (the same file list and
+  options, as a control of the environment without probes and checkers): build 5.2 minutes, peak
+  2.5 GB; ``rand_rw``, 40 transactions per initiator, seed 1: TEST PASSED (51 reads and 74
+  writes completed, 25,755 written bytes checked), 6 s.
 
 Results
 -------

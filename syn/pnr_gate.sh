@@ -12,6 +12,9 @@
 #   state (+verilator+rand+reset+2), running top test GATE_TEST (default rand_rw) with
 #   GATE_TXNS transactions per initiator (default 40) on seed GATE_SEED (default 1); work folder
 #   build/gate_top_edge. GATE_JOBS (default 2) is the compile's job count.
+# GATE_CHECKS (default "reset top") names the checks to run: "reset" or "top" alone runs one of
+# them (the second needs a slot for large builds, the first does not), and prints a NOT RUN line
+# for the other.
 # The Verilator build reads functional models of the cells the netlist uses, written from the
 # platform's Liberty views by syn/gate_cells.py (one assignment or register per cell), in place of
 # the platform's Verilog models, whose primitive networks made the build of the flat netlist too
@@ -28,6 +31,13 @@ test_name=${GATE_TEST:-rand_rw}
 txns=${GATE_TXNS:-40}
 seed=${GATE_SEED:-1}
 jobs=${GATE_JOBS:-2}
+checks=" ${GATE_CHECKS:-reset top} "
+for check in $checks; do
+  case "$check" in
+    reset | top) ;;
+    *) echo "pnr gate: GATE_CHECKS takes reset and top, not $check"; exit 1 ;;
+  esac
+done
 
 netlist="$root/build/pnr/edge_pair/results/asap7/bsn_edge_pair/base/1_2_yosys.v"
 cells="$FLOW_HOME/platforms/asap7/verilog/stdcell"
@@ -37,8 +47,11 @@ if [ -f "$netlist" ] && [ -n "$(find "$root/rtl" "$root/syn/pnr/edge_pair" -type
   echo "pnr gate: netlist older than its sources, synthesizing again"
   rm -f "$netlist"
 fi
+# Synthesis keeps the hierarchy of the units (SYNTH_HIERARCHICAL, the flow's default size below
+# which a module is flattened into its parent): the flat synthesis of this release's top ended in a
+# segmentation fault in Yosys (known issues). The layouts are made unit by unit all the same.
 if [ ! -f "$netlist" ]; then
-  if ! PNR_STEP=synth bash "$root/syn/pnr.sh" edge_pair; then
+  if ! SYNTH_HIERARCHICAL=1 PNR_STEP=synth bash "$root/syn/pnr.sh" edge_pair; then
     echo "pnr gate: synthesis FAIL"
     exit 1
   fi
@@ -64,99 +77,116 @@ passed() {
 status=0
 
 # ---- gate_edge_reset: Icarus, from X ----
-work="$root/build/gate_edge"
-rm -rf "$work"
-mkdir -p "$work"
-# Every output port of the netlist's top is connected in the bench, and every control output
-# (VALID, READY, LAST, PREADY, PSLVERR, irq and the Q-Channel's outputs) is in its checked set.
-tb="$root/dv/tb/gate_edge/bsn_gate_edge_tb.sv"
-top_outputs=$(awk '/^module bsn_edge_pair_top/ {top = 1} top && /^endmodule/ {exit}
-  top && $1 == "output" {gsub(";", "", $NF); print $NF}' "$netlist" | sort -u)
-if [ -z "$top_outputs" ]; then
-  echo "pnr gate: no output ports of bsn_edge_pair_top in the netlist"
-  exit 1
-fi
-checked=$(sed -n '/wire \[CONTROL_W-1:0\] control = {/,/};/p' "$tb" | tr -d ' ,{};' | tail -n +2)
-for port in $top_outputs; do
-  if ! grep -q "\.$port *($port)" "$tb"; then
-    echo "pnr gate: gate_edge_reset FAIL: output $port of the netlist not connected in the bench"
+reset_check() {
+  work="$root/build/gate_edge"
+  rm -rf "$work"
+  mkdir -p "$work"
+  # Every output port of the netlist's top is connected in the bench, and every control output
+  # (VALID, READY, LAST, PREADY, PSLVERR, irq and the Q-Channel's outputs) is in its checked set.
+  tb="$root/dv/tb/gate_edge/bsn_gate_edge_tb.sv"
+  top_outputs=$(awk '/^module bsn_edge_pair_top/ {top = 1} top && /^endmodule/ {exit}
+    top && $1 == "output" {gsub(";", "", $NF); print $NF}' "$netlist" | sort -u)
+  if [ -z "$top_outputs" ]; then
+    echo "pnr gate: gate_edge_reset FAIL: no output ports of bsn_edge_pair_top in the netlist"
     status=1
+    return
   fi
-  case "$port" in
-    *valid | *ready | *last | pready | pslverr | irq | qaccept_n | qdeny | qactive)
-      if ! grep -qx "$port" <<< "$checked"; then
-        echo "pnr gate: gate_edge_reset FAIL: control output $port not checked by the bench"
-        status=1
-      fi ;;
-  esac
-done
-# The cell models' timing checks are not supported by Icarus ("sorry: ifnone"); the netlist is
-# simulated with zero delay, so they are not needed.
-if ! iverilog -g2012 -o "$work/sim" -s bsn_gate_edge_tb \
-     "$root/dv/tb/gate_edge/bsn_gate_edge_tb.sv" "${macro_models[@]}" "$netlist" "${models[@]}" \
-     > "$work/compile.log" 2>&1; then
-  echo "pnr gate: gate_edge_reset FAIL: compile failed ($work/compile.log)"
-  status=1
-else
-  vvp -n "$work/sim" > "$work/run.log" 2>&1
-  grep -E '^(MEASURE|TEST|INFO|  )' "$work/run.log"
-  if passed "$work/run.log"; then
-    echo "pnr gate: gate_edge_reset PASS"
+  checked=$(sed -n '/wire \[CONTROL_W-1:0\] control = {/,/};/p' "$tb" | tr -d ' ,{};' | tail -n +2)
+  for port in $top_outputs; do
+    if ! grep -q "\.$port *($port)" "$tb"; then
+      echo "pnr gate: gate_edge_reset FAIL: output $port of the netlist not connected in the bench"
+      status=1
+    fi
+    case "$port" in
+      *valid | *ready | *last | pready | pslverr | irq | qaccept_n | qdeny | qactive)
+        if ! grep -qx "$port" <<< "$checked"; then
+          echo "pnr gate: gate_edge_reset FAIL: control output $port not checked by the bench"
+          status=1
+        fi ;;
+    esac
+  done
+  # The cell models' timing checks are not supported by Icarus ("sorry: ifnone"); the netlist is
+  # simulated with zero delay, so they are not needed.
+  if ! iverilog -g2012 -o "$work/sim" -s bsn_gate_edge_tb \
+       "$root/dv/tb/gate_edge/bsn_gate_edge_tb.sv" "${macro_models[@]}" "$netlist" "${models[@]}" \
+       > "$work/compile.log" 2>&1; then
+    echo "pnr gate: gate_edge_reset FAIL: compile failed ($work/compile.log)"
+    status=1
   else
-    echo "pnr gate: gate_edge_reset FAIL ($work/run.log)"
-    status=1
+    vvp -n "$work/sim" > "$work/run.log" 2>&1
+    grep -E '^(MEASURE|TEST|INFO|  )' "$work/run.log"
+    if passed "$work/run.log"; then
+      echo "pnr gate: gate_edge_reset PASS"
+    else
+      echo "pnr gate: gate_edge_reset FAIL ($work/run.log)"
+      status=1
+    fi
   fi
-fi
+}
+
 
 # ---- gate_top_edge: Verilator, the top-level environment on the netlist ----
-vwork="$root/build/gate_top_edge"
-rm -rf "$vwork"
-mkdir -p "$vwork"
-libs="$FLOW_HOME/platforms/asap7/lib/NLDM"
-liberty=("$libs"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz
-         "$libs"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib)
-for lib in "${liberty[@]}"; do
-  [ -f "$lib" ] || { echo "pnr gate: no Liberty view $lib"; exit 1; }
-done
-macro_names=$(for m in "${macro_models[@]}"; do basename "$m" .sv; done)
-if ! GATE_CELLS_EXTERNAL="$macro_names" GATE_CELLS_BENCH="$vwork/cells_check.v" \
-     python3 "$root/syn/gate_cells.py" "$netlist" "$vwork/cells.v" "${liberty[@]}" \
-     > "$vwork/cells.log" 2>&1; then
-  echo "pnr gate: gate_top_edge FAIL: cell models: $(cat "$vwork/cells.log")"
-  exit 1
-fi
-# The models agree with the platform's Verilog models (Icarus): every input combination of a
-# combinational cell, random steps of a sequential one.
-if ! iverilog -g2012 -o "$vwork/cells_sim" "$vwork/cells_check.v" "${models[@]}" \
-     > "$vwork/cells_compile.log" 2>&1; then
-  echo "pnr gate: gate_top_edge FAIL: cell model check did not compile ($vwork/cells_compile.log)"
-  exit 1
-fi
-vvp -n "$vwork/cells_sim" > "$vwork/cells_run.log" 2>&1
-grep -E '^CELLS' "$vwork/cells_run.log" | head -5
-cells_run="$vwork/cells_run.log"
-if ! grep -q '^CELLS PASSED' "$cells_run" || grep -q '^CELLS FAILED' "$cells_run"; then
-  echo "pnr gate: gate_top_edge FAIL: cell models differ from the platform's ($vwork/cells_run.log)"
-  exit 1
-fi
-start=$(date +%s)
-if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -j "$jobs" -CFLAGS "-O1" --output-split 20000 \
-      -f dv/builds/gate_top_edge.f "${macro_models[@]}" "$netlist" "$vwork/cells.v" \
-      --Mdir "$vwork" -o sim) > "$vwork/build.log" 2>&1; then
-  echo "pnr gate: gate_top_edge $test_name FAIL: build failed ($vwork/build.log)"
-  exit 1
-fi
-built=$(date +%s)
-(cd "$root" && "$vwork/sim" +test="$test_name" +txns="$txns" +verilator+seed+"$seed" \
-  +verilator+rand+reset+2) > "$vwork/run.log" 2>&1
-done_t=$(date +%s)
-grep -E '^(MEASURE|TEST)' "$vwork/run.log"
-echo "pnr gate: gate_top_edge build $((built - start)) s, $test_name run $((done_t - built)) s"
-if passed "$vwork/run.log"; then
-  echo "pnr gate: gate_top_edge $test_name PASS"
+top_check() {
+  vwork="$root/build/gate_top_edge"
+  rm -rf "$vwork"
+  mkdir -p "$vwork"
+  libs="$FLOW_HOME/platforms/asap7/lib/NLDM"
+  liberty=("$libs"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz
+           "$libs"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib)
+  for lib in "${liberty[@]}"; do
+    [ -f "$lib" ] || { echo "pnr gate: no Liberty view $lib"; exit 1; }
+  done
+  macro_names=$(for m in "${macro_models[@]}"; do basename "$m" .sv; done)
+  if ! GATE_CELLS_EXTERNAL="$macro_names" GATE_CELLS_BENCH="$vwork/cells_check.v" \
+       python3 "$root/syn/gate_cells.py" "$netlist" "$vwork/cells.v" "${liberty[@]}" \
+       > "$vwork/cells.log" 2>&1; then
+    echo "pnr gate: gate_top_edge FAIL: cell models: $(cat "$vwork/cells.log")"
+    exit 1
+  fi
+  # The models agree with the platform's Verilog models (Icarus): every input combination of a
+  # combinational cell, random steps of a sequential one.
+  if ! iverilog -g2012 -o "$vwork/cells_sim" "$vwork/cells_check.v" "${models[@]}" \
+       > "$vwork/cells_compile.log" 2>&1; then
+    echo "pnr gate: gate_top_edge FAIL: cell model check did not compile ($vwork/cells_compile.log)"
+    exit 1
+  fi
+  vvp -n "$vwork/cells_sim" > "$vwork/cells_run.log" 2>&1
+  grep -E '^CELLS' "$vwork/cells_run.log" | head -5
+  cells_run="$vwork/cells_run.log"
+  if ! grep -q '^CELLS PASSED' "$cells_run" || grep -q '^CELLS FAILED' "$cells_run"; then
+    echo "pnr gate: gate_top_edge FAIL: cell models differ from the platform's ($cells_run)"
+    exit 1
+  fi
+  start=$(date +%s)
+  if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+        --x-assign unique --x-initial unique -j "$jobs" -CFLAGS "-O1" --output-split 20000 \
+        -f dv/builds/gate_top_edge.f "${macro_models[@]}" "$netlist" "$vwork/cells.v" \
+        --Mdir "$vwork" -o sim) > "$vwork/build.log" 2>&1; then
+    echo "pnr gate: gate_top_edge $test_name FAIL: build failed ($vwork/build.log)"
+    exit 1
+  fi
+  built=$(date +%s)
+  (cd "$root" && "$vwork/sim" +test="$test_name" +txns="$txns" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2) > "$vwork/run.log" 2>&1
+  done_t=$(date +%s)
+  grep -E '^(MEASURE|TEST)' "$vwork/run.log"
+  echo "pnr gate: gate_top_edge build $((built - start)) s, $test_name run $((done_t - built)) s"
+  if passed "$vwork/run.log"; then
+    echo "pnr gate: gate_top_edge $test_name PASS"
+  else
+    echo "pnr gate: gate_top_edge $test_name FAIL ($vwork/run.log)"
+    status=1
+  fi
+}
+
+if [[ "$checks" == *" reset "* ]]; then
+  reset_check
 else
-  echo "pnr gate: gate_top_edge $test_name FAIL ($vwork/run.log)"
-  status=1
+  echo "pnr gate: gate_edge_reset NOT RUN (GATE_CHECKS)"
+fi
+if [[ "$checks" == *" top "* ]]; then
+  top_check
+else
+  echo "pnr gate: gate_top_edge NOT RUN (GATE_CHECKS)"
 fi
 exit "$status"

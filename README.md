@@ -160,15 +160,19 @@ make lint test elab formal
 - `make pnr [UNITS=...]` and `make pnr-gate`: the OpenROAD flow on edge-pair, unit by unit (the
   whole top synthesizes to 188,685 cells), checking routing, DRC and setup and hold slack at both
   corners (`doc/layout.rst`). `make pnr-gate` (also the end of `make pnr`) checks the synthesized
-  netlist of the whole edge-pair top, synthesizing it when it is missing or stale: the reset
-  check from X in Icarus (`gate_edge_reset`: every control output known after reset, LAST
-  flags included) and a top-level traffic test in Verilator with the netlist in place of the
-  RTL top (`gate_top_edge`, `rand_rw` through all three initiators, random initial state); one
-  PASS or FAIL line each. Not part of CI. Run: qos (before the back-to-back admission change)
-  and regblock (before the exclusive-access error-log field) laid out and passing; adapter
-  stopped in detailed routing for lack of memory; router, tgt_ni and ini_ni not laid out on this
-  RTL; `gate_edge_reset` not run since RLAST and WLAST were gated; `gate_top_edge` has never
-  completed (`doc/layout.rst`).
+  netlist of the whole edge-pair top, synthesizing it (with the units' hierarchy kept) when it
+  is missing or stale: the reset check from X in Icarus (`gate_edge_reset`: every control
+  output known after reset, LAST flags and the Q-Channel outputs included, every output of the
+  netlist's top connected) and a top-level traffic test in Verilator with the netlist in place
+  of the RTL top and cell models from the platform's Liberty views (`gate_top_edge`, `rand_rw`
+  through all three initiators, random initial state); one PASS or FAIL line each
+  (`GATE_CHECKS=reset` or `top` runs one). Not part of CI. Run: qos (before the back-to-back
+  admission change) and regblock (before the exclusive-access error-log field) laid out and
+  passing; adapter stopped in detailed routing for lack of memory; router, tgt_ni and ini_ni not
+  laid out on this RTL. Gate level, 2026-12-20: the flat synthesis of this RTL's top ends in a
+  Yosys segmentation fault; the hierarchical synthesis, `gate_edge_reset` and `gate_top_edge`
+  did not run on this RTL (the machine's build slots were taken); the environment of
+  `gate_top_edge` with the RTL top passes `rand_rw` (5.2 min build, 2.5 GB) (`doc/layout.rst`).
 
 How the run is spread over the machine:
 
