@@ -1582,10 +1582,12 @@ the current tree) and takes the first line that
   tail, wait); datapath otherwise;
 * has a code text (the line without indentation and comment, which becomes the old text) that
   occurs on no other line of its file, so that it can be followed when lines move;
-* has a build: among ``dv/builds/*.f`` (not the 16-router or gate-level builds) the one with
-  the fewest source files that holds the file and has a listed test; the row's test is that
-  build's first listed test with ``rand`` in its name, else its first listed test, never a known
-  failure;
+* has a build: among ``dv/builds/*.f`` (not the 16-router builds, ``router_smoke`` among them,
+  nor the gate-level one) the one with the fewest source files that holds the file and has a
+  listed test; the row's test is that build's first listed test with ``rand`` in its name, else
+  its first listed test, never a known failure (a row that has not run yet and names another
+  build or test is given this one, its line and fault unchanged: M32, drawn for
+  ``router_smoke``, runs in ``router_smoke_ep``);
 * has a site for one of the operators below.
 
 Operators (the fixed list; every site of every operator on the line is listed in this order, the

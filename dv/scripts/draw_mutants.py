@@ -16,6 +16,8 @@ list is put in the order of shuf with the same fixed random source; the first si
 Build: the one with the fewest source files among dv/builds/*.f that hold the file and have a
 listed test (no 16-router or gate-level build); test: its first listed "random" test, else its
 first listed test, never a known failure. New rows are "not run" until a run writes the status.
+A row that has not run yet whose build or test is not the one this rule gives gets that build
+and test (its line and fault stay); a row that has run keeps its build.
 Usage: draw_mutants.py [--no-build ID]... [--write]   (without --write: print only)
 """
 import argparse
@@ -37,7 +39,9 @@ CONTROL = re.compile(r"valid|vld|ready|rdy|last|gnt|grant|req|state|cnt|count|pt
                      r"empty|fav|age|pend|busy|push|pop|sel|lock|hold|stall|open|close|done|"
                      r"start|ack|_en\b|enable|issue|alloc|free|retire|commit|clear|head|tail|"
                      r"wait", re.I)
-LARGE = {"top_server", "top_server_sync", "mesh_server", "gate_top_edge"}
+# Builds never drawn for: the 16-router ones (router_smoke is a 4 x 4 mesh of routers) and the
+# gate-level one.
+LARGE = {"top_server", "top_server_sync", "mesh_server", "router_smoke", "gate_top_edge"}
 ASSIGN = re.compile(r"^(\s*(?:assign\s+)?)([A-Za-z_][\w.\[\]: +\-]*?)\s*(<=|=)(?!=)\s*(.*);\s*$")
 
 
@@ -169,12 +173,20 @@ def main():
             print(f"{f[0]} moved to {f[1]}:{f[2]}")
         key = (unit_of(f[1]), f[3])
         have.setdefault(key, []).append((f[1], int(f[2])))
-    src = rand_source()
-    draw = subprocess.run(["bash", "dv/scripts/draw_mutants.sh", "100000"], capture_output=True,
-                          text=True, check=True).stdout.split("\n")
     srcs = {os.path.basename(b)[:-2]: set(sources(b)) for b in glob.glob("dv/builds/*.f")
             if os.path.basename(b)[:-2] not in LARGE}
     tests = tests_of()
+    for n, f in rows:
+        if out[n].startswith("#") or f[8] != "not run":
+            continue
+        b, t = build_for(f[1], tests, srcs)
+        if b and (b, t) != (f[6], f[7]):
+            print(f"{f[0]} (not run) moves from {f[6]} {f[7]} to the smallest build: {b} {t}")
+            f[6], f[7] = b, t
+            out[n] = "\t".join(f)
+    src = rand_source()
+    draw = subprocess.run(["bash", "dv/scripts/draw_mutants.sh", "100000"], capture_output=True,
+                          text=True, check=True).stdout.split("\n")
     taken = {x for v in have.values() for x in v}
     new_rows = []
     for unit, (nc, nd) in QUOTA.items():
