@@ -1,4 +1,4 @@
-# Basalt-NoC build entry points. CI runs: make lint test elab formal
+# Basalt-NoC build entry points. CI (.ci/run) runs: make lint elab formal coverage mutants
 SHELL      := /bin/bash
 JOBS       ?= $(shell nproc)
 VERILATOR  ?= verilator
@@ -14,22 +14,28 @@ top_list    = $$(awk -v t=$(1) '$$2 == t {print $$1}' $(TOPS_FILE))
 SV_FILES    = $(shell git ls-files -co --exclude-standard -- '*.sv' '*.svh')
 
 # Simulation build flags. Lint runs separately with -Wall on the RTL only. SIM_OPT: the C++
-# optimization level of the model: -O1, except for the builds in SIM_O0_BUILDS, whose tests
-# run for seconds while their C++ compiles for tens of CPU-minutes. Measured on mesh_edge
-# (2026-12-20, loaded 8-core machine): -O0 halves the compile (167 against 346 CPU-seconds)
-# and runs the tests about eight times slower (uniform_random 9.0 against 1.1 CPU-seconds).
+# optimization level of the code that runs every cycle (Verilator's OPT_FAST files): -O1, except
+# for the builds in SIM_O0_BUILDS, whose tests run for seconds while their C++ compiles for tens
+# of CPU-minutes. Measured on mesh_edge (2026-12-20, loaded 8-core machine): -O0 halves the
+# compile (167 against 346 CPU-seconds) and runs the tests about eight times slower
+# (uniform_random 9.0 against 1.1 CPU-seconds). SIM_OPT_SLOW: the level of the code that runs
+# once (OPT_SLOW files: constructors, initial values, registration of the coverage points),
+# -O0; the Verilator runtime files (OPT_GLOBAL) at SIM_OPT. A level given in -CFLAGS would
+# apply to every kind. Figures: README, CI time.
 SIM_O0_BUILDS := top_server_sync router_smoke
 SIM_OPT    ?= $(if $(filter $(B),$(SIM_O0_BUILDS)),-O0,-O1)
+SIM_OPT_SLOW ?= -O0
 SIM_FLAGS   = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -j $(JOBS) \
-              -CFLAGS "$(SIM_OPT)" --output-split 20000
+              -MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT_SLOW) OPT_GLOBAL=$(SIM_OPT)" \
+              --output-split 20000
 # Line and branch coverage of the RTL in the simulation builds with COV=1 (make coverage), so
 # that make test writes the coverage data and no second set of builds is needed: the testbench,
 # agents, checkers and models are left out (dv/coverage/scope.vlt); excluded RTL regions carry
 # their reasons (dv/coverage/exclusions.vlt). The registration of every coverage point is one
-# function per model; split into pieces of 2000 statements it compiles in minutes. COV=0 (the
-# default, and CI's make test) builds without coverage under build/nocov/: coverage in the
-# 16-router builds has not been built or timed yet (known issues).
+# function per model; split into pieces of 2000 statements it compiles in minutes. CI runs the
+# tests on these builds (make coverage). COV=0 (the default of make test and make build, and the
+# mutant builds) builds without coverage under build/nocov/.
 COV        ?= 0
 COV_FLAGS  := --coverage-line --output-split-cfuncs 2000 dv/coverage/scope.vlt \
               dv/coverage/exclusions.vlt
