@@ -10,6 +10,7 @@ rtl/pkg/bsn_cfg_server_mesh_pkg.sv
 rtl/pkg/bsn_cfg_edge_pair_pkg.sv
 rtl/pkg/bsn_qos_pkg.sv
 rtl/pkg/bsn_ras_pkg.sv
+rtl/pkg/bsn_byp_pkg.sv
 rtl/if/bsn_apb_if.sv
 rtl/if/bsn_qos_cfg_if.sv
 rtl/common/bsn_sync_2ff.sv
@@ -22,5 +23,6 @@ rtl/regs/bsn_qos_regs.sv
 rtl/regs/bsn_ras_log.sv
 rtl/regs/bsn_ras_regs.sv
 rtl/regs/bsn_pm_regs.sv
+rtl/regs/bsn_fault_regs.sv
 rtl/regs/bsn_regblock.sv
 dv/mutants/equiv/bsn_regblock_equiv_top.sv

@@ -71,6 +71,10 @@ module bsn_regblock_equiv_top
     input  logic                                                qch_drained,
     input  logic                   [        7:0]                qch_accept_cnt,
     input  logic                   [        7:0]                qch_deny_cnt,
+    // noc_clk domain: node bypass request, applied map and fault configuration
+    output logic                                                fault_req,
+    output logic                   [ MESH_N-1:0]                fault_map,
+    output byp_cfg_t                                            fault_cfg,
     // Interrupt
     output logic                                                irq
 );
@@ -145,6 +149,9 @@ module bsn_regblock_equiv_top
       .qch_drained    (qch_drained),
       .qch_accept_cnt (qch_accept_cnt),
       .qch_deny_cnt   (qch_deny_cnt),
+      .fault_req      (fault_req),
+      .fault_map      (fault_map),
+      .fault_cfg      (fault_cfg),
       .irq            (irq)
   );
 
