@@ -67,8 +67,9 @@ def subs(code, start, pat, repl):
             for m in re.finditer(pat, code) if m.start() >= start]
 
 
-def sites(code, cls):
-    """(operator, new code) for every site of every operator on the code text."""
+def sites(code, cls, words=None):
+    """(operator, new code) for every site of every operator on the code text; words: the
+    identifiers of the file (a sibling must be one of them)."""
     m = ASSIGN.match(code)
     cond = re.match(r"\s*(?:end\s+)?(?:else\s+)?if\s*\((.*)\)\s*(begin)?\s*$", code)
     start = m.start(4) if m else 0
@@ -95,9 +96,12 @@ def sites(code, cls):
                                             lambda x: f"[{int(x.group(1)) - 1 or 1}]")]
     if m and m.group(3) == "<=" and m.group(4).strip() != m.group(2).strip():
         res.append(("hold", code[:m.start(4)] + m.group(2).strip() + code[m.end(4):]))
-    res += [("sibling", c) for c in subs(code, start, r"\b(\w+)_([dq])\b",
-                                         lambda x: x.group(1) + ("_q" if x.group(2) == "d"
-                                                                 else "_d"))]
+    # Only to a sibling that the file declares: a name_d or name_q without its other stage
+    # would not build.
+    for x in re.finditer(r"\b(\w+)_([dq])\b", code):
+        sib = x.group(1) + ("_q" if x.group(2) == "d" else "_d")
+        if x.start() >= start and (words is None or sib in words):
+            res.append(("sibling", code[:x.start()] + sib + code[x.end():]))
     return [(op, c) for op, c in res if c != code]
 
 
@@ -212,7 +216,8 @@ def main():
                     continue
                 if sum(t.count(old) for t in text) != 1:
                     continue
-                choice = shuf(sites(code, cls), src)
+                words = set(re.findall(r"\b\w+\b", "\n".join(text)))
+                choice = shuf(sites(code, cls, words), src)
                 b, t = build_for(path, tests, srcs)
                 if not choice or not b:
                     continue
