@@ -1614,7 +1614,7 @@ fault):
   a register's non-blocking update replaced by its own value (the register keeps its state).
 ``sibling``
   a ``name_d`` read as ``name_q`` or the reverse (the other stage of the same signal, so of the
-  same width).
+  same width), only where the file has that other name.
 
 New rows get the status ``not run`` and the note ``drawn: <unit> rank <r>, operator <op>``.
 
@@ -1708,6 +1708,27 @@ the same fixed random source (``bsn_router_input.sv``, operator sibling); M32 ha
 ``mutant_lines.py --fix`` moved nine rows to their new lines with the same text; M07's text is
 now also on a second line of its file (the flit selection's ``else if``), so its number was set
 to the line of its write-sequencer block by hand.
+
+All 30 rows with the slow C++ files at -O0
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make mutants`` with ``MUT_UPDATE=1`` (defaults: two mutants at a time, two compile jobs each),
+through one build slot, on the tree after node bypass, with M32 moved to ``router_smoke_ep``
+(the smallest build holding its line; drawn for ``router_smoke``, a 16-router build), on the
+shared 8-core machine under seven other engineers' builds and a layout (load average 13 to 39,
+free memory often under 3 GB): ``30 mutants: 28 killed, 0 proved equivalent, 0 waived, 0
+survived without proof or waiver, 2 invalid``, ``MUTANTS FAILED``. The unmutated phase (14
+builds, 22 tests) passed. Script's figures: 5,180 s of wall time, 2,971 CPU-seconds (2,648 user,
+323 system); at most 0.51 GB resident per process. Mutant builds 11 to 664 s of wall time with
+the C++ cache filled, tests 0 to 7 s. Invalid:
+
+* M27 survived ``regblock_edge access`` again, and its proof stopped at elaboration: its file
+  list lacked the node-bypass package and fault-map registers that the register block now
+  instantiates, and its wrapper the fault ports. Both added; rerun below.
+* M32 (``src_prod = prod_q`` read as ``prod_d``) does not build: the input unit has no
+  ``prod_d``. It left the table (``draw_mutants.py --no-build M32``); the sibling operator now
+  names only a signal that the file has, and the script drew M33 in its place (router datapath,
+  ``bsn_cong_mon.sv``, operator hold on the window's reset value, ``router_smoke_ep smoke``).
 
 All 30 rows on this release's tree
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
