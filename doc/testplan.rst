@@ -1717,7 +1717,7 @@ through one build slot, on the tree after node bypass, with M32 moved to ``route
 (the smallest build holding its line; drawn for ``router_smoke``, a 16-router build), on the
 shared 8-core machine under seven other engineers' builds and a layout (load average 13 to 39,
 free memory often under 3 GB): ``30 mutants: 28 killed, 0 proved equivalent, 0 waived, 0
-survived without proof or waiver, 2 invalid``, ``MUTANTS FAILED``. The unmutated phase (14
+survived without proof or waiver, 2 invalid``, ``MUTANTS FAILED``. The unmutated phase (13
 builds, 22 tests) passed. Script's figures: 5,180 s of wall time, 2,971 CPU-seconds (2,648 user,
 323 system); at most 0.51 GB resident per process. Mutant builds 11 to 664 s of wall time with
 the C++ cache filled, tests 0 to 7 s. Invalid:
