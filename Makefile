@@ -1,4 +1,4 @@
-# Basalt-NoC build entry points. CI (.ci/run) runs: make lint elab formal coverage mutants
+# Basalt-NoC build entry points. CI (.ci/run) runs: make lint test elab formal mutants
 SHELL      := /bin/bash
 JOBS       ?= $(shell nproc)
 VERILATOR  ?= verilator
@@ -33,9 +33,9 @@ SIM_FLAGS   = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 # that make test writes the coverage data and no second set of builds is needed: the testbench,
 # agents, checkers and models are left out (dv/coverage/scope.vlt); excluded RTL regions carry
 # their reasons (dv/coverage/exclusions.vlt). The registration of every coverage point is one
-# function per model; split into pieces of 2000 statements it compiles in minutes. CI runs the
-# tests on these builds (make coverage). COV=0 (the default of make test and make build, and the
-# mutant builds) builds without coverage under build/nocov/.
+# function per model; split into pieces of 2000 statements it compiles in minutes. COV=0 (the
+# default, CI's make test, and the mutant builds) builds without coverage under build/nocov/:
+# coverage in the 16-router builds has not been built or timed yet (known issues).
 COV        ?= 0
 COV_FLAGS  := --coverage-line --output-split-cfuncs 2000 dv/coverage/scope.vlt \
               dv/coverage/exclusions.vlt
@@ -125,6 +125,7 @@ formal:
 	@bash dv/scripts/run_formal.sh
 
 # make mutants [IDS="M01 M02"]: the one-line faults of dv/mutants/mutants.tsv, each on a copy
+# in the smallest build that holds its line, up to four builds at a time; prints the counts
 mutants:
 	@bash dv/scripts/run_mutants.sh $(IDS)
 

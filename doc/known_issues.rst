@@ -66,17 +66,17 @@ Failing tests and missed targets
   this RTL (layout document).
 * ``make pnr-gate``: ``gate_edge_reset`` passes on the netlist of the RTL before this release's
   error-protection and bypass changes (RLAST and WLAST known after reset); not run on this RTL.
-* CI time: ``bash .ci/run`` took 48 minutes 36 seconds and 241 CPU-minutes on 8 cores before
-  this release's merges and ``make mutants`` (README); not measured on two cores, where that CPU
-  time exceeds the 100-minute aim. Verilator 5.052 emits the scheduled code of a module per
-  instance even when the module is not inlined: one five-port router for all 16 tiles (measured
-  by building ``top_server`` that way) made 224 MB of router C++ against 206 MB for the nine port
-  variants, so sharing one router module does not cut the 16-router builds. Hierarchical
-  verilation (each router parameter set compiled once as a library) does not build in Verilator
-  5.052 on this tree: a block cannot have interface ports, and with a packed-port node around
-  the router every block stops (``--lib-create with --timing and delays``): a block is verilated
-  from every file of the build, and the flit monitor bound into every router and the top-level
-  environment package hold delays; not measured (README, CI time).
+* CI time: ``bash .ci/run`` took 48 minutes 36 seconds and 241 CPU-minutes on 8 cores before this
+  release's merges and without ``make mutants``, which adds about 80 CPU-minutes (README); not
+  measured on two cores, where that CPU time exceeds the 100-minute aim. Verilator 5.052 emits the
+  scheduled code of a module per instance even when the module is not inlined: one five-port router
+  for all 16 tiles (measured by building ``top_server`` that way) made 224 MB of router C++ against
+  206 MB for the nine port variants, so sharing one router module does not cut the 16-router builds.
+  Hierarchical verilation (each router parameter set compiled once as a library) does not build in
+  Verilator 5.052 on this tree: a block cannot have interface ports, and with a packed-port node
+  around the router every block stops (``--lib-create with --timing and delays``): a block is
+  verilated from every file of the build, and the flit monitor bound into every router and the
+  top-level environment package hold delays; not measured (README, CI time).
 
 * ``router mc_all_ports``, ``mc_blocked``, ``mc_random`` (seeds 1, 2), ``mc_back_to_back`` and
   their ``router_edge`` lines: multicast replication is not in the router of this tree; the
@@ -172,16 +172,15 @@ Features not yet built
 * Fabric quiesce drain: the width and clock adapters are not part of the drain condition; on a
   synchronous port a response beat already handed from the NI to its adapter waits there while
   ``noc_clk`` is stopped (integration guide, Fabric quiesce).
-* ``make mutants`` is not in CI: on all 30 rows it took 64 minutes of wall time and 2,710
-  CPU-seconds on one build slot of the loaded machine (``make mutants``; README, CI time), past
-  the half-hour aim of the whole CI run; a CI-sized form that reuses the test builds is not
-  built. That run gave 29 killed and M27 invalid (its proof's file list was stale; fixed, see the
-  test plan, Mutation testing, for its rerun). It ran on the tree before the AWATOP encodings
-  moved into ``bsn_pkg``, which moved the lines of M12, M22, M23 and M31 by one (text unchanged).
-  The rerun of M27 (with its proof), M12, M22, M23 and M31 on the merged tree had not run when
-  this was written (waiting for a build slot), so M27 stays invalid in the table.
+* ``make mutants`` (now the last stage of ``.ci/run``) does not pass yet and misses its time:
+  on all 30 rows of this tree it gave 29 killed and M27 invalid, its proof's file list lacking
+  the register block's multicast registers (the list now reads the register block's own file
+  list; M27 not rerun when this was written, so its status stays invalid). The run took 41
+  minutes 26 seconds of wall time and 4,776 CPU-seconds (``make mutants``, four jobs at a time
+  through one build slot of the shared 8-core machine at load average 16 to 29; README, CI
+  time), against the target of 15 minutes on 8 cores; not measured on an idle machine.
 * Coverage (``make coverage``: ``make test`` on the builds with coverage, then the report) is not
-  in CI (``make lint test elab formal``) and has not run over the
+  in CI (``make lint test elab formal mutants``) and has not run over the
   server-mesh builds. Over every other list (242 tests): lines 99.3 percent, branches 97.6
   percent in total, but the report failed: ``rtl/adapter`` branches 89.8 percent on data from
   builds of two trees (a merge moved lines in the three adapter files; a point on a moved line

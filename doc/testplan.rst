@@ -1644,7 +1644,10 @@ that build, the shortest known to kill the row), the status and a note. The stat
 of the row's last run, written by the run (``MUT_UPDATE=1``), never by hand: ``not run``,
 ``killed``, ``survived``, ``equivalent`` (survived, and its proof passed in that run),
 ``waived`` (survived, and its note is ``waiver: <reason>``; at most two rows) or ``invalid``
-(stale line, build error, wall-clock limit, crash, failed or undecided proof).
+(stale line, build error, wall-clock limit, crash, failed or undecided proof). A survivor that
+is neither proved nor waived is listed in the known issues, by its id, with the note ``known
+issue: <reason>`` in its row; the run prints it and does not fail on it, unless the table had it
+as ``killed``.
 
 The run
 ~~~~~~~
@@ -1654,8 +1657,8 @@ rows on an unmutated copy of the tracked files and runs each of its tests there;
 or the rows that use them are invalid. Then, for each row, it copies the tracked files (``git
 ls-files``) to ``build/mutants/<id>/tree``, checks that the line holds the old text exactly once
 (else the row is invalid: the table is stale), substitutes, builds with the Makefile's simulation
-flags without code coverage (``make build B=<build> COV=0 JOBS=2``, in ``build/nocov/``) and runs
-the test with ``+verilator+seed+1 +verilator+rand+reset+2``.
+flags without code coverage (``make build B=<build> COV=0 JOBS=<MUT_JOBS>``, in
+``build/nocov/``) and runs the test with ``+verilator+seed+1 +verilator+rand+reset+2``.
 A mutant is killed when the test prints ``TEST FAILED`` (the benches'
 cycle watchdogs print it too) or an assertion, ``$error`` or ``$fatal`` stops it; it survives
 when the test prints exactly one ``TEST PASSED``. A build error, a crash, a missing ``TEST``
@@ -1664,22 +1667,27 @@ line or the wall-clock limit is not a kill: the row is invalid and the run fails
 longer, so that a mutant that only makes the bench run slower is ended by the bench's cycle
 watchdog (which prints ``TEST FAILED``), not by the wall clock: in the run below the longest
 unmutated test took under 10 s, and the one kill by a watchdog (M17, 400,000 cycles) came after
-8 s. Two builds or mutants run at a time (``MUT_PAR``, at most 2), each with two compile
-jobs, and a build starts only when 4 GB stay free beside its expected peak. A row whose test is
+8 s. The run is a job graph, a makefile that the script writes under ``build/mutants/``: one
+job per build named by the rows (its unmutated copy, build and tests) and one per row, each row
+after its build's job, so that a build's mutants start as soon as its unmutated tests have
+passed while other builds still compile. Up to four jobs run at once (``MUT_PAR``: the number
+of cores, at most four), each build with the cores over that number of compile jobs
+(``MUT_JOBS``: two on 8 cores), and a build starts only when 4 GB stay free beside its expected
+peak; the builds with the most rows start first. A row whose test is
 listed in ``dv/tests/known_failures.list`` is skipped and counted as skipped: its unit's tests do
 not pass, so no verdict could be drawn (no row is in that case today). The run prints one line
-per row and the counts (killed, proved equivalent, waived, survived, invalid, not run,
-skipped); it fails on an invalid row, a survivor with neither a passing proof nor a waiver, or
-more than two waivers.
+per row and the counts (killed, survived and how many of them are listed known issues, waived,
+invalid, proved equivalent, not run, skipped). It fails when a row fails to run (its unmutated
+test does not pass, a file is missing, the table is stale, the build fails, the wall-clock
+limit, a crash, a failed or undecided proof of a row that is not waived), when a row that the
+table has as ``killed`` now survives, when a survivor has neither a passing proof, a waiver nor
+a known-issue listing (its note starts with ``known issue:`` and the known issues name its id),
+and when more than two rows are waived. A listed survivor prints and does not fail the run.
 
-CI: ``bash .ci/run`` runs ``make lint test elab formal``; ``make mutants`` is not
-in it. Measured below, the stage on all 30 rows takes about an hour of wall time on one build
-slot of the loaded machine (two builds at a time, two compile jobs each), on top of a CI run
-that already takes 48 minutes against the half-hour aim (known issue). Not built: a CI-sized form
-that would reuse the builds of ``make test`` (the unmutated phase is a full build of 13 builds,
-about half of the stage) by building the mutants with the test builds' flags through a C++
-cache that ``make test`` fills. Run by hand, ``make mutants`` needs the Debian package
-``ccache``.
+CI: ``bash .ci/run`` runs ``make lint test elab formal mutants``: every row whose test is not a
+known failure, each in the smallest build that holds its line, against its own test. The C++
+cache (``ccache``, below) is one of the tools that ``.ci/run`` checks for. Cost: README, CI
+time, and the run below.
 
 A survivor with a proof ``dv/mutants/equiv/<id>.f`` (the sources and the top of the unit, with
 the argument in its header) is proved in the same job: Yosys reads the top from the product
@@ -1695,8 +1703,13 @@ Cost. Verilator concatenates its C++ output into one unit per group; the run ask
 groups (``--output-groups 8``, which changes only how the C++ is compiled) and compiles through
 ccache (Verilator's ``OBJCACHE``; the cache is ``build/ccache``, inside the build tree; a missing
 ``ccache`` stops the run unless ``MUT_CCACHE=0``). The unmutated build of each build fills the
-cache, and a mutant compiles only the units that its line changes. The run prints its wall time
-and the CPU time of everything it ran.
+cache, and a mutant compiles only the units that its line changes. The C++ units of these builds
+read their headers themselves, not through Verilator's precompiled header: the same header
+compiled in two folders gave two different files, and each unit that reads one misses the cache
+(ccache hashes it). The unit benches are flattened into one module, and a one-line fault
+changes many of their C++ units: the cache saves a part of a mutant's compile (run below; which
+units change, and why, was not analysed). The run prints its wall time, the CPU
+time of everything it ran and the load average at its start and end.
 
 Results as run
 ~~~~~~~~~~~~~~
@@ -1708,6 +1721,29 @@ the same fixed random source (``bsn_router_input.sv``, operator sibling); M32 ha
 ``mutant_lines.py --fix`` moved nine rows to their new lines with the same text; M07's text is
 now also on a second line of its file (the flit selection's ``else if``), so its number was set
 to the line of its write-sequencer block by hand.
+
+All 30 rows, four jobs at a time
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make mutants`` with ``MUT_UPDATE=1`` (defaults on 8 cores: four jobs at a time, two compile
+jobs each; the C++ units without the precompiled header), through one build slot, on the tree
+with multicast at the initiator NI, after seven rows were moved to their lines
+(``mutant_lines.py --base`` from the tree of their numbers: M02, M04, M07, M11, M12, M27, M28;
+M07's text is also on the flit selection's ``else if``, so only the diff places it), on the
+shared 8-core machine under other engineers' builds, synthesis, a 16-router build and two
+layouts (load average 16 to 29, 4.7 to 18.5 GB available), on 2026-12-20: ``30 mutants: 29
+killed, 0 survived, 0 waived, 1 invalid``, ``MUTANTS FAILED``. The unmutated phase (13 builds,
+22 tests) passed. Script's figures: 2,486 s of wall time, 4,776 CPU-seconds (4,417 user, 359
+system); at most 0.57 GB resident per process and about 3.2 GB for all of the run's processes
+(sampled every 5 s). Unmutated builds 44 s (``cong_mon``) to 683 s (``router_smoke_ep``) of wall
+time, mutant builds 41 to 600 s, tests 0 to 28 s; the C++ cache hit 559 of the run's 1,272
+compiles (unmutated and mutant builds together). M33 (drawn in place of M32) is killed by
+``router_smoke_ep smoke``; M02 by the switch allocator checker's ``a_fav_distinct`` in
+``router_edge coop_priority``, M04 by ``age_bound`` (longest low-QoS wait 1 cycle). Invalid: M27
+survived ``regblock_edge access`` again and its proof stopped at elaboration (``bsn_mcast_regs``
+unknown: the register block's multicast registers were not in the proof's file list). The list
+now reads the product's file lists of the packages, common cells and register block (``-f``
+lines), and the proof's wrapper has the multicast port; M27 has not been rerun on it.
 
 All 30 rows with the slow C++ files at -O0
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

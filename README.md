@@ -113,7 +113,7 @@ block. The RTL is written for 625 MHz on ASAP7 and simulated in Verilator 5.052.
 The test command (what CI runs, through `.ci/run`):
 
 ```
-make lint test elab formal
+make lint test elab formal mutants
 ```
 
 - `make lint`: Verilator `-Wall` and slang on each shipped top (waivers with reasons in
@@ -132,19 +132,22 @@ make lint test elab formal
   under heavier load (about 26); the asynchronous FIFO tasks take nearly all of it. Not measured
   on an idle machine.
 - `make mutants [IDS="M01 M02"]`: the one-line RTL faults of `dv/mutants/mutants.tsv`, each on
-  its own copy of the tree, against the test named in its row, after every build and test of
-  the table has passed unmutated; rows are first moved to the lines that now hold their old text
-  (`dv/scripts/mutant_lines.py --fix` on a copy), a row whose line is gone is invalid, a row
-  whose test is a known failure is skipped; a survivor with a proof in `dv/mutants/equiv/` is
-  proved equivalent in the same run (Yosys, the flattened top, seconds); C++ compiles go through
-  ccache (cache in `build/ccache`; the Debian package `ccache`, or `MUT_CCACHE=0`); the mutant
-  builds carry no code coverage (`COV=0`); a mutant's test gets at least 20 times its unmutated
-  run time, so that the bench's cycle watchdog, not the wall clock, decides; `MUT_UPDATE=1`
-  writes the run's statuses into the table. Rows still missing are drawn, line and fault from a
-  fixed list of operators, by `python3 dv/scripts/draw_mutants.py` (`doc/testplan.rst`,
-  Mutation testing). Not part of CI: all 30 rows took 64 minutes of wall time and 2,710
-  CPU-seconds on one build slot of the loaded shared machine (29 killed, M27 invalid for a stale
-  proof file list, since fixed; known issue).
+  its own copy of the tree, in the smallest build that holds its line, against the test named in
+  its row, after that build's tests of the table have passed unmutated; up to four builds at a
+  time (`MUT_PAR`, the cores up to four; `MUT_JOBS` compile jobs each, the cores over
+  `MUT_PAR`), each row's job after its build's unmutated job (a generated makefile); rows are
+  first moved to the lines that now hold their old text (`dv/scripts/mutant_lines.py --fix` on
+  a copy), a row whose line is gone is invalid, a row whose test is a known failure is skipped;
+  a survivor with a proof in `dv/mutants/equiv/` is proved equivalent in the same run (Yosys,
+  the flattened top, seconds); C++ compiles go through ccache (cache in `build/ccache`; the
+  Debian package `ccache`, or `MUT_CCACHE=0`); the mutant builds carry no code coverage
+  (`COV=0`); a mutant's test gets at least 20 times its unmutated run time, so that the bench's
+  cycle watchdog, not the wall clock, decides; `MUT_UPDATE=1` writes the run's statuses into the
+  table. Prints one line per row and the counts (killed, survived, waived, invalid); fails when
+  a row does not run to a verdict, when a row the table has as killed survives, or on a survivor
+  that is neither proved, waived (at most two) nor a listed known issue. Rows still missing are
+  drawn, line and fault from a fixed list of operators, by `python3 dv/scripts/draw_mutants.py`
+  (`doc/testplan.rst`, Mutation testing). Cost: CI time, below.
 - `make coverage [LIST=<name>]` and `make coverage-report`: line and branch coverage of the RTL
   from the data files of a `make test` run on the builds with `--coverage-line` (`COV=1`; the
   default `COV=0` builds without it under `build/nocov/`), so no second set of builds is needed;
@@ -199,15 +202,31 @@ How the run is spread over the machine:
   `dv/tests/lists/top_random.list` runs the top-level random test on four seeds.
 
 CI time. The requirements aim at ten minutes, and half an hour for the full sign-off set; the
-run is above both. `make mutants` is not in `.ci/run`: on all 30 rows of this release's tree
-it took 64 minutes of wall time and 2,710 CPU-seconds on one build slot (two builds at a time,
-two compile jobs each; load average 19 to 24), about 29 minutes of it the unmutated builds and
-tests. Earlier: all 30 rows before the latest RTL changes, 60 minutes and 3,269 CPU-seconds
-(load average 30 to 50). Coverage from the test builds (`make coverage`, every build with `--coverage-line`) costs about
-40 to 50 percent more compile CPU (`doc/testplan.rst`, Code coverage); it is not in CI, and no CI
-run with coverage in the builds has been timed.
-Neither was measured on an idle machine or on two cores. The figures below are of the run
-without `make mutants`. Measured on 2026-12-20: `bash .ci/run` (`make lint test elab formal`) on a
+run is above both. `.ci/run` now ends with `make mutants` (every row whose test is not a known
+failure). `make mutants` alone, measured on 2026-12-20 on the shared 8-core, 24 GB machine
+under other engineers' builds, tests and synthesis, a 16-router build and two layouts (load
+average 16 to 29 during the run, 4.7 to 18.5 GB of memory available), through one build slot
+(four jobs at a time, two compile jobs each, the C++ cache empty at the start, the C++ units
+without the precompiled header): 41 minutes 26 seconds of wall time by the script (43 minutes 57 seconds by
+`/usr/bin/time`, which includes 2 minutes waiting for the slot) and 4,776 CPU-seconds (4,417
+user, 359 system); at most 0.57 GB resident per process, at most about 3.2 GB for the run's
+processes together (sampled every 5 s). 30 rows: 29 killed, M27 invalid (its proof's file
+list lacked the register block's multicast registers; fixed, not yet rerun). The 13 unmutated
+builds took 44 to 683 s of wall time each, the mutant builds 41 to 600 s, the tests 0 to 28 s.
+The target of 15 minutes of wall time on 8 cores is not met on that machine: the run's own CPU
+time divided by eight is 10 minutes, but the machine was loaded about three times over, and the
+last job (`router_smoke_ep`'s unmutated build, 683 s, then M33, 287 s) started late; the builds
+now start longest first. Not measured on an idle machine or on two cores. Earlier (two jobs at a
+time, precompiled header in use, the tree before multicast): 5,180 s and 2,971 CPU-seconds.
+Coverage from the test builds (`make coverage`, every build with `--coverage-line`) costs
+about 40 to 50 percent more compile CPU (`doc/testplan.rst`, Code coverage); it is not in CI,
+and no CI run with coverage in the builds has been timed. The slow C++ files (constructors,
+initial values, coverage registration) compile at -O0 and the rest at `SIM_OPT` (Makefile):
+compiled beside each other from the same generated C++, the slow files of `top_edge` took 112.6
+CPU-seconds at -O0 against 192.3 at -O1, about 12 percent of that build's CPU; in a profile of
+`top_edge reset_traffic` they took 1 of 8,700 samples, so their level does not change the run
+time. The figures below are of the run without `make mutants`.
+Measured on 2026-12-20: `bash .ci/run` (`make lint test elab formal`) on a
 clean clone with an empty HOME, on the 8-core, 24 GB machine while one layout (two threads) and
 one other engineer's builds and tests ran beside it (load average 7 to 16), took 48 minutes 36
 seconds of wall time and 241 CPU-minutes (user and system): 258 tests passed and 0 failed, 9
