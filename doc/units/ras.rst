@@ -110,10 +110,12 @@ Handling of a bad header (the fabric never hangs and no corrupted request reache
 
 * A router moves every packet on a real port. Before allocation the input unit's route is passed
   through a filter: a route that names a port not built at this router (values 5-7, or a port at
-  the mesh edge) is replaced by the XY port toward the packet's destination, limited to the mesh
-  (a destination outside the mesh is taken as the nearest edge node), and by port L when that XY
-  port is not built. The lookahead route for the next router comes from the same destination
-  fields, so the packet follows a real XY path to some node and is ejected there.
+  the mesh edge) is replaced by the route of the route computation toward the packet's
+  destination, limited to the mesh (a destination outside the mesh is taken as the nearest edge
+  node): the XY port, or the fault-aware route while a node-bypass fault map is applied (router
+  document, node bypass), and by port L when that port is not built. The lookahead route for the
+  next router comes from the same destination fields, so the packet follows a real path to some
+  node and is ejected there.
 * The local port of a node without a network interface sinks every flit and returns its credit.
 * The target NI sinks a packet with a header error: it takes every flit up to the tail, returns
   the credits, issues nothing on AXI and reserves no tracker entry or buffer space. The initiator

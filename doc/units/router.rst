@@ -269,9 +269,11 @@ cycle, from ``in_link``; error-protection document, section Header protection):
   error: ``hdr_err`` pulses in the next cycle with the flit's VC (a register, one XOR tree of 24
   bits on the link, which comes from the link register);
 * route filter: a route field that names a port not built at this router (values 5-7, or a
-  port at the mesh edge) is replaced by the XY port toward the destination limited to the mesh
-  (each coordinate clamped to ``MESH_X-1``, ``MESH_Y-1``), and by ``PORT_L`` when that port is not
-  built. A good header is never changed. The filtered route goes to the route register and the
+  port at the mesh edge) is replaced by the route of the route computation toward the
+  destination limited to the mesh (each coordinate clamped to ``MESH_X-1``, ``MESH_Y-1``): the XY
+  port with no fault map applied, ``R(C, D, M)`` of node bypass with one (the same function
+  as the lookahead, so a filtered head never takes a port toward a failed router); and by
+  ``PORT_L`` when that port is not built. A good header is never changed. The filtered route goes to the route register and the
   adaptive selection's XY port (buffer write from the link) and is what the FIFO stores, so a
   queued head's ``ROUTING`` cycle reads it from the entry behind the front: the filter is not on
   the allocation path;
@@ -281,8 +283,8 @@ cycle, from ``in_link``; error-protection document, section Header protection):
   corrected for the rewrite (``bsn_ras_pkg::hdr_hpar_reroute``): a good head leaves good and a
   bad one stays bad, so every later router and the NI see the error.
 
-A bad header is otherwise routed as any other: its packet follows a real XY path to some node
-and is ejected there (the NI sinks it). The check and the filter add no cycle.
+A bad header is otherwise routed as any other: its packet follows a real path (XY, or ``R``
+while a map is applied) to some node and is ejected there (the NI sinks it). The check and the filter add no cycle.
 
 Switch grant register: per input port the granted VC (one-hot, or zero), written from the final
 switch grant; in the next cycle it selects that VC's FIFO front toward the crossbar (with the

@@ -114,6 +114,25 @@ class bsn_route_model;
     return -1;
   endfunction
 
+  // The fault configuration that the routers and NIs receive for the map in force (router
+  // document, fault configuration inputs): on, the failed router F, its bypass neighbour B, the
+  // port of B that faces F, the off-row side of rule 4b (north unless F is in the top row) and
+  // the column-aside side of rule 5 (east unless F is in the east column); zero with no map.
+  function byp_cfg_t fault_cfg();
+    byp_cfg_t c = '0;
+    int       f = failed_node();
+    if (f < 0) return c;
+    c.on     = 1'b1;
+    c.fx     = coord_t'(node_x(f));
+    c.fy     = coord_t'(node_y(f));
+    c.bx     = coord_t'(node_x(byp_nbr[f]));
+    c.by     = coord_t'(node_y(byp_nbr[f]));
+    c.bp     = port_toward(byp_nbr[f], f);
+    c.side_n = node_y(f) < int'(mesh_y) - 1;
+    c.side_e = node_x(f) < int'(mesh_x) - 1;
+    return c;
+  endfunction
+
   // ---- Geometry ---------------------------------------------------------------------------------
   function int node_x(int unsigned n);
     return int'(n % mesh_x);

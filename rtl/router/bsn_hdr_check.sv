@@ -3,8 +3,9 @@
 // Function: for a head flit on the input link: the check (with hpar_en) reports routing bits
 // [23:0] of odd parity as a header error (HDR_RTR) with the flit's VC; the route filter
 // replaces a route field that names a port not built at this router (values 5-7, or a port at
-// the mesh edge) by the XY port toward the destination limited to the mesh (a destination
-// outside it is taken as the nearest edge node), and by PORT_L when that port is not built; the
+// the mesh edge) by the route toward the destination limited to the mesh (a destination outside
+// it is taken as the nearest edge node) that the route computation gives, R(C, D, M) of node
+// bypass (plain XY with no map applied), and by PORT_L when that port is not built; the
 // head as the VC FIFO stores it carries the filtered route and its hpar with the parity of the
 // incoming route taken out, so that switch traversal adds only the parity of the outgoing route
 // (the outgoing hpar is then the incoming hpar corrected for the route rewrite, and a bad
@@ -28,6 +29,8 @@ module bsn_hdr_check
     input  coord_t                       tile_y,
     // Header check enable (RAS_CTRL.HPAR_EN, noc_clk)
     input  logic                         hpar_en,
+    // Applied fault configuration (node bypass; noc_clk, changes only while drained)
+    input  byp_cfg_t                     fault_cfg = '0,
     // Flit on the input link: valid, type, VC and its low ROUTE_HDR_W data bits
     input  logic                         in_valid,
     input  flit_type_e                   in_ftype,
@@ -68,22 +71,24 @@ module bsn_hdr_check
   logic       is_head;
   coord_t     lim_x;
   coord_t     lim_y;
-  port_e      xy_port;
+  port_e      rc_port;
   route_hdr_t stored;
 
   assign in_hdr  = route_hdr_t'(in_low);
   assign is_head = flit_is_head(in_ftype);
 
-  // XY port toward the destination limited to the mesh (always built at a router inside the
-  // mesh; PORT_L stands in for it otherwise).
+  // Route toward the destination limited to the mesh, by the routing function of the route
+  // computation (the fault-aware R with a map applied, XY without one), so that a filtered head
+  // never takes a port toward a failed router (always built at a router inside the mesh; PORT_L
+  // stands in for it otherwise).
   assign lim_x   = (in_hdr.dst_x > MaxX) ? MaxX : in_hdr.dst_x;
   assign lim_y   = (in_hdr.dst_y > MaxY) ? MaxY : in_hdr.dst_y;
-  assign xy_port = xy_route(tile_x, tile_y, lim_x, lim_y);
+  assign rc_port = bsn_byp_pkg::fault_route(tile_x, tile_y, lim_x, lim_y, fault_cfg);
 
   always_comb begin
     fix_route = in_hdr.route;
     if (!port_built(in_hdr.route)) begin
-      fix_route = port_built(xy_port) ? xy_port : PORT_L;
+      fix_route = port_built(rc_port) ? rc_port : PORT_L;
     end
   end
 

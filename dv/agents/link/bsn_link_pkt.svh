@@ -28,6 +28,9 @@ class bsn_link_pkt;
   // non-XY one, reached only on the adaptive VC) and the route field expected there.
   int exp_sink_alt = -1;
   port_e exp_route_alt = PORT_L;
+  // The VC expected at the sink when the environment computes it (node bypass: the layer rule of
+  // the routing model); -1 leaves the first-release VC rules of the scoreboard.
+  int exp_vc = -1;
   // Injection link (set by the driver) and time stamps (cycles on the link).
   int inj_link = -1;
   longint inj_cycle = -1;  // head sent

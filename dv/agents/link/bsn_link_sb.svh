@@ -3,9 +3,10 @@
 // delivered exactly once (a second copy is a duplicate, an unknown id a corrupted head), intact
 // (flit count and types, every payload and sideband bit, the head except its route field), at
 // its expected sink with its expected route field (or at its second allowed sink, when it has
-// one, with the route field expected there and on the adaptive VC), on an allowed VC (a
-// request keeps its VC; a response injected on the escape VC arrives on it, an adaptive
-// response on the escape or adaptive VC), and, on the request network, in order per
+// one, with the route field expected there and on the adaptive VC), on an allowed VC (the
+// packet's expected VC when its environment gives one; else a request keeps its VC, a response
+// injected on the escape VC arrives on it, an adaptive response on the escape or adaptive VC),
+// and, on the request network, in order per
 // (injection link, source, destination, VC). It keeps head-latency statistics and the cycle of
 // the last delivery.
 class bsn_link_sb extends bsn_link_listener;
@@ -59,6 +60,7 @@ class bsn_link_sb extends bsn_link_listener;
   endfunction
 
   function bit vc_allowed(bsn_link_pkt e, vc_t arr);
+    if (e.exp_vc >= 0) return int'(arr) == e.exp_vc;
     if (e.vnet == VNET_REQ) return arr == e.vc;
     if (e.vc == VC_RSP_ESCAPE) return arr == VC_RSP_ESCAPE;
     return (arr == VC_RSP_ESCAPE) || (arr == VC_RSP_ADAPTIVE);

@@ -5,16 +5,20 @@
 // lies upstream of that port, the route field is the XY route here, and the expected sink and
 // route field are the XY output port here and the XY route at the next router; an adaptive
 // response with two productive ports here may also leave on the other one (on VC 3, with the
-// route field of that port). The bench drives cong_base from the field cong_base; the bound
-// flit monitor's selection checker (sel()) checks cong_value and every adaptive head's port.
+// route field of that port). The bench drives cong_base, fault_cfg and byp_in from the fields of
+// the same names; the bound flit monitor's selection checker (sel()) checks cong_value and every
+// adaptive head's port.
 class bsn_router_env extends bsn_link_env;
-  int unsigned mesh_x;
-  int unsigned mesh_y;
-  int unsigned x;
-  int unsigned y;
-  int unsigned age_bound;
-  bit          present   [NUM_PORTS];
-  int unsigned cong_base              = CONG_BASE_RESET;
+  int unsigned                 mesh_x;
+  int unsigned                 mesh_y;
+  int unsigned                 x;
+  int unsigned                 y;
+  int unsigned                 age_bound;
+  bit                          present   [NUM_PORTS];
+  int unsigned                 cong_base              = CONG_BASE_RESET;
+  // Node bypass, driven to the router: fault configuration and bypass-port flags (index port_e)
+  byp_cfg_t                    fault_cfg              = '0;
+  logic        [NUM_PORTS-1:0] byp_in                 = '0;
 
   function new(int unsigned mesh_x, int unsigned mesh_y, int unsigned x, int unsigned y,
                int unsigned flit_w, int unsigned vc_depth, int unsigned age_bound);

@@ -32,10 +32,13 @@ module bsn_router_tb
     X > 0, Y > 0, X + 1 < MESH_X, Y + 1 < MESH_Y, 1'b1
   };
 
-  logic                  clk;
-  logic                  rst;
-  cong_t                 cong_base;
-  cong_t [NUM_PORTS-1:0] cong_value;
+  logic                     clk;
+  logic                     rst;
+  cong_t                    cong_base;
+  cong_t    [NUM_PORTS-1:0] cong_value;
+  // Node bypass: the fault configuration and bypass-port flags the bench applies (env fields)
+  byp_cfg_t                 fault_cfg;
+  logic     [NUM_PORTS-1:0] byp_in;
 
   bsn_link_if #(.FLIT_W(FLIT_W)) in_if[NUM_PORTS] ();
   bsn_link_if #(.FLIT_W(FLIT_W)) out_if[NUM_PORTS] ();
@@ -54,6 +57,8 @@ module bsn_router_tb
       .tile_y    (coord_t'(Y)),
       .in_link   (in_if),
       .out_link  (out_if),
+      .fault_cfg (fault_cfg),
+      .byp_in    (byp_in),
       .cong_base (cong_base),
       .cong_value(cong_value)
   );
@@ -90,6 +95,8 @@ module bsn_router_tb
     rst <= (env == null) || env.rst_req;
     if (env != null) env.tick(rst);
     cong_base <= cong_t'((env == null) ? CONG_BASE_RESET : env.cong_base);
+    fault_cfg <= (env == null) ? '0 : env.fault_cfg;
+    byp_in    <= (env == null) ? '0 : env.byp_in;
   end
 
   initial begin
@@ -142,6 +149,16 @@ module bsn_router_tb
       "adaptive_select": begin
         bsn_router_test_adaptive_select c;
         c = new(env);
+        t = c;
+      end
+      "fault_route": begin
+        bsn_router_test_fault_route c;
+        c = new(env, 1'b0);
+        t = c;
+      end
+      "fault_filter": begin
+        bsn_router_test_fault_route c;
+        c = new(env, 1'b1);
         t = c;
       end
       "adaptive_escape": begin

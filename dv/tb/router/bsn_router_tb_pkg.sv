@@ -19,4 +19,5 @@ package bsn_router_tb_pkg;
   `include "bsn_router_out_rec.svh"
   `include "bsn_router_test_handover_credit.svh"
   `include "bsn_router_test_pkt17_stream.svh"
+  `include "bsn_router_test_fault_route.svh"
 endpackage
