@@ -29,20 +29,26 @@ module bsn_mesh_tb
   localparam int unsigned HOT_NODE = bsn_cfg_server_mesh_pkg::TGT_NODES[0];
 `endif
   localparam int unsigned NumNodes = MESH_X * MESH_Y;
+  // The failed router of byp_throughput: an interior one (node 5 of the 4 x 4 mesh; edge-pair
+  // has none, node 1 there)
+  localparam int unsigned BypThrNode = (MESH_X > 2 && MESH_Y > 2) ? MESH_X + 1 : 1;
 
-  logic                                clk;
-  logic                                rst;
-  cong_t                               cong_base;
-  cong_t [NumNodes-1:0][NUM_PORTS-1:0] cong_value;
+  logic                                   clk;
+  logic                                   rst;
+  cong_t                                  cong_base;
+  cong_t    [NumNodes-1:0][NUM_PORTS-1:0] cong_value;
 
-  logic  [        15:0]                idle_time;
-  logic  [NumNodes-1:0]                local_sleep_req;
-  logic  [NumNodes-1:0]                local_sleep_ack;
-  logic  [NumNodes-1:0]                local_wake;
-  logic  [NumNodes-1:0]                rtr_asleep;
-  logic  [NumNodes-1:0]                rtr_idle;
-  logic  [NumNodes-1:0][         31:0] gated_cnt;
-  logic                                gated_sat;
+  logic     [        15:0]                idle_time;
+  logic     [NumNodes-1:0]                local_sleep_req;
+  logic     [NumNodes-1:0]                local_sleep_ack;
+  logic     [NumNodes-1:0]                local_wake;
+  logic     [NumNodes-1:0]                rtr_asleep;
+  logic     [NumNodes-1:0]                rtr_idle;
+  logic     [NumNodes-1:0][         31:0] gated_cnt;
+  logic                                   gated_sat;
+  // Node bypass: the fault map and configuration the bench applies (env fields)
+  logic     [NumNodes-1:0]                fault_map;
+  byp_cfg_t                               fault_cfg;
 
   bsn_link_if #(.FLIT_W(FLIT_W)) in_if[NumNodes] ();
   bsn_link_if #(.FLIT_W(FLIT_W)) out_if[NumNodes] ();
@@ -59,6 +65,8 @@ module bsn_mesh_tb
       .local_in       (in_if),
       .local_out      (out_if),
       .cong_base      (cong_base),
+      .fault_map      (fault_map),
+      .fault_cfg      (fault_cfg),
       .cong_value     (cong_value),
       .idle_time      (idle_time),
       .cnt_clear      (1'b0),
@@ -118,6 +126,8 @@ module bsn_mesh_tb
     local_wake      <= wake;
     cong_base       <= cong_t'((env == null) ? CONG_BASE_RESET : env.cong_base);
     idle_time       <= 16'((env == null) ? 0 : env.pm.idle_time);
+    fault_map       <= (env == null) ? '0 : NumNodes'(env.fault_map);
+    fault_cfg       <= (env == null) ? '0 : env.fault_cfg;
   end
 
   // Clock-gating accounting of every router, in the middle of each cycle (the values its next
@@ -149,6 +159,23 @@ module bsn_mesh_tb
                        u_dut.g_node[n].rout[1].crd_valid,
                        u_dut.g_node[n].rout[0].crd_valid
                        }, u_dut.g_node[n].u_rtr_pm.out_sleep_req, Built, gated_cnt[n]);
+      end
+    end
+  end
+
+  // Node bypass, on the ungated clock: no flit on any input link of a router whose fault-map bit
+  // the bench applied (it would enter the failed router); the cycles so watched are counted for
+  // the tests' report.
+  for (genvar n = 0; n < NumNodes; n++) begin : g_byp_obs
+    logic [NUM_PORTS-1:0] in_valid;
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      assign in_valid[p] = u_dut.g_node[n].rin[p].valid;
+    end
+    always @(negedge clk) begin
+      if (env != null && !rst && fault_map[n]) begin
+        env.byp_watch++;
+        if (in_valid != '0)
+          tb_error($sformatf("node %0d: flit on inputs %b of the failed router", n, in_valid));
       end
     end
   end
@@ -201,6 +228,17 @@ module bsn_mesh_tb
       end
       "throughput": begin
         bsn_mesh_test_throughput c;
+        c = new(env);
+        t = c;
+      end
+      "byp_throughput": begin
+        bsn_mesh_test_throughput c;
+        c          = new(env);
+        c.byp_node = BypThrNode;
+        t          = c;
+      end
+      "byp_all": begin
+        bsn_mesh_test_byp_all c;
         c = new(env);
         t = c;
       end

@@ -20,4 +20,5 @@ package bsn_mesh_tb_pkg;
   `include "bsn_mesh_test_pm_phases.svh"
   `include "bsn_mesh_test_pm_wake2.svh"
   `include "bsn_mesh_test_pm_random.svh"
+  `include "bsn_mesh_test_byp_all.svh"
 endpackage
