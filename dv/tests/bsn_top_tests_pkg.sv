@@ -58,6 +58,7 @@ package bsn_top_tests_pkg;
   `include "bsn_test_byp_tgt.sv"
   `include "bsn_test_byp_regs.sv"
   `include "bsn_test_byp_smoke.sv"
+  `include "bsn_test_byp_cg.sv"
 `ifdef BSN_SW_DRIVER
   `include "bsn_test_sw_driver.sv"
 `endif
@@ -207,6 +208,10 @@ package bsn_top_tests_pkg;
       end
       "byp_tgt": begin
         bsn_test_byp_tgt t = new(env);
+        return t;
+      end
+      "byp_cg": begin
+        bsn_test_byp_cg t = new(env);
         return t;
       end
       "byp_regs": begin
