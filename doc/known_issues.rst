@@ -87,35 +87,42 @@ Features not yet built
   bypass and fault-aware routing; registers document, Node bypass fault map; integration guide,
   Node bypass). The independent verification is in the tree: the routing model
   (``bsn_route_model``), the channel-dependency test (``route_cdg``, ``dv/tests/lists/route.list``),
-  node-bypass checks in the router per-hop checker and the NI flit monitors, and the top-level
-  tests ``byp_single``, ``byp_ini``, ``byp_tgt`` and ``byp_regs`` at both tops
-  (``dv/tests/lists/top.list``). ``route_cdg cdg_edge`` passes (5 maps, 180 paths);
-  ``top_edge byp_tgt`` and ``byp_regs`` pass (``make test LIST=top``); ``top_edge byp_single``
-  (6 errors) and ``byp_ini`` (2 errors) fail only on the flit monitors' bypass check, which
-  judges flits and credits at or toward the failed router under the old map until the first
-  head under a new one leaves a router, so after a map is removed the NI's first flits into its
-  own router are flagged (a testbench weakness; no data, response or order error in either).
-  At server-mesh ``byp_single``, ``byp_ini``, ``byp_tgt`` and ``byp_regs`` pass (clean-clone
-  ``.ci/run``).
-  ``top_edge byp_smoke`` is the designer's bring-up check, not an independent test; it fails
-  because it writes FAULT_MAP without telling the flit checkers of the new map.
-* Node bypass, specification: the VC rule of the router document (a head that entered on N or S,
-  not a bypass port, and leaves on E or W moves to VC 1 or VC 3) also covers a delivery on the
-  bypass port after a Y hop, where the document's worked example (server-mesh, router 5 failed,
-  (3, 3) to node 5) shows no layer change and its deadlock argument counts at most one Y-to-X
-  turn per route; ``route_cdg cdg_server`` fails on it (24 pairs with two such turns, and the
-  example), while the dependency graph of every supported map is acyclic either way (the
-  delivery channel is a sink). The reference model and the checkers follow the rule's text.
-  The router document now shows the layer change in that example and states that a delivery
-  on the bypass port is the one Y-to-X exit not counted; the test's copy of the example and its
-  turn count still follow the old text.
-* Node bypass, weaknesses of the checks: the checkers take a written map on the first head that
-  only the new map explains, so they do not see the cycle the fabric applies it in and do not
-  themselves check that the fabric was drained then (the designer's ``bsn_mesh_byp_chk`` does); a
-  flit reaching a failed router's input is seen only from its neighbours' side (the failed
-  router's own bound monitor runs on its stopped clock); the route field of a head delivered on a
-  bypass port is not checked (the router document does not state it); the mesh-level tests with
-  every failed router position (``mesh_edge``/``mesh_server``) are not written.
+  node-bypass checks in the router per-hop checker and the NI flit monitors, the router tests
+  ``fault_route`` and ``fault_filter`` (``router.list``), the mesh tests ``byp_all`` and
+  ``byp_throughput`` (``mesh.list``) and the top-level tests ``byp_single``, ``byp_ini``,
+  ``byp_tgt``, ``byp_regs``, ``byp_smoke`` and ``byp_cg`` (``top.list``). Results as run are in
+  the test plan (Node bypass); the failing ones are listed here.
+* Node bypass, route filter: the header check's route filter (``bsn_hdr_check``) replaces a
+  route field that names no built port by the route computation's route, ``R(C, D, M)`` while a
+  map is applied, through its fault configuration input; the input unit does not connect that
+  input yet (it defaults to the empty map), so the filter still gives the XY port under a map,
+  which can point into the failed router. ``router fault_filter`` and ``router_edge
+  fault_filter`` (``make test LIST=router``) fail on it (known failures). Synthesized with the
+  input connected (a copy, ``bash syn/synth.sh router``): router +8.5 ps at the slow corner
+  (99,655 cells), against +66.3 ps without it and the +80 ps floor; the worst path runs from the
+  link's route and destination bits through the filter into the fault-aware lookahead of the
+  next router (``la_y_q``), the two route functions in series. Computing the link lookahead
+  for each neighbour in parallel (its coordinates are constants) and selecting by the filtered
+  route would take the filter off that path; both are in the input unit.
+* Node bypass with router clock gating: ``top_edge byp_cg`` (gating on, idle time 1, map
+  written under traffic) stops in the clock-gating checker of the failed router 0 when the
+  first map is applied: ``sleep_ack`` of its port E (toward its bypass neighbour, router 1) falls
+  while its ``sleep_req`` stays. While the tile is bypassed the neighbour's transmitter on that
+  link sees no request (``bsn_mesh`` masks it, as that port now serves the NI), so its
+  acknowledge falls, but the failed router's controller, which runs on, still requests; when
+  the map is removed the acknowledge comes back a cycle or more after the request is seen again.
+  Whether a flit or credit is lost after it was not found (the checker stops the run). Ways out,
+  for the designer: hold a failed router's controller out of its sleep request, or apply a map
+  only with every router awake (gating held off while a change is pending); either changes the
+  router document's clock-gating and node-bypass text.
+* Node bypass, weaknesses of the checks: the checkers take a written map on the first head,
+  flit or credit that only the new map explains, so they do not see the cycle the fabric applies
+  it in and do not themselves check that the fabric was drained then (the designer's
+  ``bsn_mesh_byp_chk`` does); at the top level a flit reaching a failed router's input is seen
+  only from its neighbours' side (the failed router's own bound monitor runs on its stopped
+  clock; the mesh bench watches those inputs on the ungated clock); the router and mesh tests
+  expect the route field ``PORT_L`` on a head delivered on a bypass port, as on a local port,
+  which the router document does not state (the route package gives it).
 * Node bypass supports one failed router (the specification's limit): every fault map with two
   or more bits is refused, although the circle topology would serve two failed routers that are
   not each other's bypass neighbour; a second detour would need a third layer of VCs.

@@ -892,8 +892,12 @@ router every head, on every VC, must leave on ``R``, have entered with it as its
 carry ``R`` at the next router, follow the layer rule, and no flit may enter a failed router or
 leave toward it except on the bypass port of its bypass neighbour; no flit may arrive from it
 and no credit go toward it; a packet leaving an NI carries ``R`` at its first router and starts
-on VC 0 or VC 2. A written map is taken by the checkers on the first head that only it explains
-(the fabric applies it at a drained point); after ``FAULT_STATUS.PENDING`` falls it is forced.
+on VC 0 or VC 2. A written map is taken by the checkers on the first head, flit or credit that
+only it explains (the fabric applies it at a drained point, so traffic that the old map forbids
+and the written one allows, such as an NI's first flits into its own router once its failure is
+removed, shows that it was applied); after ``FAULT_STATUS.PENDING`` falls it is forced. A head
+whose route field names a port not built at a router is judged by the route the route filter
+must give there (``R`` with a map, XY without).
 
 .. list-table::
    :header-rows: 1
@@ -929,6 +933,48 @@ on VC 0 or VC 2. A written map is taken by the checkers on the first head that o
      - The failed router is a target's (edge-pair node 3, server-mesh node 2), traffic as
        ``byp_ini``
      - as ``byp_single``
+   * - ``byp_smoke``
+     - Every router position in turn, applied on an idle fabric through the common sequence of
+       these tests (``bsn_test_byp_base``: the write announced to the checkers, FAULT_STATUS
+       polled), a round wholly under each map (half writes); first a two-bit map refused
+     - as ``byp_single``; PSLVERR, FAULT_MAP unchanged and REFUSED for the refused map
+   * - ``byp_cg`` (edge-pair)
+     - Router clock gating on (``PM_IDLE`` = 1) throughout: every router position in turn, the
+       map written under random traffic with gaps (applied at the drain while routers gate and
+       wake), a round under the map with long gaps, a 1,500-cycle idle window, traffic that wakes
+       the routers, the return to the empty map under traffic
+     - as ``byp_single``; every working router gated at the end of each idle window
+       (``PM_STATUS.ASLEEP``; the failed router's bit reported only); the bound clock-gating
+       checkers
+   * - ``router fault_route``, ``router_edge fault_route`` (``dv/tests/lists/router.list``)
+     - One router (server-mesh (1, 1), edge-pair (0, 0)) with every other router of its mesh
+       failed in turn (its four or two neighbours among them; the bench drives the model's fault
+       configuration and the bypass-port flags): one packet per hop at this router of the
+       model's path of every ordered node pair of both networks, on the hop's input port and VC,
+       all hops of a map at once
+     - output port ``R(C, D, M)``, route field ``R`` at the next router (``PORT_L`` on the local
+       port and on the bypass port into the bypassed NI), VC by the layer rule (the model's path),
+       integrity and order (scoreboard), every hop (hop checker)
+   * - ``router fault_filter``, ``router_edge fault_filter``
+     - As ``fault_route``, every head with a route field that names no built port (5 to 7, or
+       a port at the mesh edge; ``hpar`` regenerated, so no header error)
+     - the route filter gives the port and next route field of ``R(C, D, M)``
+   * - ``mesh_edge byp_all``, ``mesh_server byp_all`` (``dv/tests/lists/mesh.list``)
+     - ``bsn_mesh`` with every router position failed in turn (the bench applies the model's
+       fault map and configuration on the drained mesh): all-to-all random traffic with the
+       bypassed NI as source and destination (1 to 9 flits, both networks, light
+       backpressure), saturation with every ejection holding all its credits for 1,200 cycles,
+       drain; then the empty map and a last round
+     - scoreboard (every packet once, intact, at its destination's NI, on the VC of the model's
+       path, request order per stream), every hop, no flit on any input of the failed router in
+       any cycle (bench, ungated clock), the bound node-bypass checker, every NI credit back, the
+       bypassed NI sent and received
+   * - ``mesh_server throughput +byp_node=5``
+     - Uniform random five-flit traffic at saturation with the interior router 5 failed
+     - accepted throughput printed (``MEASURE uniform_throughput_byp``); the specification
+       states no target with a failed router, so the figure is reported beside the fault-free
+       target (at least 0.45, ``mesh_server throughput``), not judged; drain and checks as
+       ``throughput``
    * - ``byp_regs``
      - Refused maps (two routers, a router with its bypass neighbour, every router, a bit beyond
        the nodes at edge-pair, any write while a change is pending, made to last by 3,000-cycle
@@ -936,6 +982,22 @@ on VC 0 or VC 2. A written map is taken by the checkers on the first head that o
        maps, IRQ_STATUS.FAULT and irq, reset with a map applied
      - PSLVERR, FAULT_MAP unchanged, REFUSED set and W1C-cleared; reset values; traffic on XY
        after the reset
+
+Run (``make test`` lists as named, through ``dv/scripts/run_tests.sh``, seed 1, builds without
+coverage), on the tree before the merge of the multicast channel-dependency test:
+
+* ``top_edge``: ``byp_single`` (5 map changes, 10,846 heads checked under a failed router,
+  1,231 deliveries on a bypass port, 1,360 layer changes), ``byp_ini`` (2 changes, 4,460 heads),
+  ``byp_tgt`` (2 changes, 3,248 heads), ``byp_regs`` (3 changes, 7 refusals) and ``byp_smoke``
+  (5 changes, 1 refusal) pass: the pending-map rule for flits and credits removed the false
+  'flit on input PORT_L of the failed router' of ``byp_single`` and ``byp_ini``. ``byp_cg``
+  fails (known issues: node bypass with router clock gating).
+* ``mesh_server``: ``byp_all`` passes on the bench before its 20-cycle pause after each drain
+  (16 positions, 56,868 heads checked under a failed router, 940 deliveries on a bypass port,
+  2,431 layer changes, 34,295 failed-router cycles watched); ``uniform_random`` and the
+  fault-free ``throughput`` (0.571 flits per node and cycle, target at least 0.45) pass with the
+  changed agents. ``byp_throughput`` ran as ``throughput +byp_node=5`` beside ``throughput`` in
+  one run, both writing one log, so its figure was lost; it has its own name since.
 
 Multicast replication in the router
 -----------------------------------
