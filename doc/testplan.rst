@@ -998,6 +998,11 @@ coverage), on the tree before the merge of the multicast channel-dependency test
   fault-free ``throughput`` (0.571 flits per node and cycle, target at least 0.45) pass with the
   changed agents. ``byp_throughput`` ran as ``throughput +byp_node=5`` beside ``throughput`` in
   one run, both writing one log, so its figure was lost; it has its own name since.
+* Not run yet (their builds waited for a build slot): ``route_cdg cdg_server`` and ``cdg_edge``
+  after the test's update from the router document (``cdg_server`` stays in the known failures
+  until it has run), ``router`` and ``router_edge`` ``fault_route`` and ``fault_filter``,
+  ``mesh_edge byp_all``, ``mesh_server byp_throughput``, ``byp_all`` with the pause after each
+  drain, and every test above on the tree after that merge.
 
 Multicast replication in the router
 -----------------------------------
