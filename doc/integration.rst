@@ -218,6 +218,12 @@ applied during a Q-Channel or software quiesce too, at the same drained point. A
 controller that stops ``noc_clk`` on ``qaccept_n`` may do so one cycle before a pending map is
 applied; the apply then happens when the clock runs again.
 
+Router clock gating may stay on across a change: the changed tile's router and its bypass
+neighbour restart their sleep handshakes in the cycle the map changes (either wakes once if it
+slept; router document, Clock gating and node bypass), and a failed router's gating controller
+never requests sleep while its tile is bypassed (its ``PM_STATUS.ASLEEP`` bit reads 0; its clock
+is stopped by the map).
+
 While a map is applied, a bypassed tile's AXI ports work as before, with longer paths; the
 costs (high-QoS class no longer on its own VC, deterministic responses, one response packet at
 a time per target NI) are in the router document. Writing 0 returns every router to service

@@ -110,17 +110,6 @@ Features not yet built
   next router (``la_y_q``), the two route functions in series. Computing the link lookahead
   for each neighbour in parallel (its coordinates are constants) and selecting by the filtered
   route would take the filter off that path; both are in the input unit.
-* Node bypass with router clock gating: ``top_edge byp_cg`` (gating on, idle time 1, map
-  written under traffic) stops in the clock-gating checker of the failed router 0 when the
-  first map is applied: ``sleep_ack`` of its port E (toward its bypass neighbour, router 1) falls
-  while its ``sleep_req`` stays. While the tile is bypassed the neighbour's transmitter on that
-  link sees no request (``bsn_mesh`` masks it, as that port now serves the NI), so its
-  acknowledge falls, but the failed router's controller, which runs on, still requests; when
-  the map is removed the acknowledge comes back a cycle or more after the request is seen again.
-  Whether a flit or credit is lost after it was not found (the checker stops the run). Ways out,
-  for the designer: hold a failed router's controller out of its sleep request, or apply a map
-  only with every router awake (gating held off while a change is pending); either changes the
-  router document's clock-gating and node-bypass text.
 * Node bypass, weaknesses of the checks: the checkers take a written map on the first head,
   flit or credit that only the new map explains, so they do not see the cycle the fabric applies
   it in and do not themselves check that the fabric was drained then (the designer's
@@ -132,11 +121,16 @@ Features not yet built
 * Node bypass supports one failed router (the specification's limit): every fault map with two
   or more bits is refused, although the circle topology would serve two failed routers that are
   not each other's bypass neighbour; a second detour would need a third layer of VCs.
-* Node bypass with router clock gating: when a map is applied or removed while routers sleep,
-  the bypassed NI's sleep handshake moves from its own router's controller to the bypass
-  neighbour's (and back) with the NI's acknowledge as it was; not run with gating on (the
-  bring-up check runs with gating off), so a handshake checker error or a held link there is not
-  excluded.
+* Node bypass with router clock gating (router document, Clock gating and node bypass): a
+  failed router's controller is held out of sleep, and a map change restarts the handshakes of
+  the failed router and its bypass neighbour (their requests withdrawn and their partners'
+  acknowledgements and wakes not taken in the change cycle). Run with gating on only at
+  edge-pair (``top_edge byp_cg``: 5 map changes under traffic with routers gating and waking,
+  idle windows with every working router gated; passes); at server-mesh no test changes a map
+  with gating on. Which handshake phases the routers were in at the changes is not measured (no
+  cover point), so a change during a given phase (for example a bypass neighbour in SLEEP while
+  the failed router is in REQ) is not known to have run. While a tile is bypassed its router's
+  gated-cycle counter does not count the cycles the map stops its clock.
 * Node bypass is not in the register-block bench's own tests: the bench model knows
   ``FAULT_MAP`` and ``FAULT_STATUS`` (refusal, pending, refused, interrupt) so that its generic
   register tests hold; the bench never quiesces, so no map is applied there. That model part was

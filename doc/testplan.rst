@@ -1012,6 +1012,15 @@ failed router's gating hold:
   router') were of the checkers before the pending-map rule for flits and credits, the
   fabric followed the specification (after a map is removed, the NI's flits enter its own
   router). ``byp_cg`` fails (known issues: node bypass with router clock gating).
+* With the failed router's gating hold and the handshake restart at a map change (router
+  document, Clock gating and node bypass): ``top_edge byp_cg`` passes (5 map changes, 9,258
+  heads checked under a failed router, 1,028 deliveries on a bypass port, 1,002 layer changes,
+  5 idle windows with every working router gated); ``byp_single`` and ``byp_smoke`` pass with
+  the figures above; the gating tests ``top_edge pm_smoke``, ``cg_rand``, ``cg_race`` (worst
+  wake cost 15 cycles against its bound of 18), ``cg_off``, ``qch_drain``, ``mesh_edge byp_all``,
+  ``pm_phases``, ``pm_wake2`` and ``pm_random`` (0.545 of router cycles gated at low load) pass;
+  ``router`` and ``router_edge`` ``fault_route`` pass (server-mesh router (1, 1): 15 maps, 2,442
+  packets, 130 layer changes, 34 deliveries on the bypass port).
 * ``mesh_server`` (on the tree before these merges): ``byp_all`` passed on the bench before its
   20-cycle pause after each drain (16 positions, 56,868 heads checked under a failed router, 940
   deliveries on a bypass port, 2,431 layer changes, 34,295 failed-router cycles watched);

@@ -604,6 +604,32 @@ Race rules, by which a flit or credit is never lost:
   request is a complete four-phase handshake and an acknowledgement of an old request is never
   taken for a new one.
 
+Clock gating and node bypass. Two rules, both in ``bsn_mesh`` and the controller's input
+``hold_run`` (while high: ``sleep_req`` low on every link in the same cycle, not registered;
+REQ and SLEEP go to RELEASE; RUN counts no idle cycle and stays in RUN; RELEASE goes to RUN
+as usual once every ``sleep_ack`` is low):
+
+* A failed router's controller is held: ``hold_run`` is high while ``M[n]`` is set. Without the
+  hold it would request sleep from B's port ``bp``, whose transmitter side answers NI n while
+  the tile is bypassed and sees no request from router n (``bsn_mesh`` masks it), so the
+  acknowledgement of that link would fall, or never rise, while router n's request stayed. Router
+  n's gated-cycle counter does not count the cycles its clock is stopped by the map, and its
+  ``PM_STATUS.ASLEEP`` bit reads 0 while the tile is bypassed.
+* A change of ``M`` restarts the handshakes whose partners it changes. Changing ``M[n]`` moves
+  NI n's link from router n's local port to B's port ``bp`` (or back) and gives B's bypass-port
+  link the other transmitter (router n's output port or NI n); the old partners may be in any
+  phase, as routers sleep in a drained fabric. In the cycle in which ``M[n]`` differs from its
+  registered copy (the first cycle of the new map), ``hold_run`` is high at router n and at B,
+  and their controllers take no ``sleep_ack`` and no ``wake`` in that cycle (masked at their
+  inputs in ``bsn_mesh``). So every transmitter of these routers' links sees ``sleep_req`` low in
+  that cycle, its ``sleep_ack`` and ``wake`` are low from the next cycle and its ``hold`` falls;
+  each controller leaves RELEASE once its acknowledgements are low and sleeps again after
+  ``T`` idle cycles with a new four-phase handshake. A router asleep at the change wakes once:
+  its clock runs from the edge that ends the cycle after the change cycle, and the earliest flit
+  of a transmitter that saw the request fall is on its input link a cycle later (an NI's, from
+  its output register). No flit or credit is in flight at a change (the fabric is
+  drained). Every other router's links keep their partners and are not touched.
+
 Wake latency: a flit that finds its next router asleep waits 3 cycles more than at zero load
 with gating off. Router transmitter: the head's switch allocation would be granted in cycle
 ``a``; ``wake`` is high in ``a+1``, the sleeper leaves SLEEP at the end of ``a+1``
@@ -944,10 +970,12 @@ release. With ``M[n]`` = 1:
 * Router n's links are held idle: no flit and no credit reach any of its inputs, and the flits
   and credits it drives are replaced by zero (its neighbours' link registers see valid 0).
 * Router n's clock stops: its clock gate's enable is ``rtr_clk_en[n] && !M[n]`` (one enable from
-  the gating controller and the fault map). Its gating controller runs on (ungated clock); its
-  idle flag to the fabric drain is taken as idle while bypassed, and the sleep handshake of NI n
-  is joined to B's port ``bp`` (B's controller is the receiver of that link); router n's local
-  port handshake sees ``sleep_ack`` equal to its own ``sleep_req`` and ``wake`` low.
+  the gating controller and the fault map). Its gating controller runs on (ungated clock) and is
+  held out of sleep (``hold_run``, see Clock gating and node bypass below): it requests sleep on
+  no link, so no handshake of router n waits on B's port ``bp``, which now serves NI n. Its idle
+  flag to the fabric drain is taken as idle while bypassed, and the sleep handshake of NI n is
+  joined to B's port ``bp`` (B's controller is the receiver of that link); router n's local port
+  handshake sees ``sleep_ack`` equal to its own ``sleep_req`` (low) and ``wake`` low.
 
 The NI link reaches B's input port without a link register (as on a local port), so the
 zero-load latency of a bypassed NI to B is that of a local port; every hop costs 4 cycles as

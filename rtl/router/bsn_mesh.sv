@@ -12,7 +12,10 @@
 // bsn_pm_if (pm_link, index = receiving node * NUM_PORTS + port) between the receiving
 // router's controller and the transmitter (a neighbour's controller, or an NI through
 // local_sleep_req / local_sleep_ack / local_wake, which follow the NI's link). Link registers
-// stay on clk. fault_map and fault_cfg change only while the fabric is drained.
+// stay on clk. fault_map and fault_cfg change only while the fabric is drained. A failed
+// router's controller is held out of sleep; in the cycle a map bit changes (fault_map against
+// its registered copy) the controllers of that tile's router and of its bypass neighbour, whose
+// handshake partners change, withdraw their requests and take no acknowledgement or wake.
 // Latency: zero-load head flit from local_in[s] to local_out[d] over H router-to-router links:
 // 4 * H + 3 cycles (gating off, or every router awake); a sleeping router costs 3 cycles.
 // Handshakes: credit-based on every link, as bsn_link_if states.
@@ -110,6 +113,20 @@ module bsn_mesh
 
   assign gated_sat = |rtr_sat;
 
+  // Map bits that change in this cycle: the applied map against its copy of the last cycle.
+  logic [NumNodes-1:0] fault_map_q;
+  logic [NumNodes-1:0] map_chg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fault_map_q <= '0;
+    end else begin
+      fault_map_q <= fault_map;
+    end
+  end
+
+  assign map_chg = fault_map ^ fault_map_q;
+
   for (genvar n = 0; n < NumNodes; n++) begin : g_node
     localparam int unsigned NodeX = n % MESH_X;
     localparam int unsigned NodeY = n / MESH_X;
@@ -137,10 +154,20 @@ module bsn_mesh
     logic [NUM_PORTS-1:0] out_wake;
     vc_t                  rtr_err_vc    [NUM_PORTS];
 
+    // Handshake restart: the map bit of this tile, or of the tile this router serves as bypass
+    // neighbour, changes in this cycle. Both routers' links to NI n (and B's bypass port) get
+    // another transmitter in this cycle, whose acknowledgement and wake answer the old receiver:
+    // they are not taken, and the request is withdrawn (hold_run), so every transmitter of
+    // these links sees sleep_req low now and answers the new pairing from the next cycle.
+    logic [NUM_PORTS-1:0] served_chg;
+    logic                 pm_restart;
+    assign served_chg[PORT_L] = 1'b0;
+    assign pm_restart         = map_chg[n] || (|served_chg);
+
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pm_port
       assign pm_link[n*NUM_PORTS+p].sleep_req = in_sleep_req[p];
-      assign in_sleep_ack[p]                  = pm_link[n*NUM_PORTS+p].sleep_ack;
-      assign in_wake[p]                       = pm_link[n*NUM_PORTS+p].wake;
+      assign in_sleep_ack[p]                  = pm_link[n*NUM_PORTS+p].sleep_ack && !pm_restart;
+      assign in_wake[p]                       = pm_link[n*NUM_PORTS+p].wake && !pm_restart;
       assign tx_sleep_ack[n*NUM_PORTS+p]      = out_sleep_ack[p];
       assign tx_wake[n*NUM_PORTS+p]           = out_wake[p];
     end
@@ -154,6 +181,7 @@ module bsn_mesh
         .rst          (rst),
         .idle_time    (idle_time),
         .cnt_clear    (cnt_clear),
+        .hold_run     (fault_map[n] || pm_restart),
         .rtr_idle     (idle),
         .out_valid    (out_valid),
         .out_want     (out_want),
@@ -289,9 +317,11 @@ module bsn_mesh
       localparam bit ToBypNode = Present && (BYP_DIR[n] == port_e'(p));
 
       if (BypPortOf) begin : g_byp_in
-        assign byp_in[p] = fault_map[Peer];
+        assign byp_in[p]     = fault_map[Peer];
+        assign served_chg[p] = map_chg[Peer];
       end else begin : g_no_byp_in
-        assign byp_in[p] = 1'b0;
+        assign byp_in[p]     = 1'b0;
+        assign served_chg[p] = 1'b0;
       end
 
       if (BypPortOf) begin : g_tile_byp

@@ -5,13 +5,17 @@
 // withdraws sleep_req (RELEASE), and RUN follows once every sleep_ack has fallen. A cycle in REQ
 // with the router not idle or with a wake aborts the request (RELEASE). Transmitter side: one
 // bsn_pm_nbr per built output port answers the neighbour behind it (hold masks the port's
-// credits in the router). A 32-bit saturating counter counts the cycles in SLEEP.
+// credits in the router). A 32-bit saturating counter counts the cycles in SLEEP. hold_run
+// (node bypass: the router is failed, or the fault map changes this router's handshake partners)
+// keeps the controller out of sleep: no request in that cycle, REQ and SLEEP go to RELEASE, RUN
+// does not count idle cycles.
 // Latency: clk_en is registered: the router's last gclk edge is the one that enters SLEEP, and
 // gclk runs again from the second edge after the cycle in which SLEEP saw wake. sleep_req falls
 // at the edge at which clk_en rises. idle_q is rtr_idle registered once.
 // Handshakes: four-phase sleep_req / sleep_ack per link, wake as a level (bsn_pm_if; the router
 // document's clock-gating section fixes the sequence). idle_time == 0 keeps the controller in
-// RUN with clk_en high in every cycle.
+// RUN with clk_en high in every cycle. hold_run withdraws sleep_req in its own cycle (not
+// registered), so a transmitter sees the request low in every cycle of hold_run.
 module bsn_rtr_pm
   import bsn_pkg::*;
 #(
@@ -25,6 +29,8 @@ module bsn_rtr_pm
     // Settings (noc_clk): idle time, 0 turns gating off; clear of the gated-cycle counter
     input  logic [   IDLE_W-1:0] idle_time,
     input  logic                 cnt_clear,
+    // Node bypass: hold out of sleep (no request; combinational into sleep_req)
+    input  logic                 hold_run,
     // Router status (from the router's registers on gclk) and credit masks to it, per port
     input  logic                 rtr_idle,
     input  logic [NUM_PORTS-1:0] out_valid,      // flit in ST or output register
@@ -90,30 +96,34 @@ module bsn_rtr_pm
     end
   end
 
+  // Idle cycles are counted toward a request only while gating is on and no hold applies.
+  logic count_idle;
+  assign count_idle = (state_q == PM_RUN) && rtr_idle && !gating_off_q && !hold_run;
+
   // Consecutive idle cycles before this one, in RUN (saturating).
   always_comb begin
     idle_cnt_d = '0;
-    if ((state_q == PM_RUN) && rtr_idle && !gating_off_q && (idle_cnt_q != '1)) begin
+    if (count_idle && (idle_cnt_q != '1)) begin
       idle_cnt_d = idle_cnt_q + IDLE_W'(1);
-    end else if ((state_q == PM_RUN) && rtr_idle && !gating_off_q) begin
+    end else if (count_idle) begin
       idle_cnt_d = idle_cnt_q;
     end
   end
 
-  // State: the request is aborted by any sign of traffic, and the clock stops only from a cycle
-  // in which the router is idle and every transmitter holds its flits.
+  // State: the request is aborted by any sign of traffic or a hold, and the clock stops only
+  // from a cycle in which the router is idle and every transmitter holds its flits.
   always_comb begin
     state_d = state_q;
     case (state_q)
       PM_RUN: begin
-        if (rtr_idle && !gating_off_q && (idle_cnt_q >= idle_last_q)) state_d = PM_REQ;
+        if (count_idle && (idle_cnt_q >= idle_last_q)) state_d = PM_REQ;
       end
       PM_REQ: begin
-        if (!rtr_idle || any_wake || gating_off_q) state_d = PM_RELEASE;
+        if (!rtr_idle || any_wake || gating_off_q || hold_run) state_d = PM_RELEASE;
         else if (all_ack) state_d = PM_SLEEP;
       end
       PM_SLEEP: begin
-        if (any_wake || gating_off_q) state_d = PM_RELEASE;
+        if (any_wake || gating_off_q || hold_run) state_d = PM_RELEASE;
       end
       default: begin
         if (!any_ack) state_d = PM_RUN;
@@ -147,12 +157,17 @@ module bsn_rtr_pm
   end
 
   // The clock runs while reset is applied, so that the router's synchronous reset takes effect.
-  assign clk_en       = en_q || rst;
-  assign asleep       = (state_q == PM_SLEEP);
-  assign idle_q       = idle_reg_q;
-  assign gated_cnt    = cnt_q;
-  assign gated_sat    = (cnt_q == '1);
-  assign in_sleep_req = ((state_q == PM_REQ) || (state_q == PM_SLEEP)) ? Built : '0;
+  assign clk_en    = en_q || rst;
+  assign asleep    = (state_q == PM_SLEEP);
+  assign idle_q    = idle_reg_q;
+  assign gated_cnt = cnt_q;
+  assign gated_sat = (cnt_q == '1);
+
+  // The request of REQ and SLEEP, withdrawn at once under a hold (the transmitters' partners
+  // may change in that cycle).
+  logic requesting;
+  assign requesting   = ((state_q == PM_REQ) || (state_q == PM_SLEEP)) && !hold_run;
+  assign in_sleep_req = requesting ? Built : '0;
 
   // Transmitter side of every built output port.
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out
