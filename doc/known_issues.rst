@@ -101,9 +101,10 @@ Features not yet built
   map is applied, through its fault configuration input; the input unit does not connect that
   input yet (it defaults to the empty map), so the filter still gives the XY port under a map,
   which can point into the failed router. ``router fault_filter`` and ``router_edge
-  fault_filter`` (``make test LIST=router``) are known failures; as run they stop earlier, at
-  the first filtered head, in the input checker, which compares the requested port with the
-  route field as it arrived rather than with the filter's replacement. Synthesized with the
+  fault_filter`` (``make test LIST=router``) are known failures: the input checker
+  (``a_xy_only``) sees the first filtered head request the XY port where ``R`` differs (the
+  checker takes the filter's replacement as the expected port; before, it compared with the
+  route field as it arrived, so it stopped every filtered head). Synthesized with the
   input connected (a copy, ``bash syn/synth.sh router``): router +8.5 ps at the slow corner
   (99,655 cells), against +66.3 ps without it and the +80 ps floor; the worst path runs from the
   link's route and destination bits through the filter into the fault-aware lookahead of the

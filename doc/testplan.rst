@@ -1021,6 +1021,11 @@ failed router's gating hold:
   ``pm_phases``, ``pm_wake2`` and ``pm_random`` (0.545 of router cycles gated at low load) pass;
   ``router`` and ``router_edge`` ``fault_route`` pass (server-mesh router (1, 1): 15 maps, 2,442
   packets, 130 layer changes, 34 deliveries on the bypass port).
+* With the input checker taking the route filter's replacement as a filtered head's expected
+  port: ``fault_filter`` fails at both routers on the filter's missing fault input (a filtered
+  head requests the XY port where ``R`` differs, ``a_xy_only``, cycle 26); with the input
+  connected (a run of that change before it landed) it passes at both (15 and 3 maps, 2,442 and
+  52 packets), as do ``fault_route`` and ``random_all``.
 * ``mesh_server`` (on the tree before these merges): ``byp_all`` passed on the bench before its
   20-cycle pause after each drain (16 positions, 56,868 heads checked under a failed router, 940
   deliveries on a bypass port, 2,431 layer changes, 34,295 failed-router cycles watched);

@@ -1117,9 +1117,10 @@ Bound checker modules in ``dv/assert/`` (bind file ``bsn_router_bind.sv``, list
   Routing, from the header of the head as written (the entry behind the front in
   ``ROUTING``): a head on VC 3 requests only a productive port of its destination; a VC 3 head in
   ``WAIT_VC`` with escape fallback requests its XY port; every head in ``ROUTING``, and every
-  head on VC 0, 1 and 2, requests its XY port; a packet on VC 2 is granted only VC 2; a head
-  leaves with the XY route at the neighbour behind the port it was allocated (``PORT_L`` for
-  the local port). Covers: a non-XY request and grant, an escape-fallback request.
+  head on VC 0, 1 and 2, requests its XY port (for a route field that names no built port, the
+  route filter's replacement, ``R(C, D, M)`` while a map is applied); a packet on VC 2 is
+  granted only VC 2; a head leaves with the XY route at the neighbour behind the port it was
+  allocated (``PORT_L`` for the local port). Covers: a non-XY request and grant, an escape-fallback request.
 * ``bsn_hdr_check_chk`` (bound into every ``bsn_hdr_check``): the filtered route of a head names
   a built port, a built route passes unchanged; the stored head has the filtered route and its
   ``hpar`` without the incoming route's parity, every other bit unchanged, and other flits pass

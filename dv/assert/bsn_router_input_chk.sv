@@ -15,7 +15,11 @@
 // Routing (header of the requesting head: the front, or the entry behind it in ROUTING): a head
 // on the adaptive VC requests only a productive port, its XY port under escape fallback or in
 // ROUTING; every other head requests its XY port; a head on the escape VC is granted only the
-// escape VC; a head leaves with the XY route at the next router behind its allocated port.
+// escape VC; a head leaves with the XY route at the next router behind its allocated port. The
+// XY port of a head is its route field as it arrived, or, for a field that names no port built
+// here, the route filter's port (error-protection document, header protection; router document,
+// node bypass): the route toward the destination limited to the mesh, R(C, D, M) while a fault
+// map is applied, and PORT_L where that port is not built.
 // Multicast packets are checked by bsn_router_mcast_chk (instantiated here, u_mcast): this
 // checker's reference buffer frees a multicast flit only at its last branch's read, compares and
 // credits only the reads of other flits, and its state, routing and credit-VC checks of a VC are
@@ -71,6 +75,21 @@ module bsn_router_input_chk
   localparam int unsigned RefCntW = $clog2(RefDepth + 1);
 
   typedef logic [EntryW-1:0] entry_t;
+
+  // The route a head requests here: its route field when that names a built port, else the route
+  // filter's replacement (see the header).
+  function automatic port_e filtered_route(route_hdr_t h);
+    logic   [NUM_PORTS-1:0] built;
+    coord_t                 lx;
+    coord_t                 ly;
+    port_e                  r;
+    built = ports_built(MESH_X, MESH_Y, int'(tile_x), int'(tile_y));
+    if ((int'(h.route) < NUM_PORTS) && built[h.route]) return h.route;
+    lx = (int'(h.dst_x) > int'(MESH_X) - 1) ? coord_t'(MESH_X - 1) : h.dst_x;
+    ly = (int'(h.dst_y) > int'(MESH_Y) - 1) ? coord_t'(MESH_Y - 1) : h.dst_y;
+    r  = bsn_byp_pkg::fault_route(tile_x, tile_y, lx, ly, fault_cfg);
+    return built[r] ? r : PORT_L;
+  endfunction
 
   bit                                reset_seen;
   entry_t                            ref_mem    [NUM_VCS] [RefDepth];
@@ -325,7 +344,7 @@ module bsn_router_input_chk
                                     ref_front[v][ROUTE_HDR_W-1:0]);
     assign prod = productive_ports(tile_x, tile_y, front_hdr.dst_x, front_hdr.dst_y);
     assign req_prod = (prod & port_onehot(req_port[v])) != '0;
-    assign req_xy = (req_port[v] == front_hdr.route);
+    assign req_xy = (req_port[v] == filtered_route(front_hdr));
     // The head read leaves on the port its VA grant allocated; its header is the front's.
     route_hdr_t rd_hdr;
     assign rd_hdr = route_hdr_t'(ref_front[v][ROUTE_HDR_W-1:0]);
