@@ -274,9 +274,11 @@ cycle, from ``in_link``; error-protection document, section Header protection):
   error: ``hdr_err`` pulses in the next cycle with the flit's VC (a register, one XOR tree of 24
   bits on the link, which comes from the link register);
 * route filter: a route field that names a port not built at this router (values 5-7, or a
-  port at the mesh edge) is replaced by the XY port toward the destination limited to the mesh
-  (each coordinate clamped to ``MESH_X-1``, ``MESH_Y-1``), and by ``PORT_L`` when that port is not
-  built. A good header is never changed. The filtered route goes to the route register and the
+  port at the mesh edge) is replaced by the route of the route computation toward the
+  destination limited to the mesh (each coordinate clamped to ``MESH_X-1``, ``MESH_Y-1``): the XY
+  port with no fault map applied, ``R(C, D, M)`` of node bypass with one (the same function
+  as the lookahead, so a filtered head never takes a port toward a failed router); and by
+  ``PORT_L`` when that port is not built. A good header is never changed. The filtered route goes to the route register and the
   adaptive selection's XY port (buffer write from the link) and is what the FIFO stores, so a
   queued head's ``ROUTING`` cycle reads it from the entry behind the front: the filter is not on
   the allocation path;
@@ -286,8 +288,8 @@ cycle, from ``in_link``; error-protection document, section Header protection):
   corrected for the rewrite (``bsn_ras_pkg::hdr_hpar_reroute``): a good head leaves good and a
   bad one stays bad, so every later router and the NI see the error.
 
-A bad header is otherwise routed as any other: its packet follows a real XY path to some node
-and is ejected there (the NI sinks it). The check and the filter add no cycle.
+A bad header is otherwise routed as any other: its packet follows a real path (XY, or ``R``
+while a map is applied) to some node and is ejected there (the NI sinks it). The check and the filter add no cycle.
 
 Switch grant register: per input port the granted VC (one-hot, or zero), written from the final
 switch grant; in the next cycle it selects that VC's FIFO front toward the crossbar (with the
@@ -601,6 +603,32 @@ Race rules, by which a flit or credit is never lost:
 * RELEASE waits for every ``sleep_ack`` to fall before RUN restarts the idle count, so each
   request is a complete four-phase handshake and an acknowledgement of an old request is never
   taken for a new one.
+
+Clock gating and node bypass. Two rules, both in ``bsn_mesh`` and the controller's input
+``hold_run`` (while high: ``sleep_req`` low on every link in the same cycle, not registered;
+REQ and SLEEP go to RELEASE; RUN counts no idle cycle and stays in RUN; RELEASE goes to RUN
+as usual once every ``sleep_ack`` is low):
+
+* A failed router's controller is held: ``hold_run`` is high while ``M[n]`` is set. Without the
+  hold it would request sleep from B's port ``bp``, whose transmitter side answers NI n while
+  the tile is bypassed and sees no request from router n (``bsn_mesh`` masks it), so the
+  acknowledgement of that link would fall, or never rise, while router n's request stayed. Router
+  n's gated-cycle counter does not count the cycles its clock is stopped by the map, and its
+  ``PM_STATUS.ASLEEP`` bit reads 0 while the tile is bypassed.
+* A change of ``M`` restarts the handshakes whose partners it changes. Changing ``M[n]`` moves
+  NI n's link from router n's local port to B's port ``bp`` (or back) and gives B's bypass-port
+  link the other transmitter (router n's output port or NI n); the old partners may be in any
+  phase, as routers sleep in a drained fabric. In the cycle in which ``M[n]`` differs from its
+  registered copy (the first cycle of the new map), ``hold_run`` is high at router n and at B,
+  and their controllers take no ``sleep_ack`` and no ``wake`` in that cycle (masked at their
+  inputs in ``bsn_mesh``). So every transmitter of these routers' links sees ``sleep_req`` low in
+  that cycle, its ``sleep_ack`` and ``wake`` are low from the next cycle and its ``hold`` falls;
+  each controller leaves RELEASE once its acknowledgements are low and sleeps again after
+  ``T`` idle cycles with a new four-phase handshake. A router asleep at the change wakes once:
+  its clock runs from the edge that ends the cycle after the change cycle, and the earliest flit
+  of a transmitter that saw the request fall is on its input link a cycle later (an NI's, from
+  its output register). No flit or credit is in flight at a change (the fabric is
+  drained). Every other router's links keep their partners and are not touched.
 
 Wake latency: a flit that finds its next router asleep waits 3 cycles more than at zero load
 with gating off. Router transmitter: the head's switch allocation would be granted in cycle
@@ -942,10 +970,12 @@ release. With ``M[n]`` = 1:
 * Router n's links are held idle: no flit and no credit reach any of its inputs, and the flits
   and credits it drives are replaced by zero (its neighbours' link registers see valid 0).
 * Router n's clock stops: its clock gate's enable is ``rtr_clk_en[n] && !M[n]`` (one enable from
-  the gating controller and the fault map). Its gating controller runs on (ungated clock); its
-  idle flag to the fabric drain is taken as idle while bypassed, and the sleep handshake of NI n
-  is joined to B's port ``bp`` (B's controller is the receiver of that link); router n's local
-  port handshake sees ``sleep_ack`` equal to its own ``sleep_req`` and ``wake`` low.
+  the gating controller and the fault map). Its gating controller runs on (ungated clock) and is
+  held out of sleep (``hold_run``, see Clock gating and node bypass below): it requests sleep on
+  no link, so no handshake of router n waits on B's port ``bp``, which now serves NI n. Its idle
+  flag to the fabric drain is taken as idle while bypassed, and the sleep handshake of NI n is
+  joined to B's port ``bp`` (B's controller is the receiver of that link); router n's local port
+  handshake sees ``sleep_ack`` equal to its own ``sleep_req`` (low) and ``wake`` low.
 
 The NI link reaches B's input port without a link register (as on a local port), so the
 zero-load latency of a bypassed NI to B is that of a local port; every hop costs 4 cycles as
@@ -1087,9 +1117,10 @@ Bound checker modules in ``dv/assert/`` (bind file ``bsn_router_bind.sv``, list
   Routing, from the header of the head as written (the entry behind the front in
   ``ROUTING``): a head on VC 3 requests only a productive port of its destination; a VC 3 head in
   ``WAIT_VC`` with escape fallback requests its XY port; every head in ``ROUTING``, and every
-  head on VC 0, 1 and 2, requests its XY port; a packet on VC 2 is granted only VC 2; a head
-  leaves with the XY route at the neighbour behind the port it was allocated (``PORT_L`` for
-  the local port). Covers: a non-XY request and grant, an escape-fallback request.
+  head on VC 0, 1 and 2, requests its XY port (for a route field that names no built port, the
+  route filter's replacement, ``R(C, D, M)`` while a map is applied); a packet on VC 2 is
+  granted only VC 2; a head leaves with the XY route at the neighbour behind the port it was
+  allocated (``PORT_L`` for the local port). Covers: a non-XY request and grant, an escape-fallback request.
 * ``bsn_hdr_check_chk`` (bound into every ``bsn_hdr_check``): the filtered route of a head names
   a built port, a built route passes unchanged; the stored head has the filtered route and its
   ``hpar`` without the incoming route's parity, every other bit unchanged, and other flits pass
