@@ -51,11 +51,10 @@ Failing tests and missed targets
   document disagree, and with the generation bit alone such a response can also be taken for
   the slot's current transaction. ``top_server rsp_timeout`` not run (``make test LIST=top``,
   top test ``rsp_timeout``).
-* ``make synth`` (server-mesh, slow corner, before placement): the router +66.3 ps with header
-  protection and node bypass (98,501 cells), short of its +80 ps floor (+99.8 ps before either;
-  +62.3 ps with header protection alone, +66.3 ps with node bypass alone); worst path from an
-  input VC's state register through VC allocation (the layer-rule candidates and the wider
-  second-stage arbiters of VC 1 and VC 3) to an input VC's state; not yet fixed in the RTL. The
+* ``make synth`` (server-mesh, slow corner, before placement): the router +97.6 ps (104,816 cells;
+  the +80 ps floor met) after the allocation requests were taken off the VC buffer's read
+  multiplexer, the VA port multiplexer and the fault input (router document, Synthesis results);
+  it was +66.3 ps with header protection and node bypass; multicast replication included. The
   initiator NI with its reorder buffer +125.6 ps on the same tree (floor +80 ps met; 78,623
   cells; the order lists' next pointers written from registered tails); ``bash syn/synth.sh
   router ini_ni``. The target NI +258.8 ps with header protection (``bash syn/synth.sh

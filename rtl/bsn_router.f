@@ -2,6 +2,7 @@
 -f rtl/bsn_common.f
 rtl/router/bsn_router_pkg.sv
 rtl/router/bsn_router_vc_buf.sv
+rtl/router/bsn_router_mcast.sv
 rtl/router/bsn_hdr_check.sv
 rtl/router/bsn_router_input.sv
 rtl/router/bsn_vc_prio_mgr.sv

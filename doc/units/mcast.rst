@@ -217,4 +217,19 @@ all five output ports at once, a branch that lost VC allocation while another wa
 Status
 ------
 
-See the end of this section, updated with the RTL.
+Router (``bsn_router_input``, ``bsn_router_mcast``, ``bsn_router_vc_buf``; router document,
+section Multicast replication): replication along the XY tree as specified above is built in
+every router of both tops (request VCs 0 and 1; no router port changed): the pending-branch set,
+one branch at a time in the order E, W, N, S, L with the round robin on a lost VA, re-reading
+from the buffer's read position without freeing or crediting until the last branch, the header
+rewrite with ``hpar`` and ``tpar`` corrected, no request in a queued multicast head's
+``ROUTING`` cycle. The header check needed no change. ``bash syn/synth.sh router``: +97.6 ps,
+104,816 cells (router document, Synthesis results; +80 ps floor met). Unicast timing unchanged: the router
+and the edge-pair mesh and routing tests pass on this RTL (router document, Verification). Run
+by the router's designer, not a test of record: a directed smoke outside the repository (one
+router, five branches, a multicast queued behind a unicast, a branch blocked on its output VC)
+delivered every branch with the expected header and credits; with the router's bound checkers
+bound, ``bsn_router_input_chk`` reports its unicast rules on multicast traffic (reference FIFO
+and one credit per grant, XY port only, a head at the front in ``WAIT_VC``, a VA request in
+``ROUTING``): that checker is to be taught multicast. Not built yet: ``bsn_router_mcast_chk``,
+the router's multicast unit tests.

@@ -132,8 +132,11 @@ File                     Content
                          register and FIFO read, credit return
 ``bsn_hdr_check``        header check and route filter of one input port, beside the buffer-write
                          stage (error-protection document, header protection)
-``bsn_router_vc_buf``    VC buffer of one input VC: flop FIFO that also shows the entry behind the
-                         front (the head queued behind a tail)
+``bsn_router_vc_buf``    VC buffer of one input VC: flop FIFO with a read position separate from
+                         its free position (multicast re-read), that also shows the entry behind
+                         the read position (the head queued behind a tail)
+``bsn_router_mcast``     multicast branch state of one request VC: pending-branch set, last
+                         branch, next branch, header rewrite of a multicast head
 ``bsn_route_sel``        adaptive route selection of one head (combinational; registered in
                          ``bsn_router_input``)
 ``bsn_vc_prio_mgr``      centralized priority manager of the VC allocator's first stage
@@ -1060,6 +1063,57 @@ the map is not empty, at most one bit, ``fx``/``fy`` that bit's router). Not che
 assertion (covered by the tests of the routing function and the top-level tests): that
 ``fault_cfg`` changes only while the fabric is quiesced, and the layer rule of each head.
 
+Multicast replication (request network)
+---------------------------------------
+
+The router replicates a multicast packet (``PKT_MCAST_INV``, header ``mcast_hdr_t``) along the
+XY tree as the multicast document specifies (section "Router: replication along the XY tree"),
+including why whole-packet buffering keeps the request network deadlock-free; this section
+gives the input unit's implementation. Only the request VCs (0 and 1) replicate; a multicast
+header on a response VC is routed as unicast (a design error that the bound checker reports).
+
+* VC buffer: ``bsn_router_vc_buf`` has a read position separate from its free position. A
+  unicast read, and every read of the last branch, advances both (the flit leaves, its credit
+  goes upstream); a read of a branch other than the last advances only the read position, and
+  that branch's tail read returns the read position to the oldest kept entry, the packet's head
+  (``rewind``). The buffer counts the entries kept (``count``, the credits) and the entries not
+  yet read (``unread``, the flit-behind test of the switch requests).
+* Branch state (``bsn_router_mcast``, one per request VC): the multicast flag of the front
+  packet, the pending-branch set (the head's ``ports``, limited to the built ports; a set that
+  names none leaves on ``PORT_L``), the last-branch flag, and whether the head is also the tail.
+  The VC's route register holds the current branch: the first pending one in the order E, W, N,
+  S, L when the head becomes the front packet; the next pending one (cyclic order) after a
+  branch's tail grant, and after every ``WAIT_VC`` cycle without a VA grant (the round robin over
+  the pending set), so a blocked branch never holds the others.
+* State: a head written into an empty VC requests its first branch in the next cycle, as a
+  unicast head. A multicast head queued behind a tail does not request in its ``ROUTING`` cycle
+  (the registered copy of the entry behind the front carries its multicast bit); its branch
+  state is loaded there and it requests from ``WAIT_VC`` one cycle later. At the tail grant of a
+  branch other than the last, the VC goes to ``WAIT_VC`` and the next branch requests VA and
+  speculative SA in the tail's read cycle, in which the read position returns to the head; a
+  speculative grant there reads the head in the next cycle, so the branches leave back to back.
+  The last branch ends as a unicast packet (``ROUTING`` for a head behind, else ``ACTIVE`` until
+  the tail leaves).
+* Credits: per input port a register beside the switch grant register marks a granted flit of a
+  branch other than the last (``rd_keep_q``); such a read frees no entry and returns no credit
+  (``crd_valid`` is masked in its read cycle). Each branch allocates its own output VC (same VC
+  number rules as unicast) and uses that VC's credit counter.
+* Header rewrite (switch traversal, ``bsn_router_pkg::mcast_rewrite``): a multicast head leaves
+  with ``dst_mask`` = the branch mask of its branch port, ``ports`` = ``mcast_port_set`` at the
+  neighbour through that port (zero for ``PORT_L``), route field ``PORT_L``; ``hpar`` is
+  corrected for the changed port set and ``tpar`` for the changed destination set, so a good
+  header leaves good and a bad one stays bad. The branch port comes from a register loaded with
+  the grant (the route register moves on at a tail's grant, before the tail's read); the rest
+  from the front head and the straps. Nothing of it is on the allocation path.
+* Node bypass: the multicast path assumes an empty fault map (the initiator NI unrolls a
+  multicast into unicast packets while a map is applied, so no multicast packet meets a detour).
+
+Limits: a multicast packet must fit its input VC (at most ``VC_DEPTH`` flits, as the initiator
+NI enforces): a longer one would fill the buffer during a branch other than the last, which
+never frees an entry, and stall its VC for good. The header check (``bsn_hdr_check``) needs no
+change: a multicast head's route field is ``PORT_L``, always built, so the filter keeps it, and
+the parity check covers the port set and the multicast bit as routing bits.
+
 Checkers
 --------
 
@@ -1160,10 +1214,10 @@ OpenSTA on the netlist at the slow corner (SS liberty, 0.63 V, 100 C) with
 ``syn/router/bsn_router.sdc``: ``noc_clk`` 1.6 ns, 320 ps (20 percent) input and output delay on
 every port, the reset input excluded (before placement it is one unbuffered net).
 
-Floor: the server-mesh router must meet +50 ps of setup slack at 1.6 ns before placement (every
-other unit +80 ps). The router's floor is lower because the credit-to-grant path is the
-architecture's: a returning credit is used by the switch allocator in its arrival cycle (see
-Credit round trip), so the allocation cycle holds a link input besides the allocators.
+Floor: the server-mesh router must meet +80 ps of setup slack at 1.6 ns before placement, as
+the initiator NI with its reorder buffer (README, targets); every other unit positive slack. The
+allocation cycle holds a link input besides the allocators: a returning credit is used by the
+switch allocator in its arrival cycle (see Credit round trip).
 
 ===================================  ===========================================================
 Figure                               Result
@@ -1215,6 +1269,17 @@ adopted: every router built with all five ports and the mesh tying off the edge 
 module for the whole mesh): the same synthesis gave 197,439 cells (+8,809, +4.7 percent): the
 edge ports' buffers go (no write can reach them), but their allocator inputs, output units and
 credit state stay, and removing them would take a port-enable gate on the credit-to-grant path.
+With header protection and node bypass the router had fallen to +66.3 ps (98,501 cells): the
+worst paths began at a VC buffer's read pointer (the FIFO read multiplexer of the front flit's
+type and of a queued head's route, into the switch and VC requests), at a VC state register
+(the VA request port multiplexer, whose ``ROUTING`` input reads the FIFO) and, once those were
+gone, at the fault input (``fault_cfg.on`` selecting the layer-rule candidates), each through
+both allocators into a VC state or grant register. The allocation requests now read registered
+copies of the front and next entries (Input unit), the non-speculative switch requests the VC's
+registered port, and the VC candidates a registered copy of ``fault_cfg.on``.
+``bash syn/synth.sh router`` on this RTL (multicast replication included): 104,816 cells,
+13,971.0 um2, worst setup slack +97.6 ps (from the bypass-port input ``byp_in[1]`` to the route
+register of input N, VC 1, 27 cells deep): the +80 ps floor is met.
 What this is not: timing before placement with ideal clocks and no wire parasitics (pin loads
 only), so neither clock skew nor wires nor the buffering that placement adds are in it; the slow
 corner only (no fast corner, no hold check); no placement, clock tree or routing. The edge-pair

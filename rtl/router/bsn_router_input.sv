@@ -1,21 +1,21 @@
 // bsn_router_input: one input port of the router.
 // Function: per-VC flit FIFOs (bsn_router_vc_buf, non-atomic: a tail may be followed by the next
 // head), the VC state machine (IDLE, ROUTING, WAIT_VC, ACTIVE), the route, lookahead and QoS
-// registers of the packet at the front, the allocated output VC, the switch grant register, the
-// read side of switch traversal (the granted flit with its rewritten route field and hpar), the
-// header check and route filter at buffer write (bsn_hdr_check), and the credit return.
+// registers of the front packet, the allocated output VC, the switch grant register, the read
+// side of switch traversal (the granted flit with its rewritten route field and hpar), the
+// header check and route filter (bsn_hdr_check), the credit return, and on the request VCs
+// multicast replication (bsn_router_mcast: one branch at a time, re-read from the buffer).
 // Latency: a flit on in_link in cycle t is at the FIFO front in t+1. A final switch grant in
-// cycle g is registered; in g+1 (switch traversal) the granted flit is read from the FIFO front
-// onto st_* and leaves the FIFO at the end of g+1; its credit is on in_link.crd_valid in g+1.
-// The route of a head is registered from the link in its buffer-write cycle, or, when it was
-// queued behind a tail, from the entry behind the FIFO front in its ROUTING cycle (the tail's
-// read cycle, in which it already requests allocation). On the adaptive response VC the
-// selected output port (bsn_route_sel) is registered in the same cycles and refreshed in every
-// WAIT_VC cycle, so a request in cycle t uses the selection from the state of cycle t-1.
+// cycle g is registered; in g+1 (switch traversal) the granted flit is read onto st_* and leaves
+// the FIFO at the end of g+1 (not in a multicast branch other than the last); its credit is on
+// in_link.crd_valid in g+1. A head's route is registered from the link at buffer write, or, when
+// queued behind a tail, from the entry behind the front in its ROUTING cycle (the tail's read
+// cycle, in which a unicast head already requests). The adaptive VC's selection is registered in
+// the same cycles and refreshed in every WAIT_VC cycle (a request uses the state of t-1).
 // Handshakes: in_link has no ready: the sender holds a credit for every flit. At most one flit
 // per cycle is granted (sa_gnt with a one-hot sa_gnt_vc). While a VC's granted flit waits for
-// its read (the cycle after the grant), the VC requests the switch for the flit behind it: the
-// packet's next flit, or after a tail the next packet's head (ROUTING, VA and speculative SA).
+// its read, the VC requests the switch for the flit behind it: the packet's next flit, after a
+// tail the next packet's head (ROUTING) or the next multicast branch's head (WAIT_VC).
 // Node bypass: with a fault map applied, the lookahead is R at the neighbour behind the route
 // field, the adaptive selection is off, and VC candidates follow the layer rule.
 module bsn_router_input
@@ -92,13 +92,14 @@ module bsn_router_input
   localparam int unsigned TypeLsb = FLIT_W + SideW;
 
   // FIFO entry bits with registered front and next copies in the VC buffer: the flit type and
-  // the route and QoS fields of a head, which the allocation requests read.
+  // the route, QoS and multicast fields of a head, which the allocation requests read.
   function automatic logic [FifoW-1:0] ctl_mask();
     logic       [FifoW-1:0] m;
     route_hdr_t             h;
     h                  = '0;
     h.route            = port_e'('1);
     h.qos              = '1;
+    h.mcast            = 1'b1;
     m                  = '0;
     m[TypeLsb+:TypeW]  = '1;
     m[ROUTE_HDR_W-1:0] = ROUTE_HDR_W'(h);
@@ -110,6 +111,9 @@ module bsn_router_input
   end
   if (VC_DEPTH < 2) begin : g_bad_depth
     $error("bsn_router_input: VC_DEPTH must be at least 2");
+  end
+  if (FLIT_W < MCAST_HDR_USED_W) begin : g_bad_mcast_w
+    $error("bsn_router_input: FLIT_W must hold the multicast header");
   end
 
   // Routing fields of the flit on the link (valid for a head flit).
@@ -180,15 +184,19 @@ module bsn_router_input
   logic y_entry;
   assign y_entry = InY && !byp_in;
 
-  // Switch grant register: the VC whose front flit is read in this cycle (switch traversal).
+  // Switch grant register: the VC whose front flit is read in this cycle (switch traversal),
+  // and per VC whether that flit belongs to a multicast branch other than the last (read
+  // without leaving the FIFO and without a credit; registered with the grant).
   logic      [NUM_VCS-1:0] rd_vc_q;
+  logic      [NUM_VCS-1:0] rd_keep_q;
+  logic      [NUM_VCS-1:0] mc_step;
 
   // Front flit of every VC with its route field rewritten for the port it leaves on, and its
   // output VC; state and occupancy of every VC (also read by the bound checker).
-  logic      [  FifoW-1:0] front_out[NUM_VCS];
-  vc_t                     front_vc [NUM_VCS];
-  vc_state_e               vc_state [NUM_VCS];
-  logic      [ CountW-1:0] vc_count [NUM_VCS];
+  logic      [  FifoW-1:0] front_out [NUM_VCS];
+  vc_t                     front_vc  [NUM_VCS];
+  vc_state_e               vc_state  [NUM_VCS];
+  logic      [ CountW-1:0] vc_count  [NUM_VCS];
   // Escape-fallback flag of the registered selection (adaptive VC only; read by the checker).
   logic      [NUM_VCS-1:0] esc_fb;
 
@@ -198,55 +206,74 @@ module bsn_router_input
     // response VC selects among its productive ports; every other head requests its XY port.
     localparam logic EscapeOnly = (VcNum == VC_RSP_ESCAPE);
     localparam bit Adaptive = (VcNum == VC_RSP_ADAPTIVE);
+    // Multicast replication on the request network only; a multicast header on a response VC
+    // is a design error (the bound checker reports it) and is routed as unicast here.
+    localparam bit McVc = (VcNum < vc_t'(VCS_PER_VNET));
 
-    logic                         push;
-    logic                         push_head;
-    logic                         pop;
-    logic                         pop_tail;
-    logic                         fifo_full;
-    logic                         fifo_empty;
-    logic       [     CountW-1:0] fifo_count;
-    logic       [      FifoW-1:0] pop_data;
-    logic       [      FifoW-1:0] next_data;
-    logic       [      FifoW-1:0] front_ctl;
-    logic       [      FifoW-1:0] next_ctl;
-    flit_type_e                   ctl_front_type;
-    flit_type_e                   ctl_next_type;
-    route_hdr_t                   ctl_next_hdr;
-    flit_type_e                   front_type;
-    route_hdr_t                   front_hdr;
-    route_hdr_t                   next_hdr;
-    port_e                        next_la_f;
-    port_e                        next_la_x;
-    logic                         turn;
-    port_e                        next_la_y;
-    logic                         gnt_tail;
-    logic                         more_next;
-    vc_state_e                    state_q;
-    vc_state_e                    state_d;
-    port_e                        route_q;
-    port_e                        route_d;
-    port_e                        la_x_q;
-    port_e                        la_x_d;
-    port_e                        la_y_q;
-    port_e                        la_y_d;
-    logic       [QOS_LEVEL_W-1:0] qos_q;
-    logic       [QOS_LEVEL_W-1:0] qos_d;
-    vc_t                          out_vc_q;
-    vc_t                          out_vc_d;
-    logic                         load_link;
-    logic                         load_front;
-    logic                         in_routing;
-    logic                         next_flit;
-    route_hdr_t                   out_hdr;
-    logic       [     FLIT_W-1:0] out_payload;
-    port_e                        sel_port;
-    logic                         sel_nonxy;
+    logic                              push;
+    logic                              push_head;
+    logic                              pop;
+    logic                              free;
+    logic                              pop_tail;
+    logic                              fifo_full;
+    logic                              fifo_empty;
+    logic       [          CountW-1:0] fifo_count;
+    logic       [          CountW-1:0] fifo_unread;
+    logic       [           FifoW-1:0] pop_data;
+    logic       [           FifoW-1:0] next_data;
+    logic       [           FifoW-1:0] front_ctl;
+    logic       [           FifoW-1:0] next_ctl;
+    flit_type_e                        ctl_front_type;
+    flit_type_e                        ctl_next_type;
+    route_hdr_t                        ctl_next_hdr;
+    flit_type_e                        front_type;
+    route_hdr_t                        front_hdr;
+    route_hdr_t                        next_hdr;
+    port_e                             next_la_f;
+    port_e                             next_la_x;
+    logic                              turn;
+    port_e                             next_la_y;
+    logic                              gnt_tail;
+    logic                              more_next;
+    vc_state_e                         state_q;
+    vc_state_e                         state_d;
+    port_e                             route_q;
+    port_e                             route_d;
+    port_e                             la_x_q;
+    port_e                             la_x_d;
+    port_e                             la_y_q;
+    port_e                             la_y_d;
+    logic       [     QOS_LEVEL_W-1:0] qos_q;
+    logic       [     QOS_LEVEL_W-1:0] qos_d;
+    vc_t                               out_vc_q;
+    vc_t                               out_vc_d;
+    logic                              load_link;
+    logic                              load_front;
+    logic                              in_routing;
+    logic                              next_flit;
+    route_hdr_t                        out_hdr;
+    logic       [          FLIT_W-1:0] out_payload;
+    port_e                             sel_port;
+    logic                              sel_nonxy;
+    logic                              mc;
+    logic                              mc_last;
+    logic                              mc_ht;
+    logic                              mc_load;
+    port_e                             mc_first;
+    port_e                             mc_after;
+    logic                              mc_turn;
+    logic                              rewinding;
+    logic                              ctl_next_mc;
+    logic       [MCAST_HDR_USED_W-1:0] mc_low;
 
     assign push      = in_link.valid && (in_link.vc == VcNum);
     assign push_head = push && flit_is_head(in_link.ftype);
-    // The flit granted in the previous cycle leaves the FIFO now.
+    // The flit granted in the previous cycle is read now; it leaves the FIFO unless it belongs
+    // to a multicast branch other than the last, whose tail takes the read position back to the
+    // packet's head for the next branch.
     assign pop       = rd_vc_q[v];
+    assign free      = pop && !rd_keep_q[v];
+    assign rewinding = rd_keep_q[v] && flit_is_tail(ctl_front_type);
 
     bsn_router_vc_buf #(
         .WIDTH   (FifoW),
@@ -265,13 +292,16 @@ module bsn_router_input
           link_store_low
         }),
         .full(fifo_full),
-        .pop(pop),
+        .rd(pop),
+        .free(free),
+        .rewind(rewinding),
         .pop_data(pop_data),
         .next_data(next_data),
         .front_ctl(front_ctl),
         .next_ctl(next_ctl),
         .empty(fifo_empty),
-        .count(fifo_count)
+        .count(fifo_count),
+        .unread(fifo_unread)
     );
 
     assign front_type = flit_type_e'(pop_data[TypeLsb+:TypeW]);
@@ -280,6 +310,7 @@ module bsn_router_input
     assign ctl_front_type = flit_type_e'(front_ctl[TypeLsb+:TypeW]);
     assign ctl_next_type = flit_type_e'(next_ctl[TypeLsb+:TypeW]);
     assign ctl_next_hdr = route_hdr_t'(next_ctl[ROUTE_HDR_W-1:0]);
+    assign ctl_next_mc = McVc && ctl_next_hdr.mcast;
     assign front_hdr = route_hdr_t'(pop_data[ROUTE_HDR_W-1:0]);
     assign next_hdr = route_hdr_t'(next_data[ROUTE_HDR_W-1:0]);
     assign next_la_f = lookahead_fault(
@@ -291,28 +322,31 @@ module bsn_router_input
     assign next_la_y = fault_cfg.on ? next_la_f : lookahead_y(
         tile_x, tile_y, next_hdr.dst_x, next_hdr.dst_y
     );
-    assign pop_tail = pop && flit_is_tail(ctl_front_type);
+    assign pop_tail = free && flit_is_tail(ctl_front_type);
     assign vc_state[v] = state_q;
     assign vc_count[v] = fifo_count;
     assign in_routing = (vc_state[v] == VC_ROUTING);
 
     // The flit this VC requests the switch for is a tail: the entry behind the front while the
     // front is read (also in ROUTING), else the front. Registers only (the copies of the FIFO's
-    // front and next entries).
-    assign req_tail[v] = flit_is_tail(pop ? ctl_next_type : ctl_front_type);
+    // front and next entries). At the rewind to the head, the flit requested is the head.
+    assign req_tail[v] = rewinding ? mc_ht : flit_is_tail(pop ? ctl_next_type : ctl_front_type);
     assign gnt_tail = sa_gnt && sa_gnt_vc[v] && req_tail[v];
     // A flit behind the granted tail in the tail's read cycle (it may be written in this cycle).
-    assign more_next = (int'(vc_count[v]) + int'(push) - int'(pop)) > 1;
+    assign more_next = (int'(vc_count[v]) + int'(push) - int'(free)) > 1;
+    // A multicast branch other than the last is being served (registers).
+    assign mc_step[v] = mc && !mc_last;
 
-    // VC state. When the tail is granted, the head behind it (queued, or written in the grant
-    // cycle) enters ROUTING for the tail's read cycle and requests allocation from the entry
-    // behind the front. Otherwise the packet ends when its tail leaves the FIFO: a head written
-    // in that cycle into the emptied FIFO enters WAIT_VC (its route comes from the link), else
-    // the VC is IDLE.
+    // VC state. When the tail of a multicast branch other than the last is granted, the next
+    // branch requests VA in the tail's read cycle (WAIT_VC). When another tail is granted, the
+    // head behind it (queued, or written in the grant cycle) enters ROUTING for the tail's read
+    // cycle and requests allocation from the entry behind the front. Otherwise the packet ends
+    // when its tail leaves the FIFO: a head written in that cycle into the emptied FIFO enters
+    // WAIT_VC (its route comes from the link), else the VC is IDLE.
     always_comb begin
       state_d = state_q;
       if (gnt_tail) begin
-        state_d = more_next ? VC_ROUTING : VC_ACTIVE;
+        state_d = mc_step[v] ? VC_WAIT_VC : more_next ? VC_ROUTING : VC_ACTIVE;
       end else begin
         case (state_q)
           VC_IDLE: begin
@@ -343,21 +377,25 @@ module bsn_router_input
     assign load_link  = push_head && ((state_q == VC_IDLE) || ((state_q == VC_ACTIVE) && pop_tail));
     assign load_front = in_routing;
 
+    // A multicast packet's route register holds its current branch: the first at the load,
+    // the next pending one after a branch's tail grant or a cycle without a VA grant.
     always_comb begin
       route_d = route_q;
       la_x_d  = la_x_q;
       la_y_d  = la_y_q;
       qos_d   = qos_q;
       if (load_link) begin
-        route_d = link_route;
+        route_d = mc_load ? mc_first : link_route;
         la_x_d  = link_la_x;
         la_y_d  = link_la_y;
         qos_d   = link_hdr.qos;
       end else if (load_front) begin
-        route_d = next_hdr.route;
+        route_d = mc_load ? mc_first : next_hdr.route;
         la_x_d  = next_la_x;
         la_y_d  = next_la_y;
         qos_d   = next_hdr.qos;
+      end else if (mc_turn) begin
+        route_d = mc_after;
       end
     end
 
@@ -390,12 +428,13 @@ module bsn_router_input
     // the front, so the queued head loses no cycle and no FIFO read mux is on the allocation
     // path. An ACTIVE VC whose front flit is being read requests for the flit behind it, unless
     // the front flit is the tail.
-    assign next_flit = pop ? ((vc_count[v] > CountW'(1)) && !flit_is_tail(
+    assign next_flit = pop ? ((fifo_unread > CountW'(1)) && !flit_is_tail(
         ctl_front_type
     )) : !fifo_empty;
     assign req_port[v] = in_routing ? ctl_next_hdr.route : sel_port;
     assign qos[v] = in_routing ? ctl_next_hdr.qos : qos_q;
-    assign va_req[v] = in_routing || (vc_state[v] == VC_WAIT_VC);
+    // A multicast head queued behind a tail requests one cycle after its ROUTING cycle.
+    assign va_req[v] = (in_routing && !ctl_next_mc) || (vc_state[v] == VC_WAIT_VC);
     assign sa_ready[v] = (vc_state[v] == VC_ACTIVE) && next_flit;
     // A selected non-XY port offers the adaptive VC only; the XY port (also under escape
     // fallback, and in the ROUTING cycle) offers escape and adaptive VC.
@@ -423,10 +462,59 @@ module bsn_router_input
       out_payload   = pop_data[FLIT_W-1:0];
       if (flit_is_head(front_type)) begin
         out_payload[ROUTE_HDR_W-1:0] = out_hdr;
+        if (mc) begin
+          out_payload[MCAST_HDR_USED_W-1:0] = mc_low;
+        end
       end
     end
 
     assign front_out[v] = {pop_data[FifoW-1-:ProtW+TypeW+SideW], out_payload};
+
+    // Multicast branch state (request VCs). The multicast path assumes an empty fault map: the
+    // initiator NI unrolls a multicast into unicast packets while a fault map is applied, so no
+    // multicast packet meets a detour, and a branch takes its own VC number (layer rule unused).
+    if (McVc) begin : g_mc
+      logic mc_done;
+      logic mc_gnt;
+      assign mc_gnt  = sa_gnt && sa_gnt_vc[v];
+      assign mc_done = gnt_tail;
+      // Round robin over the pending set: a cycle in WAIT_VC without a VA grant passes the
+      // request to the next pending branch; a branch's tail grant moves to the next branch.
+      assign mc_turn = mc && ((gnt_tail && !mc_last) || ((state_q == VC_WAIT_VC) && !va_gnt[v]));
+
+      bsn_router_mcast #(
+          .MESH_X     (MESH_X),
+          .PORTS_BUILT(PORTS_BUILT)
+      ) u_mcast (
+          .clk       (clk),
+          .rst       (rst),
+          .tile_x    (tile_x),
+          .tile_y    (tile_y),
+          .load      (load_link || load_front),
+          .load_low  (load_link ? in_link.data[ROUTE_HDR_W-1:0] : next_data[ROUTE_HDR_W-1:0]),
+          .load_ftype(load_link ? in_link.ftype : flit_type_e'(next_data[TypeLsb+:TypeW])),
+          .cur       (route_q),
+          .done      (mc_done),
+          .gnt       (mc_gnt),
+          .mc        (mc),
+          .last      (mc_last),
+          .head_tail (mc_ht),
+          .first_port(mc_first),
+          .load_mc   (mc_load),
+          .after_port(mc_after),
+          .front_low (pop_data[MCAST_HDR_USED_W-1:0]),
+          .out_low   (mc_low)
+      );
+    end else begin : g_uc
+      assign mc       = 1'b0;
+      assign mc_last  = 1'b0;
+      assign mc_ht    = 1'b0;
+      assign mc_load  = 1'b0;
+      assign mc_first = PORT_L;
+      assign mc_after = PORT_L;
+      assign mc_turn  = 1'b0;
+      assign mc_low   = '0;
+    end
 
     // Route selection. The selection is registered when the head becomes the front packet at
     // buffer write (from the link) and in every WAIT_VC cycle without a VA grant (from the
@@ -533,9 +621,11 @@ module bsn_router_input
   // Switch grant register (one-hot VC, or zero).
   always_ff @(posedge clk) begin
     if (rst) begin
-      rd_vc_q <= '0;
+      rd_vc_q   <= '0;
+      rd_keep_q <= '0;
     end else begin
-      rd_vc_q <= sa_gnt ? sa_gnt_vc : '0;
+      rd_vc_q   <= sa_gnt ? sa_gnt_vc : '0;
+      rd_keep_q <= sa_gnt ? (sa_gnt_vc & mc_step) : '0;
     end
   end
 
@@ -587,7 +677,8 @@ module bsn_router_input
     end
   end
 
-  assign in_link.crd_valid = crd_valid_q;
+  // No credit for a flit read by a multicast branch other than the last (it stays buffered).
+  assign in_link.crd_valid = crd_valid_q && (rd_keep_q == '0);
   assign in_link.crd_vc    = crd_vc_q;
 
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_open

@@ -1,6 +1,7 @@
 // bsn_router_pkg: definitions shared by the router sub-units (bsn_router and its parts).
 // Function: VC and output-VC state encodings, router-internal sizes, port presence from the
-// mesh position, the VC candidate filter and the lookahead route of a head flit.
+// mesh position, the VC candidate filter, the lookahead route of a head flit, and the branch
+// order and header rewrite of multicast replication.
 // Latency: none (definitions only). Handshakes: none.
 package bsn_router_pkg;
   import bsn_pkg::*;
@@ -173,6 +174,80 @@ package bsn_router_pkg;
       PORT_N, PORT_S: return la_y;
       default:        return PORT_L;
     endcase
+  endfunction
+
+  // Multicast replication (router document, Multicast replication). Branch order of the
+  // pending-branch set: E, W, N, S, L.
+  localparam int unsigned MC_BRANCHES = NUM_PORTS;
+  localparam port_e MC_ORDER[MC_BRANCHES] = '{PORT_E, PORT_W, PORT_N, PORT_S, PORT_L};
+
+  // First branch of a pending set in the branch order (PORT_L for an empty set).
+  function automatic port_e mcast_first(logic [NUM_PORTS-1:0] pend);
+    port_e r;
+    r = PORT_L;
+    for (int i = MC_BRANCHES - 1; i >= 0; i--) begin
+      if (pend[MC_ORDER[i]]) r = MC_ORDER[i];
+    end
+    return r;
+  endfunction
+
+  // Branch that follows cur: the first pending port after cur in the cyclic branch order, cur
+  // itself when no other is pending. The position of cur selects one of five constant orders.
+  function automatic port_e mcast_after(logic [NUM_PORTS-1:0] pend, port_e cur);
+    port_e r;
+    r = cur;
+    for (int i = 0; i < MC_BRANCHES; i++) begin
+      if (cur == MC_ORDER[i]) begin
+        for (int k = MC_BRANCHES - 1; k >= 1; k--) begin
+          int j;
+          j = i + k;
+          if (j >= MC_BRANCHES) j = j - MC_BRANCHES;
+          if (pend[MC_ORDER[j]]) r = MC_ORDER[j];
+        end
+      end
+    end
+    return r;
+  endfunction
+
+  // Exactly one port in the set.
+  function automatic logic one_port(logic [NUM_PORTS-1:0] m);
+    int unsigned n;
+    n = 0;
+    for (int unsigned i = 0; i < NUM_PORTS; i++) begin
+      n += int'(m[i]);
+    end
+    return n == 1;
+  endfunction
+
+  // Header of a multicast head leaving router (cur_x, cur_y) on branch port b: the destination
+  // set becomes the branch mask of b, the port set the one at the neighbour through b (zero for
+  // the local port), the route field PORT_L. low is the head as the FIFO stores it, whose hpar
+  // has the incoming route's parity taken out (bsn_hdr_check) and PORT_L adds none; hpar and
+  // tpar are corrected for the changed port set and destination set, so a good header leaves
+  // good and a bad one stays bad.
+  function automatic logic [MCAST_HDR_USED_W-1:0] mcast_rewrite(int unsigned mesh_x, coord_t cur_x,
+                                                                coord_t cur_y, port_e b,
+                                                                logic [MCAST_HDR_USED_W-1:0] low);
+    logic             [MCAST_HDR_USED_W-1:0] r;
+    mcast_route_hdr_t                        rt;
+    txn_hdr_t                                txn;
+    mcast_mask_t                             mask;
+    mcast_mask_t                             m;
+    logic             [       NUM_PORTS-1:0] ps;
+    rt = mcast_route_hdr_t'(low[ROUTE_HDR_W-1:0]);
+    txn = txn_hdr_t'(low[ROUTE_HDR_W+:TXN_HDR_W]);
+    mask = low[MCAST_MASK_LSB+:MCAST_MASK_W];
+    m = mcast_branch_mask(mesh_x, cur_x, cur_y, b, mask);
+    ps = (b == PORT_L) ? '0 : mcast_port_set(mesh_x, next_x(cur_x, b), next_y(cur_y, b), m);
+    rt.hpar = rt.hpar ^ (^(rt.ports ^ ps));
+    txn.tpar = txn.tpar ^ (^(mask ^ m));
+    rt.route = PORT_L;
+    rt.ports = ps;
+    r = low;
+    r[ROUTE_HDR_W-1:0] = rt;
+    r[ROUTE_HDR_W+:TXN_HDR_W] = txn;
+    r[MCAST_MASK_LSB+:MCAST_MASK_W] = m;
+    return r;
   endfunction
 
 endpackage

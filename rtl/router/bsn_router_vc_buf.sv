@@ -1,21 +1,22 @@
-// bsn_router_vc_buf: VC buffer of one router input VC, a synchronous FIFO in flops that also
-// shows the entry behind the front.
-// Function: first-in first-out buffer of DEPTH entries of WIDTH bits. next_data is the entry
-// behind the front (the second oldest), so that the head of the next packet, queued behind the
-// tail of the current one, can request allocation in the tail's read cycle.
-// Latency: an entry pushed in cycle t can be popped from cycle t+1 (no bypass); pop_data is
-// combinational from the array (the entry at the read pointer) while empty is low, next_data
-// (the entry after it) while count is at least two.
-// Handshakes: push is illegal while full unless pop is high in the same cycle; pop is illegal
-// while empty. An illegal push or pop is ignored, so the array and the pointers stay consistent
-// (the bound checker reports it).
-// front_ctl and next_ctl are registered copies of the CTL_MASK bits of the same two entries
-// (the other bits zero), for the allocation requests: no read multiplexer in their path.
-// Implementation: read and write pointers wrap by compare with DEPTH-1 (no modulo), a second
-// read pointer one entry ahead, an occupancy count register, and full and empty flags
-// registered from the next count. Array entries are flops with a write enable and no reset; the
-// copies are loaded on every push or pop from the entries at the next pointers, the entry
-// written in the same cycle taken from push_data.
+// bsn_router_vc_buf: VC buffer of one router input VC, a synchronous FIFO in flops with a read
+// position separate from the free position, that also shows the entry behind the read position.
+// Function: DEPTH entries of WIDTH bits. pop_data is the entry at the read position, next_data
+// the one behind it (a head queued behind a tail requests allocation in the tail's read cycle).
+// rd advances the read position, free releases the oldest entry; a unicast read does both. A
+// multicast branch other than the last reads without freeing, and rewind returns the read
+// position to the oldest entry kept (the packet's head) for the next branch.
+// Latency: an entry pushed in cycle t can be read from t+1 (no bypass); pop_data and next_data
+// are combinational from the array; front_ctl and next_ctl are registered copies of the
+// CTL_MASK bits of the same two entries (other bits zero), for the allocation requests: no read
+// multiplexer in their path.
+// Handshakes: push is illegal while full unless free is high in the same cycle; rd is illegal
+// while empty (no unread entry), free while count is zero; an illegal operation is ignored (the
+// bound checker reports it). rewind applies after the cycle's free.
+// Implementation: write, free, read and read-plus-one pointers wrap by compare with DEPTH-1 (no
+// modulo); occupancy and unread counts, full and empty flags registered from the next counts.
+// Array entries are flops with a write enable and no reset; the copies are loaded on every
+// push, read or rewind from the entries at the next pointers (an entry written in the cycle
+// from push_data).
 module bsn_router_vc_buf #(
     parameter int unsigned             WIDTH    = 8,
     parameter int unsigned             DEPTH    = 4,
@@ -28,16 +29,19 @@ module bsn_router_vc_buf #(
     input  logic                       push,
     input  logic [          WIDTH-1:0] push_data,
     output logic                       full,
-    // Read port
-    input  logic                       pop,
+    // Read port: read (advance the read position), free the oldest entry, rewind
+    input  logic                       rd,
+    input  logic                       free,
+    input  logic                       rewind,
     output logic [          WIDTH-1:0] pop_data,
-    output logic [          WIDTH-1:0] next_data,  // entry behind the front
+    output logic [          WIDTH-1:0] next_data,  // entry behind the read position
     // Registered copies of the CTL_MASK bits of pop_data and next_data (other bits zero)
     output logic [          WIDTH-1:0] front_ctl,
     output logic [          WIDTH-1:0] next_ctl,
-    output logic                       empty,
-    // Occupancy
-    output logic [$clog2(DEPTH+1)-1:0] count
+    output logic                       empty,      // no unread entry
+    // Occupancy (entries not freed) and unread entries (from the read position)
+    output logic [$clog2(DEPTH+1)-1:0] count,
+    output logic [$clog2(DEPTH+1)-1:0] unread
 );
 
   if (WIDTH < 1) begin : g_bad_width
@@ -52,66 +56,102 @@ module bsn_router_vc_buf #(
   localparam logic [PtrW-1:0] PtrLast = PtrW'(DEPTH - 1);
   localparam logic [CountW-1:0] CountFull = CountW'(DEPTH);
 
+  function automatic logic [PtrW-1:0] ptr_inc(logic [PtrW-1:0] p);
+    return (p == PtrLast) ? '0 : p + PtrW'(1);
+  endfunction
+
   logic [ WIDTH-1:0] mem_q    [DEPTH];
   logic [  PtrW-1:0] wr_ptr_q;
   logic [  PtrW-1:0] wr_ptr_d;
+  logic [  PtrW-1:0] hd_ptr_q;
+  logic [  PtrW-1:0] hd_ptr_d;
   logic [  PtrW-1:0] rd_ptr_q;
   logic [  PtrW-1:0] rd_ptr_d;
   logic [  PtrW-1:0] nx_ptr_q;
   logic [  PtrW-1:0] nx_ptr_d;
   logic [CountW-1:0] count_q;
   logic [CountW-1:0] count_d;
+  logic [CountW-1:0] unread_q;
+  logic [CountW-1:0] unread_d;
   logic              full_q;
   logic              empty_q;
   logic              push_en;
-  logic              pop_en;
+  logic              rd_en;
+  logic              free_en;
 
-  // A push into a full FIFO is legal only together with a pop, which frees the entry.
-  assign push_en = push && (!full_q || pop);
-  assign pop_en  = pop && !empty_q;
+  // A push into a full FIFO is legal only together with a free, which releases an entry.
+  assign push_en = push && (!full_q || free);
+  assign rd_en   = rd && !empty_q;
+  assign free_en = free && (count_q != '0);
 
-  // Pointers: increment and wrap by compare.
   always_comb begin
     wr_ptr_d = wr_ptr_q;
     if (push_en) begin
-      wr_ptr_d = (wr_ptr_q == PtrLast) ? '0 : wr_ptr_q + PtrW'(1);
+      wr_ptr_d = ptr_inc(wr_ptr_q);
     end
   end
 
+  always_comb begin
+    hd_ptr_d = hd_ptr_q;
+    if (free_en) begin
+      hd_ptr_d = ptr_inc(hd_ptr_q);
+    end
+  end
+
+  // Read position: back to the oldest entry kept on a rewind, else one entry on per read.
   always_comb begin
     rd_ptr_d = rd_ptr_q;
     nx_ptr_d = nx_ptr_q;
-    if (pop_en) begin
+    if (rewind) begin
+      rd_ptr_d = hd_ptr_d;
+      nx_ptr_d = ptr_inc(hd_ptr_d);
+    end else if (rd_en) begin
       rd_ptr_d = nx_ptr_q;
-      nx_ptr_d = (nx_ptr_q == PtrLast) ? '0 : nx_ptr_q + PtrW'(1);
+      nx_ptr_d = ptr_inc(nx_ptr_q);
     end
   end
 
-  // Occupancy: unchanged when a push and a pop happen together.
+  // Counts: unchanged when a push and a free (a read) happen together; a rewind makes every
+  // entry kept unread again.
   always_comb begin
     count_d = count_q;
-    if (push_en && !pop_en) begin
+    if (push_en && !free_en) begin
       count_d = count_q + CountW'(1);
-    end else if (pop_en && !push_en) begin
+    end else if (free_en && !push_en) begin
       count_d = count_q - CountW'(1);
+    end
+  end
+
+  always_comb begin
+    unread_d = unread_q;
+    if (rewind) begin
+      unread_d = count_d;
+    end else if (push_en && !rd_en) begin
+      unread_d = unread_q + CountW'(1);
+    end else if (rd_en && !push_en) begin
+      unread_d = unread_q - CountW'(1);
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       wr_ptr_q <= '0;
+      hd_ptr_q <= '0;
       rd_ptr_q <= '0;
       nx_ptr_q <= PtrW'(1);
       count_q  <= '0;
+      unread_q <= '0;
       full_q   <= 1'b0;
       empty_q  <= 1'b1;
     end else begin
       wr_ptr_q <= wr_ptr_d;
+      hd_ptr_q <= hd_ptr_d;
       rd_ptr_q <= rd_ptr_d;
       nx_ptr_q <= nx_ptr_d;
       count_q  <= count_d;
+      unread_q <= unread_d;
       full_q   <= (count_d == CountFull);
-      empty_q  <= (count_d == '0);
+      empty_q  <= (unread_d == '0);
     end
   end
 
@@ -126,7 +166,7 @@ module bsn_router_vc_buf #(
   logic [WIDTH-1:0] front_nx;
   logic [WIDTH-1:0] next_nx;
   logic             ctl_en;
-  assign ctl_en   = push_en || pop_en;
+  assign ctl_en   = push_en || rd_en || rewind;
   assign front_nx = (push_en && (wr_ptr_q == rd_ptr_d)) ? push_data : mem_q[rd_ptr_d];
   assign next_nx  = (push_en && (wr_ptr_q == nx_ptr_d)) ? push_data : mem_q[nx_ptr_d];
 
@@ -157,5 +197,6 @@ module bsn_router_vc_buf #(
   assign full      = full_q;
   assign empty     = empty_q;
   assign count     = count_q;
+  assign unread    = unread_q;
 
 endmodule
