@@ -228,8 +228,6 @@ rewrite with ``hpar`` and ``tpar`` corrected, no request in a queued multicast h
 and the edge-pair mesh and routing tests pass on this RTL (router document, Verification). Run
 by the router's designer, not a test of record: a directed smoke outside the repository (one
 router, five branches, a multicast queued behind a unicast, a branch blocked on its output VC)
-delivered every branch with the expected header and credits; with the router's bound checkers
-bound, ``bsn_router_input_chk`` reports its unicast rules on multicast traffic (reference FIFO
-and one credit per grant, XY port only, a head at the front in ``WAIT_VC``, a VA request in
-``ROUTING``): that checker is to be taught multicast. Not built yet: ``bsn_router_mcast_chk``,
-the router's multicast unit tests.
+delivered every branch with the expected header and credits. Not run on this RTL: the router's
+multicast unit tests (``router`` and ``router_edge`` ``mc_*``) with ``bsn_router_mcast_chk``,
+still in the known failures from the tree without replication.
