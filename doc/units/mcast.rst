@@ -224,8 +224,9 @@ one branch at a time in the order E, W, N, S, L with the round robin on a lost V
 from the buffer's read position without freeing or crediting until the last branch, the header
 rewrite with ``hpar`` and ``tpar`` corrected, no request in a queued multicast head's
 ``ROUTING`` cycle. The header check needed no change. ``bash syn/synth.sh router``: +97.6 ps,
-104,816 cells (router document, Synthesis results; +80 ps floor met). Unicast timing unchanged: the router
-and the edge-pair mesh and routing tests pass on this RTL (router document, Verification). Run
+104,816 cells (router document, Synthesis results; +80 ps floor met). The router, edge-pair
+mesh and top_edge routing tests passed on the router before replication (with its timing
+change); they have not been run again with replication. Run
 by the router's designer, not a test of record: a directed smoke outside the repository (one
 router, five branches, a multicast queued behind a unicast, a branch blocked on its output VC)
 delivered every branch with the expected header and credits. Not run on this RTL: the router's
