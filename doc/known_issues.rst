@@ -79,6 +79,12 @@ Failing tests and missed targets
   from every file of the build, and the flit monitor bound into every router and the top-level
   environment package hold delays; not measured (README, CI time).
 
+* Router multicast replication (router document, Multicast replication) is built but its tests
+  have not run on it: neither the ``mc_*`` lines below nor the unicast router, mesh and
+  top-level lines (those passed on the router before replication). A multicast packet longer
+  than ``VC_DEPTH`` flits (the initiator NI's limit) would stall its input VC for good, and one
+  on a VC while a fault map is applied is not routed around the failed node (the initiator NI
+  unrolls instead).
 * ``router mc_all_ports``, ``mc_blocked``, ``mc_random`` (seeds 1, 2), ``mc_back_to_back`` and
   their ``router_edge`` lines: multicast replication is not in the router of this tree; the
   multicast head is served as a unicast head on its route field, the local port, once, with its
