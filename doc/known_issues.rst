@@ -78,18 +78,6 @@ Failing tests and missed targets
   from every file of the build, and the flit monitor bound into every router and the top-level
   environment package hold delays; not measured (README, CI time).
 
-* Router multicast replication (router document, Multicast replication) is built but its tests
-  have not run on it: neither the ``mc_*`` lines below nor the unicast router, mesh and
-  top-level lines (those passed on the router before replication). A multicast packet longer
-  than ``VC_DEPTH`` flits (the initiator NI's limit) would stall its input VC for good, and one
-  on a VC while a fault map is applied is not routed around the failed node (the initiator NI
-  unrolls instead).
-* ``router mc_all_ports``, ``mc_blocked``, ``mc_random`` (seeds 1, 2), ``mc_back_to_back`` and
-  their ``router_edge`` lines: multicast replication is not in the router of this tree; the
-  multicast head is served as a unicast head on its route field, the local port, once, with its
-  port set unchanged (bound checker ``bsn_router_mcast_chk``: ``a_mc_branch_head``,
-  ``a_mc_req_first``, ``a_mc_req_pending``; ``make test LIST=router``).
-
 Features not yet built
 ----------------------
 
@@ -147,9 +135,17 @@ Features not yet built
   initiator NI side (window decode, error cases, the multicast packet, unrolling while a fault map
   is applied) and B gathering in the reorder buffer, with unit tests (``make test LIST=rob``,
   ``LIST=regblock``, ``LIST=ini_ni_smoke``: ``rob b_gather``, ``regblock mcast``, ``ini_ni_mcast
-  mcast``). Router replication, the invalidation ports and the top-level tests are other parts of
-  the feature; the initiator NI's multicast packet has not met a router or an invalidation NI in
-  any run of this tree.
+  mcast``). Router replication is built and passes the router's multicast unit tests
+  (``make test LIST=router``: ``mc_all_ports``, ``mc_blocked``, ``mc_random`` seeds 1 and 2,
+  ``mc_back_to_back`` at both router builds; multicast document, Status). The invalidation
+  ports and the top-level multicast tests are other parts of the feature; the initiator NI's
+  multicast packet has not met a router or an invalidation NI in any run of this tree.
+* Router multicast limits: a multicast packet longer than ``VC_DEPTH`` flits (the initiator NI's
+  limit) would fill its input VC during a branch other than the last, which frees nothing, and
+  stall that VC for good; a multicast packet while a fault map is applied is not routed around
+  the failed router (the initiator NI unrolls instead); a multicast head on a response VC is
+  routed as unicast on its route field (the bound checker reports it). No test of this tree
+  reaches any of the three (the initiator NI never sends them).
 * Multicast at the initiator NI: a narrow INCR write of more than one beat in the window (AWSIZE
   below the flit width) is not refused (the specification's table does not list it) and is sent
   with its beats at flit-width addresses, so its bytes land at other offsets at the
@@ -218,12 +214,6 @@ Weaknesses found by tests, probes or review
   order cyclically; after a branch's tail only "a pending port" is checked. The router tests'
   destination sets take every node of the mesh, the channel-dependency test only the
   invalidation nodes' sets.
-* ``bsn_router_mcast_chk``, read against a replicating router that is not in this tree: its
-  "read offset 0 is a head" check also fires on the last branch's second flit (the offset stays
-  0 while the last branch frees each flit), and its header-rewrite mask leaves out ``tpar``,
-  which covers ``dst_mask``, so a router that corrects ``tpar`` for a rewritten mask (as the NIs'
-  check needs) is flagged; the multicast document names hpar only. Found by reasoning on the
-  router designer's branch; neither is fixed.
 * Node bypass with clock gating: a failed router's gating controller keeps running after the map
   is applied, so its sleep handshake toward the bypass neighbour breaks (``sleep_ack`` on port E
   falls while ``sleep_req`` stays; found by a test at edge-pair, ``byp_cg``, on a branch not in

@@ -977,11 +977,11 @@ functions.
        output ports a branch entering there can use (all 31 from the local input of router
        (1,1), so all five at once), one or two destinations behind each port, both request VCs,
        ``VC_DEPTH-1`` beats and one beat
-     - one copy per port of the set, its head with the branch mask, the port set at the next
-       router (zero on the local port), route field zero and even routing parity, body flits and
-       sideband unchanged, on the input VC; first copy's head within 3 cycles; branches leave
-       in the order E, W, N, S, L, back to back (k branches of f flits in k x f cycles); every
-       credit back
+     - one copy per port of the set, its head with the branch mask, the port set at the next router
+       (zero on the local port), route field zero, hpar and tpar regenerated (the heads sent are
+       good), every other bit, body flits and sideband unchanged, on the input VC; first copy's head
+       within 3 cycles; branches leave in the order E, W, N, S, L, back to back (k branches of f
+       flits in k x f cycles); every credit back
    * - ``router mc_blocked``, ``router_edge mc_blocked``
      - Output E (router (1,1)) or N (corner router) blocked for 2,000 cycles on VC 0 (its VC 0
        held by a unicast packet whose body waits at its driver, its receiver withholding every
@@ -1002,14 +1002,16 @@ functions.
    * - Bound checker ``bsn_router_mcast_chk`` (every router input, inside
        ``bsn_router_input_chk``; every build with ``dv/assert/bsn_router_chk.f``)
      - Its own reference buffer and branch service model per VC, its own XY partition
-     - a multicast head on a request VC, its ports the port set of its set here; each branch
-       read from the head, a pending port, its flits the buffered ones, its head rewritten as
-       above; the pending set loses one bit per branch tail; no credit during a non-last
-       branch, one per flit of the last; occupancy equal to the reference (the buffer not freed
-       before the last branch) and IDLE after the last tail; VA requests only for pending ports,
-       the first in E, W, N, S, L order, after a lost request the next pending port; no request
-       of a multicast head in the tail's read cycle before it. Cover: 1 to 5 branches, all five
-       ports, a branch served while another pending branch had lost VA
+     - a multicast head on a request VC, its ports the port set of its set here; each branch's first
+       read the head (a branch other than the last reads at a moving offset without freeing, the
+       last frees each flit it reads), a pending port, its flits the buffered ones, its head
+       rewritten as above with ``hpar`` and ``tpar`` corrected (the routing bits and the bits above
+       them keep their parity), every other bit unchanged; the pending set loses one bit per branch
+       tail; no credit during a non-last branch, one per flit of the last; occupancy equal to the
+       reference (the buffer not freed before the last branch) and IDLE after the last tail; VA
+       requests only for pending ports, the first in E, W, N, S, L order, after a lost request the
+       next pending port; no request of a multicast head in the tail's read cycle before it. Cover:
+       1 to 5 branches, all five ports, a branch served while another pending branch had lost VA
    * - Bound checker ``bsn_tile_link_mux_chk`` (``dv/assert/bsn_tile_link_mux_chk.f``)
      - The tile link multiplexer (multicast document, tile link multiplexer)
      - ejection by virtual network, intact and in order; one injected flit per cycle, from a
@@ -1025,19 +1027,22 @@ nodes, both request VCs), 184 branches, at most 3 at one router; 18 multicast de
 unicast XY ones, of 24; acyclic``. Limit: the sets are those of the invalidation nodes (the
 specification's destination sets); sets with other nodes are exercised by the router unit tests.
 
-Router tests as run on the router of this tree, which has no multicast replication yet
-(``bash dv/scripts/run_tests.sh router`` through the build slot, builds ``router`` and
-``router_edge``): the 26 earlier router tests pass with the multicast-aware link agents,
-scoreboard and checkers; the 10 multicast lines fail (known failures): the multicast head is
-served as a unicast head on its route field (``PORT_L``), so ``mc_all_ports`` stops at its first
-packet (a single-branch packet for node 5, resp. node 0, leaves on the local port with its ports
-``00001`` unchanged, ``a_mc_branch_head``), ``mc_blocked`` at the first request (``PORT_L``
-where the order gives E, ``a_mc_req_first``), ``mc_random`` and ``mc_back_to_back`` at a request
-of ``PORT_L`` outside the pending set (``a_mc_req_pending``). The tile link multiplexer checker
-is compiled against the multiplexer's port list (a lint run) and bound in no build yet. With the
-multicast-aware agents and checkers, the 16 ``mesh_edge`` lines of ``mesh.list`` and the
-``top_edge`` lines ``zero_load_rw``, ``byp_tgt``, ``byp_regs`` and ``rand_rw`` (seeds 1, 2, 200
-transactions) were run: 21 passed.
+Router tests as run on the replicating router (``bash dv/scripts/run_tests.sh router`` through
+the build slot, builds ``router`` and ``router_edge``): 36 of 36 pass, the 10 multicast lines
+among them (``MEASURE mc_all_ports: 268 packets, by branches 1..5: 68 96 72 28 4; 4 to all five
+ports`` at router (1,1), 22 packets at the corner router; ``mc_random`` 3,327 and 3,218 copies at
+(1,1), 1,185 and 1,232 at the corner; ``mc_back_to_back`` local input switch-slot use 93.3
+percent on one VC and 100.0 on two at (1,1), 76.4 and 98.4 at the corner). Before that run the
+checks were brought to the multicast document: the bound checker read a branch as starting at
+read offset 0, which the last branch keeps while it frees each flit (so its second flit was
+taken for a head), and left ``tpar`` out of the rewritten fields; the link agents' expected
+branch head and the per-hop checker's key left ``tpar`` out too, and the testbench packet id of
+a multicast head used the ``tpar`` bit, so a corrected ``tpar`` changed the id (the first run
+failed the 8 ``mc_all_ports``, ``mc_random`` and ``mc_back_to_back`` lines on "no pending
+branch" and "unknown packet"). The tile link multiplexer checker is compiled against the
+multiplexer's port list (a lint run) and bound in no build yet. On the same RTL,
+``route.list`` (4 of 4), the 16 ``mesh_edge`` lines of ``mesh.list`` and the ``top_edge`` lines
+``rand_rw`` (seeds 1 to 4) and ``byp_*`` (5) of ``top_random.list`` and ``top.list`` pass.
 
 Code coverage
 -------------

@@ -146,8 +146,17 @@ bound checker reports).
   non-empty branch mask.
 - Lookahead. When branch p's head leaves (switch traversal), its header is rewritten: ``dst_mask``
   = the branch mask of p, ``ports`` = ``mcast_port_set`` at the neighbour through p (zero for the
-  local port). Both come from the front head, the registered branch port and the straps, beside
-  the unicast lookahead rewrite; nothing is in series with allocation.
+  local port), ``route`` zero. Both come from the front head, the registered branch port and the
+  straps, beside the unicast lookahead rewrite; nothing is in series with allocation.
+- Header protection of the rewrite. The rewrite corrects both header parities that cover a
+  rewritten field (error-protection document, header protection): ``hpar`` covers the routing
+  fields (bits 22:0: ``pkt_type``, ``vnet``, ``qos``, ``route``, ``ports``, ``rsvd``, ``src_x``,
+  ``src_y``, ``mcast``), of which ``ports`` and ``route`` change; ``tpar`` covers every header bit
+  above the routing fields but itself (the ``txn`` fields, ``dst_mask``, ``ofs``, ``len`` and the
+  zero bits above 63), of which ``dst_mask`` changes. Each is flipped by the parity of the bits
+  its fields change, so the routing bits and the bits above them keep the parity they arrived
+  with: a good header leaves good (the next router's check and the invalidation NI's check pass)
+  and a corrupted one stays corrupted. Every other header bit leaves unchanged.
 - Whole-packet buffering (virtual cut-through). A multicast packet is at most ``VC_DEPTH`` flits,
   so it fits its input VC whole, and its upstream never waits on its branches. The input VC holds
   a pending-branch set (loaded from ``ports`` with the head) and serves one branch at a time, in
@@ -156,8 +165,10 @@ bound checker reports).
   position without removing them (the read position advances; no credit goes upstream). After
   that branch's tail, the read position returns to the head and the next pending branch
   requests. The last pending branch reads as a unicast packet does: each flit leaves the buffer
-  and returns its credit, so the input VC and its credits are freed only after the last branch
-  has sent each flit, and the tail of the last branch releases the VC.
+  and returns its credit as it is read (it frees as it reads), so its read position is always
+  the oldest flit kept: its first read is the head, its later reads the body flits and the tail
+  that moved up to that position. The input VC and its credits are freed only after the last
+  branch has sent each flit, and the tail of the last branch releases the VC.
 - A blocked branch never holds the others: a branch that loses VC allocation gives its request
   to the next pending branch in the next cycle (round-robin over the pending set), so the first
   branch to get an output VC is served first. Each branch uses its own output VC and its credit
@@ -207,12 +218,15 @@ is wider, asynchronous FIFOs when it is asynchronous).
 Checkers and cover points
 -------------------------
 
-``bsn_router_mcast_chk`` (bound into every router input): a multicast head is on a request VC;
-its ``ports`` equal ``mcast_port_set`` of its mask at this router; every branch in the pending set
-is served once (the pending set only loses bits, one per branch tail); the VC does not return a
-credit while a branch other than the last is being served, and returns one per flit in the last;
-the buffer is not released before the last branch's tail. Cover: branches per packet (1 to 5),
-all five output ports at once, a branch that lost VC allocation while another was served.
+``bsn_router_mcast_chk`` (bound into every router input): a multicast head is on a request VC; its
+``ports`` equal ``mcast_port_set`` of its mask at this router; every branch in the pending set is
+served once (the pending set only loses bits, one per branch tail); the first read of every branch
+is the packet's head (a branch other than the last reads from the head onward without freeing; the
+last one frees as it reads); every branch's head leaves with its branch mask, the port set at the
+next router, route zero, ``hpar`` and ``tpar`` corrected and every other bit unchanged; the VC does
+not return a credit while a branch other than the last is being served, and returns one per flit in
+the last; the buffer is not released before the last branch's tail. Cover: branches per packet (1 to
+5), all five output ports at once, a branch that lost VC allocation while another was served.
 
 Status
 ------
@@ -251,14 +265,21 @@ Router (``bsn_router_input``, ``bsn_router_mcast``, ``bsn_router_vc_buf``; route
 section Multicast replication): replication along the XY tree as specified above is built in
 every router of both tops (request VCs 0 and 1; no router port changed): the pending-branch set,
 one branch at a time in the order E, W, N, S, L with the round robin on a lost VA, re-reading
-from the buffer's read position without freeing or crediting until the last branch, the header
-rewrite with ``hpar`` and ``tpar`` corrected, no request in a queued multicast head's
-``ROUTING`` cycle. The header check needed no change. ``bash syn/synth.sh router``: +97.6 ps,
-104,816 cells (router document, Synthesis results; +80 ps floor met). The router, edge-pair
-mesh and top_edge routing tests passed on the router before replication (with its timing
-change); they have not been run again with replication. Run
-by the router's designer, not a test of record: a directed smoke outside the repository (one
-router, five branches, a multicast queued behind a unicast, a branch blocked on its output VC)
-delivered every branch with the expected header and credits. Not run on this RTL: the router's
-multicast unit tests (``router`` and ``router_edge`` ``mc_*``) with ``bsn_router_mcast_chk``,
-still in the known failures from the tree without replication.
+from the buffer's read position without freeing or crediting until the last branch, which frees
+as it reads, the header rewrite with ``hpar`` and ``tpar`` corrected, no request in a queued
+multicast head's ``ROUTING`` cycle. The header check needed no change. The bound checker
+``bsn_router_mcast_chk`` and the link agents' multicast checks were first written with the rewrite
+correcting ``hpar`` only and with a branch starting wherever the read offset was zero; they follow
+this section now (``tpar`` corrected, the last branch's first read is the head), and a multicast
+head's testbench packet id leaves the ``tpar`` bit free. Run on this tree (``bash
+dv/scripts/run_tests.sh router``, builds ``router`` and ``router_edge``, through the build slot): 36
+of 36 pass, among them ``mc_all_ports`` (268 packets at router (1,1), by branches 1 to 5: 68, 96,
+72, 28, 4; 22 at the edge-pair corner), ``mc_blocked``, ``mc_random`` (seeds 1, 2) and
+``mc_back_to_back`` at both builds; ``route.list`` (4 of 4), the ``mesh_edge`` lines of
+``mesh.list`` (16 of 16) and the ``top_edge`` lines ``rand_rw`` (seeds 1 to 4) and ``byp_*`` (5)
+pass on the same RTL (the ``top_edge`` build had the link agents before the change above, which
+touches multicast heads only). ``bash syn/synth.sh router``: +97.6 ps, 104,816 cells, 13,971.0 um2
+(worst path from the bypass input ``byp_in[1]`` to the route register of input N, VC 1, 27 cells;
+the +80 ps floor met; +151.2 ps without replication). Not run: the server-mesh 16-router builds with
+replication, and any multicast packet from an initiator NI through the routers into an invalidation
+NI (the invalidation NI is not in this tree).

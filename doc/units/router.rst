@@ -1156,6 +1156,12 @@ Bound checker modules in ``dv/assert/`` (bind file ``bsn_router_bind.sv``, list
   return; the held sum equals the sum of the window contents in every cycle; the congestion
   value equals the saturated difference of the previous cycle's average and base.
 
+* ``bsn_router_mcast_chk`` (inside every ``bsn_router_input_chk``): written from the multicast
+  document (section Checkers and cover points, which lists its checks) with its own reference
+  buffer, branch service model and XY branch partition; it models a branch other than the last
+  as reading from the head at a moving offset without freeing, and the last branch as freeing
+  each flit it reads, and it expects the rewritten head with ``hpar`` and ``tpar`` corrected.
+
 The port-level checks and the router and mesh testbenches are written separately from this
 specification (``dv/tb/router/``, ``dv/tb/mesh/``).
 
@@ -1200,6 +1206,13 @@ for XY responses, to be updated to the productive ports for VC 3). Not run with 
 server-mesh builds (``router_smoke``, ``mesh_server``) and the router testbench (``router``,
 ``router_edge``), whose builds did not complete in the time available.
 
+With multicast replication (this RTL), run through the build slot: ``bash
+dv/scripts/run_tests.sh router`` (builds ``router`` and ``router_edge``) 36 of 36 pass, the
+multicast lines among them; ``route.list`` 4 of 4; the ``mesh_edge`` lines of ``mesh.list`` 16
+of 16; the ``top_edge`` ``rand_rw`` (seeds 1 to 4) and ``byp_*`` lines 9 of 9 (test plan,
+Multicast replication in the router). Not run with replication: the server-mesh 16-router builds
+(``router_smoke``, ``mesh_server``, ``top_server``).
+
 Not run here: saturation throughput, the age bound under a flood, reset under traffic,
 coverage; these are the router and mesh testbenches' tests.
 
@@ -1219,9 +1232,10 @@ the initiator NI with its reorder buffer, so that the margin survives placement.
 credit-to-grant path is the architecture's: a returning credit is used by the switch allocator
 in its arrival cycle (see Credit round trip), so the allocation cycle holds a link input besides
 the allocators. On the RTL with allocation requests from registered copies of the VC buffer's
-front entries: +151.2 ps (99,495 cells, 13,400.9 um2; worst path from the bypass input
-``byp_in`` to an input VC's state register, 24 cells; ``bash syn/synth.sh router``). The table
-below is of an earlier RTL.
+front entries, before multicast replication: +151.2 ps (99,495 cells, 13,400.9 um2; worst path
+from the bypass input ``byp_in`` to an input VC's state register, 24 cells; ``bash syn/synth.sh
+router``). With multicast replication (the RTL of this page): +97.6 ps, see the end of this
+section. The table below is of an earlier RTL.
 
 ===================================  ===========================================================
 Figure                               Result
@@ -1280,10 +1294,11 @@ type and of a queued head's route, into the switch and VC requests), at a VC sta
 gone, at the fault input (``fault_cfg.on`` selecting the layer-rule candidates), each through
 both allocators into a VC state or grant register. The allocation requests now read registered
 copies of the front and next entries (Input unit), the non-speculative switch requests the VC's
-registered port, and the VC candidates a registered copy of ``fault_cfg.on``.
-``bash syn/synth.sh router`` on this RTL (multicast replication included): 104,816 cells,
-13,971.0 um2, worst setup slack +97.6 ps (from the bypass-port input ``byp_in[1]`` to the route
-register of input N, VC 1, 27 cells deep): the +80 ps floor is met.
+registered port, and the VC candidates a registered copy of ``fault_cfg.on``. ``bash syn/synth.sh
+router`` on this RTL (multicast replication included), 2026-12-20: 104,816 cells, 13,971.0 um2,
+worst setup slack +97.6 ps (from the bypass-port input ``byp_in[1]`` to the route register of input
+N, VC 1, 27 cells deep; the
+route register's next-branch input is new with replication): the +80 ps floor is met.
 What this is not: timing before placement with ideal clocks and no wire parasitics (pin loads
 only), so neither clock skew nor wires nor the buffering that placement adds are in it; the slow
 corner only (no fast corner, no hold check); no placement, clock tree or routing. The edge-pair

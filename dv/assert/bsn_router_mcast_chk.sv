@@ -1,24 +1,27 @@
 // Multicast checker of one router input (multicast specification, router: replication along the
 // XY tree; checkers and cover points), instantiated by bsn_router_input_chk in every input.
 // A reference buffer per VC holds the flits written and not yet freed; a multicast packet at its
-// front is served branch by branch: a non-last branch reads from the head without freeing, the
-// last branch frees each flit it reads. The XY branch partition is the checker's own
-// (xy_port_of: destination n leaves router (x, y) on the XY port toward n).
+// front is served branch by branch: a non-last branch reads from the head at a moving read
+// offset without freeing, the last branch frees each flit it reads (offset 0 throughout). The
+// XY branch partition is the checker's own (xy_port_of: the XY port of router (x, y) toward n).
 // Checks: a multicast head is on a request VC, with ports equal to the port set of its dst_mask
-// here; every branch read is one of the pending set, which loses one bit per branch tail;
-// each branch's flits equal the buffered ones, its head with dst_mask its branch mask, ports the
-// port set at the next router (zero on the local port), route field zero and the routing parity
-// it came with; no credit while a branch other than the last is read, one per flit of the last;
-// the buffer holds the packet (occupancy equal to the reference) until the last branch's tail;
-// a branch requests VA only for a pending port, the first in the order E, W, N, S, L, and after
-// a lost VA request the next pending port in that order; a multicast head queued behind a tail
-// does not request in that tail's read cycle. Outputs for bsn_router_input_chk: per VC, a
-// multicast flit read this cycle, whether that read frees it, and whether the VC holds one.
-// Covers: branches per packet 1 to 5, all five ports, a branch served while another pending
-// branch had lost VA. Checks start after the first reset. Next-cycle properties use |-> ##1.
+// here; every branch read is one of the pending set, which loses one bit per branch tail; the
+// first read of every branch is the head; each branch's flits equal the buffered ones, its head
+// with dst_mask its branch mask, ports the port set at the next router (zero on the local port),
+// route field zero, hpar and tpar corrected (the routing bits and the bits above them keep the
+// parity they came with), every other bit unchanged; no credit while a branch other than the
+// last is read, one per flit of the last; the buffer holds the packet (occupancy equal to the
+// reference) until the last branch's tail; a branch requests VA only for a pending port, the
+// first in the order E, W, N, S, L, after a lost VA request the next pending port in that order;
+// a multicast head queued behind a tail does not request in that tail's read cycle. Outputs for
+// bsn_router_input_chk, per VC: a multicast flit read this cycle, whether that read frees it,
+// whether the VC holds one. Covers: branches per packet 1 to 5, all five ports, a branch served
+// while another pending branch had lost VA. Checks start after the first reset; next-cycle
+// properties use |-> ##1.
 module bsn_router_mcast_chk
   import bsn_pkg::*;
   import bsn_router_pkg::*;
+  import bsn_ras_pkg::TPAR_BIT;
 #(
     parameter int unsigned MESH_X   = 4,
     parameter int unsigned MESH_Y   = 4,
@@ -67,6 +70,8 @@ module bsn_router_mcast_chk
   localparam int unsigned RefCntW = $clog2(RefDepth + 1);
   localparam int unsigned OfsW = $clog2(VC_DEPTH + 1);
   localparam int unsigned NumNodes = MESH_X * MESH_Y;
+  // Header bits in the first flit that tpar covers (with tpar): [TparTop-1:ROUTE_HDR_W].
+  localparam int unsigned TparTop = (FLIT_W < HDR_W) ? FLIT_W : HDR_W;
   // Service order of the branches.
   localparam port_e Order[NUM_PORTS] = '{PORT_E, PORT_W, PORT_N, PORT_S, PORT_L};
 
@@ -143,6 +148,7 @@ module bsn_router_mcast_chk
   logic [NUM_VCS-1:0][PtrW-1:0] ref_wr;
   logic [NUM_VCS-1:0][RefCntW-1:0] ref_cnt;
   logic [NUM_VCS-1:0][OfsW-1:0] ofs;  // read offset of the branch being read
+  logic [NUM_VCS-1:0] in_br;  // a branch has read its head and not yet its tail
   pset_t pend[NUM_VCS];  // pending set (zero: not begun)
   pset_t lost[NUM_VCS];  // ports that lost a VA request
   logic [NUM_VCS-1:0] wr_mc;  // the packet being written is multicast
@@ -193,6 +199,7 @@ module bsn_router_mcast_chk
       ref_wr     <= '0;
       ref_cnt    <= '0;
       ofs        <= '0;
+      in_br      <= '0;
       wr_mc      <= '0;
       lost_q     <= '0;
       for (int v = 0; v < NUM_VCS; v++) begin
@@ -221,6 +228,7 @@ module bsn_router_mcast_chk
         // its read offset and returns to the head after its tail.
         do_pop = rd_vc[v] && (ref_cnt[v] != '0) && (!front_mc[v] || last_br[v]);
         if (do_pop) ref_rd[v] <= ptr_add(ref_rd[v], 1);
+        if (mc_rd[v]) in_br[v] <= !tail_rd[v];
         if (mc_rd[v]) begin
           if (tail_rd[v]) begin
             ofs[v]  <= '0;
@@ -254,6 +262,8 @@ module bsn_router_mcast_chk
     logic                          head_ok;
     logic                          st_par;
     logic                          cur_par;
+    logic                          st_tpar;
+    logic                          cur_tpar;
     logic                          wr_here;
     logic             [FLIT_W-1:0] rewr;
     logic                          req_front;
@@ -268,7 +278,8 @@ module bsn_router_mcast_chk
     assign exp_ports = (alloc_port[v] == PORT_L) ? '0 : ports_of(
         next_x(tile_x, alloc_port[v]), next_y(tile_y, alloc_port[v]), exp_mask
     );
-    // The fields a branch rewrites: dst_mask, ports, route, hpar.
+    // The fields a branch rewrites: dst_mask, ports, route, and the parities that cover them:
+    // hpar (the routing fields: ports, route) and tpar (the bits above them: dst_mask).
     always_comb begin
       mcast_route_hdr_t m;
       m                                  = '0;
@@ -278,13 +289,16 @@ module bsn_router_mcast_chk
       rewr                               = '0;
       rewr[ROUTE_HDR_W-1:0]              = m;
       rewr[MCAST_MASK_LSB+:MCAST_MASK_W] = '1;
+      rewr[TPAR_BIT]                     = 1'b1;
     end
     assign st_par = ^st_data[ROUTE_HDR_W-1:0];
     assign cur_par = ^cur[v].data[ROUTE_HDR_W-1:0];
+    assign st_tpar = ^st_data[TparTop-1:ROUTE_HDR_W];
+    assign cur_tpar = ^cur[v].data[TparTop-1:ROUTE_HDR_W];
     assign wr_here = in_valid && (in_vc == vc_t'(v));
     assign head_ok = (((st_data ^ cur[v].data) & ~rewr) == '0) &&
         (st_data[MCAST_MASK_LSB+:MCAST_MASK_W] == exp_mask) && (st_hdr.ports == exp_ports) &&
-        (st_hdr.route == PORT_L) && (st_par == cur_par);
+        (st_hdr.route == PORT_L) && (st_par == cur_par) && (st_tpar == cur_tpar);
     // The front multicast packet requests VA (not a head queued behind a tail being freed).
     assign req_front = va_req[v] && front_mc[v] && !(tail_rd[v] && last_br[v]);
     assign req_set = pend_now[v] & ~((tail_rd[v] && !last_br[v]) ? onehot(alloc_port[v]) : '0);
@@ -336,7 +350,7 @@ module bsn_router_mcast_chk
         ({st_ftype, st_side, st_data} == {cur[v].ftype, cur[v].side, cur[v].data}))
     else $error("bsn_router_mcast_chk: VC %0d branch flit differs from the buffered flit", v);
     a_mc_head_first :
-    assert property (mc_rd[v] && ofs[v] == '0 |-> flit_is_head(cur[v].ftype))
+    assert property (mc_rd[v] && !in_br[v] |-> flit_is_head(cur[v].ftype))
     else $error("bsn_router_mcast_chk: VC %0d branch does not start at the head", v);
 
     // Credits: none while a non-last branch is read, one per flit of the last.

@@ -18,8 +18,9 @@ endclass
 // valid hpar, a non-empty destination set of nodes of the mesh, and as its port set the XY
 // ports of its destinations at (x,y). It leaves once on each port of that set and on no other,
 // on the VC it came in on; each copy carries the destinations XY routing sends through that
-// port, the port set at the neighbour through it (zero on the local port), a valid hpar, and
-// every other header bit unchanged. A copy on the local port is the delivery to the router's
+// port, the port set at the neighbour through it (zero on the local port), a valid hpar, tpar
+// corrected for the new destination set (the bits above the routing fields keep the parity they
+// entered with), and every other header bit unchanged. A copy on the local port is the delivery to the router's
 // node, its only destination. Counts: copies delivered per node, multicast and (while the
 // initiator NIs unroll under a fault map) unicast writes delivered to a node of inv_mask;
 // packets per branch count. A router's reset drops its heads in flight.
@@ -33,6 +34,8 @@ class bsn_link_mcast_chk;
   localparam int unsigned MASK_W = 16;
   localparam int unsigned OFS_LSB = 56;
   localparam int unsigned LEN_LSB = 62;
+  localparam int unsigned TPAR_BIT = 35;
+  localparam int unsigned TXN_LSB = 24;  // the bits above the routing fields, to bit 63
 
   typedef logic [MAX_FLIT_W+NODE_W-1:0] mkey_t;
   typedef struct {
@@ -41,6 +44,7 @@ class bsn_link_mcast_chk;
     logic [NUM_PORTS-1:0] left;     // ports still to be served
     logic [NUM_PORTS-1:0] ports;    // the whole port set
     logic [MASK_W-1:0]    mask;     // the destination set it entered with
+    logic                 upar;     // parity of its bits 63:24 (tpar included) as it entered
     longint               cycle;
   } mrec_t;
 
@@ -102,11 +106,17 @@ class bsn_link_mcast_chk;
     return (^d[HPAR_BIT-1:0]) == d[HPAR_BIT];
   endfunction
 
-  // Key of a head at node: every header bit but the port set, the destination set and hpar.
+  static function logic upper_par(flit_data_t d);
+    return ^d[63:TXN_LSB];
+  endfunction
+
+  // Key of a head at node: every header bit but the port set, the destination set, hpar and
+  // tpar.
   function mkey_t key(int x, int y, flit_data_t d);
     d[PORTS_LSB+:NUM_PORTS] = '0;
     d[MASK_LSB+:MASK_W]     = '0;
     d[HPAR_BIT]             = 1'b0;
+    d[TPAR_BIT]             = 1'b0;
     return {NODE_W'(y * int'(mesh_x) + x), d};
   endfunction
 
@@ -152,6 +162,7 @@ class bsn_link_mcast_chk;
     r.ports   = exp;
     r.left    = exp;
     r.mask    = m;
+    r.upar    = upper_par(d);
     r.cycle   = cycle;
     pend[key(x, y, d)].push_back(r);
   endfunction
@@ -200,6 +211,9 @@ class bsn_link_mcast_chk;
           )
           ));
     if (!hpar_ok(d)) err(x, y, $sformatf("branch %s with a wrong hpar: %016h", q.name(), d[63:0]));
+    if (upper_par(d) != r.upar)
+      err(x, y, $sformatf("branch %s with tpar not corrected for its set: %016h", q.name(), d[63:0]
+          ));
     if (rt.route != PORT_L)
       err(x, y, $sformatf("branch %s with route field %0d", q.name(), rt.route));
     if (vc != r.in_vc)

@@ -18,11 +18,12 @@ package bsn_link_pkg;
 
   // Testbench packet identity, carried in the head flit just above the routing fields (these
   // bits are opaque to the routers, so every router must pass them unchanged). A multicast head
-  // carries it in its transaction fields (MC_PKT_ID_W bits), below the destination set, which
-  // the routers rewrite.
+  // carries it in its transaction fields other than tpar (MC_PKT_ID_W bits), below the
+  // destination set: a router rewrites the set of every branch and corrects tpar for it.
   localparam int unsigned PKT_ID_LSB = ROUTE_HDR_W;
   localparam int unsigned PKT_ID_W = 32;
-  localparam int unsigned MC_PKT_ID_W = TXN_HDR_W;
+  localparam int unsigned MC_PKT_ID_W = TXN_HDR_W - 1;
+  localparam int unsigned MC_TPAR_OFS = bsn_ras_pkg::TPAR_BIT - ROUTE_HDR_W;  // tpar in txn
 
   typedef logic [MAX_FLIT_W-1:0] flit_data_t;
   typedef logic [MAX_SIDE_W-1:0] flit_side_t;
@@ -78,8 +79,35 @@ package bsn_link_pkg;
     return h.mcast && (h.pkt_type == PKT_MCAST_INV);
   endfunction
 
+  // Transaction fields of a multicast head that carry packet id id (tpar left zero), and back.
+  function automatic logic [TXN_HDR_W-1:0] mc_id_txn(int unsigned id);
+    logic        [TXN_HDR_W-1:0] t;
+    int unsigned                 k;
+    t = '0;
+    k = 0;
+    for (int unsigned b = 0; b < TXN_HDR_W; b++) begin
+      if (b == MC_TPAR_OFS) continue;
+      t[b] = id[k];
+      k++;
+    end
+    return t;
+  endfunction
+
+  function automatic int unsigned mc_txn_id(logic [TXN_HDR_W-1:0] t);
+    int unsigned id;
+    int unsigned k;
+    id = 0;
+    k  = 0;
+    for (int unsigned b = 0; b < TXN_HDR_W; b++) begin
+      if (b == MC_TPAR_OFS) continue;
+      id[k] = t[b];
+      k++;
+    end
+    return id;
+  endfunction
+
   function automatic int unsigned get_pkt_id(flit_data_t d);
-    if (is_mcast_head(d)) return int'(d[PKT_ID_LSB+:MC_PKT_ID_W]);
+    if (is_mcast_head(d)) return mc_txn_id(d[PKT_ID_LSB+:TXN_HDR_W]);
     return d[PKT_ID_LSB+:PKT_ID_W];
   endfunction
 

@@ -162,15 +162,16 @@ class bsn_link_pkt;
     h.rt.src_x    = sx;
     h.rt.src_y    = sy;
     h.rt.mcast    = 1'b1;
-    h.txn         = txn_hdr_t'(id);
+    h.txn         = txn_hdr_t'(mc_id_txn(id));
     h.dst_mask    = set;
     h.ofs         = (MCAST_OFS_W)'($urandom());
     h.len         = (MCAST_LEN_W)'(beats - 1);
-    data[0]       = mc_fix_hpar(flit_data_t'(h[MCAST_HDR_USED_W-1:0]));
+    data[0]       = mc_fix_hpar(mc_fix_tpar(flit_data_t'(h[MCAST_HDR_USED_W-1:0])));
   endfunction
 
   // A multicast head with its destination set and port set replaced, the route field zero and
-  // hpar regenerated: the head expected on a branch.
+  // hpar and tpar regenerated (the rewrite corrects both; the heads sent are good): the head
+  // expected on a branch.
   static function flit_data_t mc_branch_head(flit_data_t d, logic [MCAST_MASK_W-1:0] set,
                                              logic [NUM_PORTS-1:0] ports);
     mcast_route_hdr_t r;
@@ -179,7 +180,15 @@ class bsn_link_pkt;
     r.route                         = PORT_L;
     d[ROUTE_HDR_W-1:0]              = r;
     d[MCAST_MASK_LSB+:MCAST_MASK_W] = set;
-    return mc_fix_hpar(d);
+    return mc_fix_hpar(mc_fix_tpar(d));
+  endfunction
+
+  // tpar: even parity of the header bits above the routing fields but tpar itself (a multicast
+  // header uses the low 64 bits; error-protection document).
+  static function flit_data_t mc_fix_tpar(flit_data_t d);
+    d[bsn_ras_pkg::TPAR_BIT] = 1'b0;
+    d[bsn_ras_pkg::TPAR_BIT] = ^d[MCAST_HDR_USED_W-1:ROUTE_HDR_W];
+    return d;
   endfunction
 
   // hpar: even parity of the other routing bits (error-protection document).

@@ -84,12 +84,15 @@ block. The RTL is written for 625 MHz on ASAP7 and simulated in Verilator 5.052.
   stops; both networks route around it with a fault-aware lookahead (no cycle added per hop) on
   two VC layers per network, so the channel dependency graph stays acyclic for every single
   failed router of either mesh.
-- Multicast for cache invalidations, initiator side (unit-tested; router replication and the
-  invalidation ports are separate parts): a write into the multicast window (8 group slots of
+- Multicast for cache invalidations, initiator side and router replication (unit-tested; the
+  invalidation ports are a separate part): a write into the multicast window (8 group slots of
   512 bytes) goes as one packet with its group's destination set, or, while a node-bypass fault
   map is applied, as one unicast copy per destination; reads, over-long, non-INCR, exclusive and
-  atomic writes and empty groups are refused locally and logged; the reorder buffer gathers one
-  B per destination into one B with the worst response.
+  atomic writes and empty groups are refused locally and logged; the routers replicate the
+  packet along the XY tree, one branch at a time from the whole packet held in the input VC
+  (virtual cut-through, no branch-holding deadlock), each branch's header rewritten with its
+  destinations and both header parities corrected; the reorder buffer gathers one B per
+  destination into one B with the worst response.
 - APB4 register block: identification, error log (decode errors, refused exclusives, refused
   multicast accesses), target low-class cap, congestion base and read-out, one block of
   regulator registers per initiator, error-protection log and counters, clock-gating and quiesce
