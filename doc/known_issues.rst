@@ -145,7 +145,8 @@ Features not yet built
   stall that VC for good; a multicast packet while a fault map is applied is not routed around
   the failed router (the initiator NI unrolls instead); a multicast head on a response VC is
   routed as unicast on its route field (the bound checker reports it). No test of this tree
-  reaches any of the three (the initiator NI never sends them).
+  reaches any of the three (the initiator NI never sends them); a router test of the response-VC
+  case needs the checker to count its report (``a_mc_req_vc`` stops the run).
 * Multicast at the initiator NI: a narrow INCR write of more than one beat in the window (AWSIZE
   below the flit width) is not refused (the specification's table does not list it) and is sent
   with its beats at flit-width addresses, so its bytes land at other offsets at the
@@ -171,6 +172,17 @@ Features not yet built
   without its gating controller and clock gate, so the sleep/wake handshake is tested in the mesh
   bench and at the tops only; a router-level test of the transmitter side (hold, acknowledgement
   and wake of one output port against flits in switch traversal) is not written.
+* Router clock gating with multicast replication is not tested. By the router document's idle
+  condition a router that holds a multicast packet is not idle until the last branch's tail has
+  left (the VC's entries are kept until then), and the wake toward a held output port comes from
+  the VC's route register, which holds the current branch; this is reasoning on the RTL, not a
+  run. A router-bench test (no idle cycle while a branch is pending; a branch toward a held
+  output port sends nothing during the hold and shows the port wanted) was written, but
+  connecting ``bsn_router``'s gating ports (``out_hold``, ``idle``, ``out_want``) in
+  ``bsn_router_tb`` made every router test fail on the link checker's ``a_credit_for_flit``
+  (each credit seen before its flit), with the ports read in the agents' process, in a second
+  rising-edge process and at the falling edge (three builds of ``router``, ``make test
+  LIST=router``); cause not isolated, so neither the bench change nor the test is in the tree.
 * Fabric quiesce drain: the width and clock adapters are not part of the drain condition; on a
   synchronous port a response beat already handed from the NI to its adapter waits there while
   ``noc_clk`` is stopped (integration guide, Fabric quiesce).
