@@ -86,12 +86,6 @@ Failing tests and missed targets
   verilated from every file of the build, and the flit monitor bound into every router and the
   top-level environment package hold delays; not measured (README, CI time).
 
-* ``router mc_all_ports``, ``mc_blocked``, ``mc_random`` (seeds 1, 2), ``mc_back_to_back`` and
-  their ``router_edge`` lines: multicast replication is not in the router of this tree; the
-  multicast head is served as a unicast head on its route field, the local port, once, with its
-  port set unchanged (bound checker ``bsn_router_mcast_chk``: ``a_mc_branch_head``,
-  ``a_mc_req_first``, ``a_mc_req_pending``; ``make test LIST=router``).
-
 Features not yet built
 ----------------------
 
@@ -153,9 +147,17 @@ Features not yet built
   initiator NI side (window decode, error cases, the multicast packet, unrolling while a fault map
   is applied), B gathering in the reorder buffer, the invalidation NIs with their ``inv_*`` ports
   at both tops and the tile link multiplexer, with unit tests (``make test LIST=rob``,
-  ``LIST=regblock``, ``LIST=ini_ni_smoke``, ``LIST=inv_ni``). The router's replication is not in
-  this tree: a multicast head is routed as a unicast one, so no top-level multicast test runs
-  here.
+  ``LIST=regblock``, ``LIST=ini_ni_smoke``, ``LIST=inv_ni``). Router replication is built and
+  passes the router's multicast unit tests (``make test LIST=router``: ``mc_all_ports``,
+  ``mc_blocked``, ``mc_random`` seeds 1 and 2, ``mc_back_to_back`` at both router builds;
+  multicast document, Status).
+* Router multicast limits: a multicast packet longer than ``VC_DEPTH`` flits (the initiator NI's
+  limit) would fill its input VC during a branch other than the last, which frees nothing, and
+  stall that VC for good; a multicast packet while a fault map is applied is not routed around
+  the failed router (the initiator NI unrolls instead); a multicast head on a response VC is
+  routed as unicast on its route field (the bound checker reports it). No test of this tree
+  reaches any of the three (the initiator NI never sends them); a router test of the response-VC
+  case needs the checker to count its report (``a_mc_req_vc`` stops the run).
 * Multicast at the initiator NI: a narrow INCR write of more than one beat in the window (AWSIZE
   below the flit width) is not refused (the specification's table does not list it) and is sent
   with its beats at flit-width addresses, so its bytes land at other offsets at the
@@ -188,6 +190,17 @@ Features not yet built
   without its gating controller and clock gate, so the sleep/wake handshake is tested in the mesh
   bench and at the tops only; a router-level test of the transmitter side (hold, acknowledgement
   and wake of one output port against flits in switch traversal) is not written.
+* Router clock gating with multicast replication is not tested. By the router document's idle
+  condition a router that holds a multicast packet is not idle until the last branch's tail has
+  left (the VC's entries are kept until then), and the wake toward a held output port comes from
+  the VC's route register, which holds the current branch; this is reasoning on the RTL, not a
+  run. A router-bench test (no idle cycle while a branch is pending; a branch toward a held
+  output port sends nothing during the hold and shows the port wanted) was written, but
+  connecting ``bsn_router``'s gating ports (``out_hold``, ``idle``, ``out_want``) in
+  ``bsn_router_tb`` made every router test fail on the link checker's ``a_credit_for_flit``
+  (each credit seen before its flit), with the ports read in the agents' process, in a second
+  rising-edge process and at the falling edge (three builds of ``router``, ``make test
+  LIST=router``); cause not isolated, so neither the bench change nor the test is in the tree.
 * Fabric quiesce drain: the width and clock adapters are not part of the drain condition; on a
   synchronous port a response beat already handed from the NI to its adapter waits there while
   ``noc_clk`` is stopped (integration guide, Fabric quiesce).
@@ -233,12 +246,6 @@ Weaknesses found by tests, probes or review
   order cyclically; after a branch's tail only "a pending port" is checked. The router tests'
   destination sets take every node of the mesh, the channel-dependency test only the
   invalidation nodes' sets.
-* ``bsn_router_mcast_chk``, read against a replicating router that is not in this tree: its
-  "read offset 0 is a head" check also fires on the last branch's second flit (the offset stays
-  0 while the last branch frees each flit), and its header-rewrite mask leaves out ``tpar``,
-  which covers ``dst_mask``, so a router that corrects ``tpar`` for a rewritten mask (as the NIs'
-  check needs) is flagged; the multicast document names hpar only. Found by reasoning on the
-  router designer's branch; neither is fixed.
 * ``bsn_tile_link_mux_chk`` is written from the multicast document and the multiplexer's port
   list; it is bound in no build of this tree (the multiplexer is not in it).
 * Target NI: counting the lanes' hold time from the last beat (the document's rule) made
