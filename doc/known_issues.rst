@@ -141,18 +141,22 @@ Features not yet built
   header type in ``bsn_pkg``); its registers, router replication, the initiator NI side, the
   invalidation ports, B gathering and its tests are not in this tree.
 * Error protection (units/ras): data parity, poison, header protection (generation, router
-  check and route filter, NI checks and sinks) and error injection are built; the initiator NI
-  response timeout with the ``gen`` bit is specified and has its registers (``RAS_CTRL.TO_EN``,
-  ``RAS_TO``) without effect in this tree. The initiator NI's ``rsp_hdr_bad`` flag (a response
-  of bad header) is connected to nothing: the reorder buffer still takes such a response, so a
-  response whose ``tag`` or ``beat_ofs`` is corrupted is written into another slot or beat (data
-  corruption) until the reorder buffer's ingress drops it. Two header errors at one target NI in
-  one cycle (a bad decided header and a head on a response VC) count as one ``HDR_TGT``. An ARM
-  for a node without an NI is never done. The bound checkers of the target NI report a flit on a
-  response VC and a reserved packet type as errors (rules of good traffic), though the RTL sinks
-  them; a test that injects such traffic fails there. The NI flit monitor of the top-level
-  environment no longer checks ``hpar`` (it carries parity now, and the injection tests flip it).
-  Multicast headers (packet type 6) are header errors at a target NI until multicast is built.
+  check and route filter, NI checks and sinks), error injection and the response timeout with a
+  4-bit slot generation are built. Remaining weaknesses: a late response 16 or more reuses of
+  its slot old matches the slot's generation again (outside the specification); a stray
+  response for a slot that completed normally and is free is not told from a current one (no
+  free-slot check at the reorder buffer's ingress; it does not arise inside the specification).
+  An ARM for one NI while another is still armed leaves the other armed until its next flit of
+  the kind (one ARM at a time is expected; the tests give each ARM 200 noc_clk cycles to
+  cross, as a write behind a settings bundle in flight waits for it). The bound checker of the
+  target NI takes a misdelivered head (response VC, or not a request type) as a header error
+  only with odd routing parity; a response-VC head at a target NI is not driven by any test
+  (the unit bench sends request VCs only). The route filter's case of a destination outside
+  the mesh is not driven by a test: the router's bound checker computes the XY port from the
+  unlimited destination and would report the filtered route. The NI flit monitor of the
+  top-level environment no longer checks ``hpar`` (it carries parity now, and the injection
+  tests flip it). Multicast headers (packet type 6) are header errors at a target NI until
+  multicast is built.
 * Router clock gating: the router bench (``router``, ``router_edge``) holds ``bsn_router``
   without its gating controller and clock gate, so the sleep/wake handshake is tested in the mesh
   bench and at the tops only; a router-level test of the transmitter side (hold, acknowledgement

@@ -75,11 +75,12 @@ Transaction fields (``txn_hdr_t``, bits [39:24])
 ========  =====  =============  ===============================================================
 29:24     6      tag            initiator NI transaction (reorder-buffer slot) index
 33:30     4      stream         initiator ordering stream (ID-tracker slot of its direction)
-34        1      gen            tag generation for the response timeout: the generation bit
-                                of the slot, echoed by the target NI in every response
+34        1      rsvd           zero
 35        1      tpar           header protection: even parity of the rest of the header
                                 (error-protection document, header protection)
-39:36     4      rsvd           zero
+39:36     4      gen            tag generation for the response timeout: the slot's count of
+                                reservations modulo 16, echoed by the target NI in every
+                                response
 ========  =====  =============  ===============================================================
 
 Request fields (``req_hdr_t``, bits [127:40])
@@ -99,9 +100,9 @@ Request fields (``req_hdr_t``, bits [127:40])
 120:115   6      rtag           atomic request (type 4) that returns R: the initiator's R slot,
                                 the tag of the read response; zero otherwise
                                 (``req_hdr_t.rsvd[5:0]``)
-121       1      rtag gen       with ``rtag``: the generation of the R slot, the ``gen`` of the
-                                read response; zero otherwise (``req_hdr_t.rsvd[6]``)
-127:122   6      rsvd           zero
+124:121   4      rtag gen       with ``rtag``: the generation of the R slot, the ``gen`` of the
+                                read response; zero otherwise (``req_hdr_t.rsvd[9:6]``)
+127:125   3      rsvd           zero
 ========  =====  =============  ===============================================================
 
 Response fields (``rsp_hdr_t``, bits [63:40])

@@ -41,7 +41,10 @@ Error protection (0x500-0x5ff)
 The function is specified in the error-protection unit document (``units/ras``).
 
 * ``RAS_CTRL``, ``RAS_TO`` and ``RAS_INJ`` cross to noc_clk as one handshake bundle (the latest
-  written value wins); ``RAS_INJ.ARM`` travels as a one-shot with that bundle.
+  written value wins); ``RAS_INJ.ARM`` travels as a one-shot with that bundle and reaches the NI
+  with the ``NODE``, ``KIND`` and ``GRAN`` of the same bundle (one write of all fields injects
+  with the new fields). ``RAS_INJ.DONE`` is also set by an ARM that cannot inject (no NI at
+  ``NODE``, or ``KIND`` 3).
 * ``RAS_LOG`` and the ``RAS_CNT_*`` counters show the latest snapshot of the noc_clk log, like
   ``ERR_STATUS``; writing 1 to ``RAS_LOG.VALID`` clears the log and every counter, and a snapshot
   taken before the clear took effect is discarded.

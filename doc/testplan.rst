@@ -399,7 +399,9 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        data and BRESP unchanged, log ``DATA_W`` at the target node, port L), at the target NI on
        the first R beat of a directed read from each initiator (RPOISON on the bytes of that
        granule at the initiator port, through the adapter; log ``DATA_R`` at the initiator
-       node); DONE after the flit, not before; per-kind counters (one, the rest zero);
+       node; from a port narrower than the flit the read starts in the injected granule, as a
+       narrow first beat has active lanes only in the granule of its address and a granule
+       without active lanes carries no poison); DONE after the flit, not before; per-kind counters (one, the rest zero);
        ``IRQ_STATUS.DPAR`` with its enable raises ``irq``, W1C clears it; a write of one to
        ``RAS_LOG.VALID`` clears log and counters; random traffic after it logs nothing
      - as poison_rw
@@ -413,16 +415,19 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        target NI (the subordinate served the access, a write's bytes land; first log
        ``HDR_RTR`` at the target node, ``HDR_RTR`` = routers on the minimal path, ``HDR_INI`` =
        1). Each completes with SLVERR at the initiator between 192 and 224 cycles after the
-       address handshake (plus 60 for the port's crossing), ``TIMEOUT`` = 1, ``IRQ_STATUS``
+       address handshake (plus 60 for the port's crossing; the port takes the response without
+       READY stalls, which the window does not include; the ARM and the timeout settings are
+       given 200 cycles to cross, two settings bundles), ``TIMEOUT`` = 1, ``IRQ_STATUS``
        HPAR and TIMEOUT, DONE; then random traffic from every initiator completes against the
        model (the fabric keeps running)
      - response SLVERR per direction
    * - ``rsp_timeout``
      - A slow page per target (reads answered after 3,000 cycles); per initiator and two
        settings (prescaler 15, bound 9; prescaler 63, bound 3) a read there completes with
-       SLVERR within the specified window; ``ROB_ENTRIES + 4`` reads of the same ID to ordinary
-       pages follow at once (the timed-out slot is reserved again before the late response
-       arrives) and complete OKAY with the model's data; the late response is dropped and
+       SLVERR within the specified window (READY without stalls during it);
+       ``ROB_ENTRIES + 4`` reads of the same ID to the initiator's other pages follow at once
+       (the timed-out slot is reserved again, once or twice, before the late response arrives:
+       the 4-bit slot generation tells it apart) and complete OKAY with the model's data; the late response is dropped and
        counted (``TIMEOUT`` and ``LATE`` one each, first log ``TIMEOUT`` at the initiator node,
        port L, ``IRQ_STATUS`` TIMEOUT and LATE); with ``TO_EN`` = 0 and with ``BOUND`` = 0 the
        slow read completes OKAY and nothing is logged

@@ -251,6 +251,13 @@ Features, tests and checks
      - ``qos_snap``: every word of blocks ``NUM_INI`` to 15 read (PSLVERR) and written (PSLVERR,
        no effect); ``pslverr`` covers them with every other unmapped word
      -
+   * - ``RAS_INJ``: an ARM reaches the NIs with the fields written with it; DONE
+     - ``ras_inj``: 24 writes of ``NODE``, ``KIND``, ``GRAN`` and ``ARM`` in one APB write, every
+       field different from the last: exactly one ``ras_inj_arm`` pulse each, and in its
+       noc_clk cycle ``ras_inj_node``, ``ras_inj_kind`` and ``ras_inj_gran`` show the values of
+       that write; a write without ARM gives no pulse; DONE reads 0 after an ARM, 1 after the
+       NI's done pulse (driven by the bench), 0 after the next ARM
+     -
 
 Results
 -------
@@ -278,6 +285,7 @@ reset_mid          pass      pass
 cong               pass      pass
 qos_commit         pass      pass
 qos_snap           pass      pass
+ras_inj            see below see below
 =================  ========  =============  ===============================================
 
 Measured figures (``make test LIST=regblock``, ``MEASURE`` lines; both builds alike except

@@ -8,6 +8,7 @@ rtl/common/bsn_arb_prio.sv
 rtl/common/bsn_arb_rr.sv
 rtl/common/bsn_arb_2class.sv
 rtl/common/bsn_credit_cnt.sv
+rtl/common/bsn_err_event.sv
 rtl/common/bsn_pm_nbr.sv
 rtl/tech/asap7/bsn_ram_1p.sv
 rtl/tech/asap7/bsn_ram_1r1w.sv

@@ -292,8 +292,8 @@ Every part's head flit is a ``bsn_pkg::req_hdr_t``: ``rt.pkt_type`` = ``PKT_RD_R
 ``PKT_WR_REQ``, ``rt.vnet`` = ``VNET_REQ``, ``rt.qos`` = AxQOS[3:2], ``rt.route`` = the first-hop XY
 port, ``rt.dst_x/dst_y`` from decode, ``rt.src_x/src_y`` = ``node_x``/``node_y``, ``rt.mcast`` = 0,
 ``rt.hpar`` and ``txn.tpar`` generated from the queue heads before the output register
-(``bsn_ras_pkg::hdr_protect``); ``txn.tag`` = reorder slot, ``txn.gen`` = the slot's generation
-as offered (``free_gen``), ``txn.stream`` = tracker entry, ``txn.rsvd`` = 0;
+(``bsn_ras_pkg::hdr_protect``); ``txn.tag`` = reorder slot, ``txn.gen`` = the slot's 4-bit
+generation as offered (``free_gen``), ``txn.stream`` = tracker entry, ``txn.rsvd`` = 0;
 ``addr`` = address of the part's first beat, ``len`` = beats - 1 of the part, ``size``, ``burst``,
 ``cache``, ``prot``, ``lock``, ``axqos`` as issued; ``rsvd`` = 0. With 128-bit flits the header is
 one flit; with 64-bit flits it is two: bits [63:0] in the head flit, bits [127:64] in the next

@@ -133,12 +133,15 @@ Response timeout (initiator NI)
   and ``(BOUND + 1) x (PRESCALE + 1)`` cycles after the reservation. ``BOUND`` = 0 or
   ``RAS_CTRL.TO_EN`` = 0 (reset) disables the timeout.
 * Expiries are taken one per cycle, lowest slot first, from the per-slot expiry flags.
-* Each slot has a generation bit, inverted at every reservation and sent in the request's
-  ``txn.gen``; the target NI returns it unchanged in every response packet of that request. A
-  response whose ``gen`` differs from its slot's, or that arrives for a slot that has expired and
-  not been reserved again, is late: it is sunk (credits returned), not written to the slot, and
-  counted (``LATE``). A late response more than one reuse of its slot old is outside this
-  specification (the bound must exceed the fabric's worst response time).
+* Each slot has a 4-bit generation (``GEN_W``), its count of reservations modulo 16 (flops,
+  incremented at every reservation), sent in the request's ``txn.gen`` (header bits 39:36; an
+  atomic that returns R also sends its R slot's generation, bits 124:121); the target NI
+  returns it unchanged in every response packet of that request. A response whose ``gen``
+  differs from its slot's, or that arrives for a slot that has expired and not been reserved
+  again, is late: it is sunk (credits returned), not written to the slot, and counted
+  (``LATE``). A late response up to 15 reuses of its slot old is told from the slot's current
+  transaction this way; one 16 or more reuses old is outside this specification (the bound
+  must exceed the fabric's worst response time).
 * An expiry is an error of kind ``TIMEOUT`` at (initiator node, port L, VC of the request).
 
 Error log, counters and interrupt
@@ -147,9 +150,12 @@ Error log, counters and interrupt
 Kinds (``RAS_LOG.KIND``): 0 ``DATA_W``, 1 ``DATA_R``, 2 ``HDR_RTR``, 3 ``HDR_TGT``, 4
 ``HDR_INI``, 5 ``TIMEOUT``, 6 ``LATE``.
 
-* Every detecting unit gives a one-cycle event with its kind, node, port and VC. A collector in
-  the noc_clk domain registers all events; when several arrive in one cycle the first in the
-  order (kind, node, port) is logged. The log holds the first error since its clear
+* Every detecting unit gives a one-cycle event with its kind, node, port and VC, from the common
+  cell ``bsn_err_event`` (the registered pulse and the VC or class taken with it). A target NI
+  has two ``HDR_TGT`` sources: its request header check and a head arriving on a response VC (a
+  response whose destination was corrupted, sunk), so that both in one cycle count two. A
+  collector in the noc_clk domain registers all events; when several arrive in one cycle the
+  first in the order (kind, node, port) is logged. The log holds the first error since its clear
   (``RAS_LOG``: VALID, KIND, NODE, PORT, VC), and one 16-bit saturating counter per kind counts
   every event (several in one cycle count several).
 * Writing 1 to ``RAS_LOG.VALID`` clears the log and all counters.
@@ -168,12 +174,21 @@ its next W beat or request header; a target NI its next R beat or response heade
 sets ``RAS_INJ.DONE``; a new ARM clears DONE. The design is otherwise unchanged: the flipped bit
 is detected downstream like a real error.
 
-Implementation: ``bsn_noc`` gives the ARM pulse only to the NI of node ``NODE`` and ORs the done
-pulses of all NIs into ``RAS_INJ.DONE``. Each NI has one ``bsn_ni_inj`` at its output register:
-it holds the kind and granule of the last ARM, inverts the bit in the flit as it is loaded, and
-pulses done one cycle later. With one granule per flit (64-bit flits) ``GRAN`` is ignored;
-``KIND`` 3 never injects. An ARM for a node without an NI, or while another NI is still armed,
-leaves that other NI armed until its next flit of the kind (one ARM at a time is expected).
+The fields written with ARM are the ones it injects with: one APB write of ``NODE``, ``KIND``,
+``GRAN`` and ``ARM`` together arms the new node with the new kind and granule. An ARM that cannot
+inject, for a node without an NI (or outside the mesh) or of ``KIND`` 3, injects nothing and
+completes at once: ``DONE`` is set as for a done injection (software tells the cases apart by
+the fields it wrote). An ARM for one NI while another is still armed leaves that other NI armed
+until its next flit of the kind (one ARM at a time is expected).
+
+Implementation: the register block gives the ARM pulse in noc_clk one cycle after its settings
+bundle arrives, in the first cycle in which ``NODE``, ``KIND`` and ``GRAN`` show the bundle's
+values. ``bsn_noc`` gives the pulse only to the NI of node ``NODE``, ORs the done pulses of all
+NIs into ``RAS_INJ.DONE``, and gives the done pulse itself one cycle after an ARM for a node
+without an NI. Each NI has one ``bsn_ni_inj`` at its output register: it holds the kind and
+granule of the last ARM, inverts the bit in the flit as it is loaded, and pulses done one cycle
+later; an ARM of ``KIND`` 3 does not arm it and gives done in the next cycle. With one granule
+per flit (64-bit flits) ``GRAN`` is ignored.
 
 Pipelining and timing
 ---------------------

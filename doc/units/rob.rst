@@ -92,8 +92,8 @@ Slot interface contract
 - Local error code: with ``alloc_decerr``, ``alloc_slverr`` = 1 (an exclusive access the NI
   refused) makes the local read beats and the local write B SLVERR instead of DECERR; the slot
   is otherwise handled as above.
-- Generation: ``free_gen`` (with ``free_slot``) is the generation bit the offered slot takes
-  when it is allocated; the request path sends it in the request's ``txn.gen``. ``alloc_vc`` is
+- Generation: ``free_gen`` (with ``free_slot``) is the generation (``GEN_W`` = 4 bits) the
+  offered slot takes when it is allocated; the request path sends it in the request's ``txn.gen``. ``alloc_vc`` is
   the request VC of the packet (0 normal, 1 high), kept for the slot's TIMEOUT event.
 - Retirement: ``retire_r_valid`` (with ``retire_r_stream``) pulses for one cycle, one cycle after
   the R handshake of the slot's last beat (``alloc_len + 1`` beats released; this is RLAST only
@@ -313,8 +313,8 @@ Response timeout and dropped responses
   a beat that is not in the RAM is a fill beat (a registered fill bit per slot beside the ready
   bit): it is released through the RAM path in R order and leaves with zero data, SLVERR and zero
   ``rprot``. Beats received before the expiry leave with their data.
-- Generation: one bit per slot, reset to 0 and inverted at each allocation; ``free_gen`` is the
-  inverted bit of the offered slot.
+- Generation: ``GEN_W`` = 4 bits per slot (flops), reset to 0 and incremented modulo 16 at each
+  allocation; ``free_gen`` is the offered slot's generation plus one.
 - Drop at the ingress: when a response header is in the input register, it is late if its gen
   differs from the slot's, if the slot has expired, or if the slot expires in this cycle; with
   ``hdr_bad`` (registered with the flit) it is bad. Either sets the drop flag of its VC (one per
@@ -323,8 +323,9 @@ Response timeout and dropped responses
   written before the expiry stay. A dropped packet's flits return their credits but present no
   beat and no write response, and do not enter the bypass check. A late header gives
   ``late_valid`` one cycle later (one event per late packet); a bad header gives none.
-- A late response more than one reuse of its slot old matches the slot's generation again and
-  is outside the specification (the bound must exceed the fabric's worst response time).
+- A late response 16 or more reuses of its slot old (a multiple of 16) matches the slot's
+  generation again and is outside the specification (the bound must exceed the fabric's worst
+  response time); one up to 15 reuses old is told apart and dropped.
 
 The timeout adds no cycle to any response path: the per-slot state is registered, the expiry is
 a registered one-hot vector, and the drop decision uses the header in the input register as the
@@ -415,8 +416,8 @@ of a free slot; each slot retired exactly once per allocation.
 one selection per cycle, the selection the lowest due and waiting slot, expiry only of a waiting
 slot that has not expired, a slot due only after a tick with the timeout on, one TIMEOUT event
 per expiry and none without; per slot, the counter changes only by one on a tick while waiting
-below the bound, or at allocation, which clears counter, due and expired flags and inverts the
-generation bit, which does not change otherwise.
+below the bound, or at allocation, which clears counter, due and expired flags and increments the
+generation, which does not change otherwise.
 
 Verification status
 -------------------

@@ -274,8 +274,8 @@ request's QoS level (the ``qos`` field of the request's route header, bits [6:5]
 tracker entry at acceptance; every response packet of a request carries it, so that switch
 allocation ranks responses as it ranks requests), ``route`` = ``xy_route(node_x, node_y,
 src_x, src_y)``, ``dst`` = the request's source, ``src`` = (``node_x``, ``node_y``), tag,
-``gen`` and stream copied (the read response of an atomic takes ``rtag`` and its generation
-bit from the request's reserved field, packet format document), ``mcast`` = 0, reserved bits
+``gen`` and stream copied (the read response of an atomic takes ``rtag`` and its 4-bit
+generation from the request's reserved field, packet format document), ``mcast`` = 0, reserved bits
 zero, ``hpar`` and ``tpar`` generated (``bsn_ras_pkg::hdr_protect``, the tpar of bits [63:24]);
 only ``rsp_hdr_t`` bits [63:0] are
 sent (at 128-bit flits the upper payload bits are zero).

@@ -2,7 +2,8 @@
 // One-hot: at most one bit of the flip masks per cycle, only hpar or tpar of a head and only a
 // data parity bit of a data beat, each only on a load of that kind. Once: a flip needs an arm
 // since the last flip (reference armed flag: set by arm, cleared by a flip without an arm).
-// Done: exactly in the cycle after a flip. Checks start after the first reset and are off while
+// Done: exactly in the cycle after a flip or after an ARM of the reserved kind 3 (which arms
+// nothing). Checks start after the first reset and are off while
 // rst is high. Next-cycle properties are written |-> ##1.
 module bsn_ni_inj_chk
   import bsn_ras_pkg::*;
@@ -12,6 +13,7 @@ module bsn_ni_inj_chk
     input logic              clk,
     input logic              rst,
     input logic              arm,
+    input logic [       1:0] kind,
     input logic              load_head,
     input logic              load_data,
     input logic [TPAR_BIT:0] hdr_flip,
@@ -21,17 +23,19 @@ module bsn_ni_inj_chk
   bit   reset_seen;
   logic armed_ref;
   logic flip;
+  logic arm_none;
 
   initial reset_seen = 1'b0;
 
-  assign flip = (hdr_flip != '0) || (dpar_flip != '0);
+  assign flip     = (hdr_flip != '0) || (dpar_flip != '0);
+  assign arm_none = arm && (kind == 2'd3);
 
   always @(posedge clk) begin
     if (rst) begin
       reset_seen <= 1'b1;
       armed_ref  <= 1'b0;
     end else begin
-      armed_ref <= arm || (armed_ref && !flip);
+      armed_ref <= (arm && !arm_none) || (armed_ref && !flip);
     end
   end
 
@@ -62,8 +66,12 @@ module bsn_ni_inj_chk
   assert property (flip |-> ##1 done)
   else $error("bsn_ni_inj_chk: no done after a flip");
 
+  a_done_after_none :
+  assert property (arm_none |-> ##1 done)
+  else $error("bsn_ni_inj_chk: no done after an ARM of kind 3");
+
   a_done_only_flip :
-  assert property (!flip |-> ##1 !done)
-  else $error("bsn_ni_inj_chk: done without a flip");
+  assert property (!flip && !arm_none |-> ##1 !done)
+  else $error("bsn_ni_inj_chk: done without a flip or an ARM of kind 3");
 
 endmodule

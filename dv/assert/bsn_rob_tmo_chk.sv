@@ -5,26 +5,26 @@
 // those that were due; each expiry gives one TIMEOUT event one cycle later and no event comes
 // without one. Counters: they never pass the bound they counted to, change only on a tick or an
 // allocation, and an allocation clears the counter, the due flag and the expired flag and
-// inverts the generation bit, which changes at no other time.
+// increments the generation (modulo 2**GEN_W), which changes at no other time.
 // Checks start after the first reset and are off while rst is high.
 module bsn_rob_tmo_chk #(
     parameter int unsigned ENTRIES = 64,
     parameter int unsigned BOUND_W = 4
 ) (
-    input logic                            clk,
-    input logic                            rst,
-    input logic                            on_q,
-    input logic                            tick_q,
-    input logic [BOUND_W-1:0]              bound,
-    input logic [ENTRIES-1:0]              alloc_oh,
-    input logic [ENTRIES-1:0]              slot_wait,
-    input logic [ENTRIES-1:0][BOUND_W-1:0] cnt_q,
-    input logic [ENTRIES-1:0]              due_q,
-    input logic [ENTRIES-1:0]              sel_q,
-    input logic [ENTRIES-1:0]              exp_q,
-    input logic [ENTRIES-1:0]              gen_q,
-    input logic [ENTRIES-1:0]              expire_oh,
-    input logic                            tmo_valid
+    input logic                                     clk,
+    input logic                                     rst,
+    input logic                                     on_q,
+    input logic                                     tick_q,
+    input logic          [BOUND_W-1:0]              bound,
+    input logic          [ENTRIES-1:0]              alloc_oh,
+    input logic          [ENTRIES-1:0]              slot_wait,
+    input logic          [ENTRIES-1:0][BOUND_W-1:0] cnt_q,
+    input logic          [ENTRIES-1:0]              due_q,
+    input logic          [ENTRIES-1:0]              sel_q,
+    input logic          [ENTRIES-1:0]              exp_q,
+    input bsn_pkg::gen_t [ENTRIES-1:0]              gen_q,
+    input logic          [ENTRIES-1:0]              expire_oh,
+    input logic                                     tmo_valid
 );
 
   bit reset_seen;
@@ -74,9 +74,9 @@ module bsn_rob_tmo_chk #(
     else $error("bsn_rob_tmo_chk: counter of slot %0d changed without a tick or past bound", e);
     a_alloc_clear :
     assert property (alloc_oh[e] |-> ##1 (cnt_q[e] == '0) && !due_q[e] && !exp_q[e] &&
-                                     (gen_q[e] != $past(
+                                     (gen_q[e] == $past(
         gen_q[e]
-    )))
+    ) + bsn_pkg::gen_t'(1)))
     else $error("bsn_rob_tmo_chk: allocation of slot %0d did not clear its timeout state", e);
     a_gen_stable :
     assert property (##1 (!$past(alloc_oh[e]) |-> (gen_q[e] == $past(gen_q[e]))))

@@ -4,9 +4,10 @@
 // net_out.valid are never unknown out of reset. W: every beat follows the handshake of its AW in
 // an earlier cycle, and WLAST closes each burst after AWLEN + 1 beats. IDs: ARIDs are entry
 // indices, distinct among outstanding reads; RID and BID name outstanding requests (subordinate).
-// Request link: flits only on VC 0 and 1, heads only of read, write and atomic requests, node ids
-// that fit the AWID, no flit beyond VC_DEPTH uncredited (upstream), and never more credits
-// returned than flits received (one credit per ejected flit). Response link: flits only on VC 2
+// Request link: flits on VC 0 and 1, heads of read, write and atomic requests; a head on a
+// response VC or of another type only with bad routing parity (a header error, which the NI
+// sinks); node ids that fit the AWID, no flit beyond VC_DEPTH uncredited on any VC (upstream),
+// and never more credits returned on a VC than flits received on it (one credit per flit). Response link: flits only on VC 2
 // and 3, never more than VC_DEPTH uncredited (no flit without credit; a credit usable in its
 // arrival cycle), packets contiguous per VC, a B on the VC other than the previous new packet's
 // whenever that VC was free (a credit, no open packet) in the cycle of the decision, an open
@@ -121,7 +122,7 @@ module bsn_tgt_ni_chk
 
   bit                       reset_seen;
   // Link credit models
-  int unsigned              in_held     [          2];
+  int unsigned              in_held     [          4];
   int unsigned              out_held    [          4];
   bit                       out_open    [          4];
   int unsigned              open_idle   [          4];
@@ -161,8 +162,8 @@ module bsn_tgt_ni_chk
 
   // The key includes the tag's generation: after a response timeout the initiator reserves the
   // slot again while its late request may still be here, so one tag is outstanding twice.
-  function automatic int qos_key(coord_t x, coord_t y, logic [TAG_W-1:0] tag, logic gen);
-    return ((int'(y) * 8 + int'(x)) * (1 << TAG_W) + int'(tag)) * 2 + int'(gen);
+  function automatic int qos_key(coord_t x, coord_t y, logic [TAG_W-1:0] tag, gen_t gen);
+    return ((int'(y) * 8 + int'(x)) * (1 << TAG_W) + int'(tag)) * (1 << GEN_W) + int'(gen);
   endfunction
 
   // An atomic that returns R is answered by a read response with the tag rtag (request header
@@ -171,7 +172,8 @@ module bsn_tgt_ni_chk
     req_hdr_t h;
     h = req_hdr_t'(hdr_bits);
     if (h.atop[5]) begin
-      req_qos[qos_key(h.rt.src_x, h.rt.src_y, h.rsvd[TAG_W-1:0], h.rsvd[RTAG_GEN_BIT])] = h.rt.qos;
+      req_qos[qos_key(h.rt.src_x, h.rt.src_y, h.rsvd[TAG_W-1:0], h.rsvd[RTAG_GEN_LSB+:GEN_W])] =
+          h.rt.qos;
     end
   endtask
 
@@ -205,13 +207,12 @@ module bsn_tgt_ni_chk
     end else if (reset_seen) begin
       // Request link: upstream sends only on credits; credits only for flits held.
       if (in_valid) begin
-        if (in_vc > VC_REQ_HIGH) begin
-          err($sformatf("request flit on VC %0d", in_vc));
-        end else begin
-          if (in_held[in_vc[0]] >= VC_DEPTH) err("request flit beyond VC_DEPTH uncredited");
-          in_held[in_vc[0]]++;
-        end
-        if (flit_is_head(in_ftype)) begin
+        if (in_held[in_vc] >= VC_DEPTH) err($sformatf("flit on VC %0d uncredited", in_vc));
+        in_held[in_vc]++;
+        // A misdelivered head (response VC, or not a request type) is a header error only with
+        // bad routing parity; with good parity a router or the source broke the rules.
+        if (flit_is_head(in_ftype) && bsn_ras_pkg::hdr_routing_ok(in_data[ROUTE_HDR_W-1:0])) begin
+          if (in_vc > VC_REQ_HIGH) err($sformatf("head of good parity on VC %0d", in_vc));
           if (in_rt.pkt_type != PKT_RD_REQ && in_rt.pkt_type != PKT_WR_REQ &&
               in_rt.pkt_type != PKT_ATOMIC_REQ) begin
             err($sformatf("request packet of type %0d", in_rt.pkt_type));
@@ -219,6 +220,8 @@ module bsn_tgt_ni_chk
           if (int'(in_rt.src_y) * MESH_X + int'(in_rt.src_x) >= (1 << SrcIdW)) begin
             err("source node id does not fit the AWID");
           end
+        end
+        if (flit_is_head(in_ftype) && in_vc <= VC_REQ_HIGH) begin
           req_qos[qos_key(in_rt.src_x, in_rt.src_y, in_txn.tag, in_txn.gen)] = in_rt.qos;
           if (in_rt.pkt_type == PKT_ATOMIC_REQ && in_vc <= VC_REQ_HIGH) begin
             if (FLIT_W >= ReqHdrW) begin
@@ -235,9 +238,8 @@ module bsn_tgt_ni_chk
         end
       end
       if (in_crd_valid) begin
-        if (in_crd_vc > VC_REQ_HIGH) err("credit returned on a response VC");
-        else if (in_held[in_crd_vc[0]] == 0) err("credit returned without a flit held");
-        else in_held[in_crd_vc[0]]--;
+        if (in_held[in_crd_vc] == 0) err("credit returned without a flit held");
+        else in_held[in_crd_vc]--;
       end
       // Response link: a flit needs a free slot at the receiver; packets are contiguous per
       // VC; a B takes the VC other than the previous new packet's when that VC was free (the NI

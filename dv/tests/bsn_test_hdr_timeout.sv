@@ -14,7 +14,8 @@
 //   counts it (HDR_INI) and drops the response.
 // In every case the transaction completes at the initiator with SLVERR by the timeout, between
 // BOUND x (PRESCALE + 1) and (BOUND + 1) x (PRESCALE + 1) noc_clk cycles after its reservation
-// (plus the port's crossing), one TIMEOUT is counted, IRQ_STATUS HPAR and TIMEOUT are set and
+// (plus the port's crossing; the initiator's port takes its response without READY stalls, which
+// the specification's window does not include), one TIMEOUT is counted, IRQ_STATUS HPAR and TIMEOUT are set and
 // clear by W1C, DONE is set; then random traffic from every initiator completes against the
 // model (the fabric keeps running).
 class bsn_test_hdr_timeout extends bsn_test_ras_base;
@@ -65,8 +66,10 @@ class bsn_test_hdr_timeout extends bsn_test_ras_base;
     if (at_sub) t.exp_resp = RESP_SLVERR_C;
     else expect_local_slverr(t);
     inj_arm(at_sub ? tgt_node : ini_node, (mode == REQ_TPAR) ? INJ_TPAR : INJ_HPAR, 0);
+    port_ready_on(ini);
     send_wait(s, t, cyc);
     env.wait_idle(400000, 20);
+    port_ready_restore(ini);
     inj_check_done(what);
     if (t.t_done == 0)
       bsn_tb_log::error(name, $sformatf("%s: %s never completed", what, t.sprint()));

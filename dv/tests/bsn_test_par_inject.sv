@@ -7,9 +7,11 @@
 // node, port L; the DATA_W counter is one and every other zero; IRQ_STATUS.DPAR is set, raises
 // irq with its enable and clears by W1C; a write of one to RAS_LOG.VALID clears log and
 // counters. (2) armed at the target NI, its next R beat (the first beat of one directed read
-// from the initiator) has the flip; the initiator port shows RPOISON on the bytes of that
-// granule, RDATA and RRESP unchanged; the log holds DATA_R at the initiator node. A re-ARM
-// clears DONE. The model checks data, poison and responses of both transactions.
+// from the initiator, which starts in that granule when the port is narrower than the flit) has
+// the flip; the initiator port shows RPOISON on the bytes of that granule, RDATA and RRESP
+// unchanged; the log holds DATA_R at the initiator node. A re-ARM
+// clears DONE. An ARM for a node without an NI and an ARM of KIND 3 set DONE without injecting.
+// The model checks data, poison and responses of both transactions.
 class bsn_test_par_inject extends bsn_test_ras_base;
   function new(bsn_top_env env);
     super.new("par_inject", env, 1);
@@ -28,6 +30,7 @@ class bsn_test_par_inject extends bsn_test_ras_base;
     int unsigned ini_node = cfg.ini_nodes[ini];
     int unsigned tgt_node = cfg.tgt_nodes[tgt];
     int unsigned fb = cfg.flit_w / 8;
+    tb_addr_t a;
     string ch = "R";
     string what = $sformatf(
         "%s injection, initiator %0d, target %0d, granule %0d", ch, ini, tgt, gran
@@ -35,7 +38,12 @@ class bsn_test_par_inject extends bsn_test_ras_base;
     if (is_write) what = {"W", what.substr(1, what.len() - 1)};
     ras_clear();
     check_counts({what, ", after the clear"}, exp);
-    make_one(ini, tgt, is_write ? AXI_WR : AXI_RD, 8'($urandom_range(3)), s, t, ok);
+    // A read from a port narrower than the flit starts in the injected granule: the target
+    // flips granule gran of its first R beat, and a narrow first beat has active lanes in the
+    // granule of its start address only (a granule without active lanes carries no poison).
+    a = env.model.own_page(ini, tgt) + tb_addr_t'($urandom_range(31) * 64);
+    if (!is_write && cfg.ini_bus_bytes(ini) < fb) a += tb_addr_t'(8 * gran);
+    make_at(ini, tgt, is_write ? AXI_WR : AXI_RD, 8'($urandom_range(3)), a, s, t, ok);
     if (!ok) return;
     if (is_write) t.inj_gran = int'(gran);
     else begin
@@ -74,6 +82,15 @@ class bsn_test_par_inject extends bsn_test_ras_base;
         one_case(i, tgt, g, 1'b1);
         one_case(i, tgt, g, 1'b0);
       end
+    // An ARM that cannot inject (a node without an NI, here outside the mesh; KIND 3) injects
+    // nothing and completes at once: DONE set; the traffic below finds nothing armed.
+    wr(bsn_regs_pkg::REG_RAS_INJ,
+       (32'(63) << bsn_regs_pkg::RAS_INJ_NODE_LSB) | (32'(1) << bsn_regs_pkg::RAS_INJ_ARM_LSB));
+    inj_check_done("ARM for a node without an NI");
+    wr(bsn_regs_pkg::REG_RAS_INJ,
+       (32'(cfg.ini_nodes[0]) << bsn_regs_pkg::RAS_INJ_NODE_LSB) |
+       (32'(3) << bsn_regs_pkg::RAS_INJ_KIND_LSB) | (32'(1) << bsn_regs_pkg::RAS_INJ_ARM_LSB));
+    inj_check_done("ARM of KIND 3");
     // Traffic after the injections: nothing is poisoned and nothing logged.
     begin
       bsn_top_traffic_seq        seqs[$];

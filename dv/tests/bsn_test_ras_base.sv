@@ -186,6 +186,12 @@ virtual class bsn_test_ras_base extends bsn_top_test;
     end
   endtask
 
+  // Settings reach noc_clk through one handshake bundle (registers document); a write while a
+  // bundle is in flight waits for it, so a setting can take two bundle handshakes, each about
+  // 4 x 2 + 3 edges of the slower clock (apb_clk, 10 ns here): SETTLE noc_clk cycles cover both,
+  // so that an ARM has reached its NI before the test sends the flit it must flip.
+  localparam int unsigned SETTLE = 200;
+
   // Arm one injection at the NI of node; DONE must read 0 after the arm.
   task inj_arm(int unsigned node, int unsigned kind, int unsigned gran);
     bit [31:0] d;
@@ -193,7 +199,7 @@ virtual class bsn_test_ras_base extends bsn_top_test;
        (32'(node) << bsn_regs_pkg::RAS_INJ_NODE_LSB) |
        (32'(kind) << bsn_regs_pkg::RAS_INJ_KIND_LSB) |
        (32'(gran) << bsn_regs_pkg::RAS_INJ_GRAN_LSB) | (32'(1) << bsn_regs_pkg::RAS_INJ_ARM_LSB));
-    noc_cycles(20);
+    noc_cycles(SETTLE);
     rd(bsn_regs_pkg::REG_RAS_INJ, d);
     if (d[bsn_regs_pkg::RAS_INJ_DONE_LSB])
       bsn_tb_log::error(name, $sformatf("RAS_INJ %08h: DONE set right after ARM", d));
@@ -220,7 +226,7 @@ virtual class bsn_test_ras_base extends bsn_top_test;
        (32'(1) << bsn_regs_pkg::RAS_CTRL_DPAR_EN_LSB) |
        (32'(1) << bsn_regs_pkg::RAS_CTRL_HPAR_EN_LSB) |
        (32'(en) << bsn_regs_pkg::RAS_CTRL_TO_EN_LSB));
-    noc_cycles(20);
+    noc_cycles(SETTLE);
   endtask
 
   // One directed INCR transaction from initiator ini to target tgt at offset ofs of one of its
@@ -228,15 +234,37 @@ virtual class bsn_test_ras_base extends bsn_top_test;
   // expectation before send().
   task make_one(int unsigned ini, int unsigned tgt, axi_dir_e dir, bit [7:0] len,
                 output bsn_top_traffic_seq s, output bsn_axi_txn t, output bit ok);
+    make_at(ini, tgt, dir, len, env.model.own_page(ini, tgt) + tb_addr_t'($urandom_range(31) * 64),
+            s, t, ok);
+  endtask
+
+  // As make_one, at address a (in one of the initiator's own pages).
+  task make_at(int unsigned ini, int unsigned tgt, axi_dir_e dir, bit [7:0] len, tb_addr_t a,
+               output bsn_top_traffic_seq s, output bsn_axi_txn t, output bit ok);
     int unsigned bb = cfg.ini_bus_bytes(ini);
-    tb_addr_t    a;
     s      = env.traffic(ini, 0);
     s.tgts = '{int'(tgt)};
-    a      = env.model.own_page(ini, tgt) + tb_addr_t'($urandom_range(31) * 64);
     t      = s.directed(dir, a, len, 3'(bsn_axi_txn::clog2_bytes(bb)), 1'b0, 8'd1);
     s.place(t, ok, 1'b1);
     if (!ok) bsn_tb_log::error(name, $sformatf("could not admit %s", t.sprint()));
   endtask
+
+  // Timed cases: the initiator's port takes every R beat and B at once (no READY stalls), so that
+  // the measured completion is the NI's and not the agent's; restore gives back the settings.
+  int unsigned saved_ready_pct;
+  int unsigned saved_ready_stall_pml;
+
+  function void port_ready_on(int unsigned ini);
+    saved_ready_pct                  = env.ini[ini].tim.ready_pct;
+    saved_ready_stall_pml            = env.ini[ini].tim.ready_stall_pml;
+    env.ini[ini].tim.ready_pct       = 100;
+    env.ini[ini].tim.ready_stall_pml = 0;
+  endfunction
+
+  function void port_ready_restore(int unsigned ini);
+    env.ini[ini].tim.ready_pct       = saved_ready_pct;
+    env.ini[ini].tim.ready_stall_pml = saved_ready_stall_pml;
+  endfunction
 
   // The read or write t completes at its initiator with SLVERR and reaches no subordinate: for
   // a write no byte is written (the model's image keeps the old bytes).

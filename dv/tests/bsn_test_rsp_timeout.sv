@@ -5,8 +5,11 @@
 // on every beat, between BOUND x (PRESCALE + 1) and (BOUND + 1) x (PRESCALE + 1) cycles after
 // its address handshake (plus the port's crossing); while its late response is still on its
 // way, reads of the same ID to ordinary pages follow, more than the reorder buffer has slots,
-// so the timed-out slot is reserved again: each completes OKAY with the model's data (the late
-// response is never matched to a later transaction). Once the late response has arrived it is
+// so the timed-out slot is reserved again, once or twice (the slot generation tells a late
+// response up to 2**GEN_W - 1 reuses old): each completes OKAY with the model's data (the late
+// response is never matched to a later transaction); the follow reads use the initiator's own
+// pages other than the slow page. The slow read's port takes its response without READY stalls
+// (the specification's window does not include the agent's). Once the late response has arrived it is
 // dropped and counted: counters TIMEOUT and LATE one each, the log holds the TIMEOUT (first) at
 // the initiator node, port L; IRQ_STATUS TIMEOUT and LATE set and clear by W1C. Then the same
 // slow read with the timeout off (RAS_CTRL.TO_EN = 0) and with BOUND = 0 completes OKAY.
@@ -36,6 +39,18 @@ class bsn_test_rsp_timeout extends bsn_test_ras_base;
       off_case(i, $urandom_range(cfg.num_tgt - 1), 1'b1, 0);
     end
   endtask
+
+  // An address in one of ini's own pages of tgt other than the slow page (every page of a
+  // target is some initiator's own page; the follow reads must not wait on the slow one).
+  function tb_addr_t fast_addr(int unsigned ini, int unsigned tgt);
+    tb_addr_t pg = env.model.own_page(ini, tgt);
+    for (int unsigned k = 0; k < 64 && pg[39:12] == slow_page[tgt][39:12]; k++)
+    pg = env.model.own_page(ini, tgt);
+    if (pg[39:12] == slow_page[tgt][39:12])
+      bsn_tb_log::error(name, $sformatf(
+                        "initiator %0d has no own page of target %0d but the slow one", ini, tgt));
+    return pg + tb_addr_t'($urandom_range(31) * 64);
+  endfunction
 
   // A single-beat read of the slow page of tgt from ini with AXI ID 1.
   task slow_read(int unsigned ini, int unsigned tgt, output bsn_top_traffic_seq s,
@@ -81,8 +96,10 @@ class bsn_test_rsp_timeout extends bsn_test_ras_base;
     slow_read(ini, tgt, s, t, ok);
     if (!ok) return;
     expect_local_slverr(t);
+    port_ready_on(ini);
     s.send_one(t);
     s.wait_done(t, 400000);
+    port_ready_restore(ini);
     cyc = (t.t_done - t.t_addr) / 1600;
     if (t.t_done == 0) return;
     if (cyc < lo || cyc > hi)
@@ -96,7 +113,7 @@ class bsn_test_rsp_timeout extends bsn_test_ras_base;
     for (int unsigned k = 0; k < n_follow; k++) begin
       bsn_axi_txn         f;
       bsn_top_traffic_seq fs;
-      make_one(ini, tgt, AXI_RD, 8'($urandom_range(1)), fs, f, ok);
+      make_at(ini, tgt, AXI_RD, 8'($urandom_range(1)), fast_addr(ini, tgt), fs, f, ok);
       if (!ok) break;
       fs.send_one(f);
       follow.push_back(f);

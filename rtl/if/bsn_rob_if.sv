@@ -9,7 +9,7 @@
 // alloc_slverr: SLVERR, a refused exclusive): a read slot completes at once with len+1 such
 // beats; a write slot completes when lerr_valid names it (after its W beats are drained). The reorder buffer retires a slot (retire_*) when its last beat or B has been
 // accepted on the AXI port, so the request path can count per-stream outstanding packets.
-// free_gen is the generation bit that the offered slot takes when it is allocated (the request
+// free_gen is the generation (GEN_W bits) that the offered slot takes when it is allocated (the request
 // carries it in txn.gen; a response with another gen is late). alloc_vc is the request VC of the
 // packet (0 normal, 1 high), reported with a timeout of the slot.
 // Latency: free_slot is valid in the cycle free_valid is high; an allocation takes effect the next
@@ -27,7 +27,7 @@ interface bsn_rob_if #(
   // Free slot offer (reorder buffer to request path)
   logic                    free_valid;
   logic [      SLOT_W-1:0] free_slot;
-  logic                    free_gen;  // generation of the offered slot once allocated
+  gen_t                    free_gen;  // generation of the offered slot once allocated
   // Allocation of the offered slot for one request packet (request path to reorder buffer)
   logic                    alloc_valid;
   logic                    alloc_write;  // 1: write (B), 0: read (R beats)

@@ -57,7 +57,7 @@ module bsn_ini_req #(
     output logic                                 alloc_req,
     input  logic                                 alloc_gnt,
     input  logic              [      SLOT_W-1:0] alloc_slot,     // offered reorder slot (the tag)
-    input  logic                                 alloc_gen,      // its generation (txn.gen)
+    input  bsn_pkg::gen_t                        alloc_gen,      // its generation (txn.gen)
     // Part descriptor, valid with alloc_req
     output bsn_pkg::req_hdr_t                    pkt_hdr,
     output logic              [    AXI_ID_W-1:0] pkt_id,
@@ -461,8 +461,8 @@ module bsn_ini_req #(
 
   // R slot of an atomic and its generation, carried in the packet header (rtag, rtag gen) of
   // its second part.
-  logic [1:0][SLOT_W-1:0] ent_rtag_q;
-  logic [1:0]             ent_rgen_q;
+  logic          [1:0][SLOT_W-1:0] ent_rtag_q;
+  bsn_pkg::gen_t [1:0]             ent_rgen_q;
 
   for (genvar e = 0; e < 2; e++) begin : g_rtag
     always_ff @(posedge clk) begin
@@ -504,7 +504,7 @@ module bsn_ini_req #(
     pkt_hdr.axqos = cur.qos;
     pkt_hdr.atop = cur.atop;
     pkt_hdr.rsvd[SLOT_W-1:0] = cur_amo_r ? ent_rtag_q[ofs_q] : '0;
-    pkt_hdr.rsvd[RTAG_GEN_BIT] = cur_amo_r && ent_rgen_q[ofs_q];
+    pkt_hdr.rsvd[RTAG_GEN_LSB+:GEN_W] = cur_amo_r ? ent_rgen_q[ofs_q] : '0;
   end
 
   assign pkt_id       = cur.id;

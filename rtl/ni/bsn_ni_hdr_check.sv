@@ -62,24 +62,15 @@ module bsn_ni_hdr_check
   assign vc_ok   = IS_RSP ? (hdr_vc >= vc_t'(VCS_PER_VNET)) : (hdr_vc < vc_t'(VCS_PER_VNET));
   assign hdr_bad = hpar_en && !(par_ok && dst_ok && type_ok && vc_ok);
 
-  logic err_q;
-  vc_t  err_vc_q;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      err_q <= 1'b0;
-    end else begin
-      err_q <= check_fire && hdr_bad;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (check_fire) begin
-      err_vc_q <= hdr_vc;
-    end
-  end
-
-  assign err_valid = err_q;
-  assign err_vc    = err_vc_q;
+  bsn_err_event #(
+      .INFO_W($bits(vc_t))
+  ) u_err (
+      .clk   (clk),
+      .rst   (rst),
+      .fire  (check_fire && hdr_bad),
+      .info  (hdr_vc),
+      .valid (err_valid),
+      .info_q(err_vc)
+  );
 
 endmodule

@@ -7,7 +7,7 @@
 // (TPAR_BIT) of the next head flit of a packet, or the data parity of granule gran of the next
 // data beat. The flip happens once; the NI is then disarmed and done pulses. A new ARM re-arms
 // with its own settings (an ARM in the cycle of a flip arms again after it). With one granule
-// per flit GRAN is ignored; kind 3 (reserved) never flips.
+// per flit GRAN is ignored; an ARM of kind 3 (reserved) arms nothing and is done at once.
 // Latency: the flip masks are combinational from the armed state and the load strobes (two
 // gates before the output register); done is registered, one cycle after the flip.
 // Handshakes: arm and done are one-cycle pulses in noc_clk.
@@ -41,6 +41,10 @@ module bsn_ni_inj #(
   logic      gran_q;
   logic      fire;
   logic      done_q;
+  logic      arm_none;
+
+  // An ARM of the reserved kind injects nothing: it only gives done, so that DONE follows it.
+  assign arm_none = arm && (kind == 2'd3);
 
   assign fire = armed_q && (((kind_q == INJ_HPAR) || (kind_q == INJ_TPAR)) ? load_head :
                             (kind_q == INJ_DPAR) && load_data);
@@ -66,8 +70,8 @@ module bsn_ni_inj #(
       armed_q <= 1'b0;
       done_q  <= 1'b0;
     end else begin
-      armed_q <= arm || (armed_q && !fire);
-      done_q  <= fire;
+      armed_q <= (arm && !arm_none) || (armed_q && !fire);
+      done_q  <= fire || arm_none;
     end
   end
 

@@ -6,7 +6,7 @@
 // a bypass around the RAM), one RLAST per transaction over split parts, one merged B per split
 // write, local DECERR for unmapped reads and writes. Retires each slot when accepted. Response
 // timeout (bsn_rob_tmo): a slot that waits too long for a response part expires and completes
-// its missing beats or its B with SLVERR; late responses (generation bit, expired slot) and
+// its missing beats or its B with SLVERR; late responses (slot generation, expired slot) and
 // packets with a bad header (hdr_bad) are sunk without being written.
 // Latency: response head flit on net_in in cycle t, first beat in t+1: rvalid in t+3 (bypass).
 // Credit one cycle after each flit. Write response flit in t: bvalid in t+4. Offer ready again
@@ -123,7 +123,7 @@ module bsn_rob
   logic [   ENTRIES-1:0]                    slot_fill;
   // Response timeout
   logic [   ENTRIES-1:0]                    slot_wait;
-  logic [   ENTRIES-1:0]                    slot_gen;
+  gen_t [   ENTRIES-1:0]                    slot_gen;
   logic [   ENTRIES-1:0]                    slot_exp;
   logic [   ENTRIES-1:0]                    expire_oh;
   logic [   ENTRIES-1:0]                    byp_ready;

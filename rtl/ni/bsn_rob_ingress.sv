@@ -48,7 +48,7 @@ module bsn_rob_ingress
     // Header check of the head flit on net_in (1: bad, drop the packet)
     input  logic                                hdr_bad,
     // Slot generations and expiry state (response timeout)
-    input  logic          [        ENTRIES-1:0] slot_gen,
+    input  gen_t          [        ENTRIES-1:0] slot_gen,
     input  logic          [        ENTRIES-1:0] slot_exp,
     input  logic          [        ENTRIES-1:0] expire_oh,
     // LATE event: response VC of the dropped late packet
@@ -79,10 +79,10 @@ module bsn_rob_ingress
   logic                        crd_valid_q;
   vc_t                         crd_vc_q;
   // Per response VC packet state
-  logic       [     SlotW-1:0] vc_slot_q    [RspVcs];
-  logic       [     SlotW-1:0] vc_slot_d    [RspVcs];
-  logic       [BEAT_OFS_W-1:0] vc_beat_q    [RspVcs];
-  logic       [BEAT_OFS_W-1:0] vc_beat_d    [RspVcs];
+  logic       [     SlotW-1:0] vc_slot_q   [RspVcs];
+  logic       [     SlotW-1:0] vc_slot_d   [RspVcs];
+  logic       [BEAT_OFS_W-1:0] vc_beat_q   [RspVcs];
+  logic       [BEAT_OFS_W-1:0] vc_beat_d   [RspVcs];
   logic       [    RspVcs-1:0] vc_drop_q;
   logic       [    RspVcs-1:0] vc_drop_d;
   // Slot and beat index of the R beat in the input register, registered from the VC state
@@ -95,7 +95,6 @@ module bsn_rob_ingress
   logic       [     SlotW-1:0] hdr_slot;
   logic                        hdr_late;
   logic                        hdr_drop;
-  logic                        late_valid_q;
   logic                        late_vc_q;
 
   always_ff @(posedge clk) begin
@@ -174,28 +173,31 @@ module bsn_rob_ingress
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      vc_drop_q    <= '0;
-      late_valid_q <= 1'b0;
+      vc_drop_q <= '0;
     end else begin
-      vc_drop_q    <= vc_drop_d;
-      late_valid_q <= in_head && hdr_late && !in_bad_q;
+      vc_drop_q <= vc_drop_d;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (in_head) begin
-      late_vc_q <= in_vc_q;
-    end
-  end
+  // LATE event, with the response VC (escape or adaptive) of the dropped packet.
+  bsn_err_event #(
+      .INFO_W(1)
+  ) u_late_event (
+      .clk   (clk),
+      .rst   (rst),
+      .fire  (in_head && hdr_late && !in_bad_q),
+      .info  (in_vc_q),
+      .valid (late_valid),
+      .info_q(late_vc_q)
+  );
 
-  assign late_valid = late_valid_q;
-  assign late_vc    = late_vc_q ? VC_RSP_ADAPTIVE : VC_RSP_ESCAPE;
+  assign late_vc   = late_vc_q ? VC_RSP_ADAPTIVE : VC_RSP_ESCAPE;
 
   // The flit entering the input register: a data flit takes the slot and beat index that its
   // VC state holds in the next cycle (the header in the input register may update it now).
-  assign nxt_valid  = net_in.valid && !flit_is_head(net_in.ftype) && !vc_drop_d[net_in.vc[0]];
-  assign nxt_slot   = vc_slot_d[net_in.vc[0]];
-  assign nxt_idx    = vc_beat_d[net_in.vc[0]];
+  assign nxt_valid = net_in.valid && !flit_is_head(net_in.ftype) && !vc_drop_d[net_in.vc[0]];
+  assign nxt_slot  = vc_slot_d[net_in.vc[0]];
+  assign nxt_idx   = vc_beat_d[net_in.vc[0]];
 
   always_ff @(posedge clk) begin
     if (net_in.valid) begin

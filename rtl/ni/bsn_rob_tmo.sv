@@ -2,8 +2,9 @@
 // Function: a prescaler gives a tick every prescale + 1 cycles; per slot a 4-bit counter, cleared
 // at allocation, counts ticks while the slot waits for a response part (slot_wait). On the tick
 // after the counter has reached bound the slot is due; due slots expire one per cycle, lowest
-// first. An expired slot stays expired until its next allocation. Per slot a generation bit,
-// inverted at every allocation; free_gen is the generation that the offered slot takes.
+// first. An expired slot stays expired until its next allocation. Per slot a GEN_W-bit
+// generation, incremented (modulo 2**GEN_W) at every allocation; free_gen is the generation that
+// the offered slot takes.
 // Latency: tick registered; a due flag is set by the tick that finds the counter at bound, the
 // lowest due slot is selected in the next cycle and expires (expire_oh) in the cycle after,
 // unless it stopped waiting meanwhile. The TIMEOUT event (tmo_valid, tmo_vc) is registered, one
@@ -15,46 +16,45 @@ module bsn_rob_tmo #(
     localparam int unsigned BOUND_W   = 4    // RAS_TO.BOUND, also the per-slot counter width
 ) (
     // Clock and synchronous reset
-    input  logic                               clk,
-    input  logic                               rst,
+    input  logic                                clk,
+    input  logic                                rst,
     // Settings (noc_clk registers of the register block)
-    input  logic                               en,
-    input  logic         [      PRESCAL_W-1:0] prescale,
-    input  logic         [        BOUND_W-1:0] bound,
+    input  logic                                en,
+    input  logic          [      PRESCAL_W-1:0] prescale,
+    input  logic          [        BOUND_W-1:0] bound,
     // Allocation of the offered slot, with the request VC of its packet (0 normal, 1 high)
-    input  logic                               alloc_en,
-    input  logic         [$clog2(ENTRIES)-1:0] alloc_slot,
-    input  logic                               alloc_vc,
+    input  logic                                alloc_en,
+    input  logic          [$clog2(ENTRIES)-1:0] alloc_slot,
+    input  logic                                alloc_vc,
     // Per slot: busy and still missing a response part (registered state only)
-    input  logic         [        ENTRIES-1:0] slot_wait,
+    input  logic          [        ENTRIES-1:0] slot_wait,
     // Generations and expiry state
-    output logic                               free_gen,
-    output logic         [        ENTRIES-1:0] slot_gen,
-    output logic         [        ENTRIES-1:0] slot_exp,
-    output logic         [        ENTRIES-1:0] expire_oh,
+    output bsn_pkg::gen_t                       free_gen,
+    output bsn_pkg::gen_t [        ENTRIES-1:0] slot_gen,
+    output logic          [        ENTRIES-1:0] slot_exp,
+    output logic          [        ENTRIES-1:0] expire_oh,
     // TIMEOUT event: request VC of the expired slot
-    output logic                               tmo_valid,
-    output bsn_pkg::vc_t                       tmo_vc
+    output logic                                tmo_valid,
+    output bsn_pkg::vc_t                        tmo_vc
 );
 
   if (ENTRIES < 2) begin : g_bad_entries
     $error("bsn_rob_tmo: ENTRIES must be at least 2");
   end
 
-  logic [PRESCAL_W-1:0]              pre_q;
-  logic                              tick_q;
-  logic                              on_q;
-  logic [  ENTRIES-1:0]              alloc_oh;
-  logic [  ENTRIES-1:0][BOUND_W-1:0] cnt_q;
-  logic [  ENTRIES-1:0]              due_q;
-  logic [  ENTRIES-1:0]              due_d;
-  logic [  ENTRIES-1:0]              due_first;
-  logic [  ENTRIES-1:0]              sel_q;
-  logic [  ENTRIES-1:0]              exp_q;
-  logic [  ENTRIES-1:0]              gen_q;
-  logic [  ENTRIES-1:0]              vc_q;
-  logic                              tmo_valid_q;
-  logic                              tmo_hi_q;
+  logic          [PRESCAL_W-1:0]              pre_q;
+  logic                                       tick_q;
+  logic                                       on_q;
+  logic          [  ENTRIES-1:0]              alloc_oh;
+  logic          [  ENTRIES-1:0][BOUND_W-1:0] cnt_q;
+  logic          [  ENTRIES-1:0]              due_q;
+  logic          [  ENTRIES-1:0]              due_d;
+  logic          [  ENTRIES-1:0]              due_first;
+  logic          [  ENTRIES-1:0]              sel_q;
+  logic          [  ENTRIES-1:0]              exp_q;
+  bsn_pkg::gen_t [  ENTRIES-1:0]              gen_q;
+  logic          [  ENTRIES-1:0]              vc_q;
+  logic                                       tmo_hi_q;
 
   // Prescaler: tick in the cycle after the count reaches prescale.
   always_ff @(posedge clk) begin
@@ -117,12 +117,21 @@ module bsn_rob_tmo #(
       due_q <= '0;
       sel_q <= '0;
       exp_q <= '0;
-      gen_q <= '0;
     end else begin
       due_q <= due_d;
       sel_q <= due_first;
       exp_q <= (exp_q | expire_oh) & ~alloc_oh;
-      gen_q <= gen_q ^ alloc_oh;
+    end
+  end
+
+  // Generation of each slot: the count of its allocations (control state, reset).
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (rst) begin
+        gen_q[e] <= '0;
+      end else if (alloc_oh[e]) begin
+        gen_q[e] <= free_gen;
+      end
     end
   end
 
@@ -135,24 +144,21 @@ module bsn_rob_tmo #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      tmo_valid_q <= 1'b0;
-    end else begin
-      tmo_valid_q <= expire_oh != '0;
-    end
-  end
+  // TIMEOUT event, with the class of the expired slot's request VC.
+  bsn_err_event #(
+      .INFO_W(1)
+  ) u_tmo_event (
+      .clk   (clk),
+      .rst   (rst),
+      .fire  (expire_oh != '0),
+      .info  ((expire_oh & vc_q) != '0),
+      .valid (tmo_valid),
+      .info_q(tmo_hi_q)
+  );
 
-  always_ff @(posedge clk) begin
-    if (expire_oh != '0) begin
-      tmo_hi_q <= (expire_oh & vc_q) != '0;
-    end
-  end
-
-  assign free_gen  = !gen_q[alloc_slot];
-  assign slot_gen  = gen_q;
-  assign slot_exp  = exp_q;
-  assign tmo_valid = tmo_valid_q;
-  assign tmo_vc    = tmo_hi_q ? bsn_pkg::VC_REQ_HIGH : bsn_pkg::VC_REQ_NORMAL;
+  assign free_gen = gen_q[alloc_slot] + bsn_pkg::gen_t'(1);
+  assign slot_gen = gen_q;
+  assign slot_exp = exp_q;
+  assign tmo_vc   = tmo_hi_q ? bsn_pkg::VC_REQ_HIGH : bsn_pkg::VC_REQ_NORMAL;
 
 endmodule

@@ -6,7 +6,8 @@
 // has an entry of its class, its AR or AW skid buffer has room, and for a write the write data
 // buffer has len + 1 free beats; then the rest of it (the W beats) drains as it arrives. Packets
 // of a reserved type, and (with hpar_en) packets whose header fails the check of bsn_ni_hdr_check
-// (an HDR_TGT event), are taken to their tail and dropped, needing nothing. Flits on a response
+// (an HDR_TGT event), are taken to their tail and dropped, needing nothing; a head on a response
+// VC is a second HDR_TGT event source (rsp_err). Flits on a response
 // VC are taken at once; their credits are returned when no request flit returns one. Class
 // selection (bsn_arb_2class): VC 1 wins a tie, except that after HI_BURST high-class packets
 // have passed a waiting low-class candidate, VC 0 wins every tie until its packet's tail leaves.
@@ -31,9 +32,12 @@ module bsn_tgt_eject
     input  coord_t                        node_x,
     input  coord_t                        node_y,
     input  logic                          hpar_en,
-    // Header error event (HDR_TGT, one-cycle pulse) and the VC of the packet
+    // Header error events (HDR_TGT, one-cycle pulses, registered) with the VC of the packet: a
+    // decided request header that fails the check, and a head on a response VC (sunk)
     output logic                          hdr_err,
     output vc_t                           hdr_err_vc,
+    output logic                          rsp_err,
+    output vc_t                           rsp_err_vc,
     // Request link from the local router: flits in, credits out
            bsn_link_if.rx                 net_in,
     // Acceptance resources: tracker entry per class, AR/AW skid room, write data buffer space
@@ -236,8 +240,7 @@ module bsn_tgt_eject
   // ---------------------------------------------------------------------------------------------
   // Header check of the header decided this cycle (both header flits at 64-bit flits).
   // ---------------------------------------------------------------------------------------------
-  logic [NumReqVcs-1:0] unused_err;
-  vc_t                  unused_err_vc[NumReqVcs];
+  vc_t                  chk_err_vc[NumReqVcs];
   logic [NumReqVcs-1:0] hdr_fire;
   logic [NumReqVcs-1:0] hdr_err_v;
 
@@ -257,37 +260,29 @@ module bsn_tgt_eject
         .check_fire(hdr_fire[v]),
         .hdr_bad   (is_bad[v]),
         .err_valid (hdr_err_v[v]),
-        .err_vc    (unused_err_vc[v])
+        .err_vc    (chk_err_vc[v])
     );
   end
 
-  // A response-VC head (sunk below) is a header error too (with the check enabled), registered
-  // like the check's event. One header is decided per cycle; a decided bad header and a
-  // response-VC head in the same cycle count as one event (two header errors at once).
-  logic rsp_head_err_q;
-  vc_t  rsp_head_vc_q;
+  // One header is decided per cycle (the grant is one-hot): one event of the check.
+  assign hdr_err    = |hdr_err_v;
+  assign hdr_err_vc = hdr_err_v[VcHi] ? chk_err_vc[VcHi] : chk_err_vc[VcLo];
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      rsp_head_err_q <= 1'b0;
-    end else begin
-      rsp_head_err_q <= hpar_en && net_in.valid && flit_is_head(net_in.ftype) &&
-          (net_in.vc >= vc_t'(VCS_PER_VNET));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (net_in.valid) begin
-      rsp_head_vc_q <= net_in.vc;
-    end
-  end
-
-  assign hdr_err = (|hdr_err_v) || rsp_head_err_q;
-  assign hdr_err_vc = hdr_err_v[VcHi] ? VC_REQ_HIGH : (hdr_err_v[VcLo] ? VC_REQ_NORMAL :
-                                                       rsp_head_vc_q);
-  assign unused_err = hdr_err_v;
-  logic unused_err_vcs;
-  assign unused_err_vcs = ^{unused_err_vc[VcLo], unused_err_vc[VcHi], unused_err};
+  // A response-VC head (sunk below: a response whose destination was corrupted) is a header
+  // error too (with the check enabled), its own event, so that it and a decided bad header in
+  // the same cycle count as two.
+  bsn_err_event #(
+      .INFO_W($bits(vc_t))
+  ) u_rsp_err (
+      .clk(clk),
+      .rst(rst),
+      .fire(hpar_en && net_in.valid && flit_is_head(
+          net_in.ftype
+      ) && (net_in.vc >= vc_t'(VCS_PER_VNET))),
+      .info(net_in.vc),
+      .valid(rsp_err),
+      .info_q(rsp_err_vc)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Class selection: one flit per cycle; VC 1 wins a tie unless the guard favours VC 0. The guard

@@ -53,10 +53,13 @@ module bsn_tgt_ni
     // Error protection (noc_clk): data parity check enable, W data parity error pulse
     input  logic                dpar_en,
     output logic                dpar_err,
-    // Header protection (noc_clk): check enable, header error event (HDR_TGT pulse) and its VC
+    // Header protection (noc_clk): check enable, header error events (HDR_TGT pulses) with their
+    // VCs: a request header that fails the check, and a head on a response VC
     input  logic                hpar_en = 1'b1,
     output logic                hdr_err,
     output vc_t                 hdr_err_vc,
+    output logic                rsp_err,
+    output vc_t                 rsp_err_vc,
     // Error injection (noc_clk): arm pulse for this NI, kind, granule; done pulse
     input  logic                inj_arm = 1'b0,
     input  logic          [1:0] inj_kind = '0,
@@ -140,6 +143,8 @@ module bsn_tgt_ni
       .hpar_en    (hpar_en),
       .hdr_err    (hdr_err),
       .hdr_err_vc (hdr_err_vc),
+      .rsp_err    (rsp_err),
+      .rsp_err_vc (rsp_err_vc),
       .net_in     (net_in),
       .hi_entry_ok(hi_entry_ok),
       .lo_entry_ok(lo_entry_ok),

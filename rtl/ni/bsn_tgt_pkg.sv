@@ -24,7 +24,7 @@ package bsn_tgt_pkg;
     coord_t                 src_y;
     port_e                  route;   // XY output port of the response at this router
     logic [TAG_W-1:0]       tag;
-    logic                   gen;     // txn.gen of the request, returned in every response
+    gen_t                   gen;     // txn.gen of the request, returned in every response
     logic [STREAM_W-1:0]    stream;
     logic [QOS_LEVEL_W-1:0] qos;     // QoS level of the request
     logic                   exok;    // exclusive write that the monitor passed: OKAY -> EXOKAY

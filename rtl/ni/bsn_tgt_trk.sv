@@ -153,7 +153,7 @@ module bsn_tgt_trk
     rsp_info_t           info;
     logic [TGT_ID_W-1:0] awid;
     logic                rpend;  // an R is expected (read, or atomic Load, Swap, Compare)
-    logic [TAG_W:0]      rtag;   // {gen, tag} of the read response
+    logic [RTAG_W-1:0]   rtag;   // {gen, tag} of the read response
   } alloc_rec_t;
 
   // Free vector and counts
@@ -182,7 +182,7 @@ module bsn_tgt_trk
   logic       [   TGT_ID_W-1:0] ent_awid_q                 [TRK_ENTRIES];
   logic       [       IdxW-1:0] ent_next_q                 [TRK_ENTRIES];
   logic       [ BEAT_OFS_W-1:0] ent_beats_q                [TRK_ENTRIES];
-  logic       [        TAG_W:0] ent_rtag_q                 [TRK_ENTRIES];
+  logic       [     RTAG_W-1:0] ent_rtag_q                 [TRK_ENTRIES];
   logic       [TRK_ENTRIES-1:0] ent_rpend_q;  // R expected
   logic       [TRK_ENTRIES-1:0] ent_bpend_q;  // B expected
   logic       [TRK_ENTRIES-1:0] free_now;
@@ -359,7 +359,7 @@ module bsn_tgt_trk
     rec_d.chain = acc_write;
     rec_d.awid = acc_aw_id;
     rec_d.rpend = !acc_write || (acc_amo && acc_hdr.atop[5]);
-    rec_d.rtag = acc_write ? acc_hdr.rsvd[RTAG_GEN_BIT:0] : {acc_hdr.txn.gen, acc_hdr.txn.tag};
+    rec_d.rtag = acc_write ? acc_hdr.rsvd[RTAG_W-1:0] : {acc_hdr.txn.gen, acc_hdr.txn.tag};
   end
 
   // The record of an exclusive is written when the exclusive stage resolves it (no acceptance
@@ -427,7 +427,7 @@ module bsn_tgt_trk
   always_comb begin
     r_info     = ent_info_q[r_idx];
     r_info.tag = ent_rtag_q[r_idx][TAG_W-1:0];
-    r_info.gen = ent_rtag_q[r_idx][TAG_W];
+    r_info.gen = ent_rtag_q[r_idx][RTAG_GEN_LSB+:GEN_W];
   end
   assign r_beats = ent_beats_q[r_idx];
 

@@ -161,23 +161,29 @@ package bsn_pkg;
 
   localparam int unsigned ROUTE_HDR_W = $bits(route_hdr_t);  // 24
 
+  // Generation of a reorder-buffer slot (initiator NI response timeout): a count of the slot's
+  // reservations, modulo 2**GEN_W, so that a late response up to 2**GEN_W - 1 reuses of its slot
+  // old is told from the slot's current transaction.
+  localparam int unsigned GEN_W = 4;
+  typedef logic [GEN_W-1:0] gen_t;
+
   // Transaction fields common to requests and responses.
   typedef struct packed {
-    logic [3:0]          rsvd;
+    gen_t                gen;     // generation of the tag: a response whose gen differs from its
+                                  // slot's is late
     logic                tpar;    // header protection: even parity over the transaction fields
-                                  // and the rest of the header beyond the routing fields (zero
-                                  // until header protection is built)
-    logic                gen;     // generation of the tag (initiator NI response timeout): a
-                                  // response whose gen differs from its slot's is late
+                                  // and the rest of the header beyond the routing fields
+    logic                rsvd;    // zero
     logic [STREAM_W-1:0] stream;  // ordering stream at the initiator NI
     logic [TAG_W-1:0]    tag;     // initiator NI transaction (remap table) index
   } txn_hdr_t;
 
   localparam int unsigned TXN_HDR_W = $bits(txn_hdr_t);  // 16
 
-  // Request header rsvd bits of an atomic that returns R: [TAG_W-1:0] the R slot (rtag), bit
-  // RTAG_GEN_BIT its generation (the gen of the read response).
-  localparam int unsigned RTAG_GEN_BIT = TAG_W;
+  // Request header rsvd bits of an atomic that returns R: [TAG_W-1:0] the R slot (rtag), bits
+  // [RTAG_GEN_LSB +: GEN_W] its generation (the gen of the read response).
+  localparam int unsigned RTAG_GEN_LSB = TAG_W;
+  localparam int unsigned RTAG_W = TAG_W + GEN_W;  // {gen, tag} of the read response
 
   typedef struct packed {
     logic [12:0]             rsvd;    // reserved, zero (rtag and its gen of an atomic)

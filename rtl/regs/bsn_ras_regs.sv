@@ -269,6 +269,7 @@ module bsn_ras_regs
   logic [SET_W-1:0] set_q;
   logic             noc_clear;
   logic             noc_arm;
+  logic             arm_q;
 
   assign noc_clear = ctrl_dst_valid && ctrl_dst_data[CTRL_W-1];
   assign noc_arm   = ctrl_dst_valid && ctrl_dst_data[CTRL_W-2];
@@ -286,7 +287,9 @@ module bsn_ras_regs
         RAS_INJ_GRAN_RESET
       };
       done_noc_q <= 1'b0;
+      arm_q <= 1'b0;
     end else begin
+      arm_q <= noc_arm;
       if (ctrl_dst_valid) set_q <= ctrl_dst_data[SET_W-1:0];
       if (noc_arm) begin
         done_noc_q <= 1'b0;
@@ -297,7 +300,9 @@ module bsn_ras_regs
   end
 
   assign {dpar_en, hpar_en, to_en, to_prescale, to_bound, inj_node, inj_kind, inj_gran} = set_q;
-  assign inj_arm                                                                        = noc_arm;
+  // The ARM pulse leaves one cycle after its bundle arrives, with the NODE, KIND and GRAN that
+  // the same bundle carried (set_q takes them at the end of the arrival cycle).
+  assign inj_arm                                                                        = arm_q;
 
   logic                                       snap_log_valid;
   ras_kind_e                                  snap_kind;

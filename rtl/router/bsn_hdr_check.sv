@@ -98,26 +98,18 @@ module bsn_hdr_check
 
   // Check: one XOR tree over the routing bits of the head on the link.
   logic err_d;
-  logic err_q;
-  vc_t  err_vc_q;
 
   assign err_d = hpar_en && in_valid && is_head && !bsn_ras_pkg::hdr_routing_ok(in_low);
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      err_q <= 1'b0;
-    end else begin
-      err_q <= err_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (err_d) begin
-      err_vc_q <= in_vc;
-    end
-  end
-
-  assign err_valid = err_q;
-  assign err_vc    = err_vc_q;
+  bsn_err_event #(
+      .INFO_W($bits(vc_t))
+  ) u_err (
+      .clk   (clk),
+      .rst   (rst),
+      .fire  (err_d),
+      .info  (in_vc),
+      .valid (err_valid),
+      .info_q(err_vc)
+  );
 
 endmodule

@@ -334,10 +334,10 @@ module bsn_noc
   // Error protection: data parity check enable to every NI, error pulses to the error log.
   // Event sources of the error log, in kind order (the log keeps the lowest source of a cycle):
   // target NI W data (DATA_W), reorder buffer R data (DATA_R); every router input port by node
-  // and port (HDR_RTR); target NI headers (HDR_TGT); initiator NI headers (HDR_INI); initiator
-  // NI response timeout (TIMEOUT, then LATE, one of each per NI).
+  // and port (HDR_RTR); target NI headers (HDR_TGT, two per NI); initiator NI headers
+  // (HDR_INI); initiator NI response timeout (TIMEOUT, then LATE, one of each per NI).
   localparam int unsigned RAS_SRC_DPAR = NUM_TGT + NUM_INI;
-  localparam int unsigned RAS_SRC_HDR = NUM_NODES * NUM_PORTS + NUM_TGT + NUM_INI;
+  localparam int unsigned RAS_SRC_HDR = NUM_NODES * NUM_PORTS + 2 * NUM_TGT + NUM_INI;
   localparam int unsigned NUM_RAS_TO_SRC = 2 * NUM_INI;
   localparam int unsigned NUM_RAS_SRC = RAS_SRC_DPAR + RAS_SRC_HDR + NUM_RAS_TO_SRC;
   // First source of the NI header errors, and of the timeout events.
@@ -358,6 +358,8 @@ module bsn_noc
   vc_t                    [    NUM_INI-1:0] ini_hdr_err_vc;
   logic                   [    NUM_TGT-1:0] tgt_hdr_err;
   vc_t                    [    NUM_TGT-1:0] tgt_hdr_err_vc;
+  logic                   [    NUM_TGT-1:0] tgt_rsp_err;
+  vc_t                    [    NUM_TGT-1:0] tgt_rsp_err_vc;
   // Error injection: done pulse of every NI (index = node; zero at a node without an NI)
   logic                   [  NUM_NODES-1:0] ni_inj_done;
   logic                   [    NUM_INI-1:0] ini_tmo_err;
@@ -394,18 +396,25 @@ module bsn_noc
     end
   end
 
-  // Header errors at the NIs, after the router sources: targets (HDR_TGT), then initiators
-  // (HDR_INI), each by index.
+  // Header errors at the NIs, after the router sources: targets (HDR_TGT, two sources each:
+  // the request header check and a head on a response VC), then initiators (HDR_INI), each by
+  // index.
   for (genvar t = 0; t < NUM_TGT; t++) begin : g_ras_tgt_hdr
-    localparam int unsigned S = RAS_SRC_NI_HDR + t;
-    assign ras_ev_valid[S]    = tgt_hdr_err[t];
-    assign ras_ev_kind[S]     = bsn_ras_pkg::RAS_HDR_TGT;
-    assign ras_ev_loc[S].node = TGT_NODES[t];
-    assign ras_ev_loc[S].port = PORT_L;
-    assign ras_ev_loc[S].vc   = tgt_hdr_err_vc[t];
+    localparam int unsigned S = RAS_SRC_NI_HDR + 2 * t;
+    assign ras_ev_valid[S]      = tgt_hdr_err[t];
+    assign ras_ev_kind[S]       = bsn_ras_pkg::RAS_HDR_TGT;
+    assign ras_ev_loc[S].node   = TGT_NODES[t];
+    assign ras_ev_loc[S].port   = PORT_L;
+    assign ras_ev_loc[S].vc     = tgt_hdr_err_vc[t];
+    // The same target's response-VC head event, its second HDR_TGT source.
+    assign ras_ev_valid[S+1]    = tgt_rsp_err[t];
+    assign ras_ev_kind[S+1]     = bsn_ras_pkg::RAS_HDR_TGT;
+    assign ras_ev_loc[S+1].node = TGT_NODES[t];
+    assign ras_ev_loc[S+1].port = PORT_L;
+    assign ras_ev_loc[S+1].vc   = tgt_rsp_err_vc[t];
   end
   for (genvar i = 0; i < NUM_INI; i++) begin : g_ras_ini_hdr
-    localparam int unsigned S = RAS_SRC_NI_HDR + NUM_TGT + i;
+    localparam int unsigned S = RAS_SRC_NI_HDR + 2 * NUM_TGT + i;
     assign ras_ev_valid[S]    = ini_hdr_err[i];
     assign ras_ev_kind[S]     = bsn_ras_pkg::RAS_HDR_INI;
     assign ras_ev_loc[S].node = INI_NODES[i];
@@ -413,22 +422,28 @@ module bsn_noc
     assign ras_ev_loc[S].vc   = ini_hdr_err_vc[i];
   end
 
-  // Error injection: the ARM pulse goes to the NI of node RAS_INJ.NODE only; the done pulses of
-  // all NIs are ORed (one NI is armed per ARM). An ARM for a node without an NI is never done.
-  // The register block gives ARM in the cycle its settings bundle arrives and registers NODE,
-  // KIND and GRAN at the end of that cycle, so the pulse is registered once here to meet the
-  // settings it was written with.
-  logic inj_arm_q;
+  // Error injection: the ARM pulse (registered in the register block with the NODE, KIND and
+  // GRAN it was written with) goes to the NI of node RAS_INJ.NODE only; the done pulses of all
+  // NIs are ORed (one NI is armed per ARM). An ARM for a node without an NI, or outside the
+  // mesh, injects nothing and is done in the next cycle, so that DONE always follows an ARM.
+  function automatic logic node_has_ni(node_id_t n);
+    for (int unsigned k = 0; k < NUM_NODES; k++) begin
+      if (n == node_id_t'(k)) return NODE_TABLE[k].kind != NI_NONE;
+    end
+    return 1'b0;
+  endfunction
+
+  logic inj_none_q;
 
   always_ff @(posedge noc_clk) begin
     if (noc_rst) begin
-      inj_arm_q <= 1'b0;
+      inj_none_q <= 1'b0;
     end else begin
-      inj_arm_q <= ras_inj_arm;
+      inj_none_q <= ras_inj_arm && !node_has_ni(ras_inj_node);
     end
   end
 
-  assign ras_inj_done = |ni_inj_done;
+  assign ras_inj_done = (|ni_inj_done) || inj_none_q;
 
   for (genvar i = 0; i < NUM_INI; i++) begin : g_ras_ini_to
     assign ras_ev_valid[RAS_TO_BASE+i]            = ini_tmo_err[i];
@@ -590,7 +605,7 @@ module bsn_noc
           .hpar_en     (ras_hpar_en),
           .hdr_err     (ini_hdr_err[I]),
           .hdr_err_vc  (ini_hdr_err_vc[I]),
-          .inj_arm     (inj_arm_q && (ras_inj_node == node_id_t'(n))),
+          .inj_arm     (ras_inj_arm && (ras_inj_node == node_id_t'(n))),
           .inj_kind    (ras_inj_kind),
           .inj_gran    (ras_inj_gran),
           .inj_done    (ni_inj_done[n]),
@@ -644,7 +659,9 @@ module bsn_noc
           .hpar_en     (ras_hpar_en),
           .hdr_err     (tgt_hdr_err[T]),
           .hdr_err_vc  (tgt_hdr_err_vc[T]),
-          .inj_arm     (inj_arm_q && (ras_inj_node == node_id_t'(n))),
+          .rsp_err     (tgt_rsp_err[T]),
+          .rsp_err_vc  (tgt_rsp_err_vc[T]),
+          .inj_arm     (ras_inj_arm && (ras_inj_node == node_id_t'(n))),
           .inj_kind    (ras_inj_kind),
           .inj_gran    (ras_inj_gran),
           .inj_done    (ni_inj_done[n]),

@@ -51,11 +51,16 @@ module bsn_regblock_tb #(
       .decerr_valid(tb_if.decerr_valid[NUM_INI-1:0]),
       .decerr_info (tb_if.decerr_info[NUM_INI-1:0]),
       .tgt_lo_cap  (tb_if.tgt_lo_cap),
-      // Error-protection events are not driven by this testbench.
+      // Error-protection events are not driven by this testbench; the injection outputs and
+      // done are (test ras_inj).
       .ras_ev_valid('0),
       .ras_ev_kind ('0),
       .ras_ev_loc  ('0),
-      .ras_inj_done(1'b0),
+      .ras_inj_node(tb_if.ras_inj_node),
+      .ras_inj_kind(tb_if.ras_inj_kind),
+      .ras_inj_gran(tb_if.ras_inj_gran),
+      .ras_inj_arm (tb_if.ras_inj_arm),
+      .ras_inj_done(tb_if.ras_inj_done),
       .cong_base   (tb_if.cong_base),
       .cong_value  (tb_if.cong_value[MESH_X*MESH_Y-1:0]),
       .qos         (qos_if),
@@ -86,6 +91,7 @@ module bsn_regblock_tb #(
     tb_if.decerr_valid = '0;
     tb_if.decerr_info  = '0;
     tb_if.cong_value   = '0;
+    tb_if.ras_inj_done = 1'b0;
     // The regulator interface handles are set by the generate blocks at time zero.
     #1;
     apb_if.psel    = 1'b0;
@@ -112,6 +118,11 @@ module bsn_regblock_tb #(
       end
       "pslverr": begin
         bsn_regblock_tb_test_pslverr t;
+        t    = new(env);
+        test = t;
+      end
+      "ras_inj": begin
+        bsn_regblock_tb_test_ras_inj t;
         t    = new(env);
         test = t;
       end

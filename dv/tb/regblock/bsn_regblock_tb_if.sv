@@ -1,6 +1,7 @@
 // bsn_regblock_tb_if: testbench side of one bsn_regblock: both clocks and resets, the clock
 // settings that the test chooses, the decode-error event inputs, the congestion-value inputs
-// and the outputs (the regulator interfaces are separate instances in the top).
+// and the outputs, the error-injection outputs with their done input (the regulator interfaces
+// are separate instances in the top).
 // The event vector has the widest width (16 initiators, the width of the initiator field); the
 // top connects its low NUM_INI bits to the unit.
 // Latency: none. Handshakes: decerr_valid is a one-cycle pulse per event on noc_clk.
@@ -28,4 +29,11 @@ interface bsn_regblock_tb_if;
   logic          [         7:0]                tgt_lo_cap;
   cong_t                                       cong_base;
   logic                                        irq;
+  // error injection toward the NIs (noc_clk): the unit's outputs, and the done pulse the test
+  // drives
+  node_id_t                                    ras_inj_node;
+  logic          [         1:0]                ras_inj_kind;
+  logic                                        ras_inj_gran;
+  logic                                        ras_inj_arm;
+  logic                                        ras_inj_done;
 endinterface

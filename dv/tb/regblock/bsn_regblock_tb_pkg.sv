@@ -125,5 +125,6 @@ package bsn_regblock_tb_pkg;
   `include "bsn_regblock_tb_test_cong.svh"
   `include "bsn_regblock_tb_test_qos_commit.svh"
   `include "bsn_regblock_tb_test_qos_snap.svh"
+  `include "bsn_regblock_tb_test_ras_inj.svh"
 
 endpackage

@@ -13,7 +13,7 @@ class bsn_rob_tb_part;
   int unsigned id;
   int unsigned stream;
   int slot = -1;
-  bit gen;  // generation the slot took (offered with the slot, returned in txn.gen)
+  bit [bsn_pkg::GEN_W-1:0] gen;  // generation the slot took (returned in txn.gen)
   longint alloc_cycle = -1;
   // Response content (reads: per beat; writes: the code of the response flit)
   data_t data[MAX_PKT_BEATS];

@@ -33,7 +33,7 @@ package bsn_rob_tb_pkg;
     // slot interface
     bit free_valid;
     int unsigned free_slot;
-    bit free_gen;
+    bit [bsn_pkg::GEN_W-1:0] free_gen;
     bit alloc_req;  // request of the testbench; alloc_valid = alloc_req && free_valid
     bit alloc_valid;
     bit lerr_valid;

@@ -183,7 +183,7 @@ module bsn_rob_smoke_tb;
   endtask
 
   // Response packets of one allocated slot.
-  task automatic make_response(input int unsigned slot, input bit gen, input part_t p,
+  task automatic make_response(input int unsigned slot, input gen_t gen, input part_t p,
                                input longint rel);
     packet_t     pk;
     rsp_hdr_t    hdr;

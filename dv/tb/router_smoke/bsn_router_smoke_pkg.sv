@@ -18,8 +18,9 @@ package bsn_router_smoke_pkg;
     int unsigned                seq;  // per (src, dst, vc) stream
     int unsigned                inject_at;  // earliest injection cycle
     int unsigned                sent_at;  // cycle of the head on the local input link
-    logic        [  FLIT_W-1:0] data                                                  [];
-    logic        [FLIT_W/8-1:0] side                                                  [];
+    logic        [  FLIT_W-1:0] data                                                           [];
+    logic        [FLIT_W/8-1:0] side                                                           [];
+    bit                         bad_par;  // head sent with odd routing parity (a header error)
 
     function new(int unsigned id, int unsigned src, int unsigned dst, int unsigned vc,
                  int unsigned len, int unsigned qos, int unsigned mesh_x);
@@ -50,6 +51,17 @@ package bsn_router_smoke_pkg;
         data[i][FLIT_W-1-:32] = id;
       end
       data[0][ROUTE_HDR_W-1:0] = hdr;
+    endfunction
+
+    // Route field r at the first router (route filter test): a value that names no port there;
+    // with odd, the head's hpar is left wrong (routing parity odd), else it is regenerated.
+    function void set_bad_route(port_e r, bit odd);
+      route_hdr_t hdr;
+      hdr                      = route_hdr_t'(data[0][ROUTE_HDR_W-1:0]);
+      hdr.route                = r;
+      hdr.hpar                 = (^hdr[ROUTE_HDR_W-2:0]) ^ odd;
+      data[0][ROUTE_HDR_W-1:0] = hdr;
+      bad_par                  = odd;
     endfunction
 
     function flit_type_e ftype(int unsigned i);

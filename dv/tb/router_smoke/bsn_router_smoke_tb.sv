@@ -8,6 +8,13 @@
 // that route: routers correct it), on an allowed VC (requests on
 // their own VC, a response on VC 2 on VC 2, on VC 3 on VC 2 or 3), and the packets of a request
 // stream in order. Expected values come from the packets as built by the test.
+// Test "route_filter" (error-protection document, handling of a bad header): from every node,
+// packets whose first route field names a port that the source router does not build (values
+// 5-7, or a port at the mesh edge), with the routing parity kept even or left odd, among random
+// traffic from every node: each arrives once at its destination (the route filter takes the XY
+// port), unchanged but for the route field, its hpar keeping the parity it was sent with; the
+// header events (HDR_RTR) number one per router on the XY path of every odd-parity packet and
+// none else; the other traffic as in phase 3.
 // Latency: not applicable. Handshakes: credit-based links (bsn_link_if).
 module bsn_router_smoke_tb
   import bsn_pkg::*;
@@ -48,6 +55,11 @@ module bsn_router_smoke_tb
   bsn_link_if #(.FLIT_W(FLIT_W)) local_in[NumNodes] ();
   bsn_link_if #(.FLIT_W(FLIT_W)) local_out[NumNodes] ();
 
+  // Header error events of every router input (HDR_RTR), counted per cycle.
+  logic        [NumNodes-1:0][NUM_PORTS-1:0] hdr_err;
+  vc_t         [NumNodes-1:0][NUM_PORTS-1:0] hdr_err_vc;
+  int unsigned                               hdr_events;
+
   bsn_mesh #(
       .MESH_X  (MESH_X),
       .MESH_Y  (MESH_Y),
@@ -59,8 +71,16 @@ module bsn_router_smoke_tb
       .cong_base (cong_t'(CONG_BASE_RESET)),
       .cong_value(cong_value),
       .local_in  (local_in),
-      .local_out (local_out)
+      .local_out (local_out),
+      .hpar_en   (1'b1),
+      .hdr_err   (hdr_err),
+      .hdr_err_vc(hdr_err_vc)
   );
+
+  always @(posedge clk) begin
+    if (rst) hdr_events <= 0;
+    else hdr_events <= hdr_events + $countones(hdr_err);
+  end
 
   // -------------------------------------------------------------------------------------------
   // Packets: waiting per source, outstanding by id, stream order per (src, dst, vc)
@@ -149,8 +169,9 @@ module bsn_router_smoke_tb
     if (flit_is_head(ftype)) begin
       hdr                       = route_hdr_t'(exp_data[ROUTE_HDR_W-1:0]);
       hdr.route                 = PORT_L;
-      // Every router corrects hpar for its route rewrite (error-protection document).
-      hdr.hpar                  = ^hdr[ROUTE_HDR_W-2:0];
+      // Every router corrects hpar for its route rewrite (error-protection document): a head
+      // sent with odd routing parity arrives with odd parity.
+      hdr.hpar                  = (^hdr[ROUTE_HDR_W-2:0]) ^ p.bad_par;
       exp_data[ROUTE_HDR_W-1:0] = hdr;
     end
     if (ftype != p.ftype(rx_idx[n][vc])) fail($sformatf("packet %0d: flit type", p.id));
@@ -232,6 +253,58 @@ module bsn_router_smoke_tb
     repeat (10) @(posedge clk);
   endtask
 
+  // Port p exists at the router of node n.
+  function automatic bit port_at(int unsigned n, port_e p);
+    int unsigned x = n % MESH_X;
+    int unsigned y = n / MESH_X;
+    case (p)
+      PORT_L:  return 1'b1;
+      PORT_N:  return y + 1 < MESH_Y;
+      PORT_E:  return x + 1 < MESH_X;
+      PORT_S:  return y > 0;
+      PORT_W:  return x > 0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic route_filter();
+    int unsigned n_bad = 0;
+    int unsigned exp_events = 0;
+    // Random traffic from every node around the corrupted packets.
+    for (int unsigned s = 0; s < NumNodes; s++) begin
+      for (int unsigned i = 0; i < 40; i++) begin
+        add_packet(s, $urandom_range(NumNodes - 1), $urandom_range(NUM_VCS - 1), $urandom_range(5, 1
+                   ), $urandom_range(3), cycle + $urandom_range(1500));
+      end
+    end
+    for (int unsigned s = 0; s < NumNodes; s++) begin
+      for (int r = 1; r < 8; r++) begin
+        if (r < NUM_PORTS && port_at(s, port_e'(r))) continue;
+        for (int unsigned odd = 0; odd < 2; odd++) begin
+          int unsigned d = $urandom_range(NumNodes - 1);
+          add_packet(s, d, $urandom_range(NUM_VCS - 1), $urandom_range(5, 1), $urandom_range(3),
+                     cycle + $urandom_range(1500));
+          inj_q[s][$].set_bad_route(port_e'(r), 1'(odd));
+          n_bad++;
+          if (odd != 0) exp_events += hops(s, d) + 1;
+        end
+      end
+    end
+    wait_idle();
+    repeat (5) @(posedge clk);
+    $display("MEASURE route_filter: %0d packets with a route naming no port, %0d delivered in all",
+             n_bad, delivered);
+    if (hdr_events != exp_events) begin
+      fail($sformatf(
+           "%0d HDR_RTR events, expected %0d (one per router of every odd-parity path)",
+           hdr_events,
+           exp_events
+           ));
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+  endtask
+
   // -------------------------------------------------------------------------------------------
   // Test
   // -------------------------------------------------------------------------------------------
@@ -249,6 +322,10 @@ module bsn_router_smoke_tb
     repeat (5) @(posedge clk);
     rst = 1'b0;
     repeat (2) @(posedge clk);
+    if (test == "route_filter") begin
+      route_filter();
+      $finish;
+    end
 
     // Phase 1: zero-load head latency.
     pairs = '{

@@ -61,7 +61,16 @@ module tgt_ni_smoke_harness
       .DATA_W(FLIT_W),
       .ID_W  (IdW)
   ) axi ();
-  logic [7:0] lo_cap;
+  logic        [7:0] lo_cap;
+  // Header error events of the NI (HDR_TGT): one per corrupted packet the driver sent, none
+  // otherwise (header check enabled, its reset value).
+  logic              hdr_err;
+  vc_t               hdr_err_vc;
+  logic              rsp_err;
+  vc_t               rsp_err_vc;
+  int unsigned       hdr_events;
+  int unsigned       rsp_events;
+  int unsigned       bad_sent;
 
   bsn_tgt_ni #(
       .MESH_X     (MESH_X),
@@ -72,15 +81,30 @@ module tgt_ni_smoke_harness
       .TRK_ENTRIES(TRK_ENTRIES),
       .HI_RESERVED(HI_RESERVED)
   ) u_dut (
-      .clk    (clk),
-      .rst    (rst),
-      .node_x (coord_t'(X)),
-      .node_y (coord_t'(Y)),
-      .net_in (req_link),
-      .net_out(rsp_link),
-      .axi    (axi),
-      .lo_cap (lo_cap)
+      .clk       (clk),
+      .rst       (rst),
+      .node_x    (coord_t'(X)),
+      .node_y    (coord_t'(Y)),
+      .net_in    (req_link),
+      .net_out   (rsp_link),
+      .axi       (axi),
+      .lo_cap    (lo_cap),
+      .hdr_err   (hdr_err),
+      .hdr_err_vc(hdr_err_vc),
+      .rsp_err   (rsp_err),
+      .rsp_err_vc(rsp_err_vc)
   );
+
+  initial begin
+    hdr_events = 0;
+    rsp_events = 0;
+    bad_sent   = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst && hdr_err) hdr_events++;
+    if (!rst && rsp_err) rsp_events++;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Test settings (from +test=)
@@ -123,6 +147,7 @@ module tgt_ni_smoke_harness
   bit          b_clean;  // R every other cycle, B only with no R beat within two cycles
   bit          pkt_model;  // packet boundaries checked against tgt_ni_rsp_lane_model
   bit          hold_exact;  // the model's hold closing is exact (see the model)
+  int unsigned bad_pct;  // percent of drawn packets sent with a corrupted header (sink_bad)
 
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "smoke_basic";
@@ -159,8 +184,22 @@ module tgt_ni_smoke_harness
     b_clean        = 1'b0;
     pkt_model      = 1'b0;
     hold_exact     = 1'b0;
+    bad_pct        = 0;
     case (test)
       "smoke_basic": ;
+      "sink_bad": begin
+        // Random traffic with corrupted request packets among it: each is sunk (no AXI request,
+        // no byte written, credits returned) and gives one HDR_TGT event; the good requests
+        // complete as usual.
+        num_reqs      = 300;
+        max_len       = 7;
+        idle_pct      = 20;
+        r_gap_pct     = 20;
+        b_gap_pct     = 20;
+        crd_delay_max = 3;
+        interleave    = 1'b1;
+        bad_pct       = 15;
+      end
       "smoke_random": begin
         num_reqs      = 600;
         max_len       = 15;
@@ -394,7 +433,14 @@ module tgt_ni_smoke_harness
   // Nodes of a MESH_X x MESH_X mesh other than this one can be sources.
   assign mesh_nodes = MESH_X * MESH_X;
 
-  function automatic void push_packet(tgt_ni_req r);
+  // Header corruptions of a sunk packet (bad): a flipped routing bit or hpar (routing parity
+  // odd), a flipped address bit (tpar mismatch), another destination with both parities
+  // consistent (the destination check).
+  localparam int unsigned BadRouting = 1;
+  localparam int unsigned BadTpar = 2;
+  localparam int unsigned BadDst = 3;
+
+  function automatic void push_packet(tgt_ni_req r, int unsigned bad = 0);
     req_hdr_t            h;
     logic        [127:0] hb;
     tb_flit_t            f;
@@ -420,12 +466,15 @@ module tgt_ni_smoke_harness
     h.axqos       = r.axqos;
     // Header protection (error-protection document): tpar even over bits [127:24], hpar even
     // over the routing bits.
-    h.txn.tpar    = ^h[HDR_W-1:ROUTE_HDR_W];
-    h.rt.hpar     = ^h[ROUTE_HDR_W-2:0];
-    hb            = h;
-    f.req_id      = int'(r.id);
-    f.side        = '0;
-    f.first_beat  = 1'b0;
+    if (bad == BadDst) h.rt.dst_x = coord_t'(X) ^ coord_t'(1);
+    h.txn.tpar = ^h[HDR_W-1:ROUTE_HDR_W];
+    h.rt.hpar  = ^h[ROUTE_HDR_W-2:0];
+    hb         = h;
+    if (bad == BadRouting) hb[$urandom_range(ROUTE_HDR_W-1)] ^= 1'b1;
+    if (bad == BadTpar) hb[$urandom_range(79, 40)] ^= 1'b1;
+    f.req_id     = (bad != 0) ? -1 : int'(r.id);
+    f.side       = '0;
+    f.first_beat = 1'b0;
     for (int i = 0; i < HdrFlits; i++) begin
       f.data     = FLIT_W'(hb >> (i * FLIT_W));
       f.deciding = (i == HdrFlits - 1);
@@ -489,6 +538,13 @@ module tgt_ni_smoke_harness
     if (measure_lat) write = (generated == 1);
     r = new();
     r.randomize_req(generated, write, high, sx, sy, t, st, min_len, max_len, FLIT_W, err_pct);
+    // A corrupted packet is sent and forgotten: it must reach neither the subordinate nor the
+    // response link.
+    if (bad_pct != 0 && $urandom_range(99) < bad_pct) begin
+      push_packet(r, $urandom_range(BadDst, BadRouting));
+      bad_sent++;
+      return 1'b1;
+    end
     reqs[int'(r.id)]           = r;
     by_addr[r.addr]            = int'(r.id);
     by_tag[tag_key(sx, sy, t)] = int'(r.id);
@@ -1271,6 +1327,16 @@ module tgt_ni_smoke_harness
     wait (generated == num_reqs && completed + dropped == num_reqs);
     repeat (50) @(posedge clk);
     if (reqs.size() != 0) fail("requests left outstanding");
+    if (hdr_events != bad_sent || rsp_events != 0) begin
+      fail($sformatf(
+           "%0d HDR_TGT events and %0d of a response VC, %0d corrupted packets sent",
+           hdr_events,
+           rsp_events,
+           bad_sent
+           ));
+    end
+    $display("%s: %0d corrupted request packets sunk, %0d HDR_TGT events", NAME, bad_sent,
+             hdr_events);
     $display(
         "%s: %0d requests completed, %0d response flits, %0d R data flits, %0d W beats, %0d errors",
         NAME, completed, rsp_flits, r_data_flits, w_beats, errors);
