@@ -26,31 +26,33 @@ Failing tests and missed targets
 * ``tgt_ni_smoke rsp_third_id`` (edge-pair) and ``rsp_b_open``: the bench's lane model is unsure
   on more than its limit of 10 percent of the beats (422 of 1,536; 619 of 1,600): weaknesses of
   the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
-* ``top_edge hdr_timeout``: on the tree with header protection and the response timeout joined,
-  its six hpar cases pass (a request with a flipped hpar is logged HDR_RTR at its first router,
-  sunk, and completes SLVERR by the timeout 217 to 278 cycles after its address handshake); its
-  tpar cases fail: one read completed 292 cycles after its address handshake (the test's window
-  192 to 284), initiator 1's tpar injection was not done (RAS_INJ.DONE 0, the request reached the
-  subordinate, no HDR_TGT, TIMEOUT or interrupt), and at the end one read of initiator 1 stayed
-  outstanding with no handshake for 50,000 cycles (the watchdog's hang verdict); not analysed
-  (``make test LIST=top``, top test ``hdr_timeout``). At server-mesh ``hdr_timeout`` fails on
-  one case (an hpar-corrupted write completed SLVERR 388 cycles after its address handshake,
-  outside the window the test set at edge-pair) and ``par_inject`` on one beat (beat 1 of a
-  3-beat read arrived with RPOISON 00 where the model expects the injected error's 01); not
-  analysed. ``ras_regs`` and ``poison_rw`` pass at both tops, ``par_inject`` at edge-pair.
-* ``top_edge rsp_timeout`` (seed 1): the response timeout is built; the slow read completes with
-  SLVERR 156 cycles after its address handshake (window 144 to 220), but the test draws its
-  slow page from all pages of the target, and it is one of the initiator's own pages, which the
-  follow reads use: two of them wait the slow page's 3,000 cycles as well and time out with
-  SLVERR where the test expects OKAY (seed 2 draws another page: SLVERR after 159 cycles and no
-  follow-read error). At both seeds the target NI's bound checker stops the run when the late
-  response leaves the target: the test's 12 follow reads on 8 slots, allocated lowest free slot
-  first, reserve the timed-out slot twice while its late request is still at the target, so the
-  tag and its one-bit ``gen`` are outstanding twice. The error-protection document puts a late
-  response more than one reuse of its slot old outside the specification; the test and the
-  document disagree, and with the generation bit alone such a response can also be taken for
-  the slot's current transaction. ``top_server rsp_timeout`` not run (``make test LIST=top``,
-  top test ``rsp_timeout``).
+* ``top_edge hdr_timeout`` and ``top_edge rsp_timeout``: analysed on the tree before the slot
+  generation was widened (``top_edge hdr_timeout`` run there): the tpar read outside the window
+  (292 cycles against 192 to 284) and the server's write at 388 cycles include READY stalls of
+  the initiator's agent (random stalls of 40 to 250 cycles), which the specification's window
+  does not include; initiator 1's tpar injection came too late: its ARM waited behind a settings
+  bundle in flight and reached the NI after the request had left (the test gave it 20 cycles),
+  so the NI stayed armed and flipped a random read's tpar later, which the target NI sank with
+  the timeout off (the watchdog's 50,000-cycle hang). The tests now hold READY high during the
+  measured transaction and give ARM and timeout settings 200 cycles; the rsp_timeout follow
+  reads avoid the slow page (seed 1 drew one of the initiator's own pages), and the 4-bit slot
+  generation covers a slot reserved twice before its late response (the target NI checker's
+  stop). Not run on this tree at edge-pair: no build slot came free before the end of the
+  session, so both stay in the known failures with their old figures (``make test LIST=top``).
+* ``top_server hdr_timeout``: stopped by the runner's 900 s limit with an empty log on the loaded
+  machine, on this tree; not analysed further (``bash dv/scripts/run_tests.sh`` on the
+  server-mesh error-protection lines of ``top.list``).
+* ``top_server rsp_timeout``: the slow read of initiator 0 completes SLVERR 178 cycles after its
+  address handshake (window 160 to 220); the follow reads complete SLVERR by the timeout where
+  the model expects OKAY, and their reads reach the subordinate only after that: they were held
+  longer than the 160-cycle timeout between their reservation and the subordinate; cause not
+  analysed (same run).
+* ``top_server par_inject`` passes on this tree (same run): the failing beat was a read from a
+  64-bit port whose first target beat had no active lane in the injected granule, where the
+  test expected poison (a granule without active lanes carries none); the test now starts such
+  a read in the injected granule. ``ras_regs``, ``poison_rw``, ``zero_load_rw``,
+  ``read_stream`` (R busy 100.0 percent), ``decerr_read``, ``decerr_write``, ``slverr`` and
+  ``amo_rand`` pass at server-mesh in the same run.
 * ``make synth`` (server-mesh, slow corner, before placement): the router +66.3 ps with header
   protection and node bypass (98,501 cells), short of its +80 ps floor (+99.8 ps before either;
   +62.3 ps with header protection alone, +66.3 ps with node bypass alone); worst path from an

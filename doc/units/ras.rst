@@ -228,6 +228,21 @@ header protection and injection are not built. Not run on this tree when this wa
 reorder buffer and initiator NI unit lists, the other ``top_edge`` lines of ``top.list``, any
 ``top_server`` line.
 
+Slot generation, injection ARM, error-event cell and test corrections (2026-12-20): ``make
+lint-verilator lint-slang format-check regs-check sw-check`` clean, ``make elab`` clean on both
+tops. ``bash dv/scripts/run_tests.sh`` on the server-mesh lines ``zero_load_rw``,
+``decerr_read``, ``decerr_write``, ``slverr``, ``read_stream``, ``amo_rand``, ``par_inject``,
+``hdr_timeout``, ``rsp_timeout``, ``poison_rw`` and ``ras_regs`` of ``top.list``: 9 passed
+(``par_inject`` among them), ``hdr_timeout`` stopped at the 900 s limit and ``rsp_timeout``
+failed (known-issues document). ``bash dv/scripts/run_tests.sh regblock rob rob_smoke
+tgt_ni_smoke ini_ni_smoke``: ``regblock`` 24 of 24 passed (``ras_inj`` on both builds among
+them), ``rob`` 16 of 16, ``rob_smoke`` (server-mesh and edge-pair builds) 8 of 8; the
+``rob_smoke_asap7``, ``tgt_ni_smoke`` (with the new ``sink_bad``) and ``ini_ni_smoke`` results
+had not come when this was written. Not run (no build slot free before the end of the
+session): the ``top_edge`` lines of ``top.list``, ``router_smoke`` (with the new
+``route_filter``) and the router lists. Synthesis after these changes had not finished when
+this was written.
+
 Status of this release
 ----------------------
 
