@@ -26,31 +26,33 @@ Failing tests and missed targets
 * ``tgt_ni_smoke rsp_third_id`` (edge-pair) and ``rsp_b_open``: the bench's lane model is unsure
   on more than its limit of 10 percent of the beats (422 of 1,536; 619 of 1,600): weaknesses of
   the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
-* ``top_edge hdr_timeout``: on the tree with header protection and the response timeout joined,
-  its six hpar cases pass (a request with a flipped hpar is logged HDR_RTR at its first router,
-  sunk, and completes SLVERR by the timeout 217 to 278 cycles after its address handshake); its
-  tpar cases fail: one read completed 292 cycles after its address handshake (the test's window
-  192 to 284), initiator 1's tpar injection was not done (RAS_INJ.DONE 0, the request reached the
-  subordinate, no HDR_TGT, TIMEOUT or interrupt), and at the end one read of initiator 1 stayed
-  outstanding with no handshake for 50,000 cycles (the watchdog's hang verdict); not analysed
-  (``make test LIST=top``, top test ``hdr_timeout``). At server-mesh ``hdr_timeout`` fails on
-  one case (an hpar-corrupted write completed SLVERR 388 cycles after its address handshake,
-  outside the window the test set at edge-pair) and ``par_inject`` on one beat (beat 1 of a
-  3-beat read arrived with RPOISON 00 where the model expects the injected error's 01); not
-  analysed. ``ras_regs`` and ``poison_rw`` pass at both tops, ``par_inject`` at edge-pair.
-* ``top_edge rsp_timeout`` (seed 1): the response timeout is built; the slow read completes with
-  SLVERR 156 cycles after its address handshake (window 144 to 220), but the test draws its
-  slow page from all pages of the target, and it is one of the initiator's own pages, which the
-  follow reads use: two of them wait the slow page's 3,000 cycles as well and time out with
-  SLVERR where the test expects OKAY (seed 2 draws another page: SLVERR after 159 cycles and no
-  follow-read error). At both seeds the target NI's bound checker stops the run when the late
-  response leaves the target: the test's 12 follow reads on 8 slots, allocated lowest free slot
-  first, reserve the timed-out slot twice while its late request is still at the target, so the
-  tag and its one-bit ``gen`` are outstanding twice. The error-protection document puts a late
-  response more than one reuse of its slot old outside the specification; the test and the
-  document disagree, and with the generation bit alone such a response can also be taken for
-  the slot's current transaction. ``top_server rsp_timeout`` not run (``make test LIST=top``,
-  top test ``rsp_timeout``).
+* ``top_edge hdr_timeout`` and ``top_edge rsp_timeout``: analysed on the tree before the slot
+  generation was widened (``top_edge hdr_timeout`` run there): the tpar read outside the window
+  (292 cycles against 192 to 284) and the server's write at 388 cycles include READY stalls of
+  the initiator's agent (random stalls of 40 to 250 cycles), which the specification's window
+  does not include; initiator 1's tpar injection came too late: its ARM waited behind a settings
+  bundle in flight and reached the NI after the request had left (the test gave it 20 cycles),
+  so the NI stayed armed and flipped a random read's tpar later, which the target NI sank with
+  the timeout off (the watchdog's 50,000-cycle hang). The tests now hold READY high during the
+  measured transaction and give ARM and timeout settings 200 cycles; the rsp_timeout follow
+  reads avoid the slow page (seed 1 drew one of the initiator's own pages), and the 4-bit slot
+  generation covers a slot reserved twice before its late response (the target NI checker's
+  stop). Not run on this tree at edge-pair: no build slot came free before the end of the
+  session, so both stay in the known failures with their old figures (``make test LIST=top``).
+* ``top_server hdr_timeout``: stopped by the runner's 900 s limit with an empty log on the loaded
+  machine, on this tree; not analysed further (``bash dv/scripts/run_tests.sh`` on the
+  server-mesh error-protection lines of ``top.list``).
+* ``top_server rsp_timeout``: the slow read of initiator 0 completes SLVERR 178 cycles after its
+  address handshake (window 160 to 220); the follow reads complete SLVERR by the timeout where
+  the model expects OKAY, and their reads reach the subordinate only after that: they were held
+  longer than the 160-cycle timeout between their reservation and the subordinate; cause not
+  analysed (same run).
+* ``top_server par_inject`` passes on this tree (same run): the failing beat was a read from a
+  64-bit port whose first target beat had no active lane in the injected granule, where the
+  test expected poison (a granule without active lanes carries none); the test now starts such
+  a read in the injected granule. ``ras_regs``, ``poison_rw``, ``zero_load_rw``,
+  ``read_stream`` (R busy 100.0 percent), ``decerr_read``, ``decerr_write``, ``slverr`` and
+  ``amo_rand`` pass at server-mesh in the same run.
 * The layout wrappers of the edge-pair initiator NI and register block (``syn/pnr/ini_ni``,
   ``syn/pnr/regblock``) do not carry multicast: the NI there has no window (``INV_NODE_MASK``
   zero) and the register block's ``mcast_mask`` output is left open, so a layout of them leaves
@@ -153,18 +155,22 @@ Features not yet built
   its set at decode; it is not re-read when the fault map changes (the specification changes the
   map only while the fabric is quiesced).
 * Error protection (units/ras): data parity, poison, header protection (generation, router
-  check and route filter, NI checks and sinks) and error injection are built; the initiator NI
-  response timeout with the ``gen`` bit is specified and has its registers (``RAS_CTRL.TO_EN``,
-  ``RAS_TO``) without effect in this tree. The initiator NI's ``rsp_hdr_bad`` flag (a response
-  of bad header) is connected to nothing: the reorder buffer still takes such a response, so a
-  response whose ``tag`` or ``beat_ofs`` is corrupted is written into another slot or beat (data
-  corruption) until the reorder buffer's ingress drops it. Two header errors at one target NI in
-  one cycle (a bad decided header and a head on a response VC) count as one ``HDR_TGT``. An ARM
-  for a node without an NI is never done. The bound checkers of the target NI report a flit on a
-  response VC and a reserved packet type as errors (rules of good traffic), though the RTL sinks
-  them; a test that injects such traffic fails there. The NI flit monitor of the top-level
-  environment no longer checks ``hpar`` (it carries parity now, and the injection tests flip it).
-  Multicast headers (packet type 6) are header errors at a target NI until multicast is built.
+  check and route filter, NI checks and sinks), error injection and the response timeout with a
+  4-bit slot generation are built. Remaining weaknesses: a late response 16 or more reuses of
+  its slot old matches the slot's generation again (outside the specification); a stray
+  response for a slot that completed normally and is free is not told from a current one (no
+  free-slot check at the reorder buffer's ingress; it does not arise inside the specification).
+  An ARM for one NI while another is still armed leaves the other armed until its next flit of
+  the kind (one ARM at a time is expected; the tests give each ARM 200 noc_clk cycles to
+  cross, as a write behind a settings bundle in flight waits for it). The bound checker of the
+  target NI takes a misdelivered head (response VC, or not a request type) as a header error
+  only with odd routing parity; a response-VC head at a target NI is not driven by any test
+  (the unit bench sends request VCs only). The route filter's case of a destination outside
+  the mesh is not driven by a test: the router's bound checker computes the XY port from the
+  unlimited destination and would report the filtered route. The NI flit monitor of the
+  top-level environment no longer checks ``hpar`` (it carries parity now, and the injection
+  tests flip it). Multicast headers (packet type 6) are header errors at a target NI until
+  multicast is built.
 * Router clock gating: the router bench (``router``, ``router_edge``) holds ``bsn_router``
   without its gating controller and clock gate, so the sleep/wake handshake is tested in the mesh
   bench and at the tops only; a router-level test of the transmitter side (hold, acknowledgement
