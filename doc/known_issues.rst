@@ -26,33 +26,34 @@ Failing tests and missed targets
 * ``tgt_ni_smoke rsp_third_id`` (edge-pair) and ``rsp_b_open``: the bench's lane model is unsure
   on more than its limit of 10 percent of the beats (422 of 1,536; 619 of 1,600): weaknesses of
   the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
-* ``top_edge hdr_timeout`` and ``top_edge rsp_timeout``: analysed on the tree before the slot
-  generation was widened (``top_edge hdr_timeout`` run there): the tpar read outside the window
-  (292 cycles against 192 to 284) and the server's write at 388 cycles include READY stalls of
-  the initiator's agent (random stalls of 40 to 250 cycles), which the specification's window
-  does not include; initiator 1's tpar injection came too late: its ARM waited behind a settings
-  bundle in flight and reached the NI after the request had left (the test gave it 20 cycles),
-  so the NI stayed armed and flipped a random read's tpar later, which the target NI sank with
-  the timeout off (the watchdog's 50,000-cycle hang). The tests now hold READY high during the
-  measured transaction and give ARM and timeout settings 200 cycles; the rsp_timeout follow
-  reads avoid the slow page (seed 1 drew one of the initiator's own pages), and the 4-bit slot
-  generation covers a slot reserved twice before its late response (the target NI checker's
-  stop). Not run on this tree at edge-pair: no build slot came free before the end of the
-  session, so both stay in the known failures with their old figures (``make test LIST=top``).
 * ``top_server hdr_timeout``: stopped by the runner's 900 s limit with an empty log on the loaded
-  machine, on this tree; not analysed further (``bash dv/scripts/run_tests.sh`` on the
-  server-mesh error-protection lines of ``top.list``).
-* ``top_server rsp_timeout``: the slow read of initiator 0 completes SLVERR 178 cycles after its
-  address handshake (window 160 to 220); the follow reads complete SLVERR by the timeout where
-  the model expects OKAY, and their reads reach the subordinate only after that: they were held
-  longer than the 160-cycle timeout between their reservation and the subordinate; cause not
-  analysed (same run).
+  machine as one list line (about 94 us of simulated time at edge-pair for the same 18 cases).
+  It now runs as three list lines by initiator range (``+part=1`` to ``3``), which together
+  cover the cases of the one line; not run at server-mesh in that form when this was written
+  (``bash dv/scripts/run_tests.sh`` on the server-mesh error-protection lines of ``top.list``).
+* ``top_server rsp_timeout``: the follow reads completed SLVERR by the timeout where the model
+  expects OKAY. Cause (from the log: all follow reads reached the subordinate in one burst,
+  about 210 cycles after their reservation, one per cycle, ARIDs 1 to 7 reused): the target's
+  subordinate model stalls ARREADY for 40 to 250 cycles now and then, and 68 same-target reads
+  queue behind each other, so their response time exceeds the case's bound of 160 or 192
+  cycles, which the specification's rule (the bound exceeds the fabric's worst response time)
+  excludes; the RTL timed them out as specified. The test now gives the follow reads a bound
+  of 960 to 1,024 cycles (the timed-out slot stays expired) and runs as three list lines by
+  initiator range; not run at server-mesh in that form when this was written.
 * ``top_server par_inject`` passes on this tree (same run): the failing beat was a read from a
   64-bit port whose first target beat had no active lane in the injected granule, where the
   test expected poison (a granule without active lanes carries none); the test now starts such
   a read in the injected granule. ``ras_regs``, ``poison_rw``, ``zero_load_rw``,
   ``read_stream`` (R busy 100.0 percent), ``decerr_read``, ``decerr_write``, ``slverr`` and
   ``amo_rand`` pass at server-mesh in the same run.
+* ``router_smoke route_filter`` and ``router_smoke_ep route_filter`` (the route-filter test,
+  new with header protection): the router's input bound checker (``a_xy_only``) compares the
+  port a head requests with the route field as the head arrived on the link; for a route that
+  names a port not built, the specification's filter replaces it by the XY port (or port L),
+  which the RTL requests, so the first such head stops the run (server-mesh node 6, local input,
+  VC 2; edge-pair node 1, local input, VC 0). The checker needs the filtered route computed
+  from the router's built ports and the destination; not changed here, so the test's delivery
+  and event counts were not reached (``make test LIST=router_smoke``).
 * The layout wrappers of the edge-pair initiator NI and register block (``syn/pnr/ini_ni``,
   ``syn/pnr/regblock``) do not carry multicast: the NI there has no window (``INV_NODE_MASK``
   zero) and the register block's ``mcast_mask`` output is left open, so a layout of them leaves
@@ -207,6 +208,13 @@ Features not yet built
 Weaknesses found by tests, probes or review
 -------------------------------------------
 
+* Error injection with invalidation NIs (found by review; the invalidation NI is not in this
+  tree): ``bsn_noc`` completes an ARM at once for a node whose node-table kind is ``NI_NONE``
+  only; a node kind added for an invalidation NI without an injection unit would take an ARM
+  that is never done. Such a kind must count as a node without an NI there.
+* ``top_server rsp_timeout`` and ``hdr_timeout`` run in three list lines each by initiator
+  range; each line draws its own random targets, so the three lines together cover every
+  initiator and case of the one line but not its exact target draws.
 * Multicast checks of the router: ``bsn_router_input_chk`` turns its state, routing and
   credit-VC checks of a VC off while that VC holds a multicast flit (the multicast checker and
   the reference buffer cover it), so a unicast packet queued behind a multicast packet is

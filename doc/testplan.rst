@@ -407,7 +407,9 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        NI on the first W beat of a directed write (target WPOISON on that granule of that beat,
        data and BRESP unchanged, log ``DATA_W`` at the target node, port L), at the target NI on
        the first R beat of a directed read from each initiator (RPOISON on the bytes of that
-       granule at the initiator port, through the adapter; log ``DATA_R`` at the initiator
+       granule at the initiator port, through the adapter, where a burst that the upsizer does
+       not pack, non-modifiable, has it on its first beat only, the one that the flipped target
+       beat carries; log ``DATA_R`` at the initiator
        node; from a port narrower than the flit the read starts in the injected granule, as a
        narrow first beat has active lanes only in the granule of its address and a granule
        without active lanes carries no poison); DONE after the flit, not before; per-kind counters (one, the rest zero);
@@ -425,10 +427,14 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        ``HDR_RTR`` at the target node, ``HDR_RTR`` = routers on the minimal path, ``HDR_INI`` =
        1). Each completes with SLVERR at the initiator between 192 and 224 cycles after the
        address handshake (plus 60 for the port's crossing; the port takes the response without
-       READY stalls, which the window does not include; the ARM and the timeout settings are
+       READY stalls and sends its W beats without long VALID stalls, which the window does not
+       include; the ARM and the timeout settings are
        given 200 cycles to cross, two settings bundles), ``TIMEOUT`` = 1, ``IRQ_STATUS``
        HPAR and TIMEOUT, DONE; then random traffic from every initiator completes against the
-       model (the fabric keeps running)
+       model (the fabric keeps running). At server-mesh the cases run on every fifth
+       initiator (``+ras_ini_step=5``) in three list lines (``+part=1`` to ``3``), each a range
+       of initiators (``+ras_ini_lo``/``+ras_ini_hi``: 0 to 4, 5 to 9, 10 and 11), which
+       together cover the cases of the one line; a range without a selected initiator fails
      - response SLVERR per direction
    * - ``rsp_timeout``
      - A slow page per target (reads answered after 3,000 cycles); per initiator and two
@@ -436,10 +442,15 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        SLVERR within the specified window (READY without stalls during it);
        ``ROB_ENTRIES + 4`` reads of the same ID to the initiator's other pages follow at once
        (the timed-out slot is reserved again, once or twice, before the late response arrives:
-       the 4-bit slot generation tells it apart) and complete OKAY with the model's data; the late response is dropped and
+       the 4-bit slot generation tells it apart) and complete OKAY with the model's data, under
+       a bound of 960 to 1,024 cycles set before them (above their own worst response time: up
+       to ``ROB_ENTRIES + 4`` reads queue at one target whose subordinate may stall AR or R for
+       250 cycles, so the case's bound of 160 or 192 cycles does not meet the specification's
+       rule that the bound exceed the worst response time); the late response is dropped and
        counted (``TIMEOUT`` and ``LATE`` one each, first log ``TIMEOUT`` at the initiator node,
        port L, ``IRQ_STATUS`` TIMEOUT and LATE); with ``TO_EN`` = 0 and with ``BOUND`` = 0 the
-       slow read completes OKAY and nothing is logged
+       slow read completes OKAY and nothing is logged. At server-mesh in three list lines by
+       initiator range, as ``hdr_timeout``
      - response SLVERR on reads
    * - ``ras_regs``
      - The 0x500-0x5ff block from the register description (``sw/bsn_regs.tsv`` read at time

@@ -163,6 +163,8 @@ Synthesis with multicast (``bash syn/synth.sh ini_ni``, the wrapper now with ``m
 ``fault_map_any`` as flat inputs and the server-mesh window): 83,841 cells, 17,576.8 um2, worst
 setup slack +209.0 ps (from the ``fault_cfg`` input through the slot allocation into the R order
 list, 26 cells); the window decode, B count and multicast header are not on the worst path.
+With the 4-bit slot generation of the response timeout joined (same command): 86,360 cells,
+17,882.5 um2, +186.8 ps (the same path, from ``fault_cfg`` into the R order list's head flags).
 
 Burst splitting
 ---------------

@@ -243,6 +243,26 @@ session): the ``top_edge`` lines of ``top.list``, ``router_smoke`` (with the new
 ``route_filter``) and the router lists. Synthesis after these changes had not finished when
 this was written.
 
+Joined with multicast at the initiator NI and the register block (2026-12-20): ``make
+lint-verilator lint-slang format-check regs-check sw-check`` and ``make elab`` clean on both
+tops. ``bash dv/scripts/run_tests.sh`` on the ``top_edge`` lines ``zero_load_rw``,
+``poison_rw`` (both lines), ``par_inject``, ``hdr_timeout``, ``rsp_timeout``, ``ras_regs`` of
+``top.list`` and the four ``top_edge`` lines of ``top_random.list``: 10 of 11 passed;
+``par_inject`` failed on a read of the 32-bit port that the upsizer does not pack
+(non-modifiable): the test expected poison on its second beat, which comes from a clean target
+beat (adapter document, R); with the test's expectation corrected ``par_inject`` (seeds 1 to 3),
+``hdr_timeout``, ``rsp_timeout`` (seeds 1 and 2) and ``ras_regs`` passed. ``hdr_timeout``: the
+18 cases complete SLVERR 199 to 243 cycles after their address handshake (window 192 to 284);
+``rsp_timeout``: the timed-out reads 152 to 178 cycles (window 144 to 220) and 203 to 243
+cycles (window 192 to 316). Unit lists: ``regblock`` 26 of 26, ``rob`` 18 of 18, ``rob_smoke``
+9 of 9, ``ini_ni_smoke`` 2 of 2, ``tgt_ni_smoke`` 16 passed (``sink_bad`` among them) and the 3
+known failures; ``router_smoke`` 2 of 4: ``route_filter`` fails at both builds on the router's
+input bound checker (known-issues document); ``ini_ni_mcast mcast`` failed on its bench, whose
+write responses carried a one-bit generation (corrected to ``gen_t``). ``bash syn/synth.sh
+ini_ni tgt_ni router regblock``: initiator NI +186.8 ps, target NI +96.7 ps (worst path from
+``fault_cfg`` to a tracker entry's head flag), router +191.5 ps, register block +251.6 ps
+(noc_clk), all above the +80 ps floor.
+
 Status of this release
 ----------------------
 

@@ -1166,8 +1166,9 @@ credit-to-grant path is the architecture's: a returning credit is used by the sw
 in its arrival cycle (see Credit round trip), so the allocation cycle holds a link input besides
 the allocators. On the RTL with allocation requests from registered copies of the VC buffer's
 front entries: +151.2 ps (99,495 cells, 13,400.9 um2; worst path from the bypass input
-``byp_in`` to an input VC's state register, 24 cells; ``bash syn/synth.sh router``). The table
-below is of an earlier RTL.
+``byp_in`` to an input VC's state register, 24 cells; ``bash syn/synth.sh router``); with the
+header check's event from the common error-event cell, +191.5 ps (99,600 cells, 13,402.0 um2,
+the same path, 23 cells). The table below is of an earlier RTL.
 
 ===================================  ===========================================================
 Figure                               Result

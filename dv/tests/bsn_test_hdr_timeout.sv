@@ -14,10 +14,10 @@
 //   counts it (HDR_INI) and drops the response.
 // In every case the transaction completes at the initiator with SLVERR by the timeout, between
 // BOUND x (PRESCALE + 1) and (BOUND + 1) x (PRESCALE + 1) noc_clk cycles after its reservation
-// (plus the port's crossing; the initiator's port takes its response without READY stalls, which
-// the specification's window does not include), one TIMEOUT is counted, IRQ_STATUS HPAR and TIMEOUT are set and
-// clear by W1C, DONE is set; then random traffic from every initiator completes against the
-// model (the fabric keeps running).
+// (plus the port's crossing; the initiator's port takes its response without READY stalls and
+// sends W without long VALID stalls, which the specification's window does not include), one
+// TIMEOUT is counted, IRQ_STATUS HPAR and TIMEOUT are set and clear by W1C, DONE is set; then
+// random traffic from every initiator completes against the model (the fabric keeps running).
 class bsn_test_hdr_timeout extends bsn_test_ras_base;
   localparam int unsigned PRESCALE = 31;
   localparam int unsigned BOUND = 6;

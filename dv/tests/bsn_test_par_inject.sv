@@ -8,10 +8,11 @@
 // irq with its enable and clears by W1C; a write of one to RAS_LOG.VALID clears log and
 // counters. (2) armed at the target NI, its next R beat (the first beat of one directed read
 // from the initiator, which starts in that granule when the port is narrower than the flit) has
-// the flip; the initiator port shows RPOISON on the bytes of that granule, RDATA and RRESP
-// unchanged; the log holds DATA_R at the initiator node. A re-ARM
-// clears DONE. An ARM for a node without an NI and an ARM of KIND 3 set DONE without injecting.
-// The model checks data, poison and responses of both transactions.
+// the flip; the initiator port shows RPOISON on the bytes of that granule (of a burst that a
+// narrow port's upsizer does not pack, on its first beat only), RDATA and RRESP unchanged; the
+// log holds DATA_R at the initiator node. A re-ARM clears DONE. An ARM for a node without an NI
+// and an ARM of KIND 3 set DONE without injecting. The model checks data, poison and responses
+// of both transactions.
 class bsn_test_par_inject extends bsn_test_ras_base;
   function new(bsn_top_env env);
     super.new("par_inject", env, 1);
@@ -46,8 +47,15 @@ class bsn_test_par_inject extends bsn_test_ras_base;
     make_at(ini, tgt, is_write ? AXI_WR : AXI_RD, 8'($urandom_range(3)), a, s, t, ok);
     if (!ok) return;
     if (is_write) t.inj_gran = int'(gran);
-    else begin
-      // The first R beat at the target is the flit-wide word that holds the start address.
+    else if (cfg.ini_bus_bytes(ini) < fb && !(t.cache[1] && !t.lock)) begin
+      // A narrow port's burst that the upsizer does not pack (non-modifiable or exclusive)
+      // travels one agent beat per target beat: the flipped first target beat carries the first
+      // agent beat only (adapter document, R), and the later beats come from clean target beats.
+      t.inj_lo = t.addr & ~tb_addr_t'(cfg.ini_bus_bytes(ini) - 1);
+      t.inj_hi = t.inj_lo + tb_addr_t'(cfg.ini_bus_bytes(ini) - 1);
+    end else begin
+      // The first R beat at the target is the flit-wide word that holds the start address (a
+      // packed burst's first window).
       t.inj_lo = (t.addr & ~tb_addr_t'(fb - 1)) + tb_addr_t'(8 * gran);
       t.inj_hi = t.inj_lo + 7;
     end

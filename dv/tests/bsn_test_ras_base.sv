@@ -25,16 +25,29 @@ virtual class bsn_test_ras_base extends bsn_top_test;
   // Polls of a register before a check gives up (each poll is one APB read, 4 apb_clk cycles).
   localparam int unsigned POLLS = 200;
 
-  // Directed cases run on every ini_step-th initiator (+ras_ini_step=<n>, default 1: all).
+  // Directed cases run on every ini_step-th initiator (+ras_ini_step=<n>, default 1: all) of
+  // the range ini_lo .. ini_hi (+ras_ini_lo=<i>, +ras_ini_hi=<i>, default all), so that a long
+  // configuration can run its initiators in separate test lines; together the lines cover every
+  // case of the one line. A range without a selected initiator fails the test.
   int unsigned ini_step;
+  int unsigned ini_lo;
+  int unsigned ini_hi;
 
   function new(string name, bsn_top_env env, int unsigned default_txns);
+    bit any = 1'b0;
     super.new(name, env, default_txns);
     if (!$value$plusargs("ras_ini_step=%d", ini_step) || ini_step == 0) ini_step = 1;
+    if (!$value$plusargs("ras_ini_lo=%d", ini_lo)) ini_lo = 0;
+    if (!$value$plusargs("ras_ini_hi=%d", ini_hi) || ini_hi >= cfg.num_ini)
+      ini_hi = cfg.num_ini - 1;
+    for (int unsigned i = 0; i < cfg.num_ini; i++) any |= ini_selected(i);
+    if (!any)
+      bsn_tb_log::error(name, $sformatf(
+                        "no initiator selected in %0d..%0d (step %0d)", ini_lo, ini_hi, ini_step));
   endfunction
 
   function bit ini_selected(int unsigned i);
-    return (i % ini_step) == 0;
+    return (i >= ini_lo) && (i <= ini_hi) && ((i % ini_step) == 0);
   endfunction
 
   function bit [11:0] cnt_reg(int unsigned kind);
@@ -249,21 +262,27 @@ virtual class bsn_test_ras_base extends bsn_top_test;
     if (!ok) bsn_tb_log::error(name, $sformatf("could not admit %s", t.sprint()));
   endtask
 
-  // Timed cases: the initiator's port takes every R beat and B at once (no READY stalls), so that
-  // the measured completion is the NI's and not the agent's; restore gives back the settings.
+  // Timed cases: the initiator's port takes every R beat and B at once (no READY stalls) and
+  // sends its W beats without the long VALID stalls of its timing, so that the measured
+  // completion is the NI's and not the agent's (a write's local B follows its last W beat);
+  // restore gives back the settings.
   int unsigned saved_ready_pct;
   int unsigned saved_ready_stall_pml;
+  int unsigned saved_valid_stall_pml;
 
   function void port_ready_on(int unsigned ini);
     saved_ready_pct                  = env.ini[ini].tim.ready_pct;
     saved_ready_stall_pml            = env.ini[ini].tim.ready_stall_pml;
+    saved_valid_stall_pml            = env.ini[ini].tim.valid_stall_pml;
     env.ini[ini].tim.ready_pct       = 100;
     env.ini[ini].tim.ready_stall_pml = 0;
+    env.ini[ini].tim.valid_stall_pml = 0;
   endfunction
 
   function void port_ready_restore(int unsigned ini);
     env.ini[ini].tim.ready_pct       = saved_ready_pct;
     env.ini[ini].tim.ready_stall_pml = saved_ready_stall_pml;
+    env.ini[ini].tim.valid_stall_pml = saved_valid_stall_pml;
   endfunction
 
   // The read or write t completes at its initiator with SLVERR and reaches no subordinate: for

@@ -8,14 +8,19 @@
 // so the timed-out slot is reserved again, once or twice (the slot generation tells a late
 // response up to 2**GEN_W - 1 reuses old): each completes OKAY with the model's data (the late
 // response is never matched to a later transaction); the follow reads use the initiator's own
-// pages other than the slow page. The slow read's port takes its response without READY stalls
-// (the specification's window does not include the agent's). Once the late response has arrived it is
-// dropped and counted: counters TIMEOUT and LATE one each, the log holds the TIMEOUT (first) at
-// the initiator node, port L; IRQ_STATUS TIMEOUT and LATE set and clear by W1C. Then the same
-// slow read with the timeout off (RAS_CTRL.TO_EN = 0) and with BOUND = 0 completes OKAY.
+// pages other than the slow page, under a bound above their own worst response time (the queue
+// of reads at the target and the subordinate's stalls). The slow read's port takes its response
+// without READY stalls (the specification's window does not include the agent's). Once the late
+// response has arrived it is dropped and counted: counters TIMEOUT and LATE one each, the log
+// holds the TIMEOUT (first) at the initiator node, port L; IRQ_STATUS TIMEOUT and LATE set and
+// clear by W1C. Then the same slow read with the timeout off (RAS_CTRL.TO_EN = 0) and with
+// BOUND = 0 completes OKAY.
 class bsn_test_rsp_timeout extends bsn_test_ras_base;
   localparam int unsigned SLOW_LAT = 3000;
   localparam int unsigned PORT_SLACK = 60;
+  // Timeout of the follow reads: 960..1024 cycles, above their worst response time.
+  localparam int unsigned FOLLOW_PRESCALE = 63;
+  localparam int unsigned FOLLOW_BOUND = 15;
   tb_addr_t slow_page[int];  // per target
 
   function new(bsn_top_env env);
@@ -109,7 +114,12 @@ class bsn_test_rsp_timeout extends bsn_test_ras_base;
           ));
     else bsn_tb_log::info(name, $sformatf("%s: SLVERR after %0d cycles", what, cyc));
     // Same-ID reads to ordinary pages while the late response is on its way, all sent at once:
-    // one of them reserves the timed-out slot again before the late response arrives.
+    // one of them reserves the timed-out slot again before the late response arrives. The
+    // specification asks for a bound above the fabric's worst response time; the case's bound
+    // is not (ROB_ENTRIES + 4 reads queue at one target whose subordinate may stall AR or R for
+    // up to 250 cycles), so the follow reads run with a bound of 15 ticks of 64 cycles. The
+    // timed-out slot stays expired (its expiry is not undone by a new setting).
+    set_timeout(1'b1, FOLLOW_PRESCALE, FOLLOW_BOUND);
     for (int unsigned k = 0; k < n_follow; k++) begin
       bsn_axi_txn         f;
       bsn_top_traffic_seq fs;

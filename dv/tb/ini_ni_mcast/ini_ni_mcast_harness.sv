@@ -125,7 +125,7 @@ module ini_ni_mcast_harness #(
   // ---------------------------------------------------------------------------------------------
   // Response driver: one write response flit (the reorder buffer sinks every flit at once)
   // ---------------------------------------------------------------------------------------------
-  task automatic send_wrsp(logic [TAG_W-1:0] tag, logic gen, logic [1:0] resp);
+  task automatic send_wrsp(logic [TAG_W-1:0] tag, gen_t gen, logic [1:0] resp);
     rsp_hdr_t h;
     h             = '0;
     h.rt.pkt_type = PKT_WR_RSP;
@@ -309,7 +309,7 @@ module ini_ni_mcast_harness #(
     logic        [      1:0] codes[$];
     logic        [      1:0] exp;
     logic        [TAG_W-1:0] tag;
-    logic                    gen;
+    gen_t                    gen;
     string                   ctx;
     set = rand_set();
     masks[g] = set | ~INV_NODE_MASK;  // bits of other nodes must be ignored
@@ -480,7 +480,7 @@ module ini_ni_mcast_harness #(
   task automatic order_case();
     addr_t                   ra;
     logic        [TAG_W-1:0] mtag;
-    logic                    mgen;
+    gen_t                    mgen;
     req_hdr_t                uh;
     mcast_hdr_t              mh;
     int unsigned             n;
