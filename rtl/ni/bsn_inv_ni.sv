@@ -92,6 +92,10 @@ module bsn_inv_ni
   logic                     acc_valid;
   logic                     acc_hi;
   logic                     unused_acc_write;
+  // A head on a response VC never reaches this NI: the tile link multiplexer passes it the request
+  // network's VCs only, so the ejection's second HDR_TGT source stays idle here.
+  logic                     unused_rsp_err;
+  vc_t                      unused_rsp_err_vc;
   req_hdr_t                 acc_hdr;
   // W beats
   logic                     beat_valid;
@@ -118,6 +122,8 @@ module bsn_inv_ni
       .hpar_en    (hpar_en),
       .hdr_err    (hdr_err),
       .hdr_err_vc (hdr_err_vc),
+      .rsp_err    (unused_rsp_err),
+      .rsp_err_vc (unused_rsp_err_vc),
       .net_in     (net_in),
       .hi_entry_ok(!trk_full),
       .lo_entry_ok(!trk_full),
