@@ -26,6 +26,14 @@ Failing tests and missed targets
 * ``tgt_ni_smoke rsp_third_id`` (edge-pair) and ``rsp_b_open``: the bench's lane model is unsure
   on more than its limit of 10 percent of the beats (422 of 1,536; 619 of 1,600): weaknesses of
   the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
+* ``top_edge``/``top_server`` ``mcast_groups``, ``mcast_errors``, ``mcast_mixed``,
+  ``mcast_flood``, ``mcast_perf``, ``mcast_reprogram``, ``mcast_bypass``: the top-level
+  multicast tests (test plan) are written from the multicast document, but its RTL is not in
+  this tree, so they fail with "cannot run" (no invalidation ports, PSLVERR on the multicast
+  registers); the two server-mesh figures of ``mcast_perf`` (zero-load multicast to all ten
+  core-cluster tiles within the single-destination write + 8 ``noc_clk`` cycles; one
+  multicast every 16 cycles back to back) are not measured (``make test``, top tests
+  ``mcast_*``).
 * ``top_edge hdr_timeout``: on the tree with header protection and the response timeout joined,
   its six hpar cases pass (a request with a flipped hpar is logged HDR_RTR at its first router,
   sunk, and completes SLVERR by the timeout 217 to 278 cycles after its address handshake); its

@@ -502,25 +502,57 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
    * - ``mcast_groups``
      - Multicast (multicast document): the group registers (reset 0, bits of nodes without an
        invalidation port read as zero, ``MCAST_STATUS.PENDING`` polled after each write); then
-       rounds of group programming (a single destination, every invalidation node, and at
-       edge-pair every non-empty set) with writes from every initiator to every group; the model
-       expects one copy per destination at its slot offset (address aligned down to 8, bytes in
-       place, AWBURST INCR, AWCACHE 0, AWPROT 0, AWQOS of the QoS level) and one B per write
-     - copies per invalidation port, writes per set size (printed)
+       rounds of group programming (a single destination, every invalidation node, and every
+       non-empty set at edge-pair; at server-mesh random sets whose sizes walk through 1 to 10)
+       with writes from every initiator to every group; the model expects one copy per
+       destination at its slot offset (address aligned down to 8, bytes in place, AWBURST INCR,
+       AWCACHE 0, AWPROT 0, AWQOS of the QoS level) and one B per write; the router flit
+       monitors' deliveries per node equal the copies at AXI
+     - copies per invalidation port at AXI and by the routers, writes per set size (printed);
+       every port and every set size seen
    * - ``mcast_errors``
-     - From every initiator: a read in the window (DECERR on every beat, ``ERR_KIND_MCAST_RD``),
-       a write one flit beat past the limit (through the downsizer, a single 128-bit beat at
-       edge-pair; SLVERR, ``ERR_KIND_MCAST_FMT``), a write to an empty group (DECERR,
-       ``ERR_KIND_MCAST_EMPTY``): error log (kind, direction, initiator, address), no copy at any
+     - From every initiator, each on a cleared error log with ``IRQ_ENABLE.MCAST_ERR`` alone: a
+       read in the window (DECERR on every beat, ``ERR_KIND_MCAST_RD``); SLVERR with
+       ``ERR_KIND_MCAST_FMT`` for a write one flit beat past the limit (a single 128-bit beat
+       through the edge-pair downsizer), a two-beat FIXED write, a two-beat write across a
+       slot's end, an exclusive write, an atomic (AtomicStore); a write to an empty group
+       (DECERR, ``ERR_KIND_MCAST_EMPTY``): error log (kind, direction, initiator, address, ID,
+       count 1), ``IRQ_STATUS.MCAST_ERR`` and the irq output, its W1C clear; no copy at any
        invalidation port; a valid multicast after each
-     - error kinds
+     - cases checked (printed)
    * - ``mcast_mixed``
-     - Multicast writes (30 percent) among random reads and writes of every initiator with shared
-       IDs (multicast B in AXI order with the initiator's other writes), backpressure at
-       initiators, subordinates and invalidation ports; in the second phase one destination
-       answers SLVERR (every gathered B of a set that holds it is SLVERR); a group reprogrammed
-       between phases; watchdog on
-     - multicast counts (printed)
+     - Multicast writes (30 percent) among uniform random reads and writes of every initiator
+       with shared IDs (multicast B in AXI order with the initiator's other writes),
+       backpressure at initiators, subordinates and invalidation ports; in the second phase one
+       destination answers SLVERR (every gathered B of a set that holds it is SLVERR); a group
+       reprogrammed between phases; watchdog on
+     - multicast counts, copies per port (printed); SLVERR B seen
+   * - ``mcast_flood``
+     - Multicast writes (25 percent) while every initiator floods the response network with
+       full-width INCR reads (most longer than 16 beats), zero-wait subordinates and
+       initiators; the gathered B cross the flood; watchdog on (no hang), no copy lost or
+       duplicated
+     - R beats beside multicast writes, copies per port (printed)
+   * - ``mcast_perf``
+     - Zero load, zero-wait subordinates and invalidation ports, initiator 0: worst AW-to-B
+       latency of single-beat writes to every invalidation node and to the farthest one alone
+       (its unicast path, the baseline); 64 writes to every node back to back (16 outstanding,
+       four IDs), mean interval between their B and between their AW
+     - server-mesh targets: all at most the single + 8 ``noc_clk`` cycles; at most 16 cycles
+       per multicast (MEASURE lines); edge-pair printed only
+   * - ``mcast_reprogram``
+     - Group 0 reprogrammed before each write (register sequence with the PENDING poll, read
+       back), each write from the next initiator must reach the new set alone, while every
+       initiator keeps writing the other groups
+     - reprogrammings (printed)
+   * - ``mcast_bypass``
+     - Multicast under node bypass: a round with the map empty, then an invalidation node's
+       router failed (edge-pair router 1, server-mesh router 5) through ``FAULT_MAP`` and the
+       drain, and random traffic mixed with multicast writes (group 0 every node): no
+       multicast packet leaves an NI, one unicast write per destination follows the detour
+       routing (router checkers), the model checks copies and gathered B; map removed at the
+       end without traffic
+     - writes and unicast copies under the map (printed)
 
 Coverage is collected with covergroups (plain crosses) and read from the coverage data file of
 each run (``build/<build>/cov_<test>.dat``) with ``verilator_coverage``; the model's

@@ -45,6 +45,14 @@ package bsn_top_tests_pkg;
   `include "bsn_test_qch_active.sv"
   `include "bsn_test_qch_reset.sv"
   `include "bsn_test_qch_clkstop.sv"
+  `include "bsn_mcast_ctl.sv"
+  `include "bsn_test_mcast_base.sv"
+  `include "bsn_test_mcast_groups.sv"
+  `include "bsn_test_mcast_errors.sv"
+  `include "bsn_test_mcast_mixed.sv"
+  `include "bsn_test_mcast_flood.sv"
+  `include "bsn_test_mcast_perf.sv"
+  `include "bsn_test_mcast_reprogram.sv"
   `include "bsn_test_pm_smoke.sv"
   `include "bsn_test_ras_base.sv"
   `include "bsn_test_poison_rw.sv"
@@ -58,6 +66,7 @@ package bsn_top_tests_pkg;
   `include "bsn_test_byp_tgt.sv"
   `include "bsn_test_byp_regs.sv"
   `include "bsn_test_byp_smoke.sv"
+  `include "bsn_test_mcast_bypass.sv"
 `ifdef BSN_SW_DRIVER
   `include "bsn_test_sw_driver.sv"
 `endif
@@ -243,6 +252,34 @@ package bsn_top_tests_pkg;
       end
       "qch_clkstop": begin
         bsn_test_qch_clkstop t = new(env);
+        return t;
+      end
+      "mcast_groups": begin
+        bsn_test_mcast_groups t = new(env);
+        return t;
+      end
+      "mcast_errors": begin
+        bsn_test_mcast_errors t = new(env);
+        return t;
+      end
+      "mcast_mixed": begin
+        bsn_test_mcast_mixed t = new(env);
+        return t;
+      end
+      "mcast_flood": begin
+        bsn_test_mcast_flood t = new(env);
+        return t;
+      end
+      "mcast_perf": begin
+        bsn_test_mcast_perf t = new(env);
+        return t;
+      end
+      "mcast_reprogram": begin
+        bsn_test_mcast_reprogram t = new(env);
+        return t;
+      end
+      "mcast_bypass": begin
+        bsn_test_mcast_bypass t = new(env);
         return t;
       end
 `ifdef BSN_SW_DRIVER
