@@ -74,6 +74,13 @@ Failing tests and missed targets
   ``syn/pnr/regblock``) do not carry multicast: the NI there has no window (``INV_NODE_MASK``
   zero) and the register block's ``mcast_mask`` output is left open, so a layout of them leaves
   the multicast logic out; they were not changed with multicast.
+  router ini_ni``. The target NI +258.8 ps with header protection (``bash syn/synth.sh
+  tgt_ni``). On the tree with the invalidation ports: the initiator NI +132.8 ps (78,631 cells,
+  its output stall included), the target NI +83.4 ps (63,121 cells; worst path from the fault
+  configuration input into the tracker's order flags, logic the invalidation ports did not
+  change; no synthesis of the target NI between node bypass and this tree was found to compare),
+  the invalidation NI with its tile link multiplexer +384.7 ps (25,823 cells; ``bash
+  syn/synth.sh inv_ni tgt_ni ini_ni``).
 * ``make pnr`` (edge-pair, unit by unit): adapter_sync (setup +376.3 ps, hold +50.5 ps at
   worst, DRC 0, 71 minutes) and qos (setup +83.7 ps, hold +47.6 ps, DRC 0, 25 minutes) pass on
   the RTL before header protection, the response timeout and node bypass; the adapter's run
@@ -168,6 +175,20 @@ Features not yet built
   software must poll it (``bsn_mcast_set_group``). A multicast write's B count is the popcount of
   its set at decode; it is not re-read when the fault map changes (the specification changes the
   map only while the fabric is quiesced).
+* Multicast invalidations: specified (``units/mcast``, the window in the address tables and the
+  header type in ``bsn_pkg``); its registers, router replication, the initiator NI side, the
+  invalidation ports, B gathering and its tests are not in this tree.
+* Multicast, target side (``units/mcast``, Status): the invalidation NIs, the tile link
+  multiplexer and the ``inv_*`` ports are built in both tops, and a unit bench
+  (``make test LIST=inv_ni``) drives them with multicast packets and unrolled copies; no
+  multicast packet reaches them in a top-level run until the initiator NI sends one, so the
+  ports carry no traffic in the top-level tests of this tree. An invalidation NI has no error
+  injection (``RAS_INJ`` for its node arms the initiator NI only). Its events (``DATA_W``,
+  ``HDR_TGT``) are error-log sources after the timeouts, so in a cycle with an earlier source's
+  event they lose the first-error slot to it regardless of kind order. The adapter of an
+  invalidation port synthesizes its read path with constant inputs (no write-only form).
+  The register block's synthesis wrapper counts fewer error-log sources than the tops
+  (no timeouts, no invalidation NIs).
 * Error protection (units/ras): data parity, poison, header protection (generation, router
   check and route filter, NI checks and sinks) and error injection are built; the initiator NI
   response timeout with the ``gen`` bit is specified and has its registers (``RAS_CTRL.TO_EN``,
