@@ -33,6 +33,8 @@ class bsn_sw_bridge;
   localparam int OP_ERR_LOG_READ = 8;
   localparam int OP_ERR_LOG_CLEAR = 9;
   localparam int OP_IRQ_SERVICE = 10;
+  localparam int OP_MCAST_SET_GROUP = 11;
+  localparam int OP_MCAST_GET_GROUP = 12;
   localparam int SLOTS = 16;
   // Access kinds of bsn_sw_next.
   localparam int ACC_DONE = 0;

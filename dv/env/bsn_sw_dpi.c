@@ -50,7 +50,9 @@ enum {
     BSN_SW_ERR_LOG_READ = 8,       /* results 1..7: err_log */
     BSN_SW_ERR_LOG_CLEAR = 9,
     BSN_SW_IRQ_SERVICE = 10,       /* results 0: status, 1..7: err_log, 8: qos sat, 9: qos urg */
-    BSN_SW_NUM_OPS = 11
+    BSN_SW_MCAST_SET_GROUP = 11,   /* args group, mask, max_polls */
+    BSN_SW_MCAST_GET_GROUP = 12,   /* arg group; result 1: mask */
+    BSN_SW_NUM_OPS = 13
 };
 
 #define BSN_SW_SLOTS 16
@@ -213,6 +215,12 @@ static void *sw_main(void *unused)
         log_to_res(&log, &r[1]);
         r[8] = ev.sat;
         r[9] = ev.urg;
+        break;
+    case BSN_SW_MCAST_SET_GROUP:
+        r[0] = (uint32_t)bsn_mcast_set_group(&dev, a[0], a[1], a[2]);
+        break;
+    case BSN_SW_MCAST_GET_GROUP:
+        r[1] = bsn_mcast_get_group(&dev, a[0]);
         break;
     default:
         break;

@@ -66,6 +66,20 @@ class bsn_mcast_ctl;
   endtask
 
 
+`ifdef BSN_SW_DRIVER
+  // Program group g with mask through the register driver (bsn_mcast_set_group: the write and
+  // the PENDING poll), read it back with bsn_mcast_get_group; then the model takes the new set.
+  task set_group_drv(bsn_sw_bridge br, int unsigned g, bit [63:0] mask, output bit [63:0] rd);
+    br.call(bsn_sw_bridge::OP_MCAST_SET_GROUP, '{g, mask[31:0], max_polls});
+    if (br.ret() != bsn_sw_bridge::BSN_OK)
+      bsn_tb_log::error(name, $sformatf(
+                        "bsn_mcast_set_group(%0d, %h) returned %0d", g, mask, br.ret()));
+    env.model.mcast.set_group(g, mask);
+    br.call(bsn_sw_bridge::OP_MCAST_GET_GROUP, '{g});
+    rd = 64'(br.res[1]);
+  endtask
+`endif
+
   // Poll MCAST_STATUS.PENDING low: the masks are in effect at every initiator NI.
   task wait_groups_applied();
     bit          [31:0] d;
