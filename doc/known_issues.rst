@@ -28,9 +28,10 @@ Failing tests and missed targets
   the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
 * ``top_edge``/``top_server`` ``mcast_groups``, ``mcast_errors``, ``mcast_mixed``,
   ``mcast_flood``, ``mcast_perf``, ``mcast_reprogram``, ``mcast_bypass``: the top-level
-  multicast tests (test plan) are written from the multicast document, but its RTL is not in
-  this tree, so they fail with "cannot run" (no invalidation ports, PSLVERR on the multicast
-  registers); the two server-mesh figures of ``mcast_perf`` (zero-load multicast to all ten
+  multicast tests (test plan) are written from the multicast document; this tree has the
+  initiator NI side, the registers and the invalidation ports, but not the router replication,
+  and the tests have not run on it (they failed with "cannot run" before the first two were
+  merged); the two server-mesh figures of ``mcast_perf`` (zero-load multicast to all ten
   core-cluster tiles within the single-destination write + 8 ``noc_clk`` cycles; one
   multicast every 16 cycles back to back) are not measured (``make test``, top tests
   ``mcast_*``).

@@ -605,8 +605,9 @@ initial state, assertions on), on a tree without the multicast RTL (no invalidat
 the top, the multicast registers not in the register block): all seven fail as they must on
 such a tree: ``mcast_groups`` on PSLVERR at the group registers, the others on "cannot run"
 (no invalidation ports); ``rand_rw``, ``zero_load_rw``, ``byp_tgt`` and ``byp_regs`` pass with
-the multicast checkers in the build. No multicast test has run against multicast RTL, and none
-at server-mesh; the multicast covergroups have no data yet.
+the multicast checkers in the build. No multicast test has run against multicast RTL (the
+initiator NI side and the invalidation ports were merged late, the router replication not at
+all), and none at server-mesh; the multicast covergroups have no data yet.
 
 Random volume
 ~~~~~~~~~~~~~
