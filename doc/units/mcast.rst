@@ -284,6 +284,9 @@ tree. No invalidation traffic runs in these tests: they show that the multiplexe
 initiator NIs' traffic unchanged. ``lint-verilator``, ``lint-slang`` and ``format-check`` pass.
 
 Synthesis (server-mesh parameters, slow corner, before placement; ``bash syn/synth.sh inv_ni
-tgt_ni ini_ni``): the invalidation NI with its tile link multiplexer +384.7 ps (25,823 cells),
-the initiator NI with the stall input +132.8 ps, the target NI +83.4 ps (its worst path, from the
-fault configuration into the tracker, is not in logic that this change touched).
+ini_ni`` on this tree): the invalidation NI with its tile link multiplexer +384.7 ps (25,823
+cells, worst path into its tracker); the initiator NI with the multicast initiator side and the
+stall input together +87.5 ps (84,002 cells, 17,607.9 um2; worst path from the ``fault_cfg``
+input into the reorder buffer's R order list, as with multicast alone at +209.0 ps), above its
++80 ps floor. The target NI was not synthesized again on this tree (+83.4 ps on the tree of the
+invalidation ports alone, worst path from the fault configuration into the tracker).
