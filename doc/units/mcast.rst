@@ -290,3 +290,19 @@ stall input together +87.5 ps (84,002 cells, 17,607.9 um2; worst path from the `
 input into the reorder buffer's R order list, as with multicast alone at +209.0 ps), above its
 +80 ps floor. The target NI was not synthesized again on this tree (+83.4 ps on the tree of the
 invalidation ports alone, worst path from the fault configuration into the tracker).
+
+Router (``bsn_router_input``, ``bsn_router_mcast``, ``bsn_router_vc_buf``; router document,
+section Multicast replication): replication along the XY tree as specified above is built in
+every router of both tops (request VCs 0 and 1; no router port changed): the pending-branch set,
+one branch at a time in the order E, W, N, S, L with the round robin on a lost VA, re-reading
+from the buffer's read position without freeing or crediting until the last branch, the header
+rewrite with ``hpar`` and ``tpar`` corrected, no request in a queued multicast head's
+``ROUTING`` cycle. The header check needed no change. ``bash syn/synth.sh router``: +97.6 ps,
+104,816 cells (router document, Synthesis results; +80 ps floor met). The router, edge-pair
+mesh and top_edge routing tests passed on the router before replication (with its timing
+change); they have not been run again with replication. Run
+by the router's designer, not a test of record: a directed smoke outside the repository (one
+router, five branches, a multicast queued behind a unicast, a branch blocked on its output VC)
+delivered every branch with the expected header and credits. Not run on this RTL: the router's
+multicast unit tests (``router`` and ``router_edge`` ``mc_*``) with ``bsn_router_mcast_chk``,
+still in the known failures from the tree without replication.
