@@ -27,14 +27,17 @@ Failing tests and missed targets
   on more than its limit of 10 percent of the beats (422 of 1,536; 619 of 1,600): weaknesses of
   the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
 * ``top_edge``/``top_server`` ``mcast_groups``, ``mcast_errors``, ``mcast_mixed``,
-  ``mcast_flood``, ``mcast_perf``, ``mcast_reprogram``, ``mcast_bypass``: the top-level
-  multicast tests (test plan) are written from the multicast document; this tree has the
-  initiator NI side, the registers and the invalidation ports, but not the router replication,
-  and the tests have not run on it (they failed with "cannot run" before the first two were
-  merged); the two server-mesh figures of ``mcast_perf`` (zero-load multicast to all ten
-  core-cluster tiles within the single-destination write + 8 ``noc_clk`` cycles; one
-  multicast every 16 cycles back to back) are not measured (``make test``, top tests
-  ``mcast_*``).
+  ``mcast_flood``, ``mcast_perf``, ``mcast_reprogram``, ``mcast_bypass``: at edge-pair, with the
+  router's replication, the invalidation ports and the initiator NI side in the tree, all seven
+  stop (seed 1) at ``bsn_router_mcast_chk`` on router 0's local input, before the model's end
+  checks: five at ``a_mc_branch_head`` (the branch head's set and ports are the expected ones,
+  so the differing bit is outside the checker's rewrite mask or in the routing parity),
+  ``mcast_errors`` and ``mcast_perf`` at ``a_mc_head_first``. Both match the two readings of the
+  checker below; no RTL error has been found, and no copy or gathered B has been checked at the
+  top. Not run at server-mesh on this tree, so the two server-mesh figures of ``mcast_perf``
+  (zero-load multicast to all ten core-cluster tiles within the farthest single-destination
+  write + 8 ``noc_clk`` cycles; one multicast every 16 cycles back to back) are not measured
+  (``make test LIST=top``, top tests ``mcast_*``).
 * ``top_edge hdr_timeout``: on the tree with header protection and the response timeout joined,
   its six hpar cases pass (a request with a flipped hpar is logged HDR_RTR at its first router,
   sunk, and completes SLVERR by the timeout 217 to 278 cycles after its address handshake); its
@@ -156,9 +159,8 @@ Features not yet built
   initiator NI side (window decode, error cases, the multicast packet, unrolling while a fault map
   is applied), B gathering in the reorder buffer, the invalidation NIs with their ``inv_*`` ports
   at both tops and the tile link multiplexer, with unit tests (``make test LIST=rob``,
-  ``LIST=regblock``, ``LIST=ini_ni_smoke``, ``LIST=inv_ni``). The router's replication is not in
-  this tree: a multicast head is routed as a unicast one, so no top-level multicast test runs
-  here.
+  ``LIST=regblock``, ``LIST=ini_ni_smoke``, ``LIST=inv_ni``), and the router's replication. The
+  top-level multicast tests stop at the router's multicast checker (above).
 * Multicast at the initiator NI: a narrow INCR write of more than one beat in the window (AWSIZE
   below the flit width) is not refused (the specification's table does not list it) and is sent
   with its beats at flit-width addresses, so its bytes land at other offsets at the
@@ -239,7 +241,8 @@ Weaknesses found by tests, probes or review
   0 while the last branch frees each flit), and its header-rewrite mask leaves out ``tpar``,
   which covers ``dst_mask``, so a router that corrects ``tpar`` for a rewritten mask (as the NIs'
   check needs) is flagged; the multicast document names hpar only. Found by reasoning on the
-  router designer's branch; neither is fixed.
+  router designer's branch; neither is fixed. Both now stop every top-level multicast test at
+  edge-pair (above).
 * Node bypass with clock gating: a failed router's gating controller keeps running after the map
   is applied, so its sleep handshake toward the bypass neighbour breaks (``sleep_ack`` on port E
   falls while ``sleep_req`` stays; found by a test at edge-pair, ``byp_cg``, on a branch not in

@@ -602,7 +602,10 @@ for 4 cycles or more (the target NI never held BREADY low that long); on edge-pa
 backpressure of any length, 32-cycle target R backpressure, and 9 or more outstanding
 transactions of one ID (at most ROB_ENTRIES = 8 can be outstanding there).
 
-Multicast tests as run: ``top_edge`` only, each test's binary run on its own (seed 1, random
+Multicast tests as run with the router's replication, the invalidation ports and the
+initiator NI side (``top_edge``, seed 1): all seven stop at the router's multicast checker
+(known issues); none has reached its end checks; not run at server-mesh. Before that, on a tree
+without the multicast RTL, ``top_edge`` only, each test's binary run on its own (seed 1, random
 initial state, assertions on), on a tree without the multicast RTL (no invalidation ports at
 the top, the multicast registers not in the register block): all seven fail as they must on
 such a tree: ``mcast_groups`` on PSLVERR at the group registers, the others on "cannot run"

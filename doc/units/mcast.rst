@@ -306,3 +306,12 @@ router, five branches, a multicast queued behind a unicast, a branch blocked on 
 delivered every branch with the expected header and credits. Not run on this RTL: the router's
 multicast unit tests (``router`` and ``router_edge`` ``mc_*``) with ``bsn_router_mcast_chk``,
 still in the known failures from the tree without replication.
+
+Top level, with the router's replication merged (seed 1): the 53 ``top_edge`` lines of the top
+and random lists, 44 pass (every test that passed before), ``hdr_timeout`` and ``rsp_timeout``
+fail as listed, and the seven multicast tests (``mcast_groups``, ``mcast_errors``,
+``mcast_mixed``, ``mcast_flood``, ``mcast_perf``, ``mcast_reprogram``, ``mcast_bypass``) stop at
+``bsn_router_mcast_chk`` on router 0's local input (``a_mc_branch_head`` in five,
+``a_mc_head_first`` in two; known issues) before the model's checks of copies and B. Not run at
+server-mesh: every ``top_server`` multicast line, ``mcast_perf``'s two figures, and
+``top_server rand_rw``.

@@ -84,8 +84,9 @@ block. The RTL is written for 625 MHz on ASAP7 and simulated in Verilator 5.052.
   stops; both networks route around it with a fault-aware lookahead (no cycle added per hop) on
   two VC layers per network, so the channel dependency graph stays acyclic for every single
   failed router of either mesh.
-- Multicast for cache invalidations, initiator side (unit-tested; router replication and the
-  invalidation ports are separate parts): a write into the multicast window (8 group slots of
+- Multicast for cache invalidations (the initiator NI side, the invalidation NIs with their
+  ``inv_*`` ports and the router's replication are built and unit-tested; the top-level multicast
+  tests do not pass yet, see the known issues): a write into the multicast window (8 group slots of
   512 bytes) goes as one packet with its group's destination set, or, while a node-bypass fault
   map is applied, as one unicast copy per destination; reads, over-long, non-INCR, exclusive and
   atomic writes and empty groups are refused locally and logged; the reorder buffer gathers one
