@@ -1,4 +1,4 @@
-# Basalt-NoC build entry points. CI runs: make lint test elab formal
+# Basalt-NoC build entry points. CI (.ci/run) runs: make lint test elab formal mutants
 SHELL      := /bin/bash
 JOBS       ?= $(shell nproc)
 VERILATOR  ?= verilator
@@ -14,22 +14,36 @@ top_list    = $$(awk -v t=$(1) '$$2 == t {print $$1}' $(TOPS_FILE))
 SV_FILES    = $(shell git ls-files -co --exclude-standard -- '*.sv' '*.svh')
 
 # Simulation build flags. Lint runs separately with -Wall on the RTL only. SIM_OPT: the C++
-# optimization level of the model: -O1, except for the builds in SIM_O0_BUILDS, whose tests
-# run for seconds while their C++ compiles for tens of CPU-minutes. Measured on mesh_edge
-# (2026-12-20, loaded 8-core machine): -O0 halves the compile (167 against 346 CPU-seconds)
-# and runs the tests about eight times slower (uniform_random 9.0 against 1.1 CPU-seconds).
+# optimization level of the code that runs every cycle (Verilator's OPT_FAST files): -O1, except
+# for the builds in SIM_O0_BUILDS, whose tests run for seconds while their C++ compiles for tens
+# of CPU-minutes. Measured on mesh_edge (2026-12-20, loaded 8-core machine): -O0 halves the
+# compile (167 against 346 CPU-seconds) and runs the tests about eight times slower
+# (uniform_random 9.0 against 1.1 CPU-seconds). SIM_OPT_SLOW: the level of the code that runs
+# once (OPT_SLOW files: constructors, initial values, registration of the coverage points),
+# -O0; the Verilator runtime files (OPT_GLOBAL) at SIM_OPT. A level given in -CFLAGS would
+# apply to every kind (it comes after these on the compile line). Figures: README, CI time.
 SIM_O0_BUILDS := top_server_sync router_smoke
+# The 16-router builds compile their C++ in LARGE_GROUPS units rather than one unit per job
+# (Verilator's default): with four units, top_server's four compiles held about 2.5 GB each
+# beside Verilator's own 4 GB, 15 GB in all (measured 2026-12-20); with 32 units a compile
+# holds under 1 GB. make build runs Verilator and then the C++ compile as two steps, so that
+# Verilator's memory is freed before the compile starts (--build would keep it resident).
+LARGE_BUILDS  := top_server top_server_sync mesh_server
+LARGE_GROUPS  ?= 32
 SIM_OPT    ?= $(if $(filter $(B),$(SIM_O0_BUILDS)),-O0,-O1)
-SIM_FLAGS   = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-              --x-assign unique --x-initial unique -j $(JOBS) \
-              -CFLAGS "$(SIM_OPT)" --output-split 20000
+SIM_OPT_SLOW ?= -O0
+SIM_FLAGS   = --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+              --x-assign unique --x-initial unique -j $(JOBS) --output-split 20000 \
+              $(if $(filter $(B),$(LARGE_BUILDS)),--output-groups $(LARGE_GROUPS))
+# The levels, given to the C++ compile step (Verilator's makefile variables).
+SIM_CXX_OPT = OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT_SLOW) OPT_GLOBAL=$(SIM_OPT)
 # Line and branch coverage of the RTL in the simulation builds with COV=1 (make coverage), so
 # that make test writes the coverage data and no second set of builds is needed: the testbench,
 # agents, checkers and models are left out (dv/coverage/scope.vlt); excluded RTL regions carry
 # their reasons (dv/coverage/exclusions.vlt). The registration of every coverage point is one
 # function per model; split into pieces of 2000 statements it compiles in minutes. COV=0 (the
-# default, and CI's make test) builds without coverage under build/nocov/: coverage in the
-# 16-router builds has not been built or timed yet (known issues).
+# default, CI's make test, and the mutant builds) builds without coverage under build/nocov/:
+# coverage in the 16-router builds has not been built or timed yet (known issues).
 COV        ?= 0
 COV_FLAGS  := --coverage-line --output-split-cfuncs 2000 dv/coverage/scope.vlt \
               dv/coverage/exclusions.vlt
@@ -81,6 +95,8 @@ build:
 	@mkdir -p $(BUILD_DIR)/$(B)
 	$(VERILATOR) $(SIM_FLAGS) $(if $(filter 1,$(COV)),$(COV_FLAGS)) -f dv/builds/$(B).f --Mdir $(BUILD_DIR)/$(B) \
 	  -o sim
+	@mk=$$(ls $(BUILD_DIR)/$(B)/V*.mk | grep -v '_classes\.mk$$'); \
+	  $(MAKE) -s -C $(BUILD_DIR)/$(B) -f $$(basename $$mk) -j $(JOBS) $(SIM_CXX_OPT)
 
 # make test [LIST=<area>]: every test of every list, or of one list; with COV=1 each test writes
 # its own coverage data file beside its log (build/logs/coverage_files.list names them)
@@ -119,6 +135,7 @@ formal:
 	@bash dv/scripts/run_formal.sh
 
 # make mutants [IDS="M01 M02"]: the one-line faults of dv/mutants/mutants.tsv, each on a copy
+# in the smallest build that holds its line, up to four builds at a time; prints the counts
 mutants:
 	@bash dv/scripts/run_mutants.sh $(IDS)
 

@@ -77,22 +77,30 @@ Failing tests and missed targets
   passed on older RTL; router, tgt_ni, ini_ni and regblock not laid out on
   this RTL (layout document).
 * ``make pnr-gate``: ``gate_edge_reset`` passes on the netlist of the RTL before this release's
-  error-protection and bypass changes (RLAST and WLAST known after reset); not run on this RTL.
-* CI time: ``bash .ci/run`` took 48 minutes 36 seconds and 241 CPU-minutes on 8 cores before
-  this release's merges and ``make mutants`` (README); not measured on two cores, where that CPU
-  time exceeds the 100-minute aim. Verilator 5.052 emits the scheduled code of a module per
-  instance even when the module is not inlined: one five-port router for all 16 tiles (measured
-  by building ``top_server`` that way) made 224 MB of router C++ against 206 MB for the nine port
-  variants, so sharing one router module does not cut the 16-router builds. Hierarchical
-  verilation (each router parameter set compiled once as a library) does not build in Verilator
-  5.052 on this tree: a block cannot have interface ports, and with a packed-port node around
-  the router every block stops (``--lib-create with --timing and delays``): a block is verilated
-  from every file of the build, and the flit monitor bound into every router and the top-level
-  environment package hold delays; not measured (README, CI time).
+  error-protection and bypass changes (RLAST and WLAST known after reset); not run on this RTL
+  (its bench now checks the Q-Channel outputs too). The flat synthesis of this RTL's whole
+  edge-pair top (``PNR_STEP=synth syn/pnr.sh edge_pair``) ends in a segmentation fault of
+  Yosys 0.69 at a stack guard page in ``OPT_CLEAN`` of the memory pass, with a 1 GB and with a 4
+  GB stack limit (peak 7.1 GB); cause not isolated. ``make pnr-gate`` synthesizes with the units'
+  hierarchy kept instead; that synthesis has not run yet (layout document).
+* The platform's Verilog model of ``DFFASRHQNx1`` does not clock in Icarus (its output moves only
+  with set and reset); the design does not use it (``syn/gate_cells.py`` comparison, layout
+  document).
+* CI time: ``bash .ci/run`` took 48 minutes 36 seconds and 241 CPU-minutes on 8 cores before this
+  release's merges and without ``make mutants``, which adds about 80 CPU-minutes (README); not
+  measured on two cores, where that CPU time exceeds the 100-minute aim. Verilator 5.052 emits the
+  scheduled code of a module per instance even when the module is not inlined: one five-port router
+  for all 16 tiles (measured by building ``top_server`` that way) made 224 MB of router C++ against
+  206 MB for the nine port variants, so sharing one router module does not cut the 16-router builds.
+  Hierarchical verilation (each router parameter set compiled once as a library) does not build in
+  Verilator 5.052 on this tree: a block cannot have interface ports, and with a packed-port node
+  around the router every block stops (``--lib-create with --timing and delays``): a block is
+  verilated from every file of the build, and the flit monitor bound into every router and the
+  top-level environment package hold delays; not measured (README, CI time).
 
 * Router multicast replication (router document, Multicast replication) is built but its tests
-  have not run on it: neither the ``mc_*`` lines below nor the unicast router, mesh and
-  top-level lines (those passed on the router before replication). A multicast packet longer
+  have not run on it: not the ``mc_*`` lines below nor the unicast router and mesh lines; the
+  ``top_edge`` lines of the top and random lists pass on it, except the multicast tests (above). A multicast packet longer
   than ``VC_DEPTH`` flits (the initiator NI's limit) would stall its input VC for good, and one
   on a VC while a fault map is applied is not routed around the failed node (the initiator NI
   unrolls instead).
@@ -109,43 +117,47 @@ Features not yet built
   bypass and fault-aware routing; registers document, Node bypass fault map; integration guide,
   Node bypass). The independent verification is in the tree: the routing model
   (``bsn_route_model``), the channel-dependency test (``route_cdg``, ``dv/tests/lists/route.list``),
-  node-bypass checks in the router per-hop checker and the NI flit monitors, and the top-level
-  tests ``byp_single``, ``byp_ini``, ``byp_tgt`` and ``byp_regs`` at both tops
-  (``dv/tests/lists/top.list``). ``route_cdg cdg_edge`` passes (5 maps, 180 paths);
-  ``top_edge byp_tgt`` and ``byp_regs`` pass (``make test LIST=top``); ``top_edge byp_single``
-  (6 errors) and ``byp_ini`` (2 errors) fail only on the flit monitors' bypass check, which
-  judges flits and credits at or toward the failed router under the old map until the first
-  head under a new one leaves a router, so after a map is removed the NI's first flits into its
-  own router are flagged (a testbench weakness; no data, response or order error in either).
-  At server-mesh ``byp_single``, ``byp_ini``, ``byp_tgt`` and ``byp_regs`` pass (clean-clone
-  ``.ci/run``).
-  ``top_edge byp_smoke`` is the designer's bring-up check, not an independent test; it fails
-  because it writes FAULT_MAP without telling the flit checkers of the new map.
-* Node bypass, specification: the VC rule of the router document (a head that entered on N or S,
-  not a bypass port, and leaves on E or W moves to VC 1 or VC 3) also covers a delivery on the
-  bypass port after a Y hop, where the document's worked example (server-mesh, router 5 failed,
-  (3, 3) to node 5) shows no layer change and its deadlock argument counts at most one Y-to-X
-  turn per route; ``route_cdg cdg_server`` fails on it (24 pairs with two such turns, and the
-  example), while the dependency graph of every supported map is acyclic either way (the
-  delivery channel is a sink). The reference model and the checkers follow the rule's text.
-  The router document now shows the layer change in that example and states that a delivery
-  on the bypass port is the one Y-to-X exit not counted; the test's copy of the example and its
-  turn count still follow the old text.
-* Node bypass, weaknesses of the checks: the checkers take a written map on the first head that
-  only the new map explains, so they do not see the cycle the fabric applies it in and do not
-  themselves check that the fabric was drained then (the designer's ``bsn_mesh_byp_chk`` does); a
-  flit reaching a failed router's input is seen only from its neighbours' side (the failed
-  router's own bound monitor runs on its stopped clock); the route field of a head delivered on a
-  bypass port is not checked (the router document does not state it); the mesh-level tests with
-  every failed router position (``mesh_edge``/``mesh_server``) are not written.
+  node-bypass checks in the router per-hop checker and the NI flit monitors, the router tests
+  ``fault_route`` and ``fault_filter`` (``router.list``), the mesh tests ``byp_all`` and
+  ``byp_throughput`` (``mesh.list``) and the top-level tests ``byp_single``, ``byp_ini``,
+  ``byp_tgt``, ``byp_regs``, ``byp_smoke`` and ``byp_cg`` (``top.list``). Results as run are in
+  the test plan (Node bypass); the failing ones are listed here.
+* Node bypass, route filter: the header check's route filter (``bsn_hdr_check``) replaces a
+  route field that names no built port by the route computation's route, ``R(C, D, M)`` while a
+  map is applied, through its fault configuration input; the input unit does not connect that
+  input yet (it defaults to the empty map), so the filter still gives the XY port under a map,
+  which can point into the failed router. ``router fault_filter`` and ``router_edge
+  fault_filter`` (``make test LIST=router``) are known failures: the input checker
+  (``a_xy_only``) sees the first filtered head request the XY port where ``R`` differs (the
+  checker takes the filter's replacement as the expected port; before, it compared with the
+  route field as it arrived, so it stopped every filtered head). Synthesized with the
+  input connected (a copy, ``bash syn/synth.sh router``): router +8.5 ps at the slow corner
+  (99,655 cells), against +66.3 ps without it and the +80 ps floor; the worst path runs from the
+  link's route and destination bits through the filter into the fault-aware lookahead of the
+  next router (``la_y_q``), the two route functions in series. Computing the link lookahead
+  for each neighbour in parallel (its coordinates are constants) and selecting by the filtered
+  route would take the filter off that path; both are in the input unit.
+* Node bypass, weaknesses of the checks: the checkers take a written map on the first head,
+  flit or credit that only the new map explains, so they do not see the cycle the fabric applies
+  it in and do not themselves check that the fabric was drained then (the designer's
+  ``bsn_mesh_byp_chk`` does); at the top level a flit reaching a failed router's input is seen
+  only from its neighbours' side (the failed router's own bound monitor runs on its stopped
+  clock; the mesh bench watches those inputs on the ungated clock); the router and mesh tests
+  expect the route field ``PORT_L`` on a head delivered on a bypass port, as on a local port,
+  which the router document does not state (the route package gives it).
 * Node bypass supports one failed router (the specification's limit): every fault map with two
   or more bits is refused, although the circle topology would serve two failed routers that are
   not each other's bypass neighbour; a second detour would need a third layer of VCs.
-* Node bypass with router clock gating: when a map is applied or removed while routers sleep,
-  the bypassed NI's sleep handshake moves from its own router's controller to the bypass
-  neighbour's (and back) with the NI's acknowledge as it was; not run with gating on (the
-  bring-up check runs with gating off), so a handshake checker error or a held link there is not
-  excluded.
+* Node bypass with router clock gating (router document, Clock gating and node bypass): a
+  failed router's controller is held out of sleep, and a map change restarts the handshakes of
+  the failed router and its bypass neighbour (their requests withdrawn and their partners'
+  acknowledgements and wakes not taken in the change cycle). Run with gating on only at
+  edge-pair (``top_edge byp_cg``: 5 map changes under traffic with routers gating and waking,
+  idle windows with every working router gated; passes); at server-mesh no test changes a map
+  with gating on. Which handshake phases the routers were in at the changes is not measured (no
+  cover point), so a change during a given phase (for example a bypass neighbour in SLEEP while
+  the failed router is in REQ) is not known to have run. While a tile is bypassed its router's
+  gated-cycle counter does not count the cycles the map stops its clock.
 * Node bypass is not in the register-block bench's own tests: the bench model knows
   ``FAULT_MAP`` and ``FAULT_STATUS`` (refusal, pending, refused, interrupt) so that its generic
   register tests hold; the bench never quiesces, so no map is applied there. That model part was
@@ -196,16 +208,15 @@ Features not yet built
 * Fabric quiesce drain: the width and clock adapters are not part of the drain condition; on a
   synchronous port a response beat already handed from the NI to its adapter waits there while
   ``noc_clk`` is stopped (integration guide, Fabric quiesce).
-* ``make mutants`` is not in CI: on all 30 rows it took 64 minutes of wall time and 2,710
-  CPU-seconds on one build slot of the loaded machine (``make mutants``; README, CI time), past
-  the half-hour aim of the whole CI run; a CI-sized form that reuses the test builds is not
-  built. That run gave 29 killed and M27 invalid (its proof's file list was stale; fixed, see the
-  test plan, Mutation testing, for its rerun). It ran on the tree before the AWATOP encodings
-  moved into ``bsn_pkg``, which moved the lines of M12, M22, M23 and M31 by one (text unchanged).
-  The rerun of M27 (with its proof), M12, M22, M23 and M31 on the merged tree had not run when
-  this was written (waiting for a build slot), so M27 stays invalid in the table.
+* ``make mutants`` (now the last stage of ``.ci/run``) does not pass yet and misses its time:
+  on all 30 rows of this tree it gave 29 killed and M27 invalid, its proof's file list lacking
+  the register block's multicast registers (the list now reads the register block's own file
+  list; M27 not rerun when this was written, so its status stays invalid). The run took 41
+  minutes 26 seconds of wall time and 4,776 CPU-seconds (``make mutants``, four jobs at a time
+  through one build slot of the shared 8-core machine at load average 16 to 29; README, CI
+  time), against the target of 15 minutes on 8 cores; not measured on an idle machine.
 * Coverage (``make coverage``: ``make test`` on the builds with coverage, then the report) is not
-  in CI (``make lint test elab formal``) and has not run over the
+  in CI (``make lint test elab formal mutants``) and has not run over the
   server-mesh builds. Over every other list (242 tests): lines 99.3 percent, branches 97.6
   percent in total, but the report failed: ``rtl/adapter`` branches 89.8 percent on data from
   builds of two trees (a merge moved lines in the three adapter files; a point on a moved line
@@ -217,7 +228,10 @@ Features not yet built
   and compile time with ``--coverage-line`` are unknown; an earlier ``top_server`` coverage
   build held 9.8 GB before it was stopped.
 * ``make pnr-gate`` ``gate_top_edge`` (a top-level test on the synthesized edge-pair netlist) has
-  never completed: its Verilator build of the flat netlist needs about 10.6 GB and 44 minutes.
+  never completed: its Verilator build of the flat netlist with the platform's cell models
+  needed about 10.6 GB and 44 minutes; the build with the Liberty-view cell models
+  (``syn/gate_cells.py``) has not run yet, so its memory and time are not measured. The same
+  environment with the RTL top passes ``rand_rw`` (layout document).
 * Formal: no proof of the target NI's class arbiter inside ``bsn_tgt_eject`` (its cell
   ``bsn_arb_2class`` is proved), nor of the response lanes' credit counter
   ``bsn_tgt_rsp_crd``.
@@ -243,13 +257,10 @@ Weaknesses found by tests, probes or review
   check needs) is flagged; the multicast document names hpar only. Found by reasoning on the
   router designer's branch; neither is fixed. Both now stop every top-level multicast test at
   edge-pair (above).
-* Node bypass with clock gating: a failed router's gating controller keeps running after the map
-  is applied, so its sleep handshake toward the bypass neighbour breaks (``sleep_ack`` on port E
-  falls while ``sleep_req`` stays; found by a test at edge-pair, ``byp_cg``, on a branch not in
-  this tree). The router document is to choose: hold a failed router's controller out of sleep,
-  or apply a map only with every router awake.
 * ``bsn_tile_link_mux_chk`` is written from the multicast document and the multiplexer's port
-  list; it is bound in no build of this tree (the multiplexer is not in it).
+  list; it is bound into every tile link multiplexer of the top-level builds (held in reset in
+  the wires form without an invalidation NI). In the top-level runs so far no invalidation
+  traffic has passed it beyond the first multicast packets that stop the tests.
 * Target NI: counting the lanes' hold time from the last beat (the document's rule) made
   ``top_edge rand_rw`` seeds 1 and 4 fail on exclusive BRESPs and two read-data bytes; with the
   integrated hold time they pass; the cause is not found (test plan of the target NI).

@@ -41,6 +41,9 @@ class bsn_link_pkt;
   // Arrival of every copy (head and tail cycles, -1 until it arrives; set by the scoreboard).
   longint mc_arr_cycle[$];
   longint mc_arr_tail[$];
+  // The VC expected at the sink when the environment computes it (node bypass: the layer rule of
+  // the routing model); -1 leaves the first-release VC rules of the scoreboard.
+  int exp_vc = -1;
   // Injection link (set by the driver) and time stamps (cycles on the link).
   int inj_link = -1;
   longint inj_cycle = -1;  // head sent
