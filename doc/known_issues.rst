@@ -172,13 +172,17 @@ Features not yet built
 * Fabric quiesce drain: the width and clock adapters are not part of the drain condition; on a
   synchronous port a response beat already handed from the NI to its adapter waits there while
   ``noc_clk`` is stopped (integration guide, Fabric quiesce).
-* ``make mutants`` (now the last stage of ``.ci/run``) does not pass yet and misses its time:
-  on all 30 rows of this tree it gave 29 killed and M27 invalid, its proof's file list lacking
-  the register block's multicast registers (the list now reads the register block's own file
-  list; M27 not rerun when this was written, so its status stays invalid). The run took 41
-  minutes 26 seconds of wall time and 4,776 CPU-seconds (``make mutants``, four jobs at a time
-  through one build slot of the shared 8-core machine at load average 16 to 29; README, CI
-  time), against the target of 15 minutes on 8 cores; not measured on an idle machine.
+* ``make mutants`` (now the last stage of ``.ci/run``) misses its time: all 30 rows of this
+  tree took 41 minutes 26 seconds of wall time and 4,776 CPU-seconds (``make mutants``, four
+  jobs at a time through one build slot of the shared 8-core machine at load average 16 to 29;
+  README, CI time), against the target of 15 minutes on 8 cores; not measured on an idle
+  machine or on two cores. That run gave 29 killed and M27 invalid (its proof's file list was
+  stale); M27 alone, rerun with the list fixed, was proved equivalent, so the table stands at 29
+  killed and 1 equivalent; no full run has yet passed in one go. The C++ units of the mutant
+  builds compile without Verilator's precompiled header (so that the cache can hit); whether
+  that costs more than it saves is not settled: in a stopped run with the header the unmutated
+  builds took 1.7 to 3.4 times less wall time at a similar load, and an earlier full run with it
+  (two jobs at a time, before multicast) took 2,971 CPU-seconds.
 * Coverage (``make coverage``: ``make test`` on the builds with coverage, then the report) is not
   in CI (``make lint test elab formal mutants``) and has not run over the
   server-mesh builds. Over every other list (242 tests): lines 99.3 percent, branches 97.6

@@ -1743,7 +1743,12 @@ compiles (unmutated and mutant builds together). M33 (drawn in place of M32) is 
 survived ``regblock_edge access`` again and its proof stopped at elaboration (``bsn_mcast_regs``
 unknown: the register block's multicast registers were not in the proof's file list). The list
 now reads the product's file lists of the packages, common cells and register block (``-f``
-lines), and the proof's wrapper has the multicast port; M27 has not been rerun on it.
+lines), and the proof's wrapper has the multicast port. Rerun on the tree merged with the two-step simulation build (``make mutants
+IDS=M27 MUT_UPDATE=1``, same machine, load average 24 to 30): the unmutated ``regblock_edge``
+tests passed, M27 survived ``access`` and its proof passed (18,516 equivalence cells proved,
+none unproven; build 8 s, test 5 s, proof 27 s), so M27 is ``equivalent``; 162 s of wall time,
+151 CPU-seconds. With it the table stands at 29 killed and 1 proved equivalent, no survivor and
+no waiver.
 
 All 30 rows with the slow C++ files at -O0
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
