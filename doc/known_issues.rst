@@ -65,7 +65,15 @@ Failing tests and missed targets
   passed on older RTL; router, tgt_ni, ini_ni and regblock not laid out on
   this RTL (layout document).
 * ``make pnr-gate``: ``gate_edge_reset`` passes on the netlist of the RTL before this release's
-  error-protection and bypass changes (RLAST and WLAST known after reset); not run on this RTL.
+  error-protection and bypass changes (RLAST and WLAST known after reset); not run on this RTL
+  (its bench now checks the Q-Channel outputs too). The flat synthesis of this RTL's whole
+  edge-pair top (``PNR_STEP=synth syn/pnr.sh edge_pair``) ends in a segmentation fault of
+  Yosys 0.69 at a stack guard page in ``OPT_CLEAN`` of the memory pass, with a 1 GB and with a 4
+  GB stack limit (peak 7.1 GB); cause not isolated. ``make pnr-gate`` synthesizes with the units'
+  hierarchy kept instead; that synthesis has not run yet (layout document).
+* The platform's Verilog model of ``DFFASRHQNx1`` does not clock in Icarus (its output moves only
+  with set and reset); the design does not use it (``syn/gate_cells.py`` comparison, layout
+  document).
 * CI time: ``bash .ci/run`` took 48 minutes 36 seconds and 241 CPU-minutes on 8 cores before this
   release's merges and without ``make mutants``, which adds about 80 CPU-minutes (README); not
   measured on two cores, where that CPU time exceeds the 100-minute aim. Verilator 5.052 emits the
@@ -139,11 +147,11 @@ Features not yet built
 * Multicast invalidations: specified (``units/mcast``). Built in this tree: the registers
   (``MCAST_GROUP``, ``MCAST_STATUS``, ``IRQ_STATUS.MCAST_ERR``, error kinds 12 to 14), the
   initiator NI side (window decode, error cases, the multicast packet, unrolling while a fault map
-  is applied) and B gathering in the reorder buffer, with unit tests (``make test LIST=rob``,
-  ``LIST=regblock``, ``LIST=ini_ni_smoke``: ``rob b_gather``, ``regblock mcast``, ``ini_ni_mcast
-  mcast``). Router replication, the invalidation ports and the top-level tests are other parts of
-  the feature; the initiator NI's multicast packet has not met a router or an invalidation NI in
-  any run of this tree.
+  is applied), B gathering in the reorder buffer, the invalidation NIs with their ``inv_*`` ports
+  at both tops and the tile link multiplexer, with unit tests (``make test LIST=rob``,
+  ``LIST=regblock``, ``LIST=ini_ni_smoke``, ``LIST=inv_ni``). The router's replication is not in
+  this tree: a multicast head is routed as a unicast one, so no top-level multicast test runs
+  here.
 * Multicast at the initiator NI: a narrow INCR write of more than one beat in the window (AWSIZE
   below the flit width) is not refused (the specification's table does not list it) and is sent
   with its beats at flit-width addresses, so its bytes land at other offsets at the
@@ -152,6 +160,13 @@ Features not yet built
   software must poll it (``bsn_mcast_set_group``). A multicast write's B count is the popcount of
   its set at decode; it is not re-read when the fault map changes (the specification changes the
   map only while the fabric is quiesced).
+* Multicast, target side (``units/mcast``, Status): an invalidation NI has no error injection
+  (``RAS_INJ`` for its node arms the initiator NI only). Its events (``DATA_W``, ``HDR_TGT``) are
+  error-log sources after the timeouts, so in a cycle with an earlier source's event they lose
+  the first-error slot to it regardless of kind order. The adapter of an invalidation port
+  synthesizes its read path with constant inputs (no write-only form). The register block's
+  synthesis wrapper counts fewer error-log sources than the tops (no timeouts, no invalidation
+  NIs).
 * Error protection (units/ras): data parity, poison, header protection (generation, router
   check and route filter, NI checks and sinks) and error injection are built; the initiator NI
   response timeout with the ``gen`` bit is specified and has its registers (``RAS_CTRL.TO_EN``,
@@ -196,7 +211,10 @@ Features not yet built
   and compile time with ``--coverage-line`` are unknown; an earlier ``top_server`` coverage
   build held 9.8 GB before it was stopped.
 * ``make pnr-gate`` ``gate_top_edge`` (a top-level test on the synthesized edge-pair netlist) has
-  never completed: its Verilator build of the flat netlist needs about 10.6 GB and 44 minutes.
+  never completed: its Verilator build of the flat netlist with the platform's cell models
+  needed about 10.6 GB and 44 minutes; the build with the Liberty-view cell models
+  (``syn/gate_cells.py``) has not run yet, so its memory and time are not measured. The same
+  environment with the RTL top passes ``rand_rw`` (layout document).
 * Formal: no proof of the target NI's class arbiter inside ``bsn_tgt_eject`` (its cell
   ``bsn_arb_2class`` is proved), nor of the response lanes' credit counter
   ``bsn_tgt_rsp_crd``.

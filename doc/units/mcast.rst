@@ -189,8 +189,20 @@ width and clock adapter (a downsizer when the tile is narrower than the flit, an
 is wider, asynchronous FIFOs when it is asynchronous).
 
 - Ejection: request packets (``PKT_MCAST_INV``, or the unrolled ``PKT_WR_REQ``) from both request
-  VCs of the tile's local link; a packet is accepted whole, when a tracker entry and write data
-  space for ``VC_DEPTH-1`` beats are free (packet-boundary backpressure).
+  VCs of the tile's local link; a packet is accepted whole, when a tracker entry, AW queue room and
+  write data space for its beats (at most ``VC_DEPTH-1``) are free (packet-boundary
+  backpressure). The write data buffer holds the beats of four such packets, so an accepted
+  packet always drains into it and ejection never waits on the network. A multicast header is
+  decided on its one flit at either flit width. Any other packet (a read, a reserved type, a
+  write of more than ``VC_DEPTH-1`` beats) is taken to its tail and dropped.
+- Header check (the target NI's, ``bsn_ni_hdr_check``): hpar over the routing bits, tpar over the
+  header bits above them (for a multicast header ``dst_mask``, ``ofs`` and ``len`` included, so a
+  router that rewrites ``dst_mask`` or ``ports`` keeps both protection bits correct, as for the
+  unicast route rewrite); a multicast header's ``dst_mask`` must be this node alone (the local
+  branch of the last router), a ``PKT_WR_REQ`` copy's destination this node. A bad header is an
+  ``HDR_TGT`` event at the node and its packet is sunk to its tail, nothing on AXI.
+- Data protection: each W beat's parity is checked as it leaves the write data buffer, as at a
+  target NI: a mismatching granule is poisoned (WPOISON) and a ``DATA_W`` event is logged.
 - AXI: one AWID (invalidations complete in order); up to 4 outstanding writes; B in order. The
   B becomes a one-flit ``PKT_WR_RSP`` to the request's source with its txn fields and BRESP,
   injected on the response VCs of the local link.
@@ -246,3 +258,32 @@ the ``fault_cfg`` input into the reorder buffer's R order list, not a multicast 
 block ``noc_clk`` +257.0 ps, ``apb_clk`` +5,230.9 ps, crossings +1,421.8 and +1,421.3 ps (43,675
 cells). Not run: any top-level multicast test (written elsewhere) and the multicast packet
 through a router or into an invalidation NI.
+Target side (invalidation ports, tile link multiplexer)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Built: ``bsn_inv_ni`` (the target NI's ejection, write data buffer, response path and header and
+parity checks reused, with a 4-entry in-order tracker and a 2-entry AW queue of its own),
+``bsn_tile_link_mux`` on every tile with an invalidation port (wires on the other initiator
+tiles), the ``inv_*`` ports of both tops through the write channels of ``bsn_axi_adapter``, the
+initiator NI's and the response path's ``net_stall``, the invalidation NIs' ``DATA_W`` and
+``HDR_TGT`` events in the error log (sources after the timeouts), and their bound checkers
+(``bsn_inv_ni_chk``, ``bsn_tile_link_mux_chk``). The top-level benches connect every invalidation
+port to a zero-wait subordinate agent of the environment.
+
+Not built: error injection at an invalidation NI (its response path's injection inputs are tied
+off; ``RAS_INJ`` for such a node arms the initiator NI only).
+
+Run on the tree with the initiator NI side, the invalidation ports and the tile link
+multiplexer on every invalidation tile, without the router's replication (seed 1 unless given):
+``bash dv/scripts/run_tests.sh inv_ni``, 5 of 5 pass; the 46 ``top_edge`` lines of the top and
+random lists (``make test LIST=top``, ``LIST=top_random``), 43 pass, ``hdr_timeout`` and
+``rsp_timeout`` fail as listed in the known failures, and ``qos_reprogram`` failed its own
+coverage check (a commit of initiator 2 with a read outstanding: none of 6) until the test waited
+for that moment; then it passes at seeds 1, 2 and 3. ``par_inject`` passes at edge-pair on this
+tree. No invalidation traffic runs in these tests: they show that the multiplexers pass the
+initiator NIs' traffic unchanged. ``lint-verilator``, ``lint-slang`` and ``format-check`` pass.
+
+Synthesis (server-mesh parameters, slow corner, before placement; ``bash syn/synth.sh inv_ni
+tgt_ni ini_ni``): the invalidation NI with its tile link multiplexer +384.7 ps (25,823 cells),
+the initiator NI with the stall input +132.8 ps, the target NI +83.4 ps (its worst path, from the
+fault configuration into the tracker, is not in logic that this change touched).
