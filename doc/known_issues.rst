@@ -193,11 +193,11 @@ Features not yet built
   README, CI time), against the target of 15 minutes on 8 cores; not measured on an idle
   machine or on two cores. That run gave 29 killed and M27 invalid (its proof's file list was
   stale); M27 alone, rerun with the list fixed, was proved equivalent, so the table stands at 29
-  killed and 1 equivalent; no full run has yet passed in one go. The C++ units of the mutant
-  builds compile without Verilator's precompiled header (so that the cache can hit); whether
-  that costs more than it saves is not settled: in a stopped run with the header the unmutated
-  builds took 1.7 to 3.4 times less wall time at a similar load, and an earlier full run with it
-  (two jobs at a time, before multicast) took 2,971 CPU-seconds.
+  killed and 1 equivalent; no full run has yet passed in one go. That run compiled the C++
+  units without Verilator's precompiled header (so that the cache could hit) and cost more for
+  it; the header is used again, and no full run has been timed with it on this tree (test plan,
+  Mutation testing, Cost). A mutant build recompiles most of its build's C++: ccache hits only
+  the Verilator runtime, as the precompiled header of each copy of the tree differs.
 * Coverage (``make coverage``: ``make test`` on the builds with coverage, then the report) is not
   in CI (``make lint test elab formal mutants``) and has not run over the
   server-mesh builds. Over every other list (242 tests): lines 99.3 percent, branches 97.6

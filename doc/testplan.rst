@@ -1705,13 +1705,16 @@ Cost. Verilator concatenates its C++ output into one unit per group; the run ask
 groups (``--output-groups 8``, which changes only how the C++ is compiled) and compiles through
 ccache (Verilator's ``OBJCACHE``; the cache is ``build/ccache``, inside the build tree; a missing
 ``ccache`` stops the run unless ``MUT_CCACHE=0``). The unmutated build of each build fills the
-cache, and a mutant compiles only the units that its line changes. The C++ units of these builds
-read their headers themselves, not through Verilator's precompiled header: the same header
-compiled in two folders gave two different files, and each unit that reads one misses the cache
-(ccache hashes it). The unit benches are flattened into one module, and a one-line fault
-changes many of their C++ units: the cache saves a part of a mutant's compile (run below; which
-units change, and why, was not analysed). The run prints its wall time, the CPU
-time of everything it ran and the load average at its start and end.
+cache, and a mutant compiles only the units that its line changes. The units read Verilator's
+precompiled header, as in every build of the Makefile; the same header compiled in two folders
+gave two different files, and ccache hashes it, so a mutant's units, built in the mutant's own
+copy, hit the cache only where they do not read the header (the Verilator runtime); an unmutated
+build rebuilt in the same folder hits. The full run below compiled the units without the header
+(so that they could hit): 559 of 1,272 compiles hit, but the unmutated builds took 1.7 to 3.4
+times the wall time of the same builds with the header in a stopped run at a similar load, and
+the run 4,776 CPU-seconds against 2,971 for the earlier full run with the header (two jobs at a
+time, before multicast); the header is kept (not measured in a full run since). The run prints
+its wall time, the CPU time of everything it ran and the load average at its start and end.
 
 Results as run
 ~~~~~~~~~~~~~~

@@ -63,7 +63,7 @@ build_in() {
   [ "$2" = common ] && need=$mem_common
   wait_mem $((mem_reserve + need))
   timeout "$build_timeout" make -s -C "$1" build B="$2" COV=0 JOBS="$jobs" \
-    VERILATOR="verilator --output-groups $groups $pch_args" > "$3" 2>&1
+    VERILATOR="verilator --output-groups $groups" > "$3" 2>&1
 }
 
 # Run test "$3" (name and plusargs) of build $2 in copy $1 with a wall-clock limit of $5 seconds;
@@ -229,7 +229,6 @@ jobs=${MUT_JOBS:-$((cores / par))}
 [ "$jobs" -ge 1 ] || jobs=1
 export jobs
 export groups=${MUT_GROUPS:-8}
-export pch_args=""
 export test_timeout=${TEST_TIMEOUT:-1800}
 export build_timeout=${BUILD_TIMEOUT:-3600}
 export proof_timeout=${PROOF_TIMEOUT:-600}
@@ -255,10 +254,6 @@ if [ "${MUT_CCACHE:-1}" != 0 ]; then
     exit 2
   }
   export OBJCACHE=ccache
-  # Verilator's precompiled header, compiled in two copies of the tree, gave two different
-  # files, so every C++ unit that reads it would miss the cache: the units read the headers
-  # themselves instead (the PCH is still made, and not used).
-  export pch_args="-MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW="
   export CCACHE_DIR=$root/build/ccache
   export CCACHE_BASEDIR=$root
   export CCACHE_NOHASHDIR=1

@@ -218,27 +218,27 @@ failure). `make mutants` alone, measured on 2026-12-20 on the shared 8-core, 24 
 other engineers' builds, tests and synthesis, a 16-router build and two layouts (load average 16
 to 29 during the run, 4.7 to 18.5 GB of memory available), through one build slot (four jobs at
 a time, two compile jobs each, the C++ cache empty at the start, the C++ units without the
-precompiled header): 41 minutes 26 seconds of wall time by the script (43 minutes 57 seconds by
-`/usr/bin/time`, which includes 2 minutes waiting for the slot) and 4,776 CPU-seconds (4,417
-user, 359 system); at most 0.57 GB resident per process, at most about 3.2 GB for the run's
-processes together (sampled every 5 s). 30 rows: 29 killed, M27 invalid (its proof's file list
-lacked the register block's multicast registers); with the list fixed, `make mutants IDS=M27`
-proved M27 equivalent (162 s, 151 CPU-seconds), so the table has 29 killed and 1 equivalent. The
-13 unmutated builds took 44 to 683 s of wall time each, the mutant builds 41 to 600 s, the tests
-0 to 28 s. The target of 15 minutes of wall time on 8 cores is not met on that machine: the
-run's own CPU time divided by eight is 10 minutes, but the machine was loaded about three times
-over, and the last job (`router_smoke_ep`'s unmutated build, 683 s, then M33, 287 s) started
-late; the builds now start longest first (not yet measured in a full run). Not measured on an
-idle machine or on two cores. Earlier (two jobs at a time, precompiled header in use, the tree
-before multicast): 5,180 s and 2,971 CPU-seconds. Coverage from the test builds (`make
-coverage`, every build with `--coverage-line`) costs about 40 to 50 percent more compile CPU
-(`doc/testplan.rst`, Code coverage); it is not in CI, and no CI run with coverage in the builds
-has been timed. The slow C++ files (constructors, initial values, coverage registration) compile
-at -O0 and the rest at `SIM_OPT` (Makefile): compiled beside each other from the same generated
-C++, the slow files of `top_edge` took 112.6 CPU-seconds at -O0 against 192.3 at -O1, about 12
-percent of that build's CPU; in a profile of `top_edge reset_traffic` they took 1 of 8,700
-samples, so their level does not change the run time. The figures below are of the run without
-`make mutants`.
+precompiled header, which the mutant builds now read again, as the Makefile's builds do): 41
+minutes 26 seconds of wall time by the script (43 minutes 57 seconds by `/usr/bin/time`, which
+includes 2 minutes waiting for the slot) and 4,776 CPU-seconds (4,417 user, 359 system); at most
+0.57 GB resident per process, at most about 3.2 GB for the run's processes together (sampled
+every 5 s). 30 rows: 29 killed, M27 invalid (its proof's file list lacked the register block's
+multicast registers); with the list fixed, `make mutants IDS=M27` proved M27 equivalent (162 s,
+151 CPU-seconds), so the table has 29 killed and 1 equivalent. The 13 unmutated builds took 44
+to 683 s of wall time each, the mutant builds 41 to 600 s, the tests 0 to 28 s. The target of 15
+minutes of wall time on 8 cores is not met on that machine: the run's own CPU time divided by
+eight is 10 minutes, but the machine was loaded about three times over, and the last job
+(`router_smoke_ep`'s unmutated build, 683 s, then M33, 287 s) started late; the builds now start
+longest first (not yet measured in a full run). Not measured on an idle machine or on two cores.
+Earlier (two jobs at a time, precompiled header in use, the tree before multicast): 5,180 s and
+2,971 CPU-seconds. Coverage from the test builds (`make coverage`, every build with
+`--coverage-line`) costs about 40 to 50 percent more compile CPU (`doc/testplan.rst`, Code
+coverage); it is not in CI, and no CI run with coverage in the builds has been timed. The slow
+C++ files (constructors, initial values, coverage registration) compile at -O0 and the rest at
+`SIM_OPT` (Makefile): compiled beside each other from the same generated C++, the slow files of
+`top_edge` took 112.6 CPU-seconds at -O0 against 192.3 at -O1, about 12 percent of that build's
+CPU; in a profile of `top_edge reset_traffic` they took 1 of 8,700 samples, so their level does
+not change the run time. The figures below are of the run without `make mutants`.
 Measured on 2026-12-20: `bash .ci/run` (`make lint test elab formal`) on a
 clean clone with an empty HOME, on the 8-core, 24 GB machine while one layout (two threads) and
 one other engineer's builds and tests ran beside it (load average 7 to 16), took 48 minutes 36
