@@ -26,31 +26,34 @@ Failing tests and missed targets
 * ``tgt_ni_smoke rsp_third_id`` (edge-pair) and ``rsp_b_open``: the bench's lane model is unsure
   on more than its limit of 10 percent of the beats (422 of 1,536; 619 of 1,600): weaknesses of
   the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
-* ``top_edge hdr_timeout``: on the tree with header protection and the response timeout joined,
-  its six hpar cases pass (a request with a flipped hpar is logged HDR_RTR at its first router,
-  sunk, and completes SLVERR by the timeout 217 to 278 cycles after its address handshake); its
-  tpar cases fail: one read completed 292 cycles after its address handshake (the test's window
-  192 to 284), initiator 1's tpar injection was not done (RAS_INJ.DONE 0, the request reached the
-  subordinate, no HDR_TGT, TIMEOUT or interrupt), and at the end one read of initiator 1 stayed
-  outstanding with no handshake for 50,000 cycles (the watchdog's hang verdict); not analysed
-  (``make test LIST=top``, top test ``hdr_timeout``). At server-mesh ``hdr_timeout`` fails on
-  one case (an hpar-corrupted write completed SLVERR 388 cycles after its address handshake,
-  outside the window the test set at edge-pair) and ``par_inject`` on one beat (beat 1 of a
-  3-beat read arrived with RPOISON 00 where the model expects the injected error's 01); not
-  analysed. ``ras_regs`` and ``poison_rw`` pass at both tops, ``par_inject`` at edge-pair.
-* ``top_edge rsp_timeout`` (seed 1): the response timeout is built; the slow read completes with
-  SLVERR 156 cycles after its address handshake (window 144 to 220), but the test draws its
-  slow page from all pages of the target, and it is one of the initiator's own pages, which the
-  follow reads use: two of them wait the slow page's 3,000 cycles as well and time out with
-  SLVERR where the test expects OKAY (seed 2 draws another page: SLVERR after 159 cycles and no
-  follow-read error). At both seeds the target NI's bound checker stops the run when the late
-  response leaves the target: the test's 12 follow reads on 8 slots, allocated lowest free slot
-  first, reserve the timed-out slot twice while its late request is still at the target, so the
-  tag and its one-bit ``gen`` are outstanding twice. The error-protection document puts a late
-  response more than one reuse of its slot old outside the specification; the test and the
-  document disagree, and with the generation bit alone such a response can also be taken for
-  the slot's current transaction. ``top_server rsp_timeout`` not run (``make test LIST=top``,
-  top test ``rsp_timeout``).
+* ``top_server hdr_timeout``: stopped by the runner's 900 s limit with an empty log on the loaded
+  machine as one list line (about 94 us of simulated time at edge-pair for the same 18 cases).
+  It now runs as three list lines by initiator range (``+part=1`` to ``3``), which together
+  cover the cases of the one line; not run at server-mesh in that form when this was written
+  (``bash dv/scripts/run_tests.sh`` on the server-mesh error-protection lines of ``top.list``).
+* ``top_server rsp_timeout``: the follow reads completed SLVERR by the timeout where the model
+  expects OKAY. Cause (from the log: all follow reads reached the subordinate in one burst,
+  about 210 cycles after their reservation, one per cycle, ARIDs 1 to 7 reused): the target's
+  subordinate model stalls ARREADY for 40 to 250 cycles now and then, and 68 same-target reads
+  queue behind each other, so their response time exceeds the case's bound of 160 or 192
+  cycles, which the specification's rule (the bound exceeds the fabric's worst response time)
+  excludes; the RTL timed them out as specified. The test now gives the follow reads a bound
+  of 960 to 1,024 cycles (the timed-out slot stays expired) and runs as three list lines by
+  initiator range; not run at server-mesh in that form when this was written.
+* ``top_server par_inject`` passes on this tree (same run): the failing beat was a read from a
+  64-bit port whose first target beat had no active lane in the injected granule, where the
+  test expected poison (a granule without active lanes carries none); the test now starts such
+  a read in the injected granule. ``ras_regs``, ``poison_rw``, ``zero_load_rw``,
+  ``read_stream`` (R busy 100.0 percent), ``decerr_read``, ``decerr_write``, ``slverr`` and
+  ``amo_rand`` pass at server-mesh in the same run.
+* ``router_smoke route_filter`` and ``router_smoke_ep route_filter`` (the route-filter test,
+  new with header protection): the router's input bound checker (``a_xy_only``) compares the
+  port a head requests with the route field as the head arrived on the link; for a route that
+  names a port not built, the specification's filter replaces it by the XY port (or port L),
+  which the RTL requests, so the first such head stops the run (server-mesh node 6, local input,
+  VC 2; edge-pair node 1, local input, VC 0). The checker needs the filtered route computed
+  from the router's built ports and the destination; not changed here, so the test's delivery
+  and event counts were not reached (``make test LIST=router_smoke``).
 * The layout wrappers of the edge-pair initiator NI and register block (``syn/pnr/ini_ni``,
   ``syn/pnr/regblock``) do not carry multicast: the NI there has no window (``INV_NODE_MASK``
   zero) and the register block's ``mcast_mask`` output is left open, so a layout of them leaves
@@ -86,12 +89,6 @@ Failing tests and missed targets
   verilated from every file of the build, and the flit monitor bound into every router and the
   top-level environment package hold delays; not measured (README, CI time).
 
-* ``router mc_all_ports``, ``mc_blocked``, ``mc_random`` (seeds 1, 2), ``mc_back_to_back`` and
-  their ``router_edge`` lines: multicast replication is not in the router of this tree; the
-  multicast head is served as a unicast head on its route field, the local port, once, with its
-  port set unchanged (bound checker ``bsn_router_mcast_chk``: ``a_mc_branch_head``,
-  ``a_mc_req_first``, ``a_mc_req_pending``; ``make test LIST=router``).
-
 Features not yet built
 ----------------------
 
@@ -99,43 +96,47 @@ Features not yet built
   bypass and fault-aware routing; registers document, Node bypass fault map; integration guide,
   Node bypass). The independent verification is in the tree: the routing model
   (``bsn_route_model``), the channel-dependency test (``route_cdg``, ``dv/tests/lists/route.list``),
-  node-bypass checks in the router per-hop checker and the NI flit monitors, and the top-level
-  tests ``byp_single``, ``byp_ini``, ``byp_tgt`` and ``byp_regs`` at both tops
-  (``dv/tests/lists/top.list``). ``route_cdg cdg_edge`` passes (5 maps, 180 paths);
-  ``top_edge byp_tgt`` and ``byp_regs`` pass (``make test LIST=top``); ``top_edge byp_single``
-  (6 errors) and ``byp_ini`` (2 errors) fail only on the flit monitors' bypass check, which
-  judges flits and credits at or toward the failed router under the old map until the first
-  head under a new one leaves a router, so after a map is removed the NI's first flits into its
-  own router are flagged (a testbench weakness; no data, response or order error in either).
-  At server-mesh ``byp_single``, ``byp_ini``, ``byp_tgt`` and ``byp_regs`` pass (clean-clone
-  ``.ci/run``).
-  ``top_edge byp_smoke`` is the designer's bring-up check, not an independent test; it fails
-  because it writes FAULT_MAP without telling the flit checkers of the new map.
-* Node bypass, specification: the VC rule of the router document (a head that entered on N or S,
-  not a bypass port, and leaves on E or W moves to VC 1 or VC 3) also covers a delivery on the
-  bypass port after a Y hop, where the document's worked example (server-mesh, router 5 failed,
-  (3, 3) to node 5) shows no layer change and its deadlock argument counts at most one Y-to-X
-  turn per route; ``route_cdg cdg_server`` fails on it (24 pairs with two such turns, and the
-  example), while the dependency graph of every supported map is acyclic either way (the
-  delivery channel is a sink). The reference model and the checkers follow the rule's text.
-  The router document now shows the layer change in that example and states that a delivery
-  on the bypass port is the one Y-to-X exit not counted; the test's copy of the example and its
-  turn count still follow the old text.
-* Node bypass, weaknesses of the checks: the checkers take a written map on the first head that
-  only the new map explains, so they do not see the cycle the fabric applies it in and do not
-  themselves check that the fabric was drained then (the designer's ``bsn_mesh_byp_chk`` does); a
-  flit reaching a failed router's input is seen only from its neighbours' side (the failed
-  router's own bound monitor runs on its stopped clock); the route field of a head delivered on a
-  bypass port is not checked (the router document does not state it); the mesh-level tests with
-  every failed router position (``mesh_edge``/``mesh_server``) are not written.
+  node-bypass checks in the router per-hop checker and the NI flit monitors, the router tests
+  ``fault_route`` and ``fault_filter`` (``router.list``), the mesh tests ``byp_all`` and
+  ``byp_throughput`` (``mesh.list``) and the top-level tests ``byp_single``, ``byp_ini``,
+  ``byp_tgt``, ``byp_regs``, ``byp_smoke`` and ``byp_cg`` (``top.list``). Results as run are in
+  the test plan (Node bypass); the failing ones are listed here.
+* Node bypass, route filter: the header check's route filter (``bsn_hdr_check``) replaces a
+  route field that names no built port by the route computation's route, ``R(C, D, M)`` while a
+  map is applied, through its fault configuration input; the input unit does not connect that
+  input yet (it defaults to the empty map), so the filter still gives the XY port under a map,
+  which can point into the failed router. ``router fault_filter`` and ``router_edge
+  fault_filter`` (``make test LIST=router``) are known failures: the input checker
+  (``a_xy_only``) sees the first filtered head request the XY port where ``R`` differs (the
+  checker takes the filter's replacement as the expected port; before, it compared with the
+  route field as it arrived, so it stopped every filtered head). Synthesized with the
+  input connected (a copy, ``bash syn/synth.sh router``): router +8.5 ps at the slow corner
+  (99,655 cells), against +66.3 ps without it and the +80 ps floor; the worst path runs from the
+  link's route and destination bits through the filter into the fault-aware lookahead of the
+  next router (``la_y_q``), the two route functions in series. Computing the link lookahead
+  for each neighbour in parallel (its coordinates are constants) and selecting by the filtered
+  route would take the filter off that path; both are in the input unit.
+* Node bypass, weaknesses of the checks: the checkers take a written map on the first head,
+  flit or credit that only the new map explains, so they do not see the cycle the fabric applies
+  it in and do not themselves check that the fabric was drained then (the designer's
+  ``bsn_mesh_byp_chk`` does); at the top level a flit reaching a failed router's input is seen
+  only from its neighbours' side (the failed router's own bound monitor runs on its stopped
+  clock; the mesh bench watches those inputs on the ungated clock); the router and mesh tests
+  expect the route field ``PORT_L`` on a head delivered on a bypass port, as on a local port,
+  which the router document does not state (the route package gives it).
 * Node bypass supports one failed router (the specification's limit): every fault map with two
   or more bits is refused, although the circle topology would serve two failed routers that are
   not each other's bypass neighbour; a second detour would need a third layer of VCs.
-* Node bypass with router clock gating: when a map is applied or removed while routers sleep,
-  the bypassed NI's sleep handshake moves from its own router's controller to the bypass
-  neighbour's (and back) with the NI's acknowledge as it was; not run with gating on (the
-  bring-up check runs with gating off), so a handshake checker error or a held link there is not
-  excluded.
+* Node bypass with router clock gating (router document, Clock gating and node bypass): a
+  failed router's controller is held out of sleep, and a map change restarts the handshakes of
+  the failed router and its bypass neighbour (their requests withdrawn and their partners'
+  acknowledgements and wakes not taken in the change cycle). Run with gating on only at
+  edge-pair (``top_edge byp_cg``: 5 map changes under traffic with routers gating and waking,
+  idle windows with every working router gated; passes); at server-mesh no test changes a map
+  with gating on. Which handshake phases the routers were in at the changes is not measured (no
+  cover point), so a change during a given phase (for example a bypass neighbour in SLEEP while
+  the failed router is in REQ) is not known to have run. While a tile is bypassed its router's
+  gated-cycle counter does not count the cycles the map stops its clock.
 * Node bypass is not in the register-block bench's own tests: the bench model knows
   ``FAULT_MAP`` and ``FAULT_STATUS`` (refusal, pending, refused, interrupt) so that its generic
   register tests hold; the bench never quiesces, so no map is applied there. That model part was
@@ -149,9 +150,17 @@ Features not yet built
   initiator NI side (window decode, error cases, the multicast packet, unrolling while a fault map
   is applied), B gathering in the reorder buffer, the invalidation NIs with their ``inv_*`` ports
   at both tops and the tile link multiplexer, with unit tests (``make test LIST=rob``,
-  ``LIST=regblock``, ``LIST=ini_ni_smoke``, ``LIST=inv_ni``). The router's replication is not in
-  this tree: a multicast head is routed as a unicast one, so no top-level multicast test runs
-  here.
+  ``LIST=regblock``, ``LIST=ini_ni_smoke``, ``LIST=inv_ni``). Router replication is built and
+  passes the router's multicast unit tests (``make test LIST=router``: ``mc_all_ports``,
+  ``mc_blocked``, ``mc_random`` seeds 1 and 2, ``mc_back_to_back`` at both router builds;
+  multicast document, Status).
+* Router multicast limits: a multicast packet longer than ``VC_DEPTH`` flits (the initiator NI's
+  limit) would fill its input VC during a branch other than the last, which frees nothing, and
+  stall that VC for good; a multicast packet while a fault map is applied is not routed around
+  the failed router (the initiator NI unrolls instead); a multicast head on a response VC is
+  routed as unicast on its route field (the bound checker reports it). No test of this tree
+  reaches any of the three (the initiator NI never sends them); a router test of the response-VC
+  case needs the checker to count its report (``a_mc_req_vc`` stops the run).
 * Multicast at the initiator NI: a narrow INCR write of more than one beat in the window (AWSIZE
   below the flit width) is not refused (the specification's table does not list it) and is sent
   with its beats at flit-width addresses, so its bytes land at other offsets at the
@@ -168,22 +177,37 @@ Features not yet built
   synthesis wrapper counts fewer error-log sources than the tops (no timeouts, no invalidation
   NIs).
 * Error protection (units/ras): data parity, poison, header protection (generation, router
-  check and route filter, NI checks and sinks) and error injection are built; the initiator NI
-  response timeout with the ``gen`` bit is specified and has its registers (``RAS_CTRL.TO_EN``,
-  ``RAS_TO``) without effect in this tree. The initiator NI's ``rsp_hdr_bad`` flag (a response
-  of bad header) is connected to nothing: the reorder buffer still takes such a response, so a
-  response whose ``tag`` or ``beat_ofs`` is corrupted is written into another slot or beat (data
-  corruption) until the reorder buffer's ingress drops it. Two header errors at one target NI in
-  one cycle (a bad decided header and a head on a response VC) count as one ``HDR_TGT``. An ARM
-  for a node without an NI is never done. The bound checkers of the target NI report a flit on a
-  response VC and a reserved packet type as errors (rules of good traffic), though the RTL sinks
-  them; a test that injects such traffic fails there. The NI flit monitor of the top-level
-  environment no longer checks ``hpar`` (it carries parity now, and the injection tests flip it).
-  Multicast headers (packet type 6) are header errors at a target NI until multicast is built.
+  check and route filter, NI checks and sinks), error injection and the response timeout with a
+  4-bit slot generation are built. Remaining weaknesses: a late response 16 or more reuses of
+  its slot old matches the slot's generation again (outside the specification); a stray
+  response for a slot that completed normally and is free is not told from a current one (no
+  free-slot check at the reorder buffer's ingress; it does not arise inside the specification).
+  An ARM for one NI while another is still armed leaves the other armed until its next flit of
+  the kind (one ARM at a time is expected; the tests give each ARM 200 noc_clk cycles to
+  cross, as a write behind a settings bundle in flight waits for it). The bound checker of the
+  target NI takes a misdelivered head (response VC, or not a request type) as a header error
+  only with odd routing parity; a response-VC head at a target NI is not driven by any test
+  (the unit bench sends request VCs only). The route filter's case of a destination outside
+  the mesh is not driven by a test: the router's bound checker computes the XY port from the
+  unlimited destination and would report the filtered route. The NI flit monitor of the
+  top-level environment no longer checks ``hpar`` (it carries parity now, and the injection
+  tests flip it). Multicast headers (packet type 6) are header errors at a target NI until
+  multicast is built.
 * Router clock gating: the router bench (``router``, ``router_edge``) holds ``bsn_router``
   without its gating controller and clock gate, so the sleep/wake handshake is tested in the mesh
   bench and at the tops only; a router-level test of the transmitter side (hold, acknowledgement
   and wake of one output port against flits in switch traversal) is not written.
+* Router clock gating with multicast replication is not tested. By the router document's idle
+  condition a router that holds a multicast packet is not idle until the last branch's tail has
+  left (the VC's entries are kept until then), and the wake toward a held output port comes from
+  the VC's route register, which holds the current branch; this is reasoning on the RTL, not a
+  run. A router-bench test (no idle cycle while a branch is pending; a branch toward a held
+  output port sends nothing during the hold and shows the port wanted) was written, but
+  connecting ``bsn_router``'s gating ports (``out_hold``, ``idle``, ``out_want``) in
+  ``bsn_router_tb`` made every router test fail on the link checker's ``a_credit_for_flit``
+  (each credit seen before its flit), with the ports read in the agents' process, in a second
+  rising-edge process and at the falling edge (three builds of ``router``, ``make test
+  LIST=router``); cause not isolated, so neither the bench change nor the test is in the tree.
 * Fabric quiesce drain: the width and clock adapters are not part of the drain condition; on a
   synchronous port a response beat already handed from the NI to its adapter waits there while
   ``noc_clk`` is stopped (integration guide, Fabric quiesce).
@@ -222,6 +246,13 @@ Features not yet built
 Weaknesses found by tests, probes or review
 -------------------------------------------
 
+* Error injection with invalidation NIs (found by review; the invalidation NI is not in this
+  tree): ``bsn_noc`` completes an ARM at once for a node whose node-table kind is ``NI_NONE``
+  only; a node kind added for an invalidation NI without an injection unit would take an ARM
+  that is never done. Such a kind must count as a node without an NI there.
+* ``top_server rsp_timeout`` and ``hdr_timeout`` run in three list lines each by initiator
+  range; each line draws its own random targets, so the three lines together cover every
+  initiator and case of the one line but not its exact target draws.
 * Multicast checks of the router: ``bsn_router_input_chk`` turns its state, routing and
   credit-VC checks of a VC off while that VC holds a multicast flit (the multicast checker and
   the reference buffer cover it), so a unicast packet queued behind a multicast packet is
@@ -233,17 +264,6 @@ Weaknesses found by tests, probes or review
   order cyclically; after a branch's tail only "a pending port" is checked. The router tests'
   destination sets take every node of the mesh, the channel-dependency test only the
   invalidation nodes' sets.
-* ``bsn_router_mcast_chk``, read against a replicating router that is not in this tree: its
-  "read offset 0 is a head" check also fires on the last branch's second flit (the offset stays
-  0 while the last branch frees each flit), and its header-rewrite mask leaves out ``tpar``,
-  which covers ``dst_mask``, so a router that corrects ``tpar`` for a rewritten mask (as the NIs'
-  check needs) is flagged; the multicast document names hpar only. Found by reasoning on the
-  router designer's branch; neither is fixed.
-* Node bypass with clock gating: a failed router's gating controller keeps running after the map
-  is applied, so its sleep handshake toward the bypass neighbour breaks (``sleep_ack`` on port E
-  falls while ``sleep_req`` stays; found by a test at edge-pair, ``byp_cg``, on a branch not in
-  this tree). The router document is to choose: hold a failed router's controller out of sleep,
-  or apply a map only with every router awake.
 * ``bsn_tile_link_mux_chk`` is written from the multicast document and the multiplexer's port
   list; it is bound in no build of this tree (the multiplexer is not in it).
 * Target NI: counting the lanes' hold time from the last beat (the document's rule) made

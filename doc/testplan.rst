@@ -409,8 +409,12 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        NI on the first W beat of a directed write (target WPOISON on that granule of that beat,
        data and BRESP unchanged, log ``DATA_W`` at the target node, port L), at the target NI on
        the first R beat of a directed read from each initiator (RPOISON on the bytes of that
-       granule at the initiator port, through the adapter; log ``DATA_R`` at the initiator
-       node); DONE after the flit, not before; per-kind counters (one, the rest zero);
+       granule at the initiator port, through the adapter, where a burst that the upsizer does
+       not pack, non-modifiable, has it on its first beat only, the one that the flipped target
+       beat carries; log ``DATA_R`` at the initiator
+       node; from a port narrower than the flit the read starts in the injected granule, as a
+       narrow first beat has active lanes only in the granule of its address and a granule
+       without active lanes carries no poison); DONE after the flit, not before; per-kind counters (one, the rest zero);
        ``IRQ_STATUS.DPAR`` with its enable raises ``irq``, W1C clears it; a write of one to
        ``RAS_LOG.VALID`` clears log and counters; random traffic after it logs nothing
      - as poison_rw
@@ -424,19 +428,31 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        target NI (the subordinate served the access, a write's bytes land; first log
        ``HDR_RTR`` at the target node, ``HDR_RTR`` = routers on the minimal path, ``HDR_INI`` =
        1). Each completes with SLVERR at the initiator between 192 and 224 cycles after the
-       address handshake (plus 60 for the port's crossing), ``TIMEOUT`` = 1, ``IRQ_STATUS``
+       address handshake (plus 60 for the port's crossing; the port takes the response without
+       READY stalls and sends its W beats without long VALID stalls, which the window does not
+       include; the ARM and the timeout settings are
+       given 200 cycles to cross, two settings bundles), ``TIMEOUT`` = 1, ``IRQ_STATUS``
        HPAR and TIMEOUT, DONE; then random traffic from every initiator completes against the
-       model (the fabric keeps running)
+       model (the fabric keeps running). At server-mesh the cases run on every fifth
+       initiator (``+ras_ini_step=5``) in three list lines (``+part=1`` to ``3``), each a range
+       of initiators (``+ras_ini_lo``/``+ras_ini_hi``: 0 to 4, 5 to 9, 10 and 11), which
+       together cover the cases of the one line; a range without a selected initiator fails
      - response SLVERR per direction
    * - ``rsp_timeout``
      - A slow page per target (reads answered after 3,000 cycles); per initiator and two
        settings (prescaler 15, bound 9; prescaler 63, bound 3) a read there completes with
-       SLVERR within the specified window; ``ROB_ENTRIES + 4`` reads of the same ID to ordinary
-       pages follow at once (the timed-out slot is reserved again before the late response
-       arrives) and complete OKAY with the model's data; the late response is dropped and
+       SLVERR within the specified window (READY without stalls during it);
+       ``ROB_ENTRIES + 4`` reads of the same ID to the initiator's other pages follow at once
+       (the timed-out slot is reserved again, once or twice, before the late response arrives:
+       the 4-bit slot generation tells it apart) and complete OKAY with the model's data, under
+       a bound of 960 to 1,024 cycles set before them (above their own worst response time: up
+       to ``ROB_ENTRIES + 4`` reads queue at one target whose subordinate may stall AR or R for
+       250 cycles, so the case's bound of 160 or 192 cycles does not meet the specification's
+       rule that the bound exceed the worst response time); the late response is dropped and
        counted (``TIMEOUT`` and ``LATE`` one each, first log ``TIMEOUT`` at the initiator node,
        port L, ``IRQ_STATUS`` TIMEOUT and LATE); with ``TO_EN`` = 0 and with ``BOUND`` = 0 the
-       slow read completes OKAY and nothing is logged
+       slow read completes OKAY and nothing is logged. At server-mesh in three list lines by
+       initiator range, as ``hdr_timeout``
      - response SLVERR on reads
    * - ``ras_regs``
      - The 0x500-0x5ff block from the register description (``sw/bsn_regs.tsv`` read at time
@@ -903,8 +919,12 @@ router every head, on every VC, must leave on ``R``, have entered with it as its
 carry ``R`` at the next router, follow the layer rule, and no flit may enter a failed router or
 leave toward it except on the bypass port of its bypass neighbour; no flit may arrive from it
 and no credit go toward it; a packet leaving an NI carries ``R`` at its first router and starts
-on VC 0 or VC 2. A written map is taken by the checkers on the first head that only it explains
-(the fabric applies it at a drained point); after ``FAULT_STATUS.PENDING`` falls it is forced.
+on VC 0 or VC 2. A written map is taken by the checkers on the first head, flit or credit that
+only it explains (the fabric applies it at a drained point, so traffic that the old map forbids
+and the written one allows, such as an NI's first flits into its own router once its failure is
+removed, shows that it was applied); after ``FAULT_STATUS.PENDING`` falls it is forced. A head
+whose route field names a port not built at a router is judged by the route the route filter
+must give there (``R`` with a map, XY without).
 
 .. list-table::
    :header-rows: 1
@@ -940,6 +960,48 @@ on VC 0 or VC 2. A written map is taken by the checkers on the first head that o
      - The failed router is a target's (edge-pair node 3, server-mesh node 2), traffic as
        ``byp_ini``
      - as ``byp_single``
+   * - ``byp_smoke``
+     - Every router position in turn, applied on an idle fabric through the common sequence of
+       these tests (``bsn_test_byp_base``: the write announced to the checkers, FAULT_STATUS
+       polled), a round wholly under each map (half writes); first a two-bit map refused
+     - as ``byp_single``; PSLVERR, FAULT_MAP unchanged and REFUSED for the refused map
+   * - ``byp_cg`` (edge-pair)
+     - Router clock gating on (``PM_IDLE`` = 1) throughout: every router position in turn, the
+       map written under random traffic with gaps (applied at the drain while routers gate and
+       wake), a round under the map with long gaps, a 1,500-cycle idle window, traffic that wakes
+       the routers, the return to the empty map under traffic
+     - as ``byp_single``; every working router gated at the end of each idle window
+       (``PM_STATUS.ASLEEP``; the failed router's bit reported only); the bound clock-gating
+       checkers
+   * - ``router fault_route``, ``router_edge fault_route`` (``dv/tests/lists/router.list``)
+     - One router (server-mesh (1, 1), edge-pair (0, 0)) with every other router of its mesh
+       failed in turn (its four or two neighbours among them; the bench drives the model's fault
+       configuration and the bypass-port flags): one packet per hop at this router of the
+       model's path of every ordered node pair of both networks, on the hop's input port and VC,
+       all hops of a map at once
+     - output port ``R(C, D, M)``, route field ``R`` at the next router (``PORT_L`` on the local
+       port and on the bypass port into the bypassed NI), VC by the layer rule (the model's path),
+       integrity and order (scoreboard), every hop (hop checker)
+   * - ``router fault_filter``, ``router_edge fault_filter``
+     - As ``fault_route``, every head with a route field that names no built port (5 to 7, or
+       a port at the mesh edge; ``hpar`` regenerated, so no header error)
+     - the route filter gives the port and next route field of ``R(C, D, M)``
+   * - ``mesh_edge byp_all``, ``mesh_server byp_all`` (``dv/tests/lists/mesh.list``)
+     - ``bsn_mesh`` with every router position failed in turn (the bench applies the model's
+       fault map and configuration on the drained mesh): all-to-all random traffic with the
+       bypassed NI as source and destination (1 to 9 flits, both networks, light
+       backpressure), saturation with every ejection holding all its credits for 1,200 cycles,
+       drain; then the empty map and a last round
+     - scoreboard (every packet once, intact, at its destination's NI, on the VC of the model's
+       path, request order per stream), every hop, no flit on any input of the failed router in
+       any cycle (bench, ungated clock), the bound node-bypass checker, every NI credit back, the
+       bypassed NI sent and received
+   * - ``mesh_server throughput +byp_node=5``
+     - Uniform random five-flit traffic at saturation with the interior router 5 failed
+     - accepted throughput printed (``MEASURE uniform_throughput_byp``); the specification
+       states no target with a failed router, so the figure is reported beside the fault-free
+       target (at least 0.45, ``mesh_server throughput``), not judged; drain and checks as
+       ``throughput``
    * - ``byp_regs``
      - Refused maps (two routers, a router with its bypass neighbour, every router, a bit beyond
        the nodes at edge-pair, any write while a change is pending, made to last by 3,000-cycle
@@ -947,6 +1009,46 @@ on VC 0 or VC 2. A written map is taken by the checkers on the first head that o
        maps, IRQ_STATUS.FAULT and irq, reset with a map applied
      - PSLVERR, FAULT_MAP unchanged, REFUSED set and W1C-cleared; reset values; traffic on XY
        after the reset
+
+Run (``make test`` lists as named, through ``dv/scripts/run_tests.sh``, seed 1, builds without
+coverage), on the tree with router multicast tests and multicast-aware link agents, before the
+failed router's gating hold:
+
+* ``route_cdg``: ``cdg_server`` (17 maps, 12,240 paths, 4,196 dependencies, longest path 7 hops,
+  at most 2 beyond the minimal path) and ``cdg_edge`` (5 maps, 180 paths) pass, as do the
+  multicast ``cdg_mcast_server`` and ``cdg_mcast_edge``.
+* ``router fault_route`` and ``router_edge fault_route`` pass (edge-pair: 3 maps, 52 packets, 4
+  layer changes, 6 deliveries on the bypass port). ``fault_filter`` fails at both (known
+  failures): the input checker compares the requested port with the route field as it arrived,
+  not with the route filter's replacement.
+* ``mesh_edge byp_all`` passes (4 positions, 2,066 heads checked under a failed router, 261
+  deliveries on a bypass port, 240 layer changes, 8,216 failed-router cycles watched).
+* ``top_edge``: ``byp_single`` (5 map changes, 10,342 heads checked under a failed router,
+  1,255 deliveries on a bypass port, 1,437 layer changes), ``byp_ini`` (2 changes, 3,334 heads),
+  ``byp_tgt`` (2 changes, 3,295 heads), ``byp_regs`` (3 changes, 7 refusals) and ``byp_smoke``
+  (5 changes, 1 refusal) pass: their earlier failures ('flit on input PORT_L of the failed
+  router') were of the checkers before the pending-map rule for flits and credits, the
+  fabric followed the specification (after a map is removed, the NI's flits enter its own
+  router). ``byp_cg`` fails (known issues: node bypass with router clock gating).
+* With the failed router's gating hold and the handshake restart at a map change (router
+  document, Clock gating and node bypass): ``top_edge byp_cg`` passes (5 map changes, 9,258
+  heads checked under a failed router, 1,028 deliveries on a bypass port, 1,002 layer changes,
+  5 idle windows with every working router gated); ``byp_single`` and ``byp_smoke`` pass with
+  the figures above; the gating tests ``top_edge pm_smoke``, ``cg_rand``, ``cg_race`` (worst
+  wake cost 15 cycles against its bound of 18), ``cg_off``, ``qch_drain``, ``mesh_edge byp_all``,
+  ``pm_phases``, ``pm_wake2`` and ``pm_random`` (0.545 of router cycles gated at low load) pass;
+  ``router`` and ``router_edge`` ``fault_route`` pass (server-mesh router (1, 1): 15 maps, 2,442
+  packets, 130 layer changes, 34 deliveries on the bypass port).
+* With the input checker taking the route filter's replacement as a filtered head's expected
+  port: ``fault_filter`` fails at both routers on the filter's missing fault input (a filtered
+  head requests the XY port where ``R`` differs, ``a_xy_only``, cycle 26); with the input
+  connected (a run of that change before it landed) it passes at both (15 and 3 maps, 2,442 and
+  52 packets), as do ``fault_route`` and ``random_all``.
+* ``mesh_server`` (on the tree before these merges): ``byp_all`` passed on the bench before its
+  20-cycle pause after each drain (16 positions, 56,868 heads checked under a failed router, 940
+  deliveries on a bypass port, 2,431 layer changes, 34,295 failed-router cycles watched);
+  ``uniform_random`` and the fault-free ``throughput`` (0.571 flits per node and cycle, target at
+  least 0.45) passed with the changed agents. ``byp_throughput`` has not run under its own name.
 
 Multicast replication in the router
 -----------------------------------
@@ -979,11 +1081,11 @@ functions.
        output ports a branch entering there can use (all 31 from the local input of router
        (1,1), so all five at once), one or two destinations behind each port, both request VCs,
        ``VC_DEPTH-1`` beats and one beat
-     - one copy per port of the set, its head with the branch mask, the port set at the next
-       router (zero on the local port), route field zero and even routing parity, body flits and
-       sideband unchanged, on the input VC; first copy's head within 3 cycles; branches leave
-       in the order E, W, N, S, L, back to back (k branches of f flits in k x f cycles); every
-       credit back
+     - one copy per port of the set, its head with the branch mask, the port set at the next router
+       (zero on the local port), route field zero, hpar and tpar regenerated (the heads sent are
+       good), every other bit, body flits and sideband unchanged, on the input VC; first copy's head
+       within 3 cycles; branches leave in the order E, W, N, S, L, back to back (k branches of f
+       flits in k x f cycles); every credit back
    * - ``router mc_blocked``, ``router_edge mc_blocked``
      - Output E (router (1,1)) or N (corner router) blocked for 2,000 cycles on VC 0 (its VC 0
        held by a unicast packet whose body waits at its driver, its receiver withholding every
@@ -1004,14 +1106,16 @@ functions.
    * - Bound checker ``bsn_router_mcast_chk`` (every router input, inside
        ``bsn_router_input_chk``; every build with ``dv/assert/bsn_router_chk.f``)
      - Its own reference buffer and branch service model per VC, its own XY partition
-     - a multicast head on a request VC, its ports the port set of its set here; each branch
-       read from the head, a pending port, its flits the buffered ones, its head rewritten as
-       above; the pending set loses one bit per branch tail; no credit during a non-last
-       branch, one per flit of the last; occupancy equal to the reference (the buffer not freed
-       before the last branch) and IDLE after the last tail; VA requests only for pending ports,
-       the first in E, W, N, S, L order, after a lost request the next pending port; no request
-       of a multicast head in the tail's read cycle before it. Cover: 1 to 5 branches, all five
-       ports, a branch served while another pending branch had lost VA
+     - a multicast head on a request VC, its ports the port set of its set here; each branch's first
+       read the head (a branch other than the last reads at a moving offset without freeing, the
+       last frees each flit it reads), a pending port, its flits the buffered ones, its head
+       rewritten as above with ``hpar`` and ``tpar`` corrected (the routing bits and the bits above
+       them keep their parity), every other bit unchanged; the pending set loses one bit per branch
+       tail; no credit during a non-last branch, one per flit of the last; occupancy equal to the
+       reference (the buffer not freed before the last branch) and IDLE after the last tail; VA
+       requests only for pending ports, the first in E, W, N, S, L order, after a lost request the
+       next pending port; no request of a multicast head in the tail's read cycle before it. Cover:
+       1 to 5 branches, all five ports, a branch served while another pending branch had lost VA
    * - Bound checker ``bsn_tile_link_mux_chk`` (``dv/assert/bsn_tile_link_mux_chk.f``)
      - The tile link multiplexer (multicast document, tile link multiplexer)
      - ejection by virtual network, intact and in order; one injected flit per cycle, from a
@@ -1027,19 +1131,22 @@ nodes, both request VCs), 184 branches, at most 3 at one router; 18 multicast de
 unicast XY ones, of 24; acyclic``. Limit: the sets are those of the invalidation nodes (the
 specification's destination sets); sets with other nodes are exercised by the router unit tests.
 
-Router tests as run on the router of this tree, which has no multicast replication yet
-(``bash dv/scripts/run_tests.sh router`` through the build slot, builds ``router`` and
-``router_edge``): the 26 earlier router tests pass with the multicast-aware link agents,
-scoreboard and checkers; the 10 multicast lines fail (known failures): the multicast head is
-served as a unicast head on its route field (``PORT_L``), so ``mc_all_ports`` stops at its first
-packet (a single-branch packet for node 5, resp. node 0, leaves on the local port with its ports
-``00001`` unchanged, ``a_mc_branch_head``), ``mc_blocked`` at the first request (``PORT_L``
-where the order gives E, ``a_mc_req_first``), ``mc_random`` and ``mc_back_to_back`` at a request
-of ``PORT_L`` outside the pending set (``a_mc_req_pending``). The tile link multiplexer checker
-is compiled against the multiplexer's port list (a lint run) and bound in no build yet. With the
-multicast-aware agents and checkers, the 16 ``mesh_edge`` lines of ``mesh.list`` and the
-``top_edge`` lines ``zero_load_rw``, ``byp_tgt``, ``byp_regs`` and ``rand_rw`` (seeds 1, 2, 200
-transactions) were run: 21 passed.
+Router tests as run on the replicating router (``bash dv/scripts/run_tests.sh router`` through
+the build slot, builds ``router`` and ``router_edge``): 36 of 36 pass, the 10 multicast lines
+among them (``MEASURE mc_all_ports: 268 packets, by branches 1..5: 68 96 72 28 4; 4 to all five
+ports`` at router (1,1), 22 packets at the corner router; ``mc_random`` 3,327 and 3,218 copies at
+(1,1), 1,185 and 1,232 at the corner; ``mc_back_to_back`` local input switch-slot use 93.3
+percent on one VC and 100.0 on two at (1,1), 76.4 and 98.4 at the corner). Before that run the
+checks were brought to the multicast document: the bound checker read a branch as starting at
+read offset 0, which the last branch keeps while it frees each flit (so its second flit was
+taken for a head), and left ``tpar`` out of the rewritten fields; the link agents' expected
+branch head and the per-hop checker's key left ``tpar`` out too, and the testbench packet id of
+a multicast head used the ``tpar`` bit, so a corrected ``tpar`` changed the id (the first run
+failed the 8 ``mc_all_ports``, ``mc_random`` and ``mc_back_to_back`` lines on "no pending
+branch" and "unknown packet"). The tile link multiplexer checker is compiled against the
+multiplexer's port list (a lint run) and bound in no build yet. On the same RTL,
+``route.list`` (4 of 4), the 16 ``mesh_edge`` lines of ``mesh.list`` and the ``top_edge`` lines
+``rand_rw`` (seeds 1 to 4) and ``byp_*`` (5) of ``top_random.list`` and ``top.list`` pass.
 
 Code coverage
 -------------

@@ -110,10 +110,12 @@ Handling of a bad header (the fabric never hangs and no corrupted request reache
 
 * A router moves every packet on a real port. Before allocation the input unit's route is passed
   through a filter: a route that names a port not built at this router (values 5-7, or a port at
-  the mesh edge) is replaced by the XY port toward the packet's destination, limited to the mesh
-  (a destination outside the mesh is taken as the nearest edge node), and by port L when that XY
-  port is not built. The lookahead route for the next router comes from the same destination
-  fields, so the packet follows a real XY path to some node and is ejected there.
+  the mesh edge) is replaced by the route of the route computation toward the packet's
+  destination, limited to the mesh (a destination outside the mesh is taken as the nearest edge
+  node): the XY port, or the fault-aware route while a node-bypass fault map is applied (router
+  document, node bypass), and by port L when that port is not built. The lookahead route for the
+  next router comes from the same destination fields, so the packet follows a real path to some
+  node and is ejected there.
 * The local port of a node without a network interface sinks every flit and returns its credit.
 * The target NI sinks a packet with a header error: it takes every flit up to the tail, returns
   the credits, issues nothing on AXI and reserves no tracker entry or buffer space. The initiator
@@ -133,12 +135,15 @@ Response timeout (initiator NI)
   and ``(BOUND + 1) x (PRESCALE + 1)`` cycles after the reservation. ``BOUND`` = 0 or
   ``RAS_CTRL.TO_EN`` = 0 (reset) disables the timeout.
 * Expiries are taken one per cycle, lowest slot first, from the per-slot expiry flags.
-* Each slot has a generation bit, inverted at every reservation and sent in the request's
-  ``txn.gen``; the target NI returns it unchanged in every response packet of that request. A
-  response whose ``gen`` differs from its slot's, or that arrives for a slot that has expired and
-  not been reserved again, is late: it is sunk (credits returned), not written to the slot, and
-  counted (``LATE``). A late response more than one reuse of its slot old is outside this
-  specification (the bound must exceed the fabric's worst response time).
+* Each slot has a 4-bit generation (``GEN_W``), its count of reservations modulo 16 (flops,
+  incremented at every reservation), sent in the request's ``txn.gen`` (header bits 39:36; an
+  atomic that returns R also sends its R slot's generation, bits 124:121); the target NI
+  returns it unchanged in every response packet of that request. A response whose ``gen``
+  differs from its slot's, or that arrives for a slot that has expired and not been reserved
+  again, is late: it is sunk (credits returned), not written to the slot, and counted
+  (``LATE``). A late response up to 15 reuses of its slot old is told from the slot's current
+  transaction this way; one 16 or more reuses old is outside this specification (the bound
+  must exceed the fabric's worst response time).
 * An expiry is an error of kind ``TIMEOUT`` at (initiator node, port L, VC of the request).
 
 Error log, counters and interrupt
@@ -147,9 +152,12 @@ Error log, counters and interrupt
 Kinds (``RAS_LOG.KIND``): 0 ``DATA_W``, 1 ``DATA_R``, 2 ``HDR_RTR``, 3 ``HDR_TGT``, 4
 ``HDR_INI``, 5 ``TIMEOUT``, 6 ``LATE``.
 
-* Every detecting unit gives a one-cycle event with its kind, node, port and VC. A collector in
-  the noc_clk domain registers all events; when several arrive in one cycle the first in the
-  order (kind, node, port) is logged. The log holds the first error since its clear
+* Every detecting unit gives a one-cycle event with its kind, node, port and VC, from the common
+  cell ``bsn_err_event`` (the registered pulse and the VC or class taken with it). A target NI
+  has two ``HDR_TGT`` sources: its request header check and a head arriving on a response VC (a
+  response whose destination was corrupted, sunk), so that both in one cycle count two. A
+  collector in the noc_clk domain registers all events; when several arrive in one cycle the
+  first in the order (kind, node, port) is logged. The log holds the first error since its clear
   (``RAS_LOG``: VALID, KIND, NODE, PORT, VC), and one 16-bit saturating counter per kind counts
   every event (several in one cycle count several).
 * Writing 1 to ``RAS_LOG.VALID`` clears the log and all counters.
@@ -168,12 +176,21 @@ its next W beat or request header; a target NI its next R beat or response heade
 sets ``RAS_INJ.DONE``; a new ARM clears DONE. The design is otherwise unchanged: the flipped bit
 is detected downstream like a real error.
 
-Implementation: ``bsn_noc`` gives the ARM pulse only to the NI of node ``NODE`` and ORs the done
-pulses of all NIs into ``RAS_INJ.DONE``. Each NI has one ``bsn_ni_inj`` at its output register:
-it holds the kind and granule of the last ARM, inverts the bit in the flit as it is loaded, and
-pulses done one cycle later. With one granule per flit (64-bit flits) ``GRAN`` is ignored;
-``KIND`` 3 never injects. An ARM for a node without an NI, or while another NI is still armed,
-leaves that other NI armed until its next flit of the kind (one ARM at a time is expected).
+The fields written with ARM are the ones it injects with: one APB write of ``NODE``, ``KIND``,
+``GRAN`` and ``ARM`` together arms the new node with the new kind and granule. An ARM that cannot
+inject, for a node without an NI (or outside the mesh) or of ``KIND`` 3, injects nothing and
+completes at once: ``DONE`` is set as for a done injection (software tells the cases apart by
+the fields it wrote). An ARM for one NI while another is still armed leaves that other NI armed
+until its next flit of the kind (one ARM at a time is expected).
+
+Implementation: the register block gives the ARM pulse in noc_clk one cycle after its settings
+bundle arrives, in the first cycle in which ``NODE``, ``KIND`` and ``GRAN`` show the bundle's
+values. ``bsn_noc`` gives the pulse only to the NI of node ``NODE``, ORs the done pulses of all
+NIs into ``RAS_INJ.DONE``, and gives the done pulse itself one cycle after an ARM for a node
+without an NI. Each NI has one ``bsn_ni_inj`` at its output register: it holds the kind and
+granule of the last ARM, inverts the bit in the flit as it is loaded, and pulses done one cycle
+later; an ARM of ``KIND`` 3 does not arm it and gives done in the next cycle. With one granule
+per flit (64-bit flits) ``GRAN`` is ignored.
 
 Pipelining and timing
 ---------------------
@@ -212,6 +229,41 @@ before its late response arrives, outside this document). ``top_edge hdr_timeout
 header protection and injection are not built. Not run on this tree when this was written: the
 reorder buffer and initiator NI unit lists, the other ``top_edge`` lines of ``top.list``, any
 ``top_server`` line.
+
+Slot generation, injection ARM, error-event cell and test corrections (2026-12-20): ``make
+lint-verilator lint-slang format-check regs-check sw-check`` clean, ``make elab`` clean on both
+tops. ``bash dv/scripts/run_tests.sh`` on the server-mesh lines ``zero_load_rw``,
+``decerr_read``, ``decerr_write``, ``slverr``, ``read_stream``, ``amo_rand``, ``par_inject``,
+``hdr_timeout``, ``rsp_timeout``, ``poison_rw`` and ``ras_regs`` of ``top.list``: 9 passed
+(``par_inject`` among them), ``hdr_timeout`` stopped at the 900 s limit and ``rsp_timeout``
+failed (known-issues document). ``bash dv/scripts/run_tests.sh regblock rob rob_smoke
+tgt_ni_smoke ini_ni_smoke``: ``regblock`` 24 of 24 passed (``ras_inj`` on both builds among
+them), ``rob`` 16 of 16, ``rob_smoke`` (server-mesh and edge-pair builds) 8 of 8; the
+``rob_smoke_asap7``, ``tgt_ni_smoke`` (with the new ``sink_bad``) and ``ini_ni_smoke`` results
+had not come when this was written. Not run (no build slot free before the end of the
+session): the ``top_edge`` lines of ``top.list``, ``router_smoke`` (with the new
+``route_filter``) and the router lists. Synthesis after these changes had not finished when
+this was written.
+
+Joined with multicast at the initiator NI and the register block (2026-12-20): ``make
+lint-verilator lint-slang format-check regs-check sw-check`` and ``make elab`` clean on both
+tops. ``bash dv/scripts/run_tests.sh`` on the ``top_edge`` lines ``zero_load_rw``,
+``poison_rw`` (both lines), ``par_inject``, ``hdr_timeout``, ``rsp_timeout``, ``ras_regs`` of
+``top.list`` and the four ``top_edge`` lines of ``top_random.list``: 10 of 11 passed;
+``par_inject`` failed on a read of the 32-bit port that the upsizer does not pack
+(non-modifiable): the test expected poison on its second beat, which comes from a clean target
+beat (adapter document, R); with the test's expectation corrected ``par_inject`` (seeds 1 to 3),
+``hdr_timeout``, ``rsp_timeout`` (seeds 1 and 2) and ``ras_regs`` passed. ``hdr_timeout``: the
+18 cases complete SLVERR 199 to 243 cycles after their address handshake (window 192 to 284);
+``rsp_timeout``: the timed-out reads 152 to 178 cycles (window 144 to 220) and 203 to 243
+cycles (window 192 to 316). Unit lists: ``regblock`` 26 of 26, ``rob`` 18 of 18, ``rob_smoke``
+9 of 9, ``ini_ni_smoke`` 2 of 2, ``tgt_ni_smoke`` 16 passed (``sink_bad`` among them) and the 3
+known failures; ``router_smoke`` 2 of 4: ``route_filter`` fails at both builds on the router's
+input bound checker (known-issues document); ``ini_ni_mcast mcast`` failed on its bench, whose
+write responses carried a one-bit generation (corrected to ``gen_t``). ``bash syn/synth.sh
+ini_ni tgt_ni router regblock``: initiator NI +186.8 ps, target NI +96.7 ps (worst path from
+``fault_cfg`` to a tracker entry's head flag), router +191.5 ps, register block +251.6 ps
+(noc_clk), all above the +80 ps floor.
 
 Status of this release
 ----------------------

@@ -5,22 +5,26 @@
 // lies upstream of that port, the route field is the XY route here, and the expected sink and
 // route field are the XY output port here and the XY route at the next router; an adaptive
 // response with two productive ports here may also leave on the other one (on VC 3, with the
-// route field of that port). The bench drives cong_base from the field cong_base; the bound
-// flit monitor's selection checker (sel()) checks cong_value and every adaptive head's port.
+// route field of that port). The bench drives cong_base, fault_cfg and byp_in from the fields of
+// the same names; the bound flit monitor's selection checker (sel()) checks cong_value and every
+// adaptive head's port.
 // Multicast packets (make_mcast, rand_mcast) carry a destination set that a branch arriving on
 // the chosen input may carry under XY replication (the own node too from the local port), the
 // port set of that set here, and their expected copies: one per port of that set, with the
 // branch mask of the port and the port set at the next router, from the routing model's branch
 // partition (bsn_route_model::mcast_branch, written from the specification).
 class bsn_router_env extends bsn_link_env;
-  int unsigned                         mesh_x;
-  int unsigned                         mesh_y;
-  int unsigned                         x;
-  int unsigned                         y;
-  int unsigned                         age_bound;
-  bit                                  present   [NUM_PORTS];
-  int unsigned                         cong_base              = CONG_BASE_RESET;
-  bsn_route_model_pkg::bsn_route_model rm;
+  int unsigned                                         mesh_x;
+  int unsigned                                         mesh_y;
+  int unsigned                                         x;
+  int unsigned                                         y;
+  int unsigned                                         age_bound;
+  bit                                                  present   [NUM_PORTS];
+  int unsigned                                         cong_base              = CONG_BASE_RESET;
+  bsn_route_model_pkg::bsn_route_model                 rm;
+  // Node bypass, driven to the router: fault configuration and bypass-port flags (index port_e)
+  byp_cfg_t                                            fault_cfg              = '0;
+  logic                                [NUM_PORTS-1:0] byp_in                 = '0;
 
   function new(int unsigned mesh_x, int unsigned mesh_y, int unsigned x, int unsigned y,
                int unsigned flit_w, int unsigned vc_depth, int unsigned age_bound);
