@@ -221,7 +221,10 @@ Features not yet built
   units without Verilator's precompiled header (so that the cache could hit) and cost more for
   it; the header is used again, and no full run has been timed with it on this tree (test plan,
   Mutation testing, Cost). A mutant build recompiles most of its build's C++: ccache hits only
-  the Verilator runtime, as the precompiled header of each copy of the tree differs.
+  the Verilator runtime, as the precompiled header of each copy of the tree differs. The
+  statuses are of runs on the tree before the merges of router multicast replication, the
+  error-protection fixes and node bypass (every row is still on its line); no row has run on
+  the merged tree yet.
 * Coverage (``make coverage``: ``make test`` on the builds with coverage, then the report) is not
   in CI (``make lint test elab formal mutants``) and has not run over the
   server-mesh builds. Over every other list (242 tests): lines 99.3 percent, branches 97.6
