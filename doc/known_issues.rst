@@ -223,13 +223,20 @@ Features not yet built
 * Fabric quiesce drain: the width and clock adapters are not part of the drain condition; on a
   synchronous port a response beat already handed from the NI to its adapter waits there while
   ``noc_clk`` is stopped (integration guide, Fabric quiesce).
-* ``make mutants`` (now the last stage of ``.ci/run``) does not pass yet and misses its time:
-  on all 30 rows of this tree it gave 29 killed and M27 invalid, its proof's file list lacking
-  the register block's multicast registers (the list now reads the register block's own file
-  list; M27 not rerun when this was written, so its status stays invalid). The run took 41
-  minutes 26 seconds of wall time and 4,776 CPU-seconds (``make mutants``, four jobs at a time
-  through one build slot of the shared 8-core machine at load average 16 to 29; README, CI
-  time), against the target of 15 minutes on 8 cores; not measured on an idle machine.
+* ``make mutants`` (now the last stage of ``.ci/run``) misses its time: all 30 rows of this
+  tree took 41 minutes 26 seconds of wall time and 4,776 CPU-seconds (``make mutants``, four
+  jobs at a time through one build slot of the shared 8-core machine at load average 16 to 29;
+  README, CI time), against the target of 15 minutes on 8 cores; not measured on an idle
+  machine or on two cores. That run gave 29 killed and M27 invalid (its proof's file list was
+  stale); M27 alone, rerun with the list fixed, was proved equivalent, so the table stands at 29
+  killed and 1 equivalent; no full run has yet passed in one go. That run compiled the C++
+  units without Verilator's precompiled header (so that the cache could hit) and cost more for
+  it; the header is used again, and no full run has been timed with it on this tree (test plan,
+  Mutation testing, Cost). A mutant build recompiles most of its build's C++: ccache hits only
+  the Verilator runtime, as the precompiled header of each copy of the tree differs. The
+  statuses are of runs on the tree before the merges of router multicast replication, the
+  error-protection fixes and node bypass (every row is still on its line); no row has run on
+  the merged tree yet.
 * Coverage (``make coverage``: ``make test`` on the builds with coverage, then the report) is not
   in CI (``make lint test elab formal mutants``) and has not run over the
   server-mesh builds. Over every other list (242 tests): lines 99.3 percent, branches 97.6
