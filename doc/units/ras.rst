@@ -258,7 +258,7 @@ cycles (window 192 to 316). Unit lists: ``regblock`` 26 of 26, ``rob`` 18 of 18,
 9 of 9, ``ini_ni_smoke`` 2 of 2, ``tgt_ni_smoke`` 16 passed (``sink_bad`` among them) and the 3
 known failures; ``router_smoke`` 2 of 4: ``route_filter`` fails at both builds on the router's
 input bound checker (known-issues document); ``ini_ni_mcast mcast`` failed on its bench, whose
-write responses carried a one-bit generation (corrected to ``gen_t``). ``bash syn/synth.sh
+write responses carried a one-bit generation (corrected to ``gen_t``, it passes). ``bash syn/synth.sh
 ini_ni tgt_ni router regblock``: initiator NI +186.8 ps, target NI +96.7 ps (worst path from
 ``fault_cfg`` to a tracker entry's head flag), router +191.5 ps, register block +251.6 ps
 (noc_clk), all above the +80 ps floor.
