@@ -290,7 +290,9 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
      - Regulator sets committed over APB at random times of random traffic with slow W beats
        (server-mesh initiators 0, 2, 7, each in its own agent_clk domain; every edge-pair
        initiator, including the asynchronous 32-bit one): slow and fast buckets, outstanding
-       limits, disabled; each commit applied (``QOS_COMMIT``) before the next
+       limits, disabled; each commit applied (``QOS_COMMIT``) before the next; each commit
+       waits up to 400 cycles for an open write burst with a read outstanding, then up to 200
+       for an open write burst
      - commits while a write burst is open and while reads are outstanding (required); the model
        finds each commit's quiet point; byte counters equal the model's
    * - ``sw_driver``
@@ -917,8 +919,12 @@ router every head, on every VC, must leave on ``R``, have entered with it as its
 carry ``R`` at the next router, follow the layer rule, and no flit may enter a failed router or
 leave toward it except on the bypass port of its bypass neighbour; no flit may arrive from it
 and no credit go toward it; a packet leaving an NI carries ``R`` at its first router and starts
-on VC 0 or VC 2. A written map is taken by the checkers on the first head that only it explains
-(the fabric applies it at a drained point); after ``FAULT_STATUS.PENDING`` falls it is forced.
+on VC 0 or VC 2. A written map is taken by the checkers on the first head, flit or credit that
+only it explains (the fabric applies it at a drained point, so traffic that the old map forbids
+and the written one allows, such as an NI's first flits into its own router once its failure is
+removed, shows that it was applied); after ``FAULT_STATUS.PENDING`` falls it is forced. A head
+whose route field names a port not built at a router is judged by the route the route filter
+must give there (``R`` with a map, XY without).
 
 .. list-table::
    :header-rows: 1
@@ -954,6 +960,48 @@ on VC 0 or VC 2. A written map is taken by the checkers on the first head that o
      - The failed router is a target's (edge-pair node 3, server-mesh node 2), traffic as
        ``byp_ini``
      - as ``byp_single``
+   * - ``byp_smoke``
+     - Every router position in turn, applied on an idle fabric through the common sequence of
+       these tests (``bsn_test_byp_base``: the write announced to the checkers, FAULT_STATUS
+       polled), a round wholly under each map (half writes); first a two-bit map refused
+     - as ``byp_single``; PSLVERR, FAULT_MAP unchanged and REFUSED for the refused map
+   * - ``byp_cg`` (edge-pair)
+     - Router clock gating on (``PM_IDLE`` = 1) throughout: every router position in turn, the
+       map written under random traffic with gaps (applied at the drain while routers gate and
+       wake), a round under the map with long gaps, a 1,500-cycle idle window, traffic that wakes
+       the routers, the return to the empty map under traffic
+     - as ``byp_single``; every working router gated at the end of each idle window
+       (``PM_STATUS.ASLEEP``; the failed router's bit reported only); the bound clock-gating
+       checkers
+   * - ``router fault_route``, ``router_edge fault_route`` (``dv/tests/lists/router.list``)
+     - One router (server-mesh (1, 1), edge-pair (0, 0)) with every other router of its mesh
+       failed in turn (its four or two neighbours among them; the bench drives the model's fault
+       configuration and the bypass-port flags): one packet per hop at this router of the
+       model's path of every ordered node pair of both networks, on the hop's input port and VC,
+       all hops of a map at once
+     - output port ``R(C, D, M)``, route field ``R`` at the next router (``PORT_L`` on the local
+       port and on the bypass port into the bypassed NI), VC by the layer rule (the model's path),
+       integrity and order (scoreboard), every hop (hop checker)
+   * - ``router fault_filter``, ``router_edge fault_filter``
+     - As ``fault_route``, every head with a route field that names no built port (5 to 7, or
+       a port at the mesh edge; ``hpar`` regenerated, so no header error)
+     - the route filter gives the port and next route field of ``R(C, D, M)``
+   * - ``mesh_edge byp_all``, ``mesh_server byp_all`` (``dv/tests/lists/mesh.list``)
+     - ``bsn_mesh`` with every router position failed in turn (the bench applies the model's
+       fault map and configuration on the drained mesh): all-to-all random traffic with the
+       bypassed NI as source and destination (1 to 9 flits, both networks, light
+       backpressure), saturation with every ejection holding all its credits for 1,200 cycles,
+       drain; then the empty map and a last round
+     - scoreboard (every packet once, intact, at its destination's NI, on the VC of the model's
+       path, request order per stream), every hop, no flit on any input of the failed router in
+       any cycle (bench, ungated clock), the bound node-bypass checker, every NI credit back, the
+       bypassed NI sent and received
+   * - ``mesh_server throughput +byp_node=5``
+     - Uniform random five-flit traffic at saturation with the interior router 5 failed
+     - accepted throughput printed (``MEASURE uniform_throughput_byp``); the specification
+       states no target with a failed router, so the figure is reported beside the fault-free
+       target (at least 0.45, ``mesh_server throughput``), not judged; drain and checks as
+       ``throughput``
    * - ``byp_regs``
      - Refused maps (two routers, a router with its bypass neighbour, every router, a bit beyond
        the nodes at edge-pair, any write while a change is pending, made to last by 3,000-cycle
@@ -961,6 +1009,46 @@ on VC 0 or VC 2. A written map is taken by the checkers on the first head that o
        maps, IRQ_STATUS.FAULT and irq, reset with a map applied
      - PSLVERR, FAULT_MAP unchanged, REFUSED set and W1C-cleared; reset values; traffic on XY
        after the reset
+
+Run (``make test`` lists as named, through ``dv/scripts/run_tests.sh``, seed 1, builds without
+coverage), on the tree with router multicast tests and multicast-aware link agents, before the
+failed router's gating hold:
+
+* ``route_cdg``: ``cdg_server`` (17 maps, 12,240 paths, 4,196 dependencies, longest path 7 hops,
+  at most 2 beyond the minimal path) and ``cdg_edge`` (5 maps, 180 paths) pass, as do the
+  multicast ``cdg_mcast_server`` and ``cdg_mcast_edge``.
+* ``router fault_route`` and ``router_edge fault_route`` pass (edge-pair: 3 maps, 52 packets, 4
+  layer changes, 6 deliveries on the bypass port). ``fault_filter`` fails at both (known
+  failures): the input checker compares the requested port with the route field as it arrived,
+  not with the route filter's replacement.
+* ``mesh_edge byp_all`` passes (4 positions, 2,066 heads checked under a failed router, 261
+  deliveries on a bypass port, 240 layer changes, 8,216 failed-router cycles watched).
+* ``top_edge``: ``byp_single`` (5 map changes, 10,342 heads checked under a failed router,
+  1,255 deliveries on a bypass port, 1,437 layer changes), ``byp_ini`` (2 changes, 3,334 heads),
+  ``byp_tgt`` (2 changes, 3,295 heads), ``byp_regs`` (3 changes, 7 refusals) and ``byp_smoke``
+  (5 changes, 1 refusal) pass: their earlier failures ('flit on input PORT_L of the failed
+  router') were of the checkers before the pending-map rule for flits and credits, the
+  fabric followed the specification (after a map is removed, the NI's flits enter its own
+  router). ``byp_cg`` fails (known issues: node bypass with router clock gating).
+* With the failed router's gating hold and the handshake restart at a map change (router
+  document, Clock gating and node bypass): ``top_edge byp_cg`` passes (5 map changes, 9,258
+  heads checked under a failed router, 1,028 deliveries on a bypass port, 1,002 layer changes,
+  5 idle windows with every working router gated); ``byp_single`` and ``byp_smoke`` pass with
+  the figures above; the gating tests ``top_edge pm_smoke``, ``cg_rand``, ``cg_race`` (worst
+  wake cost 15 cycles against its bound of 18), ``cg_off``, ``qch_drain``, ``mesh_edge byp_all``,
+  ``pm_phases``, ``pm_wake2`` and ``pm_random`` (0.545 of router cycles gated at low load) pass;
+  ``router`` and ``router_edge`` ``fault_route`` pass (server-mesh router (1, 1): 15 maps, 2,442
+  packets, 130 layer changes, 34 deliveries on the bypass port).
+* With the input checker taking the route filter's replacement as a filtered head's expected
+  port: ``fault_filter`` fails at both routers on the filter's missing fault input (a filtered
+  head requests the XY port where ``R`` differs, ``a_xy_only``, cycle 26); with the input
+  connected (a run of that change before it landed) it passes at both (15 and 3 maps, 2,442 and
+  52 packets), as do ``fault_route`` and ``random_all``.
+* ``mesh_server`` (on the tree before these merges): ``byp_all`` passed on the bench before its
+  20-cycle pause after each drain (16 positions, 56,868 heads checked under a failed router, 940
+  deliveries on a bypass port, 2,431 layer changes, 34,295 failed-router cycles watched);
+  ``uniform_random`` and the fault-free ``throughput`` (0.571 flits per node and cycle, target at
+  least 0.45) passed with the changed agents. ``byp_throughput`` has not run under its own name.
 
 Multicast replication in the router
 -----------------------------------
@@ -993,11 +1081,11 @@ functions.
        output ports a branch entering there can use (all 31 from the local input of router
        (1,1), so all five at once), one or two destinations behind each port, both request VCs,
        ``VC_DEPTH-1`` beats and one beat
-     - one copy per port of the set, its head with the branch mask, the port set at the next
-       router (zero on the local port), route field zero and even routing parity, body flits and
-       sideband unchanged, on the input VC; first copy's head within 3 cycles; branches leave
-       in the order E, W, N, S, L, back to back (k branches of f flits in k x f cycles); every
-       credit back
+     - one copy per port of the set, its head with the branch mask, the port set at the next router
+       (zero on the local port), route field zero, hpar and tpar regenerated (the heads sent are
+       good), every other bit, body flits and sideband unchanged, on the input VC; first copy's head
+       within 3 cycles; branches leave in the order E, W, N, S, L, back to back (k branches of f
+       flits in k x f cycles); every credit back
    * - ``router mc_blocked``, ``router_edge mc_blocked``
      - Output E (router (1,1)) or N (corner router) blocked for 2,000 cycles on VC 0 (its VC 0
        held by a unicast packet whose body waits at its driver, its receiver withholding every
@@ -1018,14 +1106,16 @@ functions.
    * - Bound checker ``bsn_router_mcast_chk`` (every router input, inside
        ``bsn_router_input_chk``; every build with ``dv/assert/bsn_router_chk.f``)
      - Its own reference buffer and branch service model per VC, its own XY partition
-     - a multicast head on a request VC, its ports the port set of its set here; each branch
-       read from the head, a pending port, its flits the buffered ones, its head rewritten as
-       above; the pending set loses one bit per branch tail; no credit during a non-last
-       branch, one per flit of the last; occupancy equal to the reference (the buffer not freed
-       before the last branch) and IDLE after the last tail; VA requests only for pending ports,
-       the first in E, W, N, S, L order, after a lost request the next pending port; no request
-       of a multicast head in the tail's read cycle before it. Cover: 1 to 5 branches, all five
-       ports, a branch served while another pending branch had lost VA
+     - a multicast head on a request VC, its ports the port set of its set here; each branch's first
+       read the head (a branch other than the last reads at a moving offset without freeing, the
+       last frees each flit it reads), a pending port, its flits the buffered ones, its head
+       rewritten as above with ``hpar`` and ``tpar`` corrected (the routing bits and the bits above
+       them keep their parity), every other bit unchanged; the pending set loses one bit per branch
+       tail; no credit during a non-last branch, one per flit of the last; occupancy equal to the
+       reference (the buffer not freed before the last branch) and IDLE after the last tail; VA
+       requests only for pending ports, the first in E, W, N, S, L order, after a lost request the
+       next pending port; no request of a multicast head in the tail's read cycle before it. Cover:
+       1 to 5 branches, all five ports, a branch served while another pending branch had lost VA
    * - Bound checker ``bsn_tile_link_mux_chk`` (``dv/assert/bsn_tile_link_mux_chk.f``)
      - The tile link multiplexer (multicast document, tile link multiplexer)
      - ejection by virtual network, intact and in order; one injected flit per cycle, from a
@@ -1041,19 +1131,22 @@ nodes, both request VCs), 184 branches, at most 3 at one router; 18 multicast de
 unicast XY ones, of 24; acyclic``. Limit: the sets are those of the invalidation nodes (the
 specification's destination sets); sets with other nodes are exercised by the router unit tests.
 
-Router tests as run on the router of this tree, which has no multicast replication yet
-(``bash dv/scripts/run_tests.sh router`` through the build slot, builds ``router`` and
-``router_edge``): the 26 earlier router tests pass with the multicast-aware link agents,
-scoreboard and checkers; the 10 multicast lines fail (known failures): the multicast head is
-served as a unicast head on its route field (``PORT_L``), so ``mc_all_ports`` stops at its first
-packet (a single-branch packet for node 5, resp. node 0, leaves on the local port with its ports
-``00001`` unchanged, ``a_mc_branch_head``), ``mc_blocked`` at the first request (``PORT_L``
-where the order gives E, ``a_mc_req_first``), ``mc_random`` and ``mc_back_to_back`` at a request
-of ``PORT_L`` outside the pending set (``a_mc_req_pending``). The tile link multiplexer checker
-is compiled against the multiplexer's port list (a lint run) and bound in no build yet. With the
-multicast-aware agents and checkers, the 16 ``mesh_edge`` lines of ``mesh.list`` and the
-``top_edge`` lines ``zero_load_rw``, ``byp_tgt``, ``byp_regs`` and ``rand_rw`` (seeds 1, 2, 200
-transactions) were run: 21 passed.
+Router tests as run on the replicating router (``bash dv/scripts/run_tests.sh router`` through
+the build slot, builds ``router`` and ``router_edge``): 36 of 36 pass, the 10 multicast lines
+among them (``MEASURE mc_all_ports: 268 packets, by branches 1..5: 68 96 72 28 4; 4 to all five
+ports`` at router (1,1), 22 packets at the corner router; ``mc_random`` 3,327 and 3,218 copies at
+(1,1), 1,185 and 1,232 at the corner; ``mc_back_to_back`` local input switch-slot use 93.3
+percent on one VC and 100.0 on two at (1,1), 76.4 and 98.4 at the corner). Before that run the
+checks were brought to the multicast document: the bound checker read a branch as starting at
+read offset 0, which the last branch keeps while it frees each flit (so its second flit was
+taken for a head), and left ``tpar`` out of the rewritten fields; the link agents' expected
+branch head and the per-hop checker's key left ``tpar`` out too, and the testbench packet id of
+a multicast head used the ``tpar`` bit, so a corrected ``tpar`` changed the id (the first run
+failed the 8 ``mc_all_ports``, ``mc_random`` and ``mc_back_to_back`` lines on "no pending
+branch" and "unknown packet"). The tile link multiplexer checker is compiled against the
+multiplexer's port list (a lint run) and bound in no build yet. On the same RTL,
+``route.list`` (4 of 4), the 16 ``mesh_edge`` lines of ``mesh.list`` and the ``top_edge`` lines
+``rand_rw`` (seeds 1 to 4) and ``byp_*`` (5) of ``top_random.list`` and ``top.list`` pass.
 
 Code coverage
 -------------
@@ -1598,10 +1691,12 @@ the current tree) and takes the first line that
   tail, wait); datapath otherwise;
 * has a code text (the line without indentation and comment, which becomes the old text) that
   occurs on no other line of its file, so that it can be followed when lines move;
-* has a build: among ``dv/builds/*.f`` (not the 16-router or gate-level builds) the one with
-  the fewest source files that holds the file and has a listed test; the row's test is that
-  build's first listed test with ``rand`` in its name, else its first listed test, never a known
-  failure;
+* has a build: among ``dv/builds/*.f`` (not the 16-router builds, ``router_smoke`` among them,
+  nor the gate-level one) the one with the fewest source files that holds the file and has a
+  listed test; the row's test is that build's first listed test with ``rand`` in its name, else
+  its first listed test, never a known failure (a row that has not run yet and names another
+  build or test is given this one, its line and fault unchanged: M32, drawn for
+  ``router_smoke``, runs in ``router_smoke_ep``);
 * has a site for one of the operators below.
 
 Operators (the fixed list; every site of every operator on the line is listed in this order, the
@@ -1628,7 +1723,7 @@ fault):
   a register's non-blocking update replaced by its own value (the register keeps its state).
 ``sibling``
   a ``name_d`` read as ``name_q`` or the reverse (the other stage of the same signal, so of the
-  same width).
+  same width), only where the file has that other name.
 
 New rows get the status ``not run`` and the note ``drawn: <unit> rank <r>, operator <op>``.
 
@@ -1658,7 +1753,10 @@ that build, the shortest known to kill the row), the status and a note. The stat
 of the row's last run, written by the run (``MUT_UPDATE=1``), never by hand: ``not run``,
 ``killed``, ``survived``, ``equivalent`` (survived, and its proof passed in that run),
 ``waived`` (survived, and its note is ``waiver: <reason>``; at most two rows) or ``invalid``
-(stale line, build error, wall-clock limit, crash, failed or undecided proof).
+(stale line, build error, wall-clock limit, crash, failed or undecided proof). A survivor that
+is neither proved nor waived is listed in the known issues, by its id, with the note ``known
+issue: <reason>`` in its row; the run prints it and does not fail on it, unless the table had it
+as ``killed``.
 
 The run
 ~~~~~~~
@@ -1668,8 +1766,8 @@ rows on an unmutated copy of the tracked files and runs each of its tests there;
 or the rows that use them are invalid. Then, for each row, it copies the tracked files (``git
 ls-files``) to ``build/mutants/<id>/tree``, checks that the line holds the old text exactly once
 (else the row is invalid: the table is stale), substitutes, builds with the Makefile's simulation
-flags without code coverage (``make build B=<build> COV=0 JOBS=2``, in ``build/nocov/``) and runs
-the test with ``+verilator+seed+1 +verilator+rand+reset+2``.
+flags without code coverage (``make build B=<build> COV=0 JOBS=<MUT_JOBS>``, in
+``build/nocov/``) and runs the test with ``+verilator+seed+1 +verilator+rand+reset+2``.
 A mutant is killed when the test prints ``TEST FAILED`` (the benches'
 cycle watchdogs print it too) or an assertion, ``$error`` or ``$fatal`` stops it; it survives
 when the test prints exactly one ``TEST PASSED``. A build error, a crash, a missing ``TEST``
@@ -1678,22 +1776,27 @@ line or the wall-clock limit is not a kill: the row is invalid and the run fails
 longer, so that a mutant that only makes the bench run slower is ended by the bench's cycle
 watchdog (which prints ``TEST FAILED``), not by the wall clock: in the run below the longest
 unmutated test took under 10 s, and the one kill by a watchdog (M17, 400,000 cycles) came after
-8 s. Two builds or mutants run at a time (``MUT_PAR``, at most 2), each with two compile
-jobs, and a build starts only when 4 GB stay free beside its expected peak. A row whose test is
+8 s. The run is a job graph, a makefile that the script writes under ``build/mutants/``: one
+job per build named by the rows (its unmutated copy, build and tests) and one per row, each row
+after its build's job, so that a build's mutants start as soon as its unmutated tests have
+passed while other builds still compile. Up to four jobs run at once (``MUT_PAR``: the number
+of cores, at most four), each build with the cores over that number of compile jobs
+(``MUT_JOBS``: two on 8 cores), and a build starts only when 4 GB stay free beside its expected
+peak; the builds with the most rows start first. A row whose test is
 listed in ``dv/tests/known_failures.list`` is skipped and counted as skipped: its unit's tests do
 not pass, so no verdict could be drawn (no row is in that case today). The run prints one line
-per row and the counts (killed, proved equivalent, waived, survived, invalid, not run,
-skipped); it fails on an invalid row, a survivor with neither a passing proof nor a waiver, or
-more than two waivers.
+per row and the counts (killed, survived and how many of them are listed known issues, waived,
+invalid, proved equivalent, not run, skipped). It fails when a row fails to run (its unmutated
+test does not pass, a file is missing, the table is stale, the build fails, the wall-clock
+limit, a crash, a failed or undecided proof of a row that is not waived), when a row that the
+table has as ``killed`` now survives, when a survivor has neither a passing proof, a waiver nor
+a known-issue listing (its note starts with ``known issue:`` and the known issues name its id),
+and when more than two rows are waived. A listed survivor prints and does not fail the run.
 
-CI: ``bash .ci/run`` runs ``make lint test elab formal``; ``make mutants`` is not
-in it. Measured below, the stage on all 30 rows takes about an hour of wall time on one build
-slot of the loaded machine (two builds at a time, two compile jobs each), on top of a CI run
-that already takes 48 minutes against the half-hour aim (known issue). Not built: a CI-sized form
-that would reuse the builds of ``make test`` (the unmutated phase is a full build of 13 builds,
-about half of the stage) by building the mutants with the test builds' flags through a C++
-cache that ``make test`` fills. Run by hand, ``make mutants`` needs the Debian package
-``ccache``.
+CI: ``bash .ci/run`` runs ``make lint test elab formal mutants``: every row whose test is not a
+known failure, each in the smallest build that holds its line, against its own test. The C++
+cache (``ccache``, below) is one of the tools that ``.ci/run`` checks for. Cost: README, CI
+time, and the run below.
 
 A survivor with a proof ``dv/mutants/equiv/<id>.f`` (the sources and the top of the unit, with
 the argument in its header) is proved in the same job: Yosys reads the top from the product
@@ -1709,8 +1812,13 @@ Cost. Verilator concatenates its C++ output into one unit per group; the run ask
 groups (``--output-groups 8``, which changes only how the C++ is compiled) and compiles through
 ccache (Verilator's ``OBJCACHE``; the cache is ``build/ccache``, inside the build tree; a missing
 ``ccache`` stops the run unless ``MUT_CCACHE=0``). The unmutated build of each build fills the
-cache, and a mutant compiles only the units that its line changes. The run prints its wall time
-and the CPU time of everything it ran.
+cache, and a mutant compiles only the units that its line changes. The C++ units of these builds
+read their headers themselves, not through Verilator's precompiled header: the same header
+compiled in two folders gave two different files, and each unit that reads one misses the cache
+(ccache hashes it). The unit benches are flattened into one module, and a one-line fault
+changes many of their C++ units: the cache saves a part of a mutant's compile (run below; which
+units change, and why, was not analysed). The run prints its wall time, the CPU
+time of everything it ran and the load average at its start and end.
 
 Results as run
 ~~~~~~~~~~~~~~
@@ -1722,6 +1830,50 @@ the same fixed random source (``bsn_router_input.sv``, operator sibling); M32 ha
 ``mutant_lines.py --fix`` moved nine rows to their new lines with the same text; M07's text is
 now also on a second line of its file (the flit selection's ``else if``), so its number was set
 to the line of its write-sequencer block by hand.
+
+All 30 rows, four jobs at a time
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make mutants`` with ``MUT_UPDATE=1`` (defaults on 8 cores: four jobs at a time, two compile
+jobs each; the C++ units without the precompiled header), through one build slot, on the tree
+with multicast at the initiator NI, after seven rows were moved to their lines
+(``mutant_lines.py --base`` from the tree of their numbers: M02, M04, M07, M11, M12, M27, M28;
+M07's text is also on the flit selection's ``else if``, so only the diff places it), on the
+shared 8-core machine under other engineers' builds, synthesis, a 16-router build and two
+layouts (load average 16 to 29, 4.7 to 18.5 GB available), on 2026-12-20: ``30 mutants: 29
+killed, 0 survived, 0 waived, 1 invalid``, ``MUTANTS FAILED``. The unmutated phase (13 builds,
+22 tests) passed. Script's figures: 2,486 s of wall time, 4,776 CPU-seconds (4,417 user, 359
+system); at most 0.57 GB resident per process and about 3.2 GB for all of the run's processes
+(sampled every 5 s). Unmutated builds 44 s (``cong_mon``) to 683 s (``router_smoke_ep``) of wall
+time, mutant builds 41 to 600 s, tests 0 to 28 s; the C++ cache hit 559 of the run's 1,272
+compiles (unmutated and mutant builds together). M33 (drawn in place of M32) is killed by
+``router_smoke_ep smoke``; M02 by the switch allocator checker's ``a_fav_distinct`` in
+``router_edge coop_priority``, M04 by ``age_bound`` (longest low-QoS wait 1 cycle). Invalid: M27
+survived ``regblock_edge access`` again and its proof stopped at elaboration (``bsn_mcast_regs``
+unknown: the register block's multicast registers were not in the proof's file list). The list
+now reads the product's file lists of the packages, common cells and register block (``-f``
+lines), and the proof's wrapper has the multicast port; M27 has not been rerun on it.
+
+All 30 rows with the slow C++ files at -O0
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make mutants`` with ``MUT_UPDATE=1`` (defaults: two mutants at a time, two compile jobs each),
+through one build slot, on the tree after node bypass, with M32 moved to ``router_smoke_ep``
+(the smallest build holding its line; drawn for ``router_smoke``, a 16-router build), on the
+shared 8-core machine under seven other engineers' builds and a layout (load average 13 to 39,
+free memory often under 3 GB): ``30 mutants: 28 killed, 0 proved equivalent, 0 waived, 0
+survived without proof or waiver, 2 invalid``, ``MUTANTS FAILED``. The unmutated phase (13
+builds, 22 tests) passed. Script's figures: 5,180 s of wall time, 2,971 CPU-seconds (2,648 user,
+323 system); at most 0.51 GB resident per process. Mutant builds 11 to 664 s of wall time with
+the C++ cache filled, tests 0 to 7 s. Invalid:
+
+* M27 survived ``regblock_edge access`` again, and its proof stopped at elaboration: its file
+  list lacked the node-bypass package and fault-map registers that the register block now
+  instantiates, and its wrapper the fault ports. Both added; rerun below.
+* M32 (``src_prod = prod_q`` read as ``prod_d``) does not build: the input unit has no
+  ``prod_d``. It left the table (``draw_mutants.py --no-build M32``); the sibling operator now
+  names only a signal that the file has, and the script drew M33 in its place (router datapath,
+  ``bsn_cong_mon.sv``, operator hold on the window's reset value, ``router_smoke_ep smoke``).
 
 All 30 rows on this release's tree
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -23,4 +23,5 @@ package bsn_router_tb_pkg;
   `include "bsn_router_test_mc_blocked.svh"
   `include "bsn_router_test_mc_random.svh"
   `include "bsn_router_test_mc_back_to_back.svh"
+  `include "bsn_router_test_fault_route.svh"
 endpackage
