@@ -135,6 +135,12 @@ tool; peak memory is the sum of the resident sets of a run's processes, sampled 
   minutes (peak 7.1 GB, the growth being the stack). The earlier netlist of this release (188,685
   cells, 28,889 um2, 24 ``fakeregfile_32x46`` macros) was synthesized before the initiator NI's
   multicast landed.
+* Hierarchical synthesis (``SYNTH_HIERARCHICAL=1 PNR_STEP=synth syn/pnr.sh edge_pair``, the
+  flow's keep threshold of 1,000 NAND2 equivalents): 317,246 cells, 44,784 um2, 24
+  ``fakeregfile_32x46`` macros, 125 modules; 28.8 minutes of wall time, peak 1.1 GB. The cell
+  count is 68 percent above the flat netlist's, as no logic is optimized across the kept
+  modules' boundaries. ``gate_edge_reset`` and ``gate_top_edge`` on it: not finished at the
+  time of this document.
 * Cell models: ``syn/gate_cells.py`` over all 202 RVT cells of the platform's Verilog models (a
   netlist instantiating each once): 201 agree with their platform models in Icarus.
   ``DFFASRHQNx1`` does not: its platform model does not clock in Icarus (its delayed timing-check

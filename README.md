@@ -170,8 +170,8 @@ make lint test elab formal
   admission change) and regblock (before the exclusive-access error-log field) laid out and
   passing; adapter stopped in detailed routing for lack of memory; router, tgt_ni and ini_ni not
   laid out on this RTL. Gate level, 2026-12-20: the flat synthesis of this RTL's top ends in a
-  Yosys segmentation fault; the hierarchical synthesis, `gate_edge_reset` and `gate_top_edge`
-  did not run on this RTL (the machine's build slots were taken); the environment of
+  Yosys segmentation fault; the hierarchical synthesis gives 317,246 cells (28.8 min);
+  `gate_edge_reset` and `gate_top_edge` had not finished on it at this writing; the environment of
   `gate_top_edge` with the RTL top passes `rand_rw` (5.2 min build, 2.5 GB) (`doc/layout.rst`).
 
 How the run is spread over the machine:
