@@ -69,6 +69,14 @@ Structure
 Exclusive accesses) and connects them; it holds no logic of its own beyond
 wiring and the elaboration checks.
 
+The invalidation NI (``bsn_inv_ni``, multicast document) reuses three of the parts: the ejection
+with ``INV_PORT`` = 1 (multicast invalidations read as ``mcast_hdr_t`` and decided on their one
+header flit at either flit width, unrolled ``PKT_WR_REQ`` copies, both of at most ``VC_DEPTH - 1``
+beats; every other packet, a read included, dropped like a reserved type; the header check in its
+``MCAST`` form), the write data buffer at a smaller ``BEATS`` (a power of two, at most
+``WDB_BEATS``), and the response path with its read inputs tied off and ``net_stall`` (the tile
+link multiplexer holds the output register; ``0`` in the target NI).
+
 Ejection buffers (bsn_tgt_eject)
 --------------------------------
 
@@ -274,8 +282,8 @@ request's QoS level (the ``qos`` field of the request's route header, bits [6:5]
 tracker entry at acceptance; every response packet of a request carries it, so that switch
 allocation ranks responses as it ranks requests), ``route`` = ``xy_route(node_x, node_y,
 src_x, src_y)``, ``dst`` = the request's source, ``src`` = (``node_x``, ``node_y``), tag,
-``gen`` and stream copied (the read response of an atomic takes ``rtag`` and its generation
-bit from the request's reserved field, packet format document), ``mcast`` = 0, reserved bits
+``gen`` and stream copied (the read response of an atomic takes ``rtag`` and its 4-bit
+generation from the request's reserved field, packet format document), ``mcast`` = 0, reserved bits
 zero, ``hpar`` and ``tpar`` generated (``bsn_ras_pkg::hdr_protect``, the tpar of bits [63:24]);
 only ``rsp_hdr_t`` bits [63:0] are
 sent (at 128-bit flits the upper payload bits are zero).
