@@ -75,9 +75,8 @@ Failing tests and missed targets
   GB stack limit (peak 7.1 GB); cause not isolated. ``make pnr-gate`` synthesizes with the units'
   hierarchy kept instead (317,246 cells, 68 percent more than flat; 28.8 minutes); the two checks
   on that netlist had not finished at this writing (layout document). The netlist is of the RTL
-  before the invalidation ports (``inv_*``) reached the top: the reset bench does not connect or
-  check them yet, so on a netlist of the current RTL the script's port check fails
-  ``gate_edge_reset`` until they are added.
+  before the invalidation ports (``inv_*``) reached the top; the reset bench connects and checks
+  them (AWVALID, WVALID, WLAST, BREADY) but has not been run against a netlist that has them.
 * The platform's Verilog model of ``DFFASRHQNx1`` does not clock in Icarus (its output moves only
   with set and reset); the design does not use it (``syn/gate_cells.py`` comparison, layout
   document).

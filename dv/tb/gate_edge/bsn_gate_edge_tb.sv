@@ -5,8 +5,9 @@
 // low for RESET_CYCLES apb_clk cycles (the integration guide asks for at least 8 cycles of the
 // slowest clock) with every input valid, select and ready low, releases the resets together and
 // then checks, on every noc_clk edge of CHECK_CYCLES noc_clk cycles, that every control output
-// is known: VALID and READY of every AXI channel of the initiator and target ports, RLAST of the
-// initiator ports and WLAST of the target port (in every cycle, VALID high or low: they are
+// is known: VALID and READY of every AXI channel of the initiator, target and invalidation
+// ports, RLAST of the initiator ports and WLAST of the target and invalidation ports (in every
+// cycle, VALID high or low: they are
 // control outputs), PREADY, PSLVERR, irq and the Q-Channel's QACCEPTn, QDENY and QACTIVE. As the
 // AXI and APB protocols require of an idle subordinate and manager after reset, every VALID
 // output must also be low; with QREQn held high the Q-Channel must be in Q_RUN (QACCEPTn high,
@@ -55,6 +56,10 @@ module bsn_gate_edge_tb;
   logic               qaccept_n;
   logic               qdeny;
   logic               qactive;
+  logic [        2:0] inv_awvalid;
+  logic [        2:0] inv_wlast;
+  logic [        2:0] inv_wvalid;
+  logic [        2:0] inv_bready;
 
   // Data outputs (not checked: datapath registers carry no reset)
   logic [       11:0] ini_bid;
@@ -86,6 +91,17 @@ module bsn_gate_edge_tb;
   logic [        2:0] tgt_arprot;
   logic [        3:0] tgt_arqos;
   logic [       31:0] prdata;
+  logic [        2:0] inv_awid;
+  logic [      119:0] inv_awaddr;
+  logic [       23:0] inv_awlen;
+  logic [        8:0] inv_awsize;
+  logic [        5:0] inv_awburst;
+  logic [       11:0] inv_awcache;
+  logic [        8:0] inv_awprot;
+  logic [       11:0] inv_awqos;
+  logic [      383:0] inv_wdata;
+  logic [       47:0] inv_wstrb;
+  logic [        5:0] inv_wpoison;
 
   bsn_edge_pair_top u_dut (
       .noc_clk    (noc_clk),
@@ -174,6 +190,27 @@ module bsn_gate_edge_tb;
       .tgt_rlast  (1'b0),
       .tgt_rvalid (1'b0),
       .tgt_rready (tgt_rready),
+      // Invalidation ports (write-only managers): idle
+      .inv_awid   (inv_awid),
+      .inv_awaddr (inv_awaddr),
+      .inv_awlen  (inv_awlen),
+      .inv_awsize (inv_awsize),
+      .inv_awburst(inv_awburst),
+      .inv_awcache(inv_awcache),
+      .inv_awprot (inv_awprot),
+      .inv_awqos  (inv_awqos),
+      .inv_awvalid(inv_awvalid),
+      .inv_awready(3'd0),
+      .inv_wdata  (inv_wdata),
+      .inv_wstrb  (inv_wstrb),
+      .inv_wpoison(inv_wpoison),
+      .inv_wlast  (inv_wlast),
+      .inv_wvalid (inv_wvalid),
+      .inv_wready (3'd0),
+      .inv_bid    (3'd0),
+      .inv_bresp  (6'd0),
+      .inv_bvalid (3'd0),
+      .inv_bready (inv_bready),
       // APB port: idle
       .apb_clk    (apb_clk),
       .presetn    (presetn),
@@ -196,7 +233,7 @@ module bsn_gate_edge_tb;
   );
 
   // Every control output, and the VALID outputs alone.
-  localparam int CONTROL_W = 30;
+  localparam int CONTROL_W = 42;
   wire [CONTROL_W-1:0] control = {
     ini_awready,
     ini_wready,
@@ -215,9 +252,15 @@ module bsn_gate_edge_tb;
     irq,
     qaccept_n,
     qdeny,
-    qactive
+    qactive,
+    inv_awvalid,
+    inv_wlast,
+    inv_wvalid,
+    inv_bready
   };
-  wire [8:0] valids = {ini_bvalid, ini_rvalid, tgt_awvalid, tgt_wvalid, tgt_arvalid};
+  wire [14:0] valids = {
+    ini_bvalid, ini_rvalid, tgt_awvalid, tgt_wvalid, tgt_arvalid, inv_awvalid, inv_wvalid
+  };
 
   integer failures = 0;
 
@@ -230,6 +273,8 @@ module bsn_gate_edge_tb;
         tgt_awvalid, tgt_wvalid, tgt_wlast, tgt_bready, tgt_arvalid, tgt_rready);
     $display("  pready %b pslverr %b irq %b qaccept_n %b qdeny %b qactive %b", pready, pslverr,
              irq, qaccept_n, qdeny, qactive);
+    $display("  inv_awvalid %b inv_wlast %b inv_wvalid %b inv_bready %b", inv_awvalid, inv_wlast,
+             inv_wvalid, inv_bready);
   endtask
 
   initial begin
@@ -249,7 +294,7 @@ module bsn_gate_edge_tb;
           show_outputs();
         end
         failures = failures + 1;
-      end else if (valids !== 9'd0) begin
+      end else if (valids !== 15'd0) begin
         if (failures == 0) begin
           $display("TEST FAILED: a VALID output is high after reset at %0t ps:", $time);
           show_outputs();
