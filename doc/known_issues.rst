@@ -73,8 +73,9 @@ Failing tests and missed targets
   edge-pair top (``PNR_STEP=synth syn/pnr.sh edge_pair``) ends in a segmentation fault of
   Yosys 0.69 at a stack guard page in ``OPT_CLEAN`` of the memory pass, with a 1 GB and with a 4
   GB stack limit (peak 7.1 GB); cause not isolated. ``make pnr-gate`` synthesizes with the units'
-  hierarchy kept instead (317,246 cells, 68 percent more than flat; 28.8 minutes); the two checks
-  on that netlist had not finished at this writing (layout document). The netlist is of the RTL
+  hierarchy kept instead (317,246 cells, 68 percent more than flat; 28.8 minutes);
+  ``gate_edge_reset`` passes on it, ``gate_top_edge`` had not finished at this writing (layout
+  document). The netlist is of the RTL
   before the invalidation ports (``inv_*``) reached the top; the reset bench connects and checks
   them (AWVALID, WVALID, WLAST, BREADY) but has not been run against a netlist that has them.
 * The platform's Verilog model of ``DFFASRHQNx1`` does not clock in Icarus (its output moves only

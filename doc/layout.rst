@@ -139,8 +139,12 @@ tool; peak memory is the sum of the resident sets of a run's processes, sampled 
   flow's keep threshold of 1,000 NAND2 equivalents): 317,246 cells, 44,784 um2, 24
   ``fakeregfile_32x46`` macros, 125 modules; 28.8 minutes of wall time, peak 1.1 GB. The cell
   count is 68 percent above the flat netlist's, as no logic is optimized across the kept
-  modules' boundaries. ``gate_edge_reset`` and ``gate_top_edge`` on it: not finished at the
-  time of this document.
+  modules' boundaries.
+* On that netlist (RTL before the invalidation ports reached the top): ``gate_edge_reset``
+  (``GATE_CHECKS=reset syn/pnr_gate.sh``): PASS, every control output known and every VALID low
+  over 200 noc_clk cycles, the Q-Channel in Q_RUN; 108 s with the Icarus compile. The 75 cell
+  types it uses: models agree with the platform's (9,196 comparisons). ``gate_top_edge``: not
+  finished at the time of this document.
 * Cell models: ``syn/gate_cells.py`` over all 202 RVT cells of the platform's Verilog models (a
   netlist instantiating each once): 201 agree with their platform models in Icarus.
   ``DFFASRHQNx1`` does not: its platform model does not clock in Icarus (its delayed timing-check
