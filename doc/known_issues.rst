@@ -78,7 +78,14 @@ Failing tests and missed targets
   ended by the kernel for memory in global routing and, on this tree's previous RTL, in detailed
   routing (20 percent routed, 0 violations open, 5.4 GB peak) on the shared machine; regblock
   passed on older RTL; router, tgt_ni, ini_ni and regblock not laid out on
-  this RTL (layout document).
+  this RTL (layout document). Second attempts, stopped unfinished at this release's cut-off to
+  leave the machine to the CI run: tgt_ni (RTL before this release's error-protection fixes)
+  after global routing +0.06 ps setup, +37.4 ps hold at WC, 32,099 cells, 4,711.5 um2, detailed
+  routing 20 percent done with 0 violations; the adapter after clock-tree synthesis +804.4 ps
+  setup, +33.5 ps hold at WC, 21,375 cells, 3,202.6 um2, stopped in global routing; a router run
+  on this release's RTL was queued behind them and did not start (``make pnr``, the flow's
+  metrics of the steps reached; no final database, so no check of ``syn/pnr_check.tcl``). The
+  layout of these units is a miss of this release.
 * ``make pnr-gate``: ``gate_edge_reset`` passes on the netlist of the RTL before this release's
   error-protection and bypass changes (RLAST and WLAST known after reset); not run on this RTL
   (its bench now checks the Q-Channel outputs too). The flat synthesis of this RTL's whole
