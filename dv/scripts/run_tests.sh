@@ -23,14 +23,15 @@ export TMPDIR=${TMPDIR:-/tmp}
 cores=${JOBS:-$(nproc)}
 # Peak resident memory of one build: Verilator, then the C++ compile (make build runs them one
 # after the other). A 16-router build is planned at LARGE_MB: top_server held 4.2 GB in
-# Verilator and under 4 GB in a four-job compile of its 32 units (measured 2026-12-20); with
+# Verilator and under 4 GB in a four-job compile of its 32 units, and 5.5 GB in Verilator once
+# the invalidation ports were in (measured 2026-12-20); with
 # Verilator resident during a compile of four units it had held 15 GB, and two such builds side
 # by side were ended by the kernel on a 24 GB machine. Other builds stay below SMALL_MB. Builds
 # at a time: half the cores and what memory allows; of them, 16-router builds only as many as
 # leave SMALL_MB for each of the others. RESERVE_MB stays free for the tests that run beside the
 # builds and for the system. With coverage (COV=1) a 16-router build is planned at 10 GB (not
 # measured in the two-step build).
-large_mb=5000
+large_mb=6000
 [ "${COV:-0}" != 1 ] || large_mb=10000
 small_mb=2500
 reserve_mb=4000

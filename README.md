@@ -214,7 +214,8 @@ Build memory. `make build` runs Verilator and then the C++ compile as two steps,
 at most 4.2 GB in its four-job compile (41 minutes wall, 68 CPU-minutes, on the shared machine at
 load average about 22, 2026-12-20). In one step, with Verilator resident over a compile of four
 units, the same build held 15 GB, and two 16-router builds side by side ran out of memory on a
-24 GB machine. The test runner plans a 16-router build at 5 GB.
+24 GB machine. With the invalidation ports in the tree, Verilator held 5.5 GB for `top_server`
+(CI run of 2026-12-20); the test runner plans a 16-router build at 6 GB.
 
 CI time. The requirements aim at ten minutes, and half an hour for the full sign-off set; the
 run is above both. `.ci/run` now ends with `make mutants` (every row whose test is not a known
