@@ -356,7 +356,12 @@ class bsn_link_hop_chk;
         path.delete(id);
       end
     end
-    if (in.in_port == q && q != PORT_L) begin
+    // A head turns back only on the local port, or under node bypass on the bypass port: the
+    // bypassed NI's head for its own tile comes in and leaves there (source and destination
+    // both replaced by this bypass neighbour).
+    if (in.in_port == q && q != PORT_L && !(byp && deliver && rm.is_bypass_port(
+            y * mesh_x + x, q
+        ))) begin
       tb_error($sformatf("router (%0d,%0d): head turned back on port %s", x, y, q.name()));
     end
     // Under node bypass the layer rule (checked above) moves heads from VC 0 and 2 to 1 and 3.
