@@ -26,26 +26,24 @@ Failing tests and missed targets
 * ``tgt_ni_smoke rsp_third_id`` (edge-pair) and ``rsp_b_open``: the bench's lane model is unsure
   on more than its limit of 10 percent of the beats (422 of 1,536; 619 of 1,600): weaknesses of
   the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
-* ``top_server hdr_timeout``: stopped by the runner's 900 s limit with an empty log on the loaded
-  machine as one list line (about 94 us of simulated time at edge-pair for the same 18 cases).
-  It now runs as three list lines by initiator range (``+part=1`` to ``3``), which together
-  cover the cases of the one line; not run at server-mesh in that form when this was written
-  (``bash dv/scripts/run_tests.sh`` on the server-mesh error-protection lines of ``top.list``).
-* ``top_server rsp_timeout``: the follow reads completed SLVERR by the timeout where the model
-  expects OKAY. Cause (from the log: all follow reads reached the subordinate in one burst,
-  about 210 cycles after their reservation, one per cycle, ARIDs 1 to 7 reused): the target's
-  subordinate model stalls ARREADY for 40 to 250 cycles now and then, and 68 same-target reads
-  queue behind each other, so their response time exceeds the case's bound of 160 or 192
-  cycles, which the specification's rule (the bound exceeds the fabric's worst response time)
-  excludes; the RTL timed them out as specified. The test now gives the follow reads a bound
-  of 960 to 1,024 cycles (the timed-out slot stays expired) and runs as three list lines by
-  initiator range; not run at server-mesh in that form when this was written.
-* ``top_server par_inject`` passes on this tree (same run): the failing beat was a read from a
-  64-bit port whose first target beat had no active lane in the injected granule, where the
-  test expected poison (a granule without active lanes carries none); the test now starts such
-  a read in the injected granule. ``ras_regs``, ``poison_rw``, ``zero_load_rw``,
-  ``read_stream`` (R busy 100.0 percent), ``decerr_read``, ``decerr_write``, ``slverr`` and
-  ``amo_rand`` pass at server-mesh in the same run.
+* ``top_server rsp_timeout``: the follow reads now carry a bound of 960 to 1,024 cycles (the
+  subordinate model's ARREADY stalls and 68 same-target reads had put their response time above
+  the case's 160 or 192 cycles, which the specification's rule excludes), and the test runs as
+  three list lines by initiator range. In the clean-clone CI run of this tree parts 1 and 3
+  pass; part 2 fails one case: a late response of initiator 5 to target 2 (prescale 15, bound
+  9) completes SLVERR 224 cycles after its address handshake, outside the test's window 144 to
+  220 (seed 1; ``make test LIST=top``). ``top_server hdr_timeout`` (three parts) and
+  ``par_inject`` pass in that run.
+* Target NI synthesis margin: +53.2 ps at server-mesh before placement on this release's merged
+  RTL (64,114 cells; worst path from the fault configuration input into the tracker's head
+  flags, 27 cells), down from +96.7 ps before the invalidation ports and +258.8 ps before header
+  protection: positive as the requirement asks, but thin for placement (``bash syn/synth.sh
+  tgt_ni``); not restructured in this release.
+* ``top_edge hdr_timeout``: on this tree 17 of its 18 cases pass; the response hpar error on a
+  read of initiator 2 completes SLVERR by the timeout after 229 cycles, but the first error-log
+  entry read is initiator 2's TIMEOUT (node 2), where the test expects HDR_RTR at node 3 port
+  0 (seed 1; ``make test LIST=top``). It passed on the tree before the router's multicast
+  replication and the invalidation ports were merged; not analysed.
 * ``router_smoke route_filter`` and ``router_smoke_ep route_filter`` (the route-filter test,
   new with header protection): the router's input bound checker (``a_xy_only``) compares the
   port a head requests with the route field as the head arrived on the link; for a route that

@@ -322,7 +322,7 @@ of 36 pass, among them ``mc_all_ports`` (268 packets at router (1,1), by branche
 ``mc_back_to_back`` at both builds; ``route.list`` (4 of 4), the ``mesh_edge`` lines of
 ``mesh.list`` (16 of 16) and the ``top_edge`` lines ``rand_rw`` (seeds 1 to 4) and ``byp_*`` (5)
 pass on the same RTL (the ``top_edge`` build had the link agents before the change above, which
-touches multicast heads only). ``bash syn/synth.sh router``: +97.6 ps, 104,816 cells, 13,971.0 um2
+touches multicast heads only). ``bash syn/synth.sh router``: +97.6 ps, 104,816 cells, 13,971.0 um2 on the tree of replication alone, +117.0 ps (105,146 cells) on the tree with every merge of this release
 (worst path from the bypass input ``byp_in[1]`` to the route register of input N, VC 1, 27 cells;
 the +80 ps floor met; +151.2 ps without replication). Not run: the server-mesh 16-router builds with
 replication, and any multicast packet from an initiator NI through the routers into an invalidation

@@ -1265,7 +1265,7 @@ in its arrival cycle (see Credit round trip), so the allocation cycle holds a li
 the allocators. On the RTL with allocation requests from registered copies of the VC buffer's
 front entries, before multicast replication: +151.2 ps (99,495 cells, 13,400.9 um2; worst path
 from the bypass input ``byp_in`` to an input VC's state register, 24 cells; ``bash syn/synth.sh
-router``). With multicast replication (the RTL of this page): +97.6 ps, see the end of this
+router``). With multicast replication (the RTL of this page): +117.0 ps, see the end of this
 section. The table below is of an earlier RTL.
 
 ===================================  ===========================================================
@@ -1326,10 +1326,11 @@ gone, at the fault input (``fault_cfg.on`` selecting the layer-rule candidates),
 both allocators into a VC state or grant register. The allocation requests now read registered
 copies of the front and next entries (Input unit), the non-speculative switch requests the VC's
 registered port, and the VC candidates a registered copy of ``fault_cfg.on``. ``bash syn/synth.sh
-router`` on this RTL (multicast replication included), 2026-12-20: 104,816 cells, 13,971.0 um2,
-worst setup slack +97.6 ps (from the bypass-port input ``byp_in[1]`` to the route register of input
-N, VC 1, 27 cells deep; the
-route register's next-branch input is new with replication): the +80 ps floor is met.
+router`` on this RTL (multicast replication and the header check's common error-event cell
+included), 2026-12-20: 105,146 cells, 14,020.8 um2, worst setup slack +117.0 ps (from the
+bypass-port input ``byp_in[1]`` to the state register of input L, VC 3, 25 cells deep): the +80
+ps floor is met. Replication alone had given +97.6 ps (104,816 cells, worst path to the route
+register of input N, VC 1, whose next-branch input is new with replication).
 What this is not: timing before placement with ideal clocks and no wire parasitics (pin loads
 only), so neither clock skew nor wires nor the buffering that placement adds are in it; the slow
 corner only (no fast corner, no hold check); no placement, clock tree or routing. The edge-pair

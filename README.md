@@ -353,7 +353,7 @@ Server-mesh unless stated; each figure names the make target and test that measu
 | congestion monitor: credit return to value / base change to value | 3 / 1 cycles (specification) | 3 / 1 | `make test`, cong_mon `directed` |
 | target NI, 16-beat reads streamed / two ARIDs interleaved beat by beat: RREADY high | >= 0.90 of cycles | 0.942 / 0.941 (server-mesh), 0.940 / 0.941 (edge-pair); one packet per read | `make test`, tgt_ni_smoke `rsp_stream`, `rsp_interleave` |
 | a 17-flit packet stream on one credit-limited VC | 17 x 5 / VC_DEPTH cycles per packet | 21.24 (server-mesh), 42.43 (edge-pair) | `make test`, router `pkt17_stream` |
-| slow-corner setup slack at 1.6 ns, before placement | > 0 every unit; >= +80 ps router and initiator NI with reorder buffer | router +97.6 ps (multicast replication on the registered allocation requests), initiator NI with reorder buffer, response timeout, the multicast initiator side and the tile link multiplexer's stall +87.5 ps, target NI +258.8 ps (header protection), register block +257.0 ps (noc_clk; multicast registers), invalidation NI with its tile link multiplexer +384.7 ps, adapter_64 +927.5 ps, adapter_128 +978.6 ps, adapter_128_64 +913.2 ps, QoS regulator +306.3 ps (the last four on the RTL before this release's error-protection and bypass changes, which do not touch them) | `make synth` (`bash syn/synth.sh <unit>`) |
+| slow-corner setup slack at 1.6 ns, before placement | > 0 every unit; >= +80 ps router and initiator NI with reorder buffer | router +117.0 ps (multicast replication on the registered allocation requests, the header checks' common error-event cell), initiator NI with reorder buffer, response timeout, the multicast initiator side and the tile link multiplexer's stall +129.3 ps, target NI +53.2 ps (worst path from the fault configuration input into the tracker), register block +251.6 ps (noc_clk; multicast and error-injection registers), all four on this release's merged RTL (2026-12-20), invalidation NI with its tile link multiplexer +384.7 ps, adapter_64 +927.5 ps, adapter_128 +978.6 ps, adapter_128_64 +913.2 ps, QoS regulator +306.3 ps (the last four on the RTL before this release's error-protection and bypass changes, which do not touch them) | `make synth` (`bash syn/synth.sh <unit>`) |
 
 `doc/known_issues.rst` lists every failing test, missed target, feature not yet built and weakness
 found.
