@@ -52,18 +52,12 @@ Failing tests and missed targets
   VC 2; edge-pair node 1, local input, VC 0). The checker needs the filtered route computed
   from the router's built ports and the destination; not changed here, so the test's delivery
   and event counts were not reached (``make test LIST=router_smoke``).
-* ``top_edge``/``top_server`` ``mcast_groups``, ``mcast_errors``, ``mcast_mixed``,
-  ``mcast_flood``, ``mcast_perf``, ``mcast_reprogram``, ``mcast_bypass``: at edge-pair, with the
-  router's replication, the invalidation ports and the initiator NI side in the tree, all seven
-  stop (seed 1) at ``bsn_router_mcast_chk`` on router 0's local input, before the model's end
-  checks: five at ``a_mc_branch_head`` (the branch head's set and ports are the expected ones,
-  so the differing bit is outside the checker's rewrite mask or in the routing parity),
-  ``mcast_errors`` and ``mcast_perf`` at ``a_mc_head_first``. Both match the two readings of the
-  checker below; no RTL error has been found, and no copy or gathered B has been checked at the
-  top. Not run at server-mesh on this tree, so the two server-mesh figures of ``mcast_perf``
-  (zero-load multicast to all ten core-cluster tiles within the farthest single-destination
-  write + 8 ``noc_clk`` cycles; one multicast every 16 cycles back to back) are not measured
-  (``make test LIST=top``, top tests ``mcast_*``).
+* ``top_server mcast_bypass`` (seed 1, clean-clone CI run of this tree before the hop checker's
+  correction): the model's checks pass; the hop checker reported 8 "head turned back" errors at
+  router (2,1) for the bypassed NI's copies to its own tile, a turn the router document's bypass
+  routing makes. The checker now allows it; ``top_edge mcast_bypass`` passes with it (13 of 13
+  multicast and bypass lines at edge-pair); not run again at server-mesh. The other six
+  multicast tests pass at both configurations (``make test LIST=top``).
 * The layout wrappers of the edge-pair initiator NI and register block (``syn/pnr/ini_ni``,
   ``syn/pnr/regblock``) do not carry multicast: the NI there has no window (``INV_NODE_MASK``
   zero) and the register block's ``mcast_mask`` output is left open, so a layout of them leaves

@@ -618,17 +618,15 @@ for 4 cycles or more (the target NI never held BREADY low that long); on edge-pa
 backpressure of any length, 32-cycle target R backpressure, and 9 or more outstanding
 transactions of one ID (at most ROB_ENTRIES = 8 can be outstanding there).
 
-Multicast tests as run with the router's replication, the invalidation ports and the
-initiator NI side (``top_edge``, seed 1): all seven stop at the router's multicast checker
-(known issues); none has reached its end checks; not run at server-mesh. Before that, on a tree
-without the multicast RTL, ``top_edge`` only, each test's binary run on its own (seed 1, random
-initial state, assertions on), on a tree without the multicast RTL (no invalidation ports at
-the top, the multicast registers not in the register block): all seven fail as they must on
-such a tree: ``mcast_groups`` on PSLVERR at the group registers, the others on "cannot run"
-(no invalidation ports); ``rand_rw``, ``zero_load_rw``, ``byp_tgt`` and ``byp_regs`` pass with
-the multicast checkers in the build. No multicast test has run against multicast RTL (the
-initiator NI side and the invalidation ports were merged late, the router replication not at
-all), and none at server-mesh; the multicast covergroups have no data yet.
+Multicast tests as run on the merged tree (the router's replication, the invalidation ports,
+the initiator NI side; clean-clone CI run, seed 1): at edge-pair and at server-mesh
+``mcast_groups``, ``mcast_errors``, ``mcast_mixed``, ``mcast_flood``, ``mcast_perf`` and
+``mcast_reprogram`` pass; ``mcast_bypass`` passed the model's checks but failed the hop checker's
+turn rule at both (a bypassed NI's copy to its own tile turns back on the bypass port, as the
+router document routes it); with the checker corrected ``top_edge mcast_bypass`` passes, the
+server-mesh line has not run again. ``mcast_perf`` at server-mesh: zero-load multicast to the ten
+core-cluster tiles 96 cycles from AW to B (the farthest destination alone 96; target 104), back
+to back 11.33 cycles per multicast (target 16).
 
 Random volume
 ~~~~~~~~~~~~~
