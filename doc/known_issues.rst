@@ -85,7 +85,14 @@ Failing tests and missed targets
   Yosys 0.69 at a stack guard page in ``OPT_CLEAN`` of the memory pass, with a 1 GB and with a 4
   GB stack limit (peak 7.1 GB); cause not isolated. ``make pnr-gate`` synthesizes with the units'
   hierarchy kept instead (317,246 cells, 68 percent more than flat; 28.8 minutes);
-  ``gate_edge_reset`` passes on it, ``gate_top_edge`` had not finished at this writing (layout
+  ``gate_edge_reset`` passes on it; ``gate_top_edge`` on that netlist (Liberty-view cell models; Verilator 50 minutes and 5.8 GB,
+  then the C++ compile alone 11.0 minutes and 3.6 GB): ``zero_load_rw``, ``decerr_read``,
+  ``cg_off`` and ``rand_rw`` seed 2 (4 transactions) pass; ``rand_rw`` seeds 1 and 3 (4 and 40
+  transactions per initiator) and ``ras_regs`` hang (address phases accepted, no responses, the
+  watchdog's 50,000-cycle verdict with 3 to 17 transactions outstanding) where the RTL top in the
+  same environment passes, also with the ASAP7 RAM wrapper and the cell models; the unit is not
+  located (no trace build), so a synthesis fault and Verilator's evaluation of the netlist are
+  both open. A release-1.0 blocker (``GATE_CHECKS=top syn/pnr_gate.sh``; layout
   document). The netlist is of the RTL
   before the invalidation ports (``inv_*``) reached the top; the reset bench connects and checks
   them (AWVALID, WVALID, WLAST, BREADY) but has not been run against a netlist that has them.
@@ -252,11 +259,7 @@ Features not yet built
 * Coverage in the 16-router builds is not measured: their memory (the runner plans 7 GB each)
   and compile time with ``--coverage-line`` are unknown; an earlier ``top_server`` coverage
   build held 9.8 GB before it was stopped.
-* ``make pnr-gate`` ``gate_top_edge`` (a top-level test on the synthesized edge-pair netlist) has
-  never completed: its Verilator build of the flat netlist with the platform's cell models
-  needed about 10.6 GB and 44 minutes; the build with the Liberty-view cell models
-  (``syn/gate_cells.py``) has not run yet, so its memory and time are not measured. The same
-  environment with the RTL top passes ``rand_rw`` (layout document).
+* ``make pnr-gate`` ``gate_top_edge``: see the gate-level entry above (netlist hang).
 * Formal: no proof of the target NI's class arbiter inside ``bsn_tgt_eject`` (its cell
   ``bsn_arb_2class`` is proved), nor of the response lanes' credit counter
   ``bsn_tgt_rsp_crd``.

@@ -143,8 +143,10 @@ tool; peak memory is the sum of the resident sets of a run's processes, sampled 
 * On that netlist (RTL before the invalidation ports reached the top): ``gate_edge_reset``
   (``GATE_CHECKS=reset syn/pnr_gate.sh``): PASS, every control output known and every VALID low
   over 200 noc_clk cycles, the Q-Channel in Q_RUN; 108 s with the Icarus compile. The 75 cell
-  types it uses: models agree with the platform's (9,196 comparisons). ``gate_top_edge``: not
-  finished at the time of this document.
+  types it uses: models agree with the platform's (9,196 comparisons). ``gate_top_edge`` (2026-12-20, ``GATE_CHECKS=top``): Verilator 50 minutes and 5.8 GB, the C++
+  compile alone 11.0 minutes and 3.6 GB; ``zero_load_rw``, ``decerr_read``, ``cg_off`` and
+  ``rand_rw`` seed 2 (4 transactions) pass; ``rand_rw`` seeds 1 and 3 and ``ras_regs`` hang on
+  the netlist where the RTL top passes (known issues).
 * Cell models: ``syn/gate_cells.py`` over all 202 RVT cells of the platform's Verilog models (a
   netlist instantiating each once): 201 agree with their platform models in Icarus.
   ``DFFASRHQNx1`` does not: its platform model does not clock in Icarus (its delayed timing-check

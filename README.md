@@ -179,8 +179,10 @@ make lint test elab formal mutants
   passing; adapter stopped in detailed routing for lack of memory; router, tgt_ni and ini_ni not
   laid out on this RTL. Gate level, 2026-12-20: the flat synthesis of this RTL's top ends in a
   Yosys segmentation fault; the hierarchical synthesis gives 317,246 cells (28.8 min);
-  `gate_edge_reset` and `gate_top_edge` had not finished on it at this writing; the environment of
-  `gate_top_edge` with the RTL top passes `rand_rw` (5.2 min build, 2.5 GB) (`doc/layout.rst`).
+  `gate_edge_reset` passes on it; `gate_top_edge` passes `zero_load_rw`, `decerr_read`, `cg_off`
+  and a short `rand_rw`, and hangs in `rand_rw` (seeds 1, 3) and `ras_regs` where the RTL top in
+  the same environment passes (known issues; `doc/layout.rst`). Both on the netlist of the RTL
+  before the invalidation ports.
 
 How the run is spread over the machine:
 
