@@ -233,20 +233,14 @@ Features not yet built
 * Fabric quiesce drain: the width and clock adapters are not part of the drain condition; on a
   synchronous port a response beat already handed from the NI to its adapter waits there while
   ``noc_clk`` is stopped (integration guide, Fabric quiesce).
-* ``make mutants`` (now the last stage of ``.ci/run``) misses its time: all 30 rows of this
-  tree took 41 minutes 26 seconds of wall time and 4,776 CPU-seconds (``make mutants``, four
-  jobs at a time through one build slot of the shared 8-core machine at load average 16 to 29;
-  README, CI time), against the target of 15 minutes on 8 cores; not measured on an idle
-  machine or on two cores. That run gave 29 killed and M27 invalid (its proof's file list was
-  stale); M27 alone, rerun with the list fixed, was proved equivalent, so the table stands at 29
-  killed and 1 equivalent; no full run has yet passed in one go. That run compiled the C++
-  units without Verilator's precompiled header (so that the cache could hit) and cost more for
-  it; the header is used again, and no full run has been timed with it on this tree (test plan,
-  Mutation testing, Cost). A mutant build recompiles most of its build's C++: ccache hits only
-  the Verilator runtime, as the precompiled header of each copy of the tree differs. The
-  statuses are of runs on the tree before the merges of router multicast replication, the
-  error-protection fixes and node bypass (every row is still on its line); no row has run on
-  the merged tree yet.
+* ``make mutants`` (the last stage of ``.ci/run``) on the merged tree, clean clone with an empty
+  HOME, 2026-12-20: all 30 rows, 29 killed and M27 proved equivalent, ``MUTANTS PASSED``, in 11
+  minutes 51 seconds of wall time and 3,109 CPU-seconds on the 8-core machine (load average 2 to
+  15, ``make elab formal`` of the same tree beside it; C++ cache empty at the start), within the
+  15-minute target on 8 cores; not measured on two cores. A mutant build recompiles most of its
+  build's C++: ccache hits only the Verilator runtime, as the precompiled header of each copy of
+  the tree differs. An earlier full run on the loaded machine took 41 minutes 26 seconds and
+  4,776 CPU-seconds (README, CI time).
 * Coverage (``make coverage``: ``make test`` on the builds with coverage, then the report) is not
   in CI (``make lint test elab formal mutants``) and has not run over the
   server-mesh builds. Over every other list (242 tests): lines 99.3 percent, branches 97.6

@@ -222,7 +222,13 @@ units, the same build held 15 GB, and two 16-router builds side by side ran out 
 
 CI time. The requirements aim at ten minutes, and half an hour for the full sign-off set; the
 run is above both. `.ci/run` now ends with `make mutants` (every row whose test is not a known
-failure). `make mutants` alone, measured on 2026-12-20 on the shared 8-core, 24 GB machine under
+failure). On the merged tree of 2026-12-20, from clean clones with an empty HOME on the shared
+8-core machine: lint and the test stage took 77 minutes 34 seconds (9.3 GB available at the
+start, so two builds at a time and one 16-router build at a time, beside a gate-level build and
+synthesis runs; the run ended red on three tests past the 900 s limit, since split into four
+lines each, and two test faults, since corrected or listed); `make elab formal` 13 minutes 37
+seconds (21 of 21 proofs); `make mutants` 11 minutes 51 seconds, 3,109 CPU-seconds, 29 killed
+and 1 proved equivalent. No single run of the whole of `.ci/run` on this tree has finished. `make mutants` alone, measured on 2026-12-20 on the shared 8-core, 24 GB machine under
 other engineers' builds, tests and synthesis, a 16-router build and two layouts (load average 16
 to 29 during the run, 4.7 to 18.5 GB of memory available), through one build slot (four jobs at
 a time, two compile jobs each, the C++ cache empty at the start, the C++ units without the
