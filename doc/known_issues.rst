@@ -52,12 +52,12 @@ Failing tests and missed targets
   VC 2; edge-pair node 1, local input, VC 0). The checker needs the filtered route computed
   from the router's built ports and the destination; not changed here, so the test's delivery
   and event counts were not reached (``make test LIST=router_smoke``).
-* ``top_server mcast_bypass`` (seed 1, clean-clone CI run of this tree before the hop checker's
-  correction): the model's checks pass; the hop checker reported 8 "head turned back" errors at
-  router (2,1) for the bypassed NI's copies to its own tile, a turn the router document's bypass
-  routing makes. The checker now allows it; ``top_edge mcast_bypass`` passes with it (13 of 13
-  multicast and bypass lines at edge-pair); not run again at server-mesh. The other six
-  multicast tests pass at both configurations (``make test LIST=top``).
+* Multicast under node bypass: ``mcast_bypass`` passed the model's checks but failed the hop
+  checker at both tops in the clean-clone CI run of this tree: a bypassed NI's copy to its own
+  tile comes in and leaves on the bypass port, a turn the router document's bypass routing
+  makes and the checker did not allow. With the checker corrected both pass (``top_edge``: 13 of
+  13 multicast and bypass lines; ``top_server``: ``mcast_bypass``, ``byp_single``, ``rand_rw``
+  seed 1; ``make test LIST=top``). Found by the test, a weakness of the checker, not of the RTL.
 * The layout wrappers of the edge-pair initiator NI and register block (``syn/pnr/ini_ni``,
   ``syn/pnr/regblock``) do not carry multicast: the NI there has no window (``INV_NODE_MASK``
   zero) and the register block's ``mcast_mask`` output is left open, so a layout of them leaves

@@ -623,8 +623,7 @@ the initiator NI side; clean-clone CI run, seed 1): at edge-pair and at server-m
 ``mcast_groups``, ``mcast_errors``, ``mcast_mixed``, ``mcast_flood``, ``mcast_perf`` and
 ``mcast_reprogram`` pass; ``mcast_bypass`` passed the model's checks but failed the hop checker's
 turn rule at both (a bypassed NI's copy to its own tile turns back on the bypass port, as the
-router document routes it); with the checker corrected ``top_edge mcast_bypass`` passes, the
-server-mesh line has not run again. ``mcast_perf`` at server-mesh: zero-load multicast to the ten
+router document routes it); with the checker corrected ``mcast_bypass`` passes at both. ``mcast_perf`` at server-mesh: zero-load multicast to the ten
 core-cluster tiles 96 cycles from AW to B (the farthest destination alone 96; target 104), back
 to back 11.33 cycles per multicast (target 16).
 

@@ -86,8 +86,7 @@ block. The RTL is written for 625 MHz on ASAP7 and simulated in Verilator 5.052.
   failed router of either mesh.
 - Multicast for cache invalidations (the initiator NI side, the invalidation NIs with their
   ``inv_*`` ports, the tile link multiplexers and the router's replication, at both tops; the
-  top-level multicast tests pass at both configurations, ``mcast_bypass`` at server-mesh as
-  listed in the known failures): a write into the multicast window (8 group slots of
+  top-level multicast tests pass at both configurations): a write into the multicast window (8 group slots of
   512 bytes) goes as one packet with its group's destination set, or, while a node-bypass fault
   map is applied, as one unicast copy per destination; reads, over-long, non-INCR, exclusive and
   atomic writes and empty groups are refused locally and logged; the routers replicate the
