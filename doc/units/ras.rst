@@ -240,8 +240,7 @@ failed (known-issues document). ``bash dv/scripts/run_tests.sh regblock rob rob_
 tgt_ni_smoke ini_ni_smoke``: ``regblock`` 24 of 24 passed (``ras_inj`` on both builds among
 them), ``rob`` 16 of 16, ``rob_smoke`` (server-mesh and edge-pair builds) 8 of 8; the
 ``rob_smoke_asap7``, ``tgt_ni_smoke`` (with the new ``sink_bad``) and ``ini_ni_smoke`` results
-had not come when this was written. Not run (no build slot free before the end of the
-session): the ``top_edge`` lines of ``top.list``, ``router_smoke`` (with the new
+had not come when this was written. Not run then (no build slot free): the ``top_edge`` lines of ``top.list``, ``router_smoke`` (with the new
 ``route_filter``) and the router lists. Synthesis after these changes had not finished when
 this was written.
 
