@@ -183,14 +183,11 @@ Features not yet built
   routed as unicast on its route field (the bound checker reports it). No test of this tree
   reaches any of the three (the initiator NI never sends them); a router test of the response-VC
   case needs the checker to count its report (``a_mc_req_vc`` stops the run).
-* Multicast at the initiator NI: a narrow INCR write of more than one beat in the window (AWSIZE
-  below the flit width) is not refused (the specification's table does not list it) and is sent
-  with its beats at flit-width addresses, so its bytes land at other offsets at the
-  invalidation port; the unit tests send flit-width writes only. The group set is read in the
-  decode cycle from the ``noc_clk`` copy without a check that ``MCAST_STATUS.PENDING`` is low:
-  software must poll it (``bsn_mcast_set_group``). A multicast write's B count is the popcount of
-  its set at decode; it is not re-read when the fault map changes (the specification changes the
-  map only while the fabric is quiesced).
+* Multicast at the initiator NI: the group set is read in the decode cycle from the ``noc_clk``
+  copy without a check that ``MCAST_STATUS.PENDING`` is low: software must poll it
+  (``bsn_mcast_set_group``). A multicast write's B count is the popcount of its set at decode; it
+  is not re-read when the fault map changes (the specification changes the map only while the
+  fabric is quiesced).
 * Multicast, target side (``units/mcast``, Status): an invalidation NI has no error injection
   (``RAS_INJ`` for its node arms the initiator NI only). Its events (``DATA_W``, ``HDR_TGT``) are
   error-log sources after the timeouts, so in a cycle with an earlier source's event they lose

@@ -127,7 +127,8 @@ Code   Type                Flits
 5      reserved            not used: an atomic is answered with a read response (tag
                            ``rtag``) and a write response (tag)
 6      multicast write     one header flit (``mcast_hdr_t``), then at most ``VC_DEPTH-1``
-                           W beats (section Multicast for cache invalidations)
+                           flit-width W beats (no size field; section Multicast for
+                           cache invalidations)
 7-15   reserved
 =====  ==================  ========================================================
 

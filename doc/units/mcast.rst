@@ -89,7 +89,9 @@ Bits     Width  Field       Meaning
 The routing fields keep their unicast positions except that the destination coordinates are the
 port set (``mcast_route_hdr_t``). At every invalidation port the write is issued with AWADDR =
 ``ofs << 3`` (zero-extended), AWLEN = ``len``, AWSIZE = the flit width, AWBURST INCR, AWCACHE 0,
-AWPROT 0, AWQOS = ``{qos, 2'b00}``.
+AWPROT 0, AWQOS = ``{qos, 2'b00}``. The header carries no transfer size, so beat k lands at
+``(ofs << 3)`` plus k flit widths: a write of more than one beat is carried only at the flit
+width (AWSIZE at the NI, after the width adapter); a narrower one is refused (error cases).
 
 Initiator NI
 ------------
@@ -105,8 +107,10 @@ Initiator NI
   a read in the window                               DECERR    ``ERR_KIND_MCAST_RD``
   a write of more than ``VC_DEPTH-1`` beats at the   SLVERR    ``ERR_KIND_MCAST_FMT``
   NI (flit width, after an upsizer or downsizer),
-  or non-INCR past one beat, or running past its
-  slot, or exclusive (AWLOCK), or atomic (AWATOP)
+  or non-INCR past one beat, or narrow (AWSIZE at
+  the NI below the flit width) past one beat, or
+  running past its slot, or exclusive (AWLOCK), or
+  atomic (AWATOP)
   a write to a group whose set is empty              DECERR    ``ERR_KIND_MCAST_EMPTY``
   =================================================  ========  ======================
 
@@ -114,7 +118,8 @@ Initiator NI
   beats accepted and dropped and then gets its B, in ID order, as an unmapped write. No refused
   access reaches the network. The limit is one beat at edge-pair and three at server-mesh; a
   128-bit agent's one-beat write through the edge-pair downsizer is two flit-width beats and is
-  refused.
+  refused. A narrower agent's write of more than one beat passes only when the upsizer packs it
+  (modifiable INCR) to flit-width beats.
 - Packet build: one packet per write; ``dst_mask`` = the group's set, ``ports`` =
   ``mcast_port_set`` at the NI's own node (the first router's port set), ``ofs`` and ``len`` from
   AW; the request VC, ID tracking and pinning, remap table entry and reorder space as for any

@@ -191,7 +191,8 @@ module bsn_ini_ni #(
       .MEM_NODES     (MEM_NODES),
       .MCAST_BASE    (MCAST_BASE),
       .INV_NODE_MASK (INV_NODE_MASK),
-      .VC_DEPTH      (VC_DEPTH)
+      .VC_DEPTH      (VC_DEPTH),
+      .FLIT_W        (FLIT_W)
   ) u_rd_req (
       .clk          (clk),
       .rst          (rst),
@@ -274,7 +275,8 @@ module bsn_ini_ni #(
       .MEM_NODES     (MEM_NODES),
       .MCAST_BASE    (MCAST_BASE),
       .INV_NODE_MASK (INV_NODE_MASK),
-      .VC_DEPTH      (VC_DEPTH)
+      .VC_DEPTH      (VC_DEPTH),
+      .FLIT_W        (FLIT_W)
   ) u_wr_req (
       .clk          (clk),
       .rst          (rst),

@@ -33,6 +33,8 @@ module bsn_ini_req #(
     parameter bsn_pkg::addr_t                         MCAST_BASE     = '0,
     parameter bsn_pkg::mcast_mask_t                   INV_NODE_MASK  = '0,
     parameter int unsigned                            VC_DEPTH       = 4,
+    // AXI data width (the flit width)
+    parameter int unsigned                            FLIT_W         = 128,
     parameter int unsigned                            SLOT_W         = $clog2(ROB_ENTRIES),
     parameter int unsigned                            STREAM_IDX_W   = $clog2(ID_TRK_ENTRIES)
 ) (
@@ -161,9 +163,13 @@ module bsn_ini_req #(
   localparam bit McastOn = (INV_NODE_MASK != '0);
   localparam int unsigned SlotBytes = 1 << MCAST_SLOT_LOG2;
   localparam int unsigned McLenMax = VC_DEPTH - 2;  // AxLEN limit: VC_DEPTH-1 beats
+  localparam logic [2:0] FlitSize = 3'($clog2(FLIT_W / 8));  // AxSIZE of a flit-width beat
 
   if (McastOn && (VC_DEPTH < 2 || McLenMax >= (1 << MCAST_LEN_W))) begin : g_bad_mc_depth
     $error("bsn_ini_req: the multicast limit VC_DEPTH-1 beats does not fit the header's len");
+  end
+  if (FLIT_W != 64 && FLIT_W != 128) begin : g_bad_flit_w
+    $error("bsn_ini_req: FLIT_W must be 64 or 128");
   end
   if (MCAST_MASK_W != 16) begin : g_bad_mc_mask
     $error("bsn_ini_req: the B count tree is written for a 16-node destination set");
@@ -195,8 +201,11 @@ module bsn_ini_req #(
   // computed for the lengths within the limit (a longer one is refused anyway).
   assign ax_slot_end = (MCAST_SLOT_LOG2 + 2)'(ax_slot_ofs) +
                        ((MCAST_SLOT_LOG2 + 2)'({1'b0, ax_len[MCAST_LEN_W-1:0]} + 3'd1) << ax_size);
+  // A narrow burst of more than one beat is refused: the multicast header carries no size, so
+  // its beats would be written at flit-width steps at the invalidation ports.
   assign ax_mc_fmt_bad = IS_WRITE && ((ax_len > 8'(McLenMax)) ||
                                       (ax_burst != BURST_INCR && ax_len != '0) ||
+                                      (ax_size != FlitSize && ax_len != '0) ||
                                       (ax_slot_end > (MCAST_SLOT_LOG2 + 2)'(SlotBytes)) ||
                                       ax_lock || (ax_atop != '0));
 
