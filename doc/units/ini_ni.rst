@@ -439,6 +439,10 @@ An unmapped request (no region hit) allocates reorder slots like a mapped one, w
   beats are accepted (at one per cycle, independent of credits) and dropped, and in the cycle
   after a part's last W beat ``lerr_valid`` pulses with that part's slot. The reorder buffer then
   returns one B with BRESP = DECERR in ID order.
+* Every write part (mapped, unmapped, multicast) pulses ``wtaken_valid`` with its slot in the
+  cycle after it leaves the write queue (its last beat sent or drained, an unrolled multicast
+  after its last copy), so the reorder buffer holds an expired write's B until the write's W
+  beats have all been taken (error-protection document, response timeout).
 
 Decode-error event
 ------------------

@@ -131,7 +131,11 @@ Response timeout (initiator NI)
   the slot is reserved and counting ticks while the slot waits for any response part. When it
   reaches ``RAS_TO.BOUND`` the slot expires: its missing beats (read) or its response (write) are
   completed locally with SLVERR and zero data, and the slot is released toward the agent in its
-  ID order like any other response. The timeout is therefore between ``BOUND x (PRESCALE + 1)``
+  ID order like any other response. An expired write completes only once the NI has taken every
+  W beat of its part (a split burst: every part's), so its B (SLVERR) never comes before the
+  write's WLAST handshake (AMBA AXI and ACE Protocol Specification, write response
+  dependencies); every other locally completed B (decode error, refused multicast or exclusive)
+  already follows its W beats. The timeout is therefore between ``BOUND x (PRESCALE + 1)``
   and ``(BOUND + 1) x (PRESCALE + 1)`` cycles after the reservation. ``BOUND`` = 0 or
   ``RAS_CTRL.TO_EN`` = 0 (reset) disables the timeout.
 * Expiries are taken one per cycle, lowest slot first, from the per-slot expiry flags.

@@ -89,6 +89,10 @@ Slot interface contract
 - Local write DECERR (``alloc_decerr`` and ``alloc_write``): the slot completes with DECERR when
   ``lerr_valid`` names it in ``lerr_slot`` (after the NI has drained the W beats). ``lerr_valid``
   for a slot that is not such a write slot is illegal.
+- W beats taken: ``wtaken_valid`` names in ``wtaken_slot`` a write slot whose part has taken
+  every W beat and left the NI (at most one per cycle, at the earliest the cycle after the
+  allocation); only an expired write waits for it (section "Response timeout and dropped
+  responses").
 - Local error code: with ``alloc_decerr``, ``alloc_slverr`` = 1 (an exclusive access the NI
   refused) makes the local read beats and the local write B SLVERR instead of DECERR; the slot
   is otherwise handled as above.
@@ -317,8 +321,12 @@ Response timeout and dropped responses
   still waits (a response that completed it in between wins, and no timeout is reported). The
   expiry sets the slot's expired flag and gives ``tmo_valid`` one cycle later. A due slot is
   taken two cycles after its due tick.
-- Completion: an expired write slot is done with SLVERR and releases its B through the B merge
-  like any other. From its expiry on, an expired read slot's ready bit is set for every beat;
+- Completion: an expired write slot is done with SLVERR, in its expiry cycle or, while the NI
+  still takes W beats of its part, in the cycle ``wtaken_valid`` names it (the part has left the
+  NI: every beat sent or drained, every multicast copy sent; a registered flag per slot, cleared
+  at allocation, keeps an earlier one), and releases its B through the B merge like any other.
+  Non-last parts of a split write are held the same way, and the B leaves with the last part,
+  so it never precedes the write's WLAST handshake. From its expiry on, an expired read slot's ready bit is set for every beat;
   a beat that is not in the RAM is a fill beat (a registered fill bit per slot beside the ready
   bit): it is released through the RAM path in R order and leaves with zero data, SLVERR and zero
   ``rprot``. Beats received before the expiry leave with their data.

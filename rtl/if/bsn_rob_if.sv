@@ -5,15 +5,16 @@
 // response always has space. The slot index is the packet's network tag. Slots of one ordering
 // stream (AXI ID slot of the ID tracker, per direction) are released in allocation order.
 // alloc_last marks the last packet of an AXI transaction (RLAST or the one merged B follows it).
-// alloc_decerr marks a transaction that the NI answers locally with DECERR (with
-// alloc_slverr: SLVERR, a refused exclusive): a read slot completes at once with len+1 such
-// beats; a write slot completes when lerr_valid names it (after its W beats are drained). The reorder buffer retires a slot (retire_*) when its last beat or B has been
-// accepted on the AXI port, so the request path can count per-stream outstanding packets.
-// free_gen is the generation (GEN_W bits) that the offered slot takes when it is allocated (the request
-// carries it in txn.gen; a response with another gen is late). alloc_vc is the request VC of the
-// packet (0 normal, 1 high), reported with a timeout of the slot. alloc_bcnt is the number of B
-// responses that complete a write slot (the destinations of a multicast write, 1 otherwise; 0 is
-// taken as 1); their responses merge into the one B.
+// alloc_decerr marks a transaction answered locally with DECERR (with alloc_slverr: SLVERR): a
+// read slot completes at once with len+1 such beats; a write slot when lerr_valid names it
+// (after its W beats are drained). wtaken_valid names a write slot whose part has taken every W
+// beat and left the NI (sent, drained, or every multicast copy sent); an expired write slot
+// completes only after it, so no B precedes its write's WLAST handshake. A slot is retired
+// (retire_*) when its last beat or B is accepted on AXI (per-stream outstanding counts).
+// free_gen is the generation (GEN_W bits) the offered slot takes when allocated (txn.gen; a
+// response with another gen is late). alloc_vc is the packet's request VC (0 normal, 1 high),
+// reported with a timeout of the slot. alloc_bcnt is the number of B responses that complete a
+// write slot (a multicast write's destinations, 1 otherwise; 0 is taken as 1), merged in one B.
 // Latency: free_slot is valid in the cycle free_valid is high; an allocation takes effect the next
 // cycle. Handshakes: alloc_valid only while free_valid; at most one allocation per cycle.
 interface bsn_rob_if #(
@@ -44,6 +45,9 @@ interface bsn_rob_if #(
   // Local completion of a decode-error write after its W beats drained
   logic                    lerr_valid;
   logic [      SLOT_W-1:0] lerr_slot;
+  // Every W beat of a write slot's part taken, the part gone from the NI (one slot per cycle)
+  logic                    wtaken_valid;
+  logic [      SLOT_W-1:0] wtaken_slot;
   // Retirement of a read slot (R) and of a write slot (B); both may happen in one cycle
   logic                    retire_r_valid;
   logic [STREAM_IDX_W-1:0] retire_r_stream;
@@ -66,6 +70,8 @@ interface bsn_rob_if #(
       output alloc_bcnt,
       output lerr_valid,
       output lerr_slot,
+      output wtaken_valid,
+      output wtaken_slot,
       input retire_r_valid,
       input retire_r_stream,
       input retire_b_valid,
@@ -88,6 +94,8 @@ interface bsn_rob_if #(
       input alloc_bcnt,
       input lerr_valid,
       input lerr_slot,
+      input wtaken_valid,
+      input wtaken_slot,
       output retire_r_valid,
       output retire_r_stream,
       output retire_b_valid,
@@ -110,6 +118,8 @@ interface bsn_rob_if #(
       input alloc_bcnt,
       input lerr_valid,
       input lerr_slot,
+      input wtaken_valid,
+      input wtaken_slot,
       input retire_r_valid,
       input retire_r_stream,
       input retire_b_valid,

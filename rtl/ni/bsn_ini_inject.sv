@@ -8,8 +8,8 @@
 // beat is present); mid-packet only that packet continues. Each cycle the link arbiter picks one
 // VC that has a flit ready and a credit, VC 1 (high class) first; after LINK_HI_RUN VC 1 flits
 // in a row while VC 0 waits, VC 0 goes (bsn_arb_2class); the flit goes to the output register.
-// Unmapped write parts drain their W beats without network traffic and pulse lerr_valid with
-// their slot in the cycle after their last beat.
+// Unmapped write parts drain their W beats locally (lerr_valid with their slot one cycle after
+// the last beat); a part leaving the write queue gives wtaken_valid with its slot a cycle later.
 // Latency: a header pushed at edge t is on the link from edge t+1; a W beat accepted at edge t
 // is on the link from edge t+1 at the earliest; header flits carry a zero sideband.
 // Protection: W granule parity is generated as a beat enters the W FIFO and travels with it and
@@ -71,6 +71,9 @@ module bsn_ini_inject #(
     // Local completion of an unmapped write part
     output logic lerr_valid,
     output logic [SLOT_W-1:0] lerr_slot,
+    // Every W beat of a write part taken, the part gone from the write queue
+    output logic wtaken_valid,
+    output logic [SLOT_W-1:0] wtaken_slot,
     // Sleep handshake of the local router: credit mask (no flit sent while high), a flit ready
     // on some request VC, and idle (queues, W path and output register empty, credits back)
     input logic net_hold = 1'b0,
@@ -577,16 +580,20 @@ module bsn_ini_inject #(
   logic                     lerr_valid_q;
   logic       [ SLOT_W-1:0] lerr_slot_q;
   logic                     lerr_fire;
+  logic                     wtaken_valid_q;
+  logic       [ SLOT_W-1:0] wtaken_slot_q;
 
   assign lerr_fire = wr_drain && wr_beat_last;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      out_valid_q  <= 1'b0;
-      lerr_valid_q <= 1'b0;
+      out_valid_q    <= 1'b0;
+      lerr_valid_q   <= 1'b0;
+      wtaken_valid_q <= 1'b0;
     end else begin
-      out_valid_q  <= send_any || (out_valid_q && net_stall);
-      lerr_valid_q <= lerr_fire;
+      out_valid_q    <= send_any || (out_valid_q && net_stall);
+      lerr_valid_q   <= lerr_fire;
+      wtaken_valid_q <= wrq_pop;
     end
   end
 
@@ -626,6 +633,12 @@ module bsn_ini_inject #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (wrq_pop) begin
+      wtaken_slot_q <= wrq_head.hdr.txn.tag[SLOT_W-1:0];
+    end
+  end
+
   assign out_valid = out_valid_q;
   assign out_ftype = out_ftype_q;
   assign out_vc = out_vc_q;
@@ -635,10 +648,13 @@ module bsn_ini_inject #(
   assign out_poison = out_prot_q[2*PAR_N-1:PAR_N];
   assign lerr_valid = lerr_valid_q;
   assign lerr_slot = lerr_slot_q;
+  assign wtaken_valid = wtaken_valid_q;
+  assign wtaken_slot = wtaken_slot_q;
 
   // Clock gating and fabric drain status.
   assign flit_ready = |flit_ok;
   assign inj_idle   = (&rdq_empty) && wrq_empty && w_fifo_empty && (w_pend_q == '0) &&
-                      (rd_busy_q == '0) && !out_valid_q && !lerr_valid_q && (&crd_full);
+                      (rd_busy_q == '0) && !out_valid_q && !lerr_valid_q && !wtaken_valid_q &&
+                      (&crd_full);
 
 endmodule

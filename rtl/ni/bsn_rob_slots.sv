@@ -3,7 +3,8 @@
 // slot attributes at allocation (direction, AXI ID, stream, length, last part, local DECERR),
 // and the completion state of write slots (done bit and response, from a write response flit
 // or from a local decode-error completion).
-// A write slot that expires (response timeout) completes with SLVERR. A write slot gathers
+// A write slot that expires (response timeout) completes with SLVERR once every W beat of its
+// part has been taken (wtaken_valid), so its B never precedes the WLAST handshake. A slot gathers
 // alloc_bcnt responses (a multicast write: one per destination): each merges its code into the
 // slot's (DECERR over SLVERR over OKAY) and counts down; the one that brings the count to zero
 // completes the slot. Count and merged code are flops per slot.
@@ -46,8 +47,13 @@ module bsn_rob_slots
     input  logic [                1:0]                      wrsp_resp,
     input  logic                                            lerr_valid,
     input  logic [$clog2(ENTRIES)-1:0]                      lerr_slot,
-    // Expiry of this cycle (response timeout; one-hot or zero)
+    // Every W beat of a write slot's part taken (the part has left the NI)
+    input  logic                                            wtaken_valid,
+    input  logic [$clog2(ENTRIES)-1:0]                      wtaken_slot,
+    // Expiry of this cycle (response timeout; one-hot or zero), and the expired slots (held
+    // until the slot's next allocation)
     input  logic [        ENTRIES-1:0]                      expire_oh,
+    input  logic [        ENTRIES-1:0]                      slot_exp,
     // Slot frees after retirement (read side and write side, both in one cycle allowed)
     input  logic                                            free_r_valid,
     input  logic [$clog2(ENTRIES)-1:0]                      free_r_slot,
@@ -99,6 +105,9 @@ module bsn_rob_slots
   logic [ENTRIES-1:0][          1:0] resp_d;
   logic [ENTRIES-1:0][    BcntW-1:0] bcnt_q;  // responses still to come (write slots)
   logic [ENTRIES-1:0][    BcntW-1:0] bcnt_d;
+  logic [ENTRIES-1:0]                wtaken_q;  // every W beat of the part taken (write slots)
+  logic [ENTRIES-1:0]                wtaken_d;
+  logic [ENTRIES-1:0]                wtaken_oh;
 
   assign alloc_en = alloc_valid && free_valid_q;
 
@@ -189,10 +198,31 @@ module bsn_rob_slots
     end
   end
 
+  // W beats taken: cleared at allocation, set by the part's wtaken event (at the earliest in the
+  // cycle after the allocation: the part enters the write queue with it).
+  always_comb begin
+    wtaken_oh = '0;
+    if (wtaken_valid) begin
+      wtaken_oh[wtaken_slot] = 1'b1;
+    end
+  end
+
+  assign wtaken_d = (wtaken_q & ~alloc_oh) | wtaken_oh;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      wtaken_q <= '0;
+    end else begin
+      wtaken_q <= wtaken_d;
+    end
+  end
+
   // Write completion: cleared at allocation, set by the last gathered response flit, the local
   // DECERR completion or the expiry (one of them per slot: an expired slot takes no response, and
-  // a local DECERR slot does not time out). The merged code starts as EXOKAY, the identity of
-  // the merge, so a slot of one response takes that response's code unchanged.
+  // a local DECERR slot does not time out). An expired write completes in its expiry cycle or,
+  // while W beats of its part are still to come, in the cycle of its wtaken event; an expired
+  // slot stays expired until its next allocation. The merged code starts as EXOKAY, the identity
+  // of the merge, so a slot of one response takes that response's code unchanged.
   always_comb begin
     done_d = done_q;
     resp_d = resp_q;
@@ -209,7 +239,8 @@ module bsn_rob_slots
       end else if (lerr_valid && (lerr_slot == SlotW'(e))) begin
         done_d[e] = 1'b1;
         resp_d[e] = slverr_q[e] ? RESP_SLVERR : RESP_DECERR;
-      end else if (expire_oh[e] && write_q[e]) begin
+      end else if ((expire_oh[e] || slot_exp[e]) && write_q[e] && (wtaken_q[e] || wtaken_oh[e]))
+      begin
         done_d[e] = 1'b1;
         resp_d[e] = RESP_SLVERR;
       end

@@ -28,7 +28,11 @@ module bsn_rob_tb #(
       .clk(clk)
   );
 
-  assign slot_if.alloc_valid = tb_if.alloc_req && slot_if.free_valid;
+  assign slot_if.alloc_valid  = tb_if.alloc_req && slot_if.free_valid;
+  // The bench runs without the response timeout: the taking of a part's W beats only decides
+  // when an expired write completes, so the bench reports none.
+  assign slot_if.wtaken_valid = 1'b0;
+  assign slot_if.wtaken_slot  = '0;
 
   bsn_rob #(
       .ENTRIES(ENTRIES),

@@ -76,6 +76,11 @@ module bsn_rob_smoke_tb;
 
   bsn_link_if #(.FLIT_W(FLIT_W)) link_if ();
 
+  // The bench runs without the response timeout: the taking of a part's W beats only decides
+  // when an expired write completes, so the bench reports none.
+  assign slot_if.wtaken_valid = 1'b0;
+  assign slot_if.wtaken_slot  = '0;
+
   bsn_rob #(
       .ENTRIES(ENTRIES),
       .FLIT_W (FLIT_W),
