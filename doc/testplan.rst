@@ -571,6 +571,31 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        routing (router checkers), the model checks copies and gathered B; map removed at the
        end without traffic
      - writes and unicast copies under the map (printed)
+   * - ``reset_release``
+     - Requests from the first rising edge after a reset (AMBA AXI, reset), both tops: every
+       reset asserted together for 12 ``apb_clk`` cycles and released together; on every
+       initiator port one read (AxLEN 1, AxSIZE 3 or the port width, INCR, ID 1, own page of a
+       mapped target) with VALID high from the first to the fifth rising edge of the port's clock
+       after the release (driver knob ``release_start``), then the same with one write (AW and
+       its two W beats); each request is held or kept and answered within 3,000 port cycles with
+       the model's data and response
+     - requests answered per round (printed)
+   * - ``qch_clkstop_qactive``
+     - QACTIVE with ``noc_clk`` stopped (integration guide, fabric quiesce; AMBA Low Power
+       Interface specification, Q-Channel), both tops: per asynchronous initiator (edge-pair 2,
+       every server-mesh initiator), the request accepted on an idle fabric, ``noc_clk`` stopped,
+       one read held at the port on the running agent clock; ``qactive`` high within 8 agent
+       cycles of ARVALID with no ``noc_clk`` edge, then restart, exit, and the read completes
+       (model). Not covered: a synchronous initiator, whose port clock is ``noc_clk``
+     - QACTIVE delay per initiator (printed)
+   * - ``qos_atomic_rdmax``
+     - The regulator's read limit after atomics that return R (QoS regulator document,
+       outstanding limit), both tops: one initiator with ``QOS_OUTST`` RD_MAX 1, WR_MAX 0,
+       buckets off, committed; three AtomicLoad ADD each completing (R and B); then six
+       single-beat reads and six single-beat writes at once; every one completes within 20,000
+       agent cycles (model) and at most one read is outstanding at the port (AR less RLAST
+       handshakes counted at the port)
+     - reads admitted and the most outstanding at once (printed)
 
 Coverage is collected with covergroups (plain crosses) and read from the coverage data file of
 each run (``build/<build>/cov_<test>.dat``) with ``verilator_coverage``; the model's

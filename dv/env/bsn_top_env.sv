@@ -202,6 +202,14 @@ class bsn_top_env;
   // Reset every domain while traffic may be in flight; the model takes the memory as the truth
   // for writes that were on their way, everything else must survive unchanged.
   task reset_all();
+    reset_assert();
+    wait_reset_done();
+  endtask
+
+  // The first part of reset_all: request the reset and return once every domain is in reset
+  // and the model and the scoreboard are flushed, while the resets are still asserted (for most
+  // of the harness's reset length).
+  task reset_assert();
     @(posedge noc_cif.clk);
     ctl_vif.req <= 1'b1;
     @(posedge noc_cif.clk);
@@ -213,7 +221,6 @@ class bsn_top_env;
     sb.flush();
     // The flit monitors clear themselves on their NI's own reset, which may come a few cycles
     // later (reset synchronizers); clearing them here would drop credits still in flight.
-    wait_reset_done();
   endtask
 
   function bit all_in_reset();

@@ -68,6 +68,9 @@ package bsn_top_tests_pkg;
   `include "bsn_test_byp_smoke.sv"
   `include "bsn_test_byp_cg.sv"
   `include "bsn_test_mcast_bypass.sv"
+  `include "bsn_test_reset_release.sv"
+  `include "bsn_test_qch_clkstop_qactive.sv"
+  `include "bsn_test_qos_atomic_rdmax.sv"
 `ifdef BSN_SW_DRIVER
   `include "bsn_test_sw_driver.sv"
 `endif
@@ -285,6 +288,18 @@ package bsn_top_tests_pkg;
       end
       "mcast_bypass": begin
         bsn_test_mcast_bypass t = new(env);
+        return t;
+      end
+      "reset_release": begin
+        bsn_test_reset_release t = new(env);
+        return t;
+      end
+      "qch_clkstop_qactive": begin
+        bsn_test_qch_clkstop_qactive t = new(env);
+        return t;
+      end
+      "qos_atomic_rdmax": begin
+        bsn_test_qos_atomic_rdmax t = new(env);
         return t;
       end
 `ifdef BSN_SW_DRIVER

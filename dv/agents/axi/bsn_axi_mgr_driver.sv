@@ -5,31 +5,37 @@
 // Timing: it samples the handshakes at the rising edge (values before the edge) and drives the
 // next values with nonblocking assignments at that edge, like a flop. WPOISON (AXI5) goes with
 // each W beat from the transaction's wpois, when the port has a poison interface. While rst is
-// high it drives every VALID and READY low and drops its queues.
+// high it drives every VALID and READY low and drops its queues. With release_start >= 0 it
+// acts at the release of the port's reset input instead (AMBA AXI, reset: a manager may assert
+// VALID from the first rising edge after the release): queued transactions are kept through the
+// reset (for a port that is idle when the reset comes) and the first is driven at the
+// (release_start + 1)-th rising edge at which the reset input (cif.rst_in) is low.
 class bsn_axi_mgr_driver;
-  string                 name;
-  bsn_axi_vif_t          vif;
-  bsn_atop_vif_t         atop_vif;  // AWATOP of the port, null: the port has no atomics
-  bsn_poison_vif_t       pois_vif;  // WPOISON / RPOISON of the port, null: none
-  bsn_clk_vif_t          cif;
-  bsn_axi_timing         tim;
-  int unsigned           bus_bytes;
-  bit                    w_before_aw                                                         = 1'b0;
+  string name;
+  bsn_axi_vif_t vif;
+  bsn_atop_vif_t atop_vif;  // AWATOP of the port, null: the port has no atomics
+  bsn_poison_vif_t pois_vif;  // WPOISON / RPOISON of the port, null: none
+  bsn_clk_vif_t cif;
+  bsn_axi_timing tim;
+  int unsigned bus_bytes;
+  bit w_before_aw = 1'b0;
+  int release_start = -1;
 
-  protected bsn_axi_txn  aw_q                                                           [$];
-  protected bsn_axi_txn  w_q                                                            [$];
-  protected bsn_axi_txn  ar_q                                                           [$];
-  protected bsn_axi_txn  cur_aw;
-  protected bsn_axi_txn  cur_w;
-  protected bsn_axi_txn  cur_ar;
+  protected bsn_axi_txn aw_q[$];
+  protected bsn_axi_txn w_q[$];
+  protected bsn_axi_txn ar_q[$];
+  protected bsn_axi_txn cur_aw;
+  protected bsn_axi_txn cur_w;
+  protected bsn_axi_txn cur_ar;
   protected int unsigned w_beat;
-  protected bit          reset_seen;
+  protected bit reset_seen;
   protected int unsigned aw_gap;
   protected int unsigned w_gap;
   protected int unsigned ar_gap;
   protected int unsigned r_stall;
   protected int unsigned b_stall;
-  int unsigned           n_sent;
+  protected int rel_edges;  // rising edges with the reset input low (release_start)
+  int unsigned n_sent;
 
   function new(string name, bsn_axi_vif_t vif, bsn_clk_vif_t cif, bsn_axi_timing tim,
                int unsigned bus_bytes);
@@ -58,6 +64,11 @@ class bsn_axi_mgr_driver;
     aw_q.delete();
     w_q.delete();
     ar_q.delete();
+    flush_bus();
+  endfunction
+
+  // The handshake state of the bus; the queues stay.
+  protected function void flush_bus();
     cur_aw  = null;
     cur_w   = null;
     cur_ar  = null;
@@ -116,10 +127,23 @@ class bsn_axi_mgr_driver;
     vif.arvalid <= 1'b1;
   endtask
 
+  // The port is held in reset at this edge: the agent's synchronous view of the reset, or with
+  // release_start the reset input and the first release_start edges after its release.
+  protected function bit in_reset();
+    if (release_start < 0) return cif.rst === 1'b1;
+    if (cif.rst_in !== 1'b0) begin
+      rel_edges = 0;
+      return 1'b1;
+    end
+    if (rel_edges <= release_start) rel_edges++;
+    return rel_edges <= release_start;
+  endfunction
+
   protected task step();
-    if (cif.rst === 1'b1) begin
+    if (in_reset()) begin
       reset_seen = 1'b1;
-      flush();
+      if (release_start < 0) flush();
+      else flush_bus();
       idle();
       return;
     end

@@ -126,10 +126,12 @@ module bsn_tb_top_server;
 
   bsn_tb_clk_if noc_cif ();
   bsn_tb_clk_if apb_cif ();
-  assign noc_cif.clk = noc_clk;
-  assign noc_cif.rst = noc_tb_rst;
-  assign apb_cif.clk = apb_clk;
-  assign apb_cif.rst = apb_tb_rst;
+  assign noc_cif.clk    = noc_clk;
+  assign noc_cif.rst    = noc_tb_rst;
+  assign noc_cif.rst_in = !rst_n;
+  assign apb_cif.clk    = apb_clk;
+  assign apb_cif.rst    = apb_tb_rst;
+  assign apb_cif.rst_in = !rst_n;
 
   // ---- Flat top ports ----
   wire [NUM_INI-1:0][    AXI_ID_W-1:0] ini_awid;
@@ -281,8 +283,9 @@ module bsn_tb_top_server;
     logic [ MAX_AXI_W/8-1:0] wstrb_pad;
     logic [MAX_AXI_W/64-1:0] wpoison_pad;
 
-    assign ini_cif[i].clk = SYNC ? noc_clk : agent_clk[CLK_IDX];
-    assign ini_cif[i].rst = SYNC ? noc_tb_rst : agent_tb_rst[CLK_IDX];
+    assign ini_cif[i].clk    = SYNC ? noc_clk : agent_clk[CLK_IDX];
+    assign ini_cif[i].rst    = SYNC ? noc_tb_rst : agent_tb_rst[CLK_IDX];
+    assign ini_cif[i].rst_in = !rst_n;
 
     // Upper lanes of a narrow port: inverted copies of the low lanes (must be ignored).
     always_comb begin
@@ -365,6 +368,7 @@ module bsn_tb_top_server;
   for (genvar t = 0; t < NUM_TGT; t++) begin : g_tgt
     assign tgt_cif[t].clk         = noc_clk;
     assign tgt_cif[t].rst         = noc_tb_rst;
+    assign tgt_cif[t].rst_in      = !rst_n;
     assign tgt_if[t].awid         = TB_ID_W'(tgt_awid[t]);
     assign tgt_if[t].awaddr       = tgt_awaddr[t];
     assign tgt_if[t].awlen        = tgt_awlen[t];
