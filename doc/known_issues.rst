@@ -58,6 +58,12 @@ Failing tests and missed targets
   makes and the checker did not allow. With the checker corrected both pass (``top_edge``: 13 of
   13 multicast and bypass lines; ``top_server``: ``mcast_bypass``, ``byp_single``, ``rand_rw``
   seed 1; ``make test LIST=top``). Found by the test, a weakness of the checker, not of the RTL.
+* ``reset_release``, ``qch_clkstop_qactive`` and ``qos_atomic_rdmax`` (both tops, new): written
+  to fail on this RTL and listed as known failures: a request handshaken in the first edges
+  after the reset release is lost; ``qactive`` does not rise from an agent request while
+  ``noc_clk`` is stopped in QUIESCED; after atomics that return R the regulator admits no read
+  under ``RD_MAX``. Not yet run (``make test LIST=top``): their builds did not finish on the
+  loaded machine.
 * The layout wrappers of the edge-pair initiator NI and register block (``syn/pnr/ini_ni``,
   ``syn/pnr/regblock``) do not carry multicast: the NI there has no window (``INV_NODE_MASK``
   zero) and the register block's ``mcast_mask`` output is left open, so a layout of them leaves
