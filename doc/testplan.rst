@@ -571,6 +571,43 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        routing (router checkers), the model checks copies and gathered B; map removed at the
        end without traffic
      - writes and unicast copies under the map (printed)
+   * - ``mcast_narrow``
+     - Narrow multicast INCR writes of several beats, every group set to every invalidation
+       node, each on a cleared log: at the flit width, through the upsizer (modifiable and not)
+       and the downsizer (server-mesh initiator 5 at slot 7 + 0x60, two 4-byte beats, and
+       initiator 0 at slot 0 + 0x08, three 2-byte beats; edge-pair the same shapes from
+       initiators 0, 2 and 1), then ``+txns`` random ones; the outcome per case from the test's
+       table of the multicast document's error table: performed (B OKAY, one copy per port,
+       every strobed byte at its slot offset with its data, nothing logged) or a format error
+       (SLVERR, ``ERR_KIND_MCAST_FMT`` logged with the interrupt, no write at any port)
+     - cases written and refused (printed)
+   * - ``rsp_timeout_wlast``
+     - Initiator 0, ``RAS_TO`` prescaler 3, bound 3: an INCR write of 8 beats of 8 bytes whose W
+       beats come one cycle in about ten, the subordinate's B 200 cycles after the last W; the
+       expired write's SLVERR B only after the WLAST handshake (sampled at the port), the
+       write at the target once; four rounds
+     - rounds with B after WLAST (printed)
+   * - ``err_clear_race``
+     - An old decode error in the log; ``ERR_STATUS.VALID`` cleared while an unmapped read is
+       handshaken at initiator 0 or 2 from two ``noc_clk`` cycles before the APB access phase
+       to 30 after it (17 clears each); every read handshaken after the clearing write
+       completed is in the log (decode error, read, initiator, address, ID, count 1), an
+       earlier one is logged or cleared, the old error never stays; two clock settings
+       (``+apb_half=1600``: apb_clk at half noc_clk; 100 MHz at another phase)
+     - offsets and outcomes per clear (printed)
+   * - ``reset_assert_async``
+     - Random traffic, mostly writes, the subordinates' READYs held 300 to 600 cycles so that an
+       AW waits for AWREADY; all resets asserted at a random point between ``noc_clk`` edges
+       (the managers drop VALID at their first edge in reset): no checker fires, clean traffic
+       afterwards completes against the model; three rounds
+     - resets with an AW waiting (printed)
+   * - ``rsp_timeout_backlog``
+     - Initiator 0, prescaler 3, bound 3: the subordinate's READYs held 40 to 340 cycles at a time
+       over 300 cycles while 24 single-beat reads (``+backlog_rw=1``: reads and writes
+       alternating, W beats one cycle in about ten) are issued at once, six rounds: all 144
+       complete SLVERR, or OKAY with the model's data, in ID order; each request reaches the
+       target once (counted by address at the port); no checker fires
+     - SLVERR and OKAY completions (printed)
 
 Coverage is collected with covergroups (plain crosses) and read from the coverage data file of
 each run (``build/<build>/cov_<test>.dat``) with ``verilator_coverage``; the model's

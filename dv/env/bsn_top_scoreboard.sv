@@ -126,7 +126,7 @@ class bsn_top_scoreboard extends bsn_axi_listener;
       rd_lat_n[m.port]++;
       if (t.t_first - t.t_addr > rd_lat_max[m.port]) rd_lat_max[m.port] = t.t_first - t.t_addr;
     end
-    if (resp != t.exp_resp)
+    if (resp != t.exp_resp && !(t.exp_or_okay && resp == RESP_OKAY_C))
       err($sformatf(
           "initiator %0d: beat %0d of %s: RRESP %0d, expected %0d",
           m.port,
@@ -135,7 +135,8 @@ class bsn_top_scoreboard extends bsn_axi_listener;
           resp,
           t.exp_resp
           ));
-    if (resp == t.exp_resp && (resp == RESP_OKAY_C || resp == RESP_EXOKAY_C)) begin
+    if ((resp == t.exp_resp || t.exp_or_okay) && (resp == RESP_OKAY_C || resp == RESP_EXOKAY_C))
+    begin
       tb_strb_t mask;
       tb_data_t exp_d = model.exp_rdata(t, n, mask);
       for (int unsigned l = 0; l < t.bus_bytes; l++)
@@ -210,7 +211,8 @@ class bsn_top_scoreboard extends bsn_axi_listener;
     end
     t = wrq[key].pop_front();
     if (wrq[key].size() == 0) wrq.delete(key);
-    if (resp != t.exp_resp && !(t.exp_either && resp inside {RESP_OKAY_C, RESP_EXOKAY_C}))
+    if (resp != t.exp_resp && !(t.exp_either && resp inside {RESP_OKAY_C, RESP_EXOKAY_C}) &&
+        !(t.exp_or_okay && resp == RESP_OKAY_C))
       err($sformatf(
           "initiator %0d: B of %s: BRESP %0d, expected %0d", m.port, t.sprint(), resp, t.exp_resp));
     t.bresp = resp;

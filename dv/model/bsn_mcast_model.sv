@@ -203,6 +203,16 @@ class bsn_mcast_model;
     return 1'b1;
   endfunction
 
+  // A test whose document table refuses t as a format error where admit() delivered it: t
+  // expects SLVERR, and nothing may reach any invalidation port (a copy then has no record).
+  function void refuse(bsn_axi_txn t);
+    if (!recs.exists(t.uid)) return;
+    drop(recs[t.uid]);
+    n_admitted--;
+    n_err_long++;
+    t.exp_resp = RESP_SLVERR_C;
+  endfunction
+
   // A multicast admitted but never sent.
   function void cancel(bsn_axi_txn t);
     if (recs.exists(t.uid)) drop(recs[t.uid]);

@@ -68,6 +68,11 @@ package bsn_top_tests_pkg;
   `include "bsn_test_byp_smoke.sv"
   `include "bsn_test_byp_cg.sv"
   `include "bsn_test_mcast_bypass.sv"
+  `include "bsn_test_mcast_narrow.sv"
+  `include "bsn_test_rsp_timeout_wlast.sv"
+  `include "bsn_test_err_clear_race.sv"
+  `include "bsn_test_reset_assert_async.sv"
+  `include "bsn_test_rsp_timeout_backlog.sv"
 `ifdef BSN_SW_DRIVER
   `include "bsn_test_sw_driver.sv"
 `endif
@@ -285,6 +290,26 @@ package bsn_top_tests_pkg;
       end
       "mcast_bypass": begin
         bsn_test_mcast_bypass t = new(env);
+        return t;
+      end
+      "mcast_narrow": begin
+        bsn_test_mcast_narrow t = new(env);
+        return t;
+      end
+      "rsp_timeout_wlast": begin
+        bsn_test_rsp_timeout_wlast t = new(env);
+        return t;
+      end
+      "err_clear_race": begin
+        bsn_test_err_clear_race t = new(env);
+        return t;
+      end
+      "reset_assert_async": begin
+        bsn_test_reset_assert_async t = new(env);
+        return t;
+      end
+      "rsp_timeout_backlog": begin
+        bsn_test_rsp_timeout_backlog t = new(env);
         return t;
       end
 `ifdef BSN_SW_DRIVER

@@ -1,7 +1,8 @@
 // bsn_axi_mgr_driver: AXI4 manager driver on a virtual bsn_axi_if.
 // Function: sends queued transactions: AW and AR in queue order, W beats of each write in AW
 // order (by default a write's W beats may start in the cycle its AW goes valid; with
-// w_before_aw they may also lead it), with the VALID gaps and READY levels of its timing knobs.
+// w_before_aw they may also lead it), with the VALID gaps and READY levels of its timing knobs
+// (the W channel's gaps from w_tim where a test sets one).
 // Timing: it samples the handshakes at the rising edge (values before the edge) and drives the
 // next values with nonblocking assignments at that edge, like a flop. WPOISON (AXI5) goes with
 // each W beat from the transaction's wpois, when the port has a poison interface. While rst is
@@ -13,6 +14,7 @@ class bsn_axi_mgr_driver;
   bsn_poison_vif_t       pois_vif;  // WPOISON / RPOISON of the port, null: none
   bsn_clk_vif_t          cif;
   bsn_axi_timing         tim;
+  bsn_axi_timing         w_tim;  // VALID gaps of the W channel, null: those of tim
   int unsigned           bus_bytes;
   bit                    w_before_aw                                                         = 1'b0;
 
@@ -148,7 +150,7 @@ class bsn_axi_mgr_driver;
         cur_w  = null;
         w_beat = 0;
       end
-      w_gap = tim.gap();
+      w_gap = (w_tim != null) ? w_tim.gap() : tim.gap();
     end
     if (w_gap != 0) begin
       w_gap--;

@@ -12,6 +12,7 @@
 // atomics (AWATOP): executed on the memory when the last W beat is in (bsn_axi_amo_alu), the
 // result written, B and, for AtomicLoad, Swap and Compare, the original bytes on R (RID = AWID).
 // AXI5 RPOISON: each data beat of a read poisons the granules that bsn_axi_poison::r_hit names.
+// knobs.ready_hold holds every READY low for that many cycles.
 // Timing: samples handshakes at the rising edge and drives with nonblocking assignments; a
 // request accepted at edge t can answer at edge t (VALID visible from t on) with zero latency.
 class bsn_axi_sub_driver;
@@ -407,10 +408,19 @@ class bsn_axi_sub_driver;
       cur_b = null;
       b_gap = knobs.tim.gap();
     end
-    // READY of the next cycle.
-    vif.arready <= (rd_list.size() < knobs.max_rd_out) && knobs.tim.ready(ar_stall);
-    vif.awready <= (aw_list.size() + b_list.size() < knobs.max_wr_out) && knobs.tim.ready(aw_stall);
-    vif.wready <= (aw_list.size() != 0 || knobs.w_before_aw) && knobs.tim.ready(w_stall);
+    // READY of the next cycle (all low while the knobs hold them).
+    if (knobs.ready_hold != 0) begin
+      knobs.ready_hold--;
+      vif.arready <= 1'b0;
+      vif.awready <= 1'b0;
+      vif.wready  <= 1'b0;
+    end else begin
+      vif.arready <= (rd_list.size() < knobs.max_rd_out) && knobs.tim.ready(ar_stall);
+      vif.awready <= (aw_list.size() + b_list.size() < knobs.max_wr_out) && knobs.tim.ready(
+          aw_stall
+      );
+      vif.wready <= (aw_list.size() != 0 || knobs.w_before_aw) && knobs.tim.ready(w_stall);
+    end
     // Responses: hold a VALID that waits for READY, else pick the next beat.
     if (!r_busy) begin
       if (r_gap != 0) begin

@@ -2,8 +2,9 @@
 // Function: response latency range, response order across IDs (per ID the AXI order always
 // holds), read-data interleaving, batching (hold responses until several are ready, to return
 // them reversed), error pages (4 KB pages answered with SLVERR), outstanding limits and channel
-// timing, and slow pages whose reads answer after a set latency. Zero-wait: READY always high,
-// first response beat in the cycle after the request.
+// timing, slow pages whose reads answer after a set latency, and a hold of every READY for a
+// set number of cycles (a test's stall window). Zero-wait: READY always high, first response
+// beat in the cycle after the request.
 class bsn_axi_sub_knobs;
   int unsigned lat_min = 0;  // cycles from request (AR, or last W beat) to response
   int unsigned lat_max = 20;
@@ -19,6 +20,9 @@ class bsn_axi_sub_knobs;
   // Reads of these pages (address bits [39:12]) answer after the given latency in cycles
   // instead of a random one (a late response past the initiator NI's timeout).
   int unsigned slow_page[bit [27:0]];
+  // While non-zero: ARREADY, AWREADY and WREADY are low; the driver counts it down by one per
+  // cycle (a test sets it to stall the port for that many cycles).
+  int unsigned ready_hold = 0;
   bsn_axi_timing tim;
 
   function new();

@@ -77,6 +77,9 @@ class bsn_axi_txn;
                  // NI monitor)
   bit excl_mon_tgt;  // decoded to a target whose target NI answers exclusives itself
   bit exp_either;  // an exclusive write whose outcome the model cannot know: OKAY or EXOKAY
+  // The response may be OKAY instead of exp_resp (a response timeout that may or may not expire
+  // first); an OKAY read beat carries the model's data.
+  bit exp_or_okay;
   // Strobed bytes per address in beat order (a FIXED burst writes an address once per beat):
   // exp_val[{k, address}] is the k-th; exp_cnt counts them, exp_head is the next to arrive.
   bit [7:0] exp_val[bit [44:0]];

@@ -1,12 +1,13 @@
 // bsn_tb_top_edge: top-level harness of bsn_edge_pair_top (edge-pair configuration).
 // Function: instantiates the shipped top, generates noc_clk (1.6 ns), one agent_clk
 // per asynchronous initiator (about 2.5 ns, each with its own period and phase) and apb_clk
-// (10 ns), asserts every reset together at time zero and on a test's request, connects one
-// bsn_axi_if per initiator and per target to the flat top ports (a narrow port on the low
-// lanes; the unused upper input lanes carry inverted data, so a port that used them would fail),
-// the AXI5 poison signals beside each port (bsn_axi_poison_if), one bsn_axi_if per invalidation
-// port (its tile's clock and low lanes; the environment's subordinate agents), the APB
-// interface, builds the environment and runs the test named by +test=<name>.
+// (10 ns, or as +apb_half / +apb_phase set it), asserts every reset together at time zero and
+// on a test's request, connects one bsn_axi_if per initiator and per target to the flat top
+// ports (a narrow port on the low lanes; the unused upper input lanes carry inverted data, so a
+// port that used them would fail), the AXI5 poison signals beside each port
+// (bsn_axi_poison_if), one bsn_axi_if per invalidation port (its tile's clock and low lanes;
+// the environment's subordinate agents), the APB interface, builds the environment and runs the
+// test named by +test=<name>.
 module bsn_tb_top_edge;
   import bsn_pkg::*;
   import bsn_tb_common_pkg::*;
@@ -39,10 +40,15 @@ module bsn_tb_top_edge;
   logic                      apb_clk;
   wire  [NUM_AGENT_CLKS-1:0] agent_clk;
 
+  // +apb_half=<ps> and +apb_phase=<ps> set apb_clk's half period and its first edge.
   initial begin
+    int unsigned half;
+    int unsigned phase;
+    if (!$value$plusargs("apb_half=%d", half) || half == 0) half = APB_HALF;
+    if (!$value$plusargs("apb_phase=%d", phase)) phase = 1234;
     apb_clk = 1'b0;
-    #(1234);
-    forever #(APB_HALF) apb_clk = ~apb_clk;
+    #(phase);
+    forever #(half) apb_clk = ~apb_clk;
   end
 
   // Each agent clock has its own half period (AGENT_HALF + c * skew ps) and phase; +agent_skew=<ps>
@@ -88,7 +94,7 @@ module bsn_tb_top_edge;
       @(posedge noc_clk);
       if (ctl_if.req === 1'b1) begin
         ctl_if.busy = 1'b1;
-        #(137);
+        #(ctl_if.rst_delay);
         rst_n = 1'b0;
         #(RST_LEN);
         rst_n = 1'b1;

@@ -104,7 +104,7 @@ module bsn_tb_top_server;
       @(posedge noc_clk);
       if (ctl_if.req === 1'b1) begin
         ctl_if.busy = 1'b1;
-        #(137);
+        #(ctl_if.rst_delay);
         rst_n = 1'b0;
         #(RST_LEN);
         rst_n = 1'b1;
