@@ -8,6 +8,17 @@ analyses behind these lines are in the test plans and unit documents.
 Failing tests and missed targets
 --------------------------------
 
+* ``top_server mcast_narrow`` (new, not yet run): a narrow multicast write's NI beats go out at
+  flit-width addresses, so its bytes land at other slot offsets; at edge-pair every such case of
+  several NI beats is past the one-beat limit, so ``top_edge mcast_narrow`` may pass.
+* ``rsp_timeout_wlast`` (new, not yet run, both tops): an expired write's SLVERR B leaves before
+  its last W beat has been taken.
+* ``top_edge err_clear_race`` (new, not yet run): a decode error logged between the completion of
+  the clearing APB write and the clear's arrival in noc_clk is cleared with the old one.
+* ``reset_assert_async`` (new, not yet run, both tops): the initiator NI and adapter checkers
+  judge an AW port whose reset input is already low.
+* ``top_edge rsp_timeout_backlog`` (new, not yet run): the initiator NI checkers stop a run in
+  which a slot expires before its packet leaves the NI.
 * ``top_server hotspot`` (missed): the target's R channel is busy 0.769 and 0.719 of the cycles
   in phases 1 and 2 against the test's floor of 0.80 (was 0.643), R waiting for the target NI
   0.115; the customer's figures pass in the same run: 100.1 percent of the 25 percent share,
