@@ -305,6 +305,8 @@ package bsn_top_tests_pkg;
       end
       "qos_atomic_rdmax": begin
         bsn_test_qos_atomic_rdmax t = new(env);
+        return t;
+      end
       "mcast_narrow": begin
         bsn_test_mcast_narrow t = new(env);
         return t;
