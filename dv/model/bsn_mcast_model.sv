@@ -132,6 +132,15 @@ class bsn_mcast_model;
     return int'(t.len) + 1;
   endfunction
 
+  // The write reaches the initiator NI with AWSIZE below the flit width: a port at the flit
+  // width with a narrow size, a wider port's narrow beats through the downsizer, or a narrower
+  // port's write that the upsizer does not pack (not a modifiable INCR).
+  function bit ni_narrow(bsn_axi_txn t);
+    int unsigned sz = 1 << t.size;
+    if (t.bus_bytes >= flit_bytes) return sz < flit_bytes;
+    return !(t.burst == BURST_INCR_C && t.cache[1]);
+  endfunction
+
   function bit dest_errs(int unsigned node, tb_addr_t a);
     return dest_err.exists(node);
   endfunction
@@ -157,7 +166,11 @@ class bsn_mcast_model;
     t.get_footprint(lo, hi);
     if (ni_beats(
             t
-        ) > max_ni_beats || (t.burst != BURST_INCR_C && t.len != 0) || group_of(
+        ) > max_ni_beats || (t.burst != BURST_INCR_C && t.len != 0) || (ni_narrow(
+            t
+        ) && ni_beats(
+            t
+        ) > 1) || group_of(
             hi
         ) != g || !in_window(
             hi

@@ -53,18 +53,23 @@ class bsn_test_mcast_narrow extends bsn_test_mcast_base;
   // from the multicast document's error table. Align this table with the document: a case the
   // table makes a format error returns NARROW_FMT_ERR.
   function narrow_exp_e expected(bsn_axi_txn t);
+    int unsigned fb = cfg.flit_w / 8;
+    int unsigned ni_bytes;
     // Table row: more than VC_DEPTH-1 beats at the NI (flit width, after an upsizer or
     // downsizer).
     if (env.model.mcast.ni_beats(t) > cfg.vc_depth - 1) return NARROW_FMT_ERR;
-    // No table row lists a narrow INCR write within the limit, on any path: it is performed.
+    // Table row: narrow (AWSIZE at the NI below the flit width) past one NI beat. The upsizer
+    // packs a modifiable INCR write into flit words; the downsizer passes a beat no wider than
+    // the flit as it is.
     case (path_of(
         t
     ))
-      PATH_FLIT: return NARROW_WRITTEN;
-      PATH_UP_PACKED: return NARROW_WRITTEN;
-      PATH_UP_BEATS: return NARROW_WRITTEN;
-      default: return NARROW_WRITTEN;
+      PATH_UP_PACKED: ni_bytes = fb;
+      PATH_UP_BEATS: ni_bytes = 1 << t.size;
+      default: ni_bytes = ((1 << t.size) > fb) ? fb : (1 << t.size);
     endcase
+    if (ni_bytes < fb && env.model.mcast.ni_beats(t) > 1) return NARROW_FMT_ERR;
+    return NARROW_WRITTEN;
   endfunction
 
   function string path_name(narrow_path_e p);
