@@ -3,6 +3,7 @@
 rtl/qos/bsn_qos_gate.sv
 rtl/qos/bsn_qos_bucket.sv
 rtl/qos/bsn_qos_outst.sv
+rtl/qos/bsn_qos_amo_ids.sv
 rtl/qos/bsn_qos_urg.sv
 rtl/qos/bsn_qos_sat_cnt.sv
 rtl/qos/bsn_qos_counters.sv

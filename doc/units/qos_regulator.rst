@@ -93,9 +93,12 @@ Token bucket (per direction, when bucket_en)
   applies).
 
 Outstanding limit (per direction, when max_outst is non-zero)
-  A count of transactions from the address handshake on ``dn`` to the last R beat (RLAST
-  handshake on ``up``) or the B handshake on ``up``. A request is admitted only while the count
-  is below ``max_outst``. The count is kept across commits.
+  A count of transactions from the address handshake on ``dn`` to their end on ``up``: the read
+  count takes each AR and ends it at its last R beat (RLAST handshake); the write count takes
+  each AW and ends it at its B handshake. An AXI5 atomic is one transaction of the write
+  direction, also when it returns R beats (AtomicLoad, AtomicSwap, AtomicCompare): its R burst
+  ends no read, and it ends once, at its B. A request is admitted only while the count is below
+  ``max_outst``. The count is kept across commits.
 
 Admission and holding
   A request at ``up`` (AxVALID high) is held (not passed to ``dn``) while its direction's
@@ -178,6 +181,8 @@ Module                   Count     Function
 ``bsn_qos_bucket``       2         token bucket of a direction and its compare against the
                                    request at ``up``
 ``bsn_qos_outst``        2         outstanding-transaction count of a direction and its limit
+``bsn_qos_amo_ids``      1         one flag per AXI ID of an outstanding atomic that returns R:
+                                   tells its R burst from a read's
 ``bsn_qos_urg``          2         urgency timer of a direction (wait count, escalated flag)
 ``bsn_qos_counters``     1         byte and stall counters, flags, clear epoch, escalation count
 ``bsn_qos_sat_cnt``      4         one saturating 32-bit counter with its flag
@@ -270,9 +275,16 @@ VALID does not depend on its READY, and a READY may depend on the payload).
 Outstanding count and urgency timer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The count (10 bits per direction) increments at the address handshake on ``dn`` and decrements
-at ``RLAST`` (R handshake with ``RLAST`` on ``up``) or at the B handshake on ``up``; an
-increment and a decrement in one cycle cancel. ``outst_ok`` compares the registered count with
+The count (10 bits per direction) increments at the address handshake on ``dn``; the read count
+decrements at the RLAST handshake on ``up`` of a read, the write count at the B handshake on
+``up``; an increment and a decrement in one cycle cancel. An atomic that returns R
+(``AWATOP[5]`` set) is told by its ID: ``bsn_qos_amo_ids`` keeps one flag per AXI ID
+(``2**ID_W`` flags, 256 at an 8-bit ID), set at the atomic's AW handshake on ``dn`` and cleared
+at the RLAST handshake with that RID; an RLAST whose RID has its flag set is the atomic's and does
+not decrement the read count. AXI5 keeps an atomic's ID unique among all outstanding
+transactions, reads included, so the flag names one burst. The lookup is one ``2**ID_W``:1
+multiplexer on RID from the flags (no search), ahead of the count's next-state logic; an
+atomic's R cannot arrive in the cycle of its own AW handshake. ``outst_ok`` compares the registered count with
 ``max_outst`` (8-bit compare). The count runs past 255 without a limit and is kept across commits.
 
 The urgency timer (16 bits per direction) counts the cycles in which the request at ``up`` is
@@ -317,15 +329,15 @@ Sizes
 
 Agent domain: applied set 112, pending set 112, command destination word 114, snapshot source
 word 148, counters 4 x 32 + 4 flags, tokens 2 x 26 + 2 full flags, handshake
-bytes 2 x 16, outstanding counts 2 x 10, wait counts 2 x 16, write-burst count 10, epochs and
-event count 16, plus single control flops and the synchronizer flops. apb_clk domain: command
-source word 114, snapshot destination word 148.
+bytes 2 x 16, outstanding counts 2 x 10, atomic ID flags ``2**ID_W``, wait counts 2 x 16,
+write-burst count 10, epochs and event count 16, plus single control flops and the synchronizer
+flops. apb_clk domain: command source word 114, snapshot destination word 148.
 
 Elaboration checks
 ~~~~~~~~~~~~~~~~~~
 
-``DATA_W`` is 32, 64 or 128; ``ID_W`` at least 1; ``ADDR_W`` 12 to 64; the widths of both
-``bsn_axi_if`` ports equal the parameters; ``QOS_REQ_BYTES_W`` holds 256 x 128 bytes. In the
+``DATA_W`` is 32, 64 or 128; ``ID_W`` 1 to 10 (one atomic ID flag per ID); ``ADDR_W`` 12 to
+64; the widths of both ``bsn_axi_if`` ports equal the parameters; ``QOS_REQ_BYTES_W`` holds 256 x 128 bytes. In the
 sub-modules: the token width holds the depth plus one rate step, signed, and a request's bytes;
 the outstanding count is wider than the limit; the write-burst count is signed (at least 2 bits);
 a saturating counter's increment is no wider than the counter.
@@ -457,12 +469,11 @@ resets excluded before placement, the two clocks asynchronous groups whose cross
 ==================================  ===============================================================
 Figure                              Result
 ==================================  ===============================================================
-cells                               6953
-area                                957.1 um2
-agent_clk worst setup slack         +395.5 ps, 19 cells: applied ``bucket_en`` of the read
-                                    direction through the token compare (19-bit subtraction,
-                                    8-bit compare, size select) and the gate to ``dn_arvalid``
-                                    (output, 320 ps output delay)
+cells                               8608
+area                                1174.6 um2
+agent_clk worst setup slack         +338.7 ps, depth 17: from the read gate's handshake byte
+                                    register (``hs_bytes_q``) to ``dn_arvalid`` (output, 320 ps
+                                    output delay); with the 256 atomic ID flags of ``ID_W`` 8
 apb_clk worst setup slack           +7796.5 ps (``clear_valid`` into the command source word)
 agent_clk to apb_clk crossing       +1422.0 ps (snapshot word into its destination register)
 apb_clk to agent_clk crossing       +1422.0 ps (command word into its destination register)

@@ -12,7 +12,7 @@
 // Handshakes: AXI4 valid/ready on up and dn; on dn a raised AxVALID stays high with a stable
 // payload until AxREADY. The cfg port follows bsn_qos_cfg_if (apb_clk).
 // Structure: bsn_qos_gate (x2, AR and AW), bsn_qos_bucket (x2), bsn_qos_outst (x2),
-// bsn_qos_urg (x2), bsn_qos_counters, bsn_qos_commit, bsn_qos_cdc.
+// bsn_qos_amo_ids, bsn_qos_urg (x2), bsn_qos_counters, bsn_qos_commit, bsn_qos_cdc.
 module bsn_qos_regulator
   import bsn_qos_pkg::*;
 #(
@@ -83,6 +83,7 @@ module bsn_qos_regulator
   logic         [                1:0] hs_q;
   logic         [QOS_REQ_BYTES_W-1:0] hs_bytes_q   [2];
   logic         [                1:0] resp_hs;
+  logic                               rlast_up_hs;
   logic signed  [          TOK_W-1:0] tok_q        [2];
   logic         [    OUTST_CNT_W-1:0] outst_cnt    [2];
   qos_dir_cfg_t                       act_dir      [2];
@@ -193,10 +194,24 @@ module bsn_qos_regulator
   assign req_len[QOS_DIR_WR]  = up.awlen;
   assign req_size[QOS_DIR_WR] = up.awsize;
 
-  // Transaction ends on up: the last R beat, the B handshake; the end of a W burst.
-  assign resp_hs[QOS_DIR_RD]  = up.rvalid && up.rready && up.rlast;
+  // Transaction ends on up: the last R beat of a read (an atomic's R burst is told by its ID
+  // and ends no read), the B handshake (a write or an atomic); the end of a W burst.
+  assign rlast_up_hs          = up.rvalid && up.rready && up.rlast;
   assign resp_hs[QOS_DIR_WR]  = up.bvalid && up.bready;
   assign wlast_up_hs          = up.wvalid && up.wready && up.wlast;
+
+  bsn_qos_amo_ids #(
+      .ID_W(ID_W)
+  ) u_amo_ids (
+      .clk     (agent_clk),
+      .rst     (agent_rst),
+      .aw_hs   (dn_hs[QOS_DIR_WR]),
+      .awid    (up.awid),
+      .awatop  (up.awatop),
+      .rlast_hs(rlast_up_hs),
+      .rid     (up.rid),
+      .rd_end  (resp_hs[QOS_DIR_RD])
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Per direction: token bucket, outstanding counter, urgency timer

@@ -183,6 +183,11 @@ module bsn_qos_tb #(
         t    = new(env);
         test = t;
       end
+      "atomic_outst": begin
+        bsn_qos_tb_test_atomic_outst t;
+        t    = new(env);
+        test = t;
+      end
       "qos_ovr": begin
         bsn_qos_tb_test_qos_ovr t;
         t    = new(env);

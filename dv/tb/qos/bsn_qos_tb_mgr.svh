@@ -89,7 +89,7 @@ class bsn_qos_tb_mgr;
     vif.bready  <= 1'b0;
   endtask
 
-  protected task drive_aw(axi_req_t r);
+  protected task drive_aw(axi_req_t r, bit [5:0] atop);
     vif.awid    <= r.id;
     vif.awaddr  <= r.addr;
     vif.awlen   <= r.len;
@@ -99,7 +99,7 @@ class bsn_qos_tb_mgr;
     vif.awcache <= r.cache;
     vif.awprot  <= r.prot;
     vif.awqos   <= r.qos;
-    vif.awatop  <= '0;
+    vif.awatop  <= atop;
     vif.awvalid <= 1'b1;
   endtask
 
@@ -132,7 +132,7 @@ class bsn_qos_tb_mgr;
       if (aw_gap != 0) aw_gap--;
       else if (aw_q.size() != 0) begin
         cur_aw = aw_q.pop_front();
-        drive_aw(cur_aw.req);
+        drive_aw(cur_aw.req, cur_aw.atop);
       end
       if (cur_aw == null) vif.awvalid <= 1'b0;
     end

@@ -13,7 +13,8 @@
 //   bound is set to the depth whenever the set in force is first known (after reset and when
 //   the snapshots show a commit applied), when the bucket is full;
 // - outstanding count from the dn address handshake to the RLAST / B handshake on up, never
-//   above the limit; AxQOS: urg_qos when the wait reached urg_bound, else ovr_qos with ovr_en,
+//   above the limit; an AXI5 atomic (AW with AWATOP) is a write: when it returns R (AWATOP[5])
+//   its R burst, told by its ID (unique while the atomic is outstanding), ends no read; AxQOS: urg_qos when the wait reached urg_bound, else ovr_qos with ovr_en,
 //   else the initiator's;
 // - commits: from commit_valid until the snapshots show it applied, a request may be admitted
 //   under the old or the new set; every request under the old set precedes every request under
@@ -38,6 +39,9 @@ class bsn_qos_tb_model;
   int unsigned hs_big[2];  // largest request at a dn address handshake since clear_hs_big()
   int unsigned outst[2];
   int unsigned outst_max[2];  // highest outstanding count seen
+  // IDs of atomics handshaked on dn that return R and whose RLAST has not passed on up
+  protected bit amo_r_ids[bit [ID_W_MAX-1:0]];
+  int unsigned n_amo_r;  // atomic R bursts seen end on up
   longint adm_bytes[2];  // bytes admitted (at admission) since reset
   longint adm_n[2];
   longint bytes_tot[2];  // bytes at dn address handshake since reset
@@ -103,6 +107,8 @@ class bsn_qos_tb_model;
       clr_hi_stall[d] = 0;
     end
     wr_open_q.delete();
+    amo_r_ids.delete();
+    n_amo_r      = 0;
     urg_exp      = 0;
     urg_ambig    = 1'b0;
     was_window   = 1'b0;
@@ -259,6 +265,11 @@ class bsn_qos_tb_model;
     if (dv === 1'b1 && dr === 1'b1) begin
       int unsigned lim;
       dreq = sample_req(dn, d);
+      if (d == QOS_DIR_WR && dn.awatop[5] === 1'b1) begin
+        if (amo_r_ids.exists(dreq.id))
+          tb_error($sformatf("atomic ID %0h reused while outstanding", dreq.id), "amo_id");
+        amo_r_ids[dreq.id] = 1'b1;
+      end
       outst[d]++;
       if (outst[d] > outst_max[d]) outst_max[d] = outst[d];
       lim = limit(d, win, s_old, s_new);
@@ -458,7 +469,12 @@ class bsn_qos_tb_model;
         tb_error("WLAST on up for a write not admitted on dn", "wlast_extra");
       else void'(wr_open_q.pop_front());
     end
-    if (up.rvalid === 1'b1 && up.rready === 1'b1 && up.rlast === 1'b1) end_txn(QOS_DIR_RD);
+    if (up.rvalid === 1'b1 && up.rready === 1'b1 && up.rlast === 1'b1) begin
+      if (amo_r_ids.exists(up.rid)) begin
+        amo_r_ids.delete(up.rid);
+        n_amo_r++;
+      end else end_txn(QOS_DIR_RD);
+    end
     if (up.bvalid === 1'b1 && up.bready === 1'b1) end_txn(QOS_DIR_WR);
   endfunction
 
@@ -469,7 +485,8 @@ class bsn_qos_tb_model;
   endfunction
 
   function int unsigned in_flight();
-    return outst[0] + outst[1] + up_q[0].size() + up_q[1].size() + wr_open_q.size();
+    return outst[0] + outst[1] + up_q[0].size() + up_q[1].size() + wr_open_q.size() +
+        amo_r_ids.size();
   endfunction
 
   // Counters of the latest snapshot against the model; only with traffic stopped and the

@@ -122,6 +122,7 @@ package bsn_qos_tb_pkg;
   `include "bsn_qos_tb_test_bucket.svh"
   `include "bsn_qos_tb_test_depth.svh"
   `include "bsn_qos_tb_test_outst.svh"
+  `include "bsn_qos_tb_test_atomic_outst.svh"
   `include "bsn_qos_tb_test_qos_ovr.svh"
   `include "bsn_qos_tb_test_urgency.svh"
   `include "bsn_qos_tb_test_commit.svh"

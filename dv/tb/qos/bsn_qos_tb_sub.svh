@@ -4,7 +4,9 @@
 // latency, with random RDATA, random gaps between R beats and RLAST on the last beat; writes
 // answered with B in AW order once the AW and the burst's WLAST have both been taken. It checks
 // the beat count of every write burst against its AWLEN. short_r answers every read with a single
-// beat carrying RLAST (used only to reach the byte counters' saturation quickly).
+// beat carrying RLAST (used only to reach the byte counters' saturation quickly). An atomic that
+// returns data (AWATOP[5] set) is answered with both: R beats (AWLEN + 1, in order with the
+// reads, from its AW handshake) and its B.
 // Timing: samples at the rising edge, drives with nonblocking assignments at that edge.
 class bsn_qos_tb_sub;
   qos_axi_vif_t         vif;
@@ -119,6 +121,13 @@ class bsn_qos_tb_sub;
       rsp_t r;
       r.id    = vif.awid;
       r.beats = int'(vif.awlen) + 1;
+      if (vif.awatop[5]) begin
+        rsp_t ar;
+        ar       = r;
+        ar.beats = short_r ? 1 : r.beats;
+        ar.due   = due();
+        rd_q.push_back(ar);
+      end
       if (wlen_early.size() != 0) begin
         check_wlen(r.beats, wlen_early.pop_front());
         r.due = due();

@@ -1,13 +1,15 @@
 // bsn_qos_tb_txn: one AXI4 request of the manager on the regulator's up port: address-channel
 // fields and, for a write, its W beats. Randomized whole with $urandom (lengths and sizes from
 // the test's knobs); short_w sends a write's W data as one beat with WLAST (used only to reach
-// the byte counters' saturation quickly, the regulator counts AxLEN and AxSIZE, not beats).
+// the byte counters' saturation quickly, the regulator counts AxLEN and AxSIZE, not beats). A
+// write with a non-zero atop is an AXI5 atomic (AWATOP); the test that sets it picks its ID.
 class bsn_qos_tb_txn;
   bit                        is_wr;
   axi_req_t                  req;
   bit       [DATA_W_MAX-1:0] data    [];
   bit       [STRB_W_MAX-1:0] strb    [];
   bit                        short_w;
+  bit       [           5:0] atop;
 
   function new(bit is_wr);
     this.is_wr = is_wr;
