@@ -131,15 +131,16 @@ takes all of them as parameters and checks them at elaboration (``bsn_cfg_check`
 Fabric quiesce (Q-Channel) and router clock gating
 --------------------------------------------------
 
-Ports (both tops, ``noc_clk`` domain): ``qreq_n`` in, ``qaccept_n`` out, ``qdeny`` out,
-``qactive`` out: an AMBA Q-Channel (AMBA Low Power Interface Specification, Q-Channel) for the
-SoC's clock controller. ``qreq_n`` may change asynchronously; it enters through a common-cell
-two-flop synchronizer (``bsn_sync_2ff``, reset value high). ``qaccept_n``, ``qdeny`` and
-``qactive`` are registers on ``noc_clk``.
+Ports (both tops): ``qreq_n`` in, ``qaccept_n`` out, ``qdeny`` out, ``qactive`` out: an AMBA
+Q-Channel (AMBA Low Power Interface Specification, Q-Channel) for the SoC's clock controller.
+``qreq_n`` may change asynchronously; it enters through a common-cell two-flop synchronizer
+(``bsn_sync_2ff``, reset value high). ``qaccept_n`` and ``qdeny`` are registers on ``noc_clk``.
+``qactive`` is asynchronous (below): the clock controller synchronizes it.
 
 Reset (AMBA Low Power Interface Specification, Q-Channel, device reset): in reset the fabric
-drives ``qaccept_n`` and ``qdeny`` low (``qactive`` resets low; after reset it is high until
-the idle flags show the drained fabric). The controller may release the
+drives ``qaccept_n`` and ``qdeny`` low (the registered term of ``qactive`` resets low; after
+reset it is high until the idle flags show the drained fabric; an ARVALID or AWVALID held high
+at an initiator port raises ``qactive`` in reset too). The controller may release the
 reset in either interface state:
 
 * ``qreq_n`` high (Q_EXIT): the synchronizer resets to a request, so the controller leaves reset
@@ -195,10 +196,21 @@ Deny counter: cleared on entering DRAIN; counts every DRAIN cycle in which some 
 ARVALID or AWVALID high while held (a held request). When drained and the bound are reached in
 the same cycle, accept wins. ``DENY_BOUND`` = 0: never deny.
 
-``qactive`` (register): high when some initiator NI has ARVALID or AWVALID high at its port or
-the fabric is not drained. In RUN it shows activity; in QUIESCED the fabric is drained, so it
-shows exactly the pending agent requests (which the hold keeps waiting), the condition on which
-the SoC's clock controller would exit.
+``qactive`` (asynchronous): the OR, in the common cell ``bsn_async_or``, of every initiator
+port's ARVALID and AWVALID at the top's ports (each in its initiator's clock domain:
+``agent_clk`` of an asynchronous initiator, ``noc_clk`` of a synchronous one) and of a
+``noc_clk`` register that is high when some initiator NI has ARVALID or AWVALID high at its own
+port (behind the width and clock adapter) or the fabric is not drained. In RUN it shows
+activity; in QUIESCED the fabric is drained, so it shows exactly the pending agent requests
+(which the hold keeps waiting), the condition on which the SoC's clock controller would exit.
+Timing: an ARVALID or AWVALID rising at an initiator port raises ``qactive`` after the gate
+delay of the OR, with or without ``noc_clk`` (also while ``noc_clk`` is stopped in QUIESCED);
+``qactive`` falls only once every port's ARVALID and AWVALID is low and the registered term has
+fallen (at the earliest one ``noc_clk`` cycle after the fabric shows drained with no request at
+an NI's port). It belongs to no clock and may glitch where one input falls as another rises, as
+the Q-Channel allows for QACTIVE: the SoC synchronizes it before use. In the constraints the
+paths from the initiator ports' ARVALID and AWVALID to ``qactive`` are false paths (the
+edge-pair layout constraints). ``QCH_STATUS.QACTIVE`` shows the registered term only.
 
 Clock stop while quiesced: in QUIESCED no flit, credit, AXI handshake or counter update is in
 progress in the ``noc_clk`` domain and the routers may be asleep; stopping and restarting

@@ -55,7 +55,9 @@ input (no false path, unlike the pre-placement SDCs of ``make synth``). Between 
 make the clocks asynchronous groups, with the reason: every crossing path runs through the
 project's crossing cells (gray-pointer asynchronous FIFOs, handshake bundle synchronizers, reset
 synchronizers). ``syn/pnr_check.tcl`` then checks those same paths for setup at the slow corner
-against a maximum delay of one period of the fastest clock. No other exception is used.
+against a maximum delay of one period of the fastest clock. One other exception, in the
+edge-pair top's SDC: the paths from the initiator ports' ARVALID and AWVALID to the asynchronous
+``qactive`` output are false paths (integration guide, Fabric quiesce).
 
 Flow settings (``syn/pnr/<unit>/config.mk``): as ``make synth``, plus ``CORE_UTILIZATION`` 50 and
 ``PLACE_DENSITY`` 0.60; ``CORNERS = WC BC``; the register-file macros' LEF and liberty where a

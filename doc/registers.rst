@@ -173,8 +173,9 @@ behaviour is in the router document (Clock gating) and the integration guide (Fa
 * ``QCH_CTRL`` (0x620, RW): ``SW_REQ`` (bit 0), a software quiesce request, held until written
   0; ``DENY_BOUND`` (bits 31:16, reset 0: never deny), the deny bound in ``noc_clk`` cycles.
 * ``QCH_STATUS`` (0x624, RO, snapshot): ``STATE`` (bits 1:0: 0 RUN, 1 DRAIN, 2 QUIESCED,
-  3 DENIED), ``QREQ`` (bit 4, synchronized ``qreq_n`` low), ``QACTIVE`` (bit 5), ``DRAINED``
-  (bit 6), ``ACCEPTS`` (bits 15:8) and ``DENIES`` (bits 23:16), wrapping counts of entries into
+  3 DENIED), ``QREQ`` (bit 4, synchronized ``qreq_n`` low), ``QACTIVE`` (bit 5, the ``noc_clk``
+  term of ``qactive``: a request at an initiator NI's port or the fabric not drained),
+  ``DRAINED`` (bit 6), ``ACCEPTS`` (bits 15:8) and ``DENIES`` (bits 23:16), wrapping counts of entries into
   QUIESCED and DENIED.
 * Interrupts: ``IRQ_STATUS.QUIESCED`` (bit 8) is set when a snapshot shows ``ACCEPTS``
   advanced, ``QDENIED`` (bit 9) when ``DENIES`` advanced, ``PM_SAT`` (bit 10) when ``SAT``

@@ -1,4 +1,5 @@
 rtl/common/bsn_sync_2ff.sv
+rtl/common/bsn_async_or.sv
 rtl/common/bsn_clk_gate.sv
 rtl/common/bsn_rst_sync.sv
 rtl/common/bsn_hs_sync.sv

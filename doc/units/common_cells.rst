@@ -110,6 +110,16 @@ reset pulse on ``rst_n_in`` shorter than one ``clk`` period may be missed, and a
 must run during reset for at least ``STAGES`` cycles plus the reset length that the domain's
 logic needs (for example the ``SYNC_STAGES + 2`` cycles of the asynchronous FIFO).
 
+bsn_async_or
+------------
+OR of request levels from several clock domains, for an asynchronous output. Parameter
+``WIDTH`` (>= 1). Ports: ``a[WIDTH]`` (levels, each launched in its own domain), ``y`` (their
+OR, combinational, of no clock). Used for the Q-Channel's ``qactive`` (AMBA Low Power Interface
+Specification, Q-Channel: QACTIVE may be driven asynchronously). Hazard: ``y`` may glitch where
+one input falls as another rises; it may drive only a receiver that synchronizes it and
+tolerates a short pulse, and is never registered in one of its inputs' domains without a
+synchronizer. The constraints make its input-to-output paths false paths.
+
 bsn_hs_sync
 -----------
 Handshake bundle synchronizer for multi-bit configuration and status. Parameter ``WIDTH``. Source

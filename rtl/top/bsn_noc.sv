@@ -180,7 +180,8 @@ module bsn_noc
     output logic                                        pslverr,
     // Interrupt (apb_clk domain, level)
     output logic                                        irq,
-    // Q-Channel of the fabric quiesce (qreq_n asynchronous, the outputs on noc_clk)
+    // Q-Channel of the fabric quiesce (qreq_n asynchronous; qaccept_n and qdeny on noc_clk;
+    // qactive asynchronous: the initiator ports' ARVALID and AWVALID raise it without noc_clk)
     input  logic                                        qreq_n = 1'b1,
     output logic                                        qaccept_n,
     output logic                                        qdeny,
@@ -330,6 +331,7 @@ module bsn_noc
   logic [          1:0] qch_state;
   logic                 qch_req;
   logic                 qch_drained;
+  logic                 qch_active_reg;
   logic [          7:0] qch_accept_cnt;
   logic [          7:0] qch_deny_cnt;
   // The fabric is drained and held (QUIESCED): the fault map of node bypass changes only here
@@ -351,6 +353,8 @@ module bsn_noc
       .qaccept_n   (qaccept_n),
       .qdeny       (qdeny),
       .qactive     (qactive),
+      .port_arvalid(ini_arvalid),
+      .port_awvalid(ini_awvalid),
       .sw_req      (qch_sw_req || fault_req),
       .deny_bound  (qch_deny_bound),
       .ni_idle     (ni_idle),
@@ -361,6 +365,7 @@ module bsn_noc
       .state       (qch_state),
       .qreq        (qch_req),
       .drained     (qch_drained),
+      .qactive_reg (qch_active_reg),
       .accept_cnt  (qch_accept_cnt),
       .deny_cnt    (qch_deny_cnt)
   );
@@ -1137,7 +1142,7 @@ module bsn_noc
       .gated_sat      (gated_sat),
       .qch_state      (qch_state),
       .qch_req        (qch_req),
-      .qch_active     (qactive),
+      .qch_active     (qch_active_reg),
       .qch_drained    (qch_drained),
       .qch_accept_cnt (qch_accept_cnt),
       .qch_deny_cnt   (qch_deny_cnt),

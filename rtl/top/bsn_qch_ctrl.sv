@@ -4,8 +4,10 @@
 // every NI and every router is idle in one cycle (drained) the state becomes QUIESCED
 // (qaccept_n low for a Q-Channel request, fab_quiesced high); if a held agent request has
 // waited deny_bound cycles first (bound non-zero), DENIED (hold released, qdeny high for a
-// Q-Channel request). Withdrawing the request returns to RUN. qactive: some initiator has a
-// request at its port, or the fabric is not drained.
+// Q-Channel request). Withdrawing the request returns to RUN. qactive, asynchronous: the OR
+// (bsn_async_or) of every initiator port's ARVALID and AWVALID, each in its own clock domain, so
+// that an agent request raises it while noc_clk is stopped, and of a noc_clk register (a request
+// at an initiator NI's port, or the fabric not drained).
 // Latency: qreq_n to DRAIN 3 cycles (2 synchronizer, 1 state); drained is the AND of the
 // registered idle flags, registered once, and counts only from the third DRAIN cycle (the first
 // flags that cover every cycle after the NIs' AxREADY fell); QUIESCED follows one cycle later.
@@ -13,7 +15,8 @@
 // present, so the device leaves reset in Q_EXIT (qreq_n high: qaccept_n rises once the
 // synchronizer shows it, then Q_RUN) or stays in Q_STOPPED (qreq_n low).
 // Handshakes: Q-Channel four-phase (qreq_n / qaccept_n, or qreq_n / qdeny); qreq_n must stay
-// low until accept or deny. qaccept_n, qdeny and qactive are registers.
+// low until accept or deny. qaccept_n and qdeny are registers; qactive is asynchronous (AMBA Low
+// Power Interface Specification, Q-Channel); qactive_reg is its noc_clk term.
 module bsn_qch_ctrl #(
     parameter int unsigned NUM_INI   = 12,
     parameter int unsigned NUM_NI    = 16,  // idle flags of NIs (initiator and target)
@@ -23,11 +26,15 @@ module bsn_qch_ctrl #(
     // Clock and synchronous reset (noc_clk)
     input  logic                 clk,
     input  logic                 rst,
-    // Q-Channel (qreq_n asynchronous, the outputs registers on noc_clk)
+    // Q-Channel (qreq_n asynchronous; qaccept_n, qdeny registers on noc_clk; qactive
+    // asynchronous)
     input  logic                 qreq_n,
     output logic                 qaccept_n,
     output logic                 qdeny,
     output logic                 qactive,
+    // ARVALID and AWVALID at the initiator ports (each in its initiator's clock domain)
+    input  logic [  NUM_INI-1:0] port_arvalid,
+    input  logic [  NUM_INI-1:0] port_awvalid,
     // Settings (noc_clk): software request, deny bound (0: never deny)
     input  logic                 sw_req,
     input  logic [  BOUND_W-1:0] deny_bound,
@@ -39,10 +46,11 @@ module bsn_qch_ctrl #(
     output logic                 hold,
     output logic                 fab_quiesced,
     // Status: state (0 RUN, 1 DRAIN, 2 QUIESCED, 3 DENIED), synchronized request, drained,
-    // wrapping counts of accepts and denies
+    // qactive's noc_clk term, wrapping counts of accepts and denies
     output logic [          1:0] state,
     output logic                 qreq,
     output logic                 drained,
+    output logic                 qactive_reg,
     output logic [          7:0] accept_cnt,
     output logic [          7:0] deny_cnt
 );
@@ -174,7 +182,6 @@ module bsn_qch_ctrl #(
 
   assign qaccept_n    = qaccept_n_q;
   assign qdeny        = qdeny_q;
-  assign qactive      = qactive_q;
   // Low in reset: the initiator NIs' AxREADY registers reset high, so the hold of the reset
   // state takes effect, as any hold does, from the second cycle after it is seen.
   assign hold         = ((state_q == Q_DRAIN) || (state_q == Q_QUIESCED)) && !rst;
@@ -182,7 +189,21 @@ module bsn_qch_ctrl #(
   assign state        = state_q;
   assign qreq         = hw_req;
   assign drained      = drained_q;
+  assign qactive_reg  = qactive_q;
   assign accept_cnt   = accept_cnt_q;
   assign deny_cnt     = deny_cnt_q;
+
+  // QACTIVE: the agent requests at the ports reach it without noc_clk, so a clock controller that
+  // stopped noc_clk in QUIESCED sees a new request and restarts it; the registered term keeps it
+  // high while a request is at an NI's port (behind the adapter) or the fabric is not drained.
+  // Hazard: the OR mixes every initiator's clock domain with noc_clk and may glitch as one input
+  // falls while another rises; the Q-Channel allows QACTIVE to be asynchronous, and the clock
+  // controller synchronizes it. It is never registered here (the status takes qactive_reg).
+  bsn_async_or #(
+      .WIDTH(2 * NUM_INI + 1)
+  ) u_qactive_or (
+      .a({port_arvalid, port_awvalid, qactive_q}),
+      .y(qactive)
+  );
 
 endmodule

@@ -71,3 +71,11 @@ set_output_delay [expr {$apb_period * $io_share}] -clock apb_clk \
 # groups; syn/pnr.sh checks those same paths against a maximum delay of one noc_clk period.
 set_clock_groups -asynchronous -name edge_pair_async \
     -group noc_clk -group agent_clk -group apb_clk
+
+# qactive: asynchronous by design (AMBA Low Power Interface Specification, Q-Channel: QACTIVE
+# may be driven asynchronously). It is the OR (bsn_async_or) of every initiator port's ARVALID
+# and AWVALID, on noc_clk or agent_clk, and of one noc_clk register, so that an agent request
+# raises it while noc_clk is stopped; the SoC's clock controller synchronizes it. The paths from
+# those inputs to qactive belong to no clock: false paths (only those; the noc_clk register's
+# path to qactive is not excepted).
+set_false_path -from [get_ports {ini_arvalid* ini_awvalid*}] -to [get_ports qactive]
