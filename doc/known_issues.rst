@@ -322,8 +322,7 @@ Weaknesses found by tests, probes or review
 * QoS regulator: the specification does not say whether waiting before a commit counts toward the
   new urgency bound; stall-counter saturation is not simulated.
 * Register block: a ``QOS_COMMIT`` written while one is pending takes the shadow set as it is at
-  hand-over; an error logged before a clear has crossed from apb_clk is cleared with it (11.7 ns
-  window); ``QOS_URG_BOUND_W`` is defined in two packages.
+  hand-over; ``QOS_URG_BOUND_W`` is defined in two packages.
 * Driver: run against the RTL by ``sw_driver`` at edge-pair only; AxQOS override, urgency
   escalation and a poll time-out are not called.
 * Reorder buffer at edge-pair: the 128 x 66-bit data RAM maps onto two 128 x 64 macros.

@@ -3,8 +3,11 @@ Registers
 
 The register block (``bsn_regblock``) is an APB4 subordinate on ``apb_clk`` with a 4 KB window of
 32-bit registers at word-aligned offsets. Every access completes with zero wait states (PREADY
-high in the access phase). An access to an offset that is not in the table returns PSLVERR and
-has no effect. PSTRB selects the bytes that a write changes; PPROT is accepted and not checked.
+high in the access phase), except a write of 1 to ``ERR_STATUS.VALID`` or ``RAS_LOG.VALID``: it
+is held until its clear has been applied in noc_clk and the control bundle's handshake has
+returned, 7 wait states at the rated clocks (100 MHz apb_clk, 625 MHz noc_clk), up to 11 when
+another settings write's bundle is still in flight. An access to an offset that is not in the
+table returns PSLVERR and has no effect. PSTRB selects the bytes that a write changes; PPROT is accepted and not checked.
 
 The map has one source, ``sw/bsn_regs.tsv``; ``sw/gen_regs.py`` generates from it the RTL package
 ``rtl/regs/bsn_regs_pkg.sv``, the C header ``sw/bsn_regs.h`` and the tables below, and
@@ -28,7 +31,9 @@ Notes
   ``VALID`` clears the log and the count. The log itself sits in the noc_clk domain; the
   registers show its latest snapshot, which crosses to apb_clk through the handshake bundle
   synchronizer a few cycles of each clock after the error. A snapshot taken before a clear took
-  effect is discarded, so a clear followed by a new error always shows the new error.
+  effect is discarded, and the clear takes effect before the clearing write completes (wait
+  states above), so an error whose address handshake follows the completion of that write
+  (PREADY high) always shows.
 * ``IRQ_STATUS.DECERR`` is set when a decode error appears in the log; ``irq`` is high while
   ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. Writing 1 clears the bit; a new error in the same
   cycle sets it again.
@@ -46,8 +51,9 @@ The function is specified in the error-protection unit document (``units/ras``).
   with the new fields). ``RAS_INJ.DONE`` is also set by an ARM that cannot inject (no NI at
   ``NODE``, or ``KIND`` 3).
 * ``RAS_LOG`` and the ``RAS_CNT_*`` counters show the latest snapshot of the noc_clk log, like
-  ``ERR_STATUS``; writing 1 to ``RAS_LOG.VALID`` clears the log and every counter, and a snapshot
-  taken before the clear took effect is discarded.
+  ``ERR_STATUS``; writing 1 to ``RAS_LOG.VALID`` clears the log and every counter before the
+  write completes (wait states above), and a snapshot taken before the clear took effect is
+  discarded, so an event reported after the completion always shows.
 * ``IRQ_STATUS`` bits 3 to 6 are set when the matching counters change in a snapshot: ``DPAR``
   for ``DATA_W`` or ``DATA_R``, ``HPAR`` for any header kind, ``TIMEOUT``, ``LATE``.
 

@@ -50,7 +50,9 @@ APB4 manager (``bsn_regblock_tb_apb_drv``, ``bsn_regblock_tb_apb_txn``)
   PPROT on every transfer, back-to-back transfers without an idle cycle; a reset aborts the
   transfer in progress. Transfers are randomized whole with ``$urandom``.
 Monitors (``bsn_regblock_tb_apb_mon``, ``bsn_regblock_tb_cap_mon``)
-  On in every test. APB: PREADY high in every access phase (zero wait states); PSLVERR set
+  On in every test. APB: PREADY high in every access phase (zero wait states) except in a write
+  of 1 to ``ERR_STATUS.VALID`` or ``RAS_LOG.VALID`` (7 to 11 wait states at 100/625 MHz, at most
+  16 + 16 periods at other clocks; the range is printed); PSLVERR set
   exactly on offsets outside the map, reads and writes; mapped writes passed to the model,
   unmapped writes not. ``irq``: known out of reset; low while ``IRQ_ENABLE.DECERR`` is 0; on a
   read of ``IRQ_STATUS`` equal to the bit read. ``tgt_lo_cap``: from its bound after reset on,
@@ -91,7 +93,7 @@ Bounds
   isolated ``TGT_LO_CAP`` write to output       12 + 12 (also from reset to reset value)
   last of back-to-back writes to output         20 + 20
   settle (exact comparison after this)          40 + 40
-  clear reaches the log (see ``err_log``)       4 + 6
+  wait states of a log clear                    16 + 16
   ============================================  ========================================
 
 Builds and list
@@ -118,7 +120,7 @@ Features, tests and checks
        ``irq`` low; ``tgt_lo_cap`` at the reset value within its bound. ``reset_mid`` repeats
        the comparison after each reset
      - ``ID``, ``VERSION``, ``CFG0`` values printed per build
-   * - Zero wait states; PSLVERR only for unmapped offsets; PPROT accepted
+   * - Zero wait states except a log clear; PSLVERR only for unmapped offsets; PPROT accepted
      - APB monitor on every transfer of every test; ``pslverr``: all 1014 unmapped word offsets
        (the offsets reserved for units not built included) read and written in ascending order
        and written again in random order with all ones; the PSLVERR count must equal the
@@ -167,10 +169,10 @@ Features, tests and checks
      - ``err_log`` after-clear sweep: an old error held and its status cleared, the log cleared,
        a new error (other initiator and direction) 0 to 24 ``noc_clk`` cycles after the clear
        write. Every read after the clear that shows ``VALID`` must show the new error; finally
-       the new error is logged with count 1, ``IRQ_STATUS`` set and ``irq`` high; an error that
-       reaches the log before the clear can have crossed (within the clear bound) may be cleared
-       with the old one
-     - number cleared with the old error and the widest such delay measured
+       the new error is logged with count 1, ``IRQ_STATUS`` set and ``irq`` high; the write
+       completes only after its clear is applied, so a new error after its completion that is
+       not logged fails
+     - number cleared with the old error (must be 0) and the earliest logged delay printed
    * - A snapshot taken before a clear took effect is discarded
      - ``err_log`` stale: 48 trials, one, two or three back-to-back clears 0 to 7 ``apb_clk``
        cycles after a burst of events, then the ``IRQ_STATUS`` clear; 24 reads of
@@ -297,8 +299,8 @@ where a range is given):
 Figure                                                          625 MHz       50 MHz
 ==============================================================  ============  ==============
 isolated event to ``ERR_STATUS.VALID`` read back                48.3 ns       83.3 ns
-widest delay after a clear at which a new error was cleared     11.7 ns       36.7 ns
-new errors cleared with the old one (of 25 swept)               8             2
+new errors cleared with the old one (of 25 swept)               0             0
+wait states of a log clear (``ERR_STATUS.VALID``)               7-9           16-17
 isolated ``TGT_LO_CAP`` write to ``tgt_lo_cap``                 17.7 ns       106.7 ns
 last of back-to-back writes to ``tgt_lo_cap``                   57.7 ns       226.7-236.7 ns
 W1C trials in the cycle where ``IRQ_STATUS`` rises              7 of 60       (not run)

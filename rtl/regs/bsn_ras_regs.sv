@@ -5,7 +5,8 @@
 // handshake bundle to RAS_LOG and the RAS_CNT_* counters; RAS_INJ.DONE, a noc_clk level set by
 // the injecting NI and cleared by ARM, through a two-flop synchronizer. The interrupt events
 // fire when an accepted snapshot shows a counter of their class that changed.
-// Latency: zero-wait APB (hit and read data combinational on the offset); settings reach
+// Latency: zero-wait APB (hit and read data combinational on the offset), except a RAS_LOG
+// clear, held by clear_busy until it is applied in noc_clk and acknowledged; settings reach
 // noc_clk after one handshake, a few cycles of each clock; an event reaches RAS_LOG about six
 // cycles of each clock after its unit reports it.
 // Handshakes: access phase decoded by the register block; events in noc_clk are one-cycle
@@ -47,7 +48,9 @@ module bsn_ras_regs
     output logic      [        1:0] inj_kind,
     output logic                    inj_gran,
     output logic                    inj_arm,        // one-cycle pulse
-    input  logic                    inj_done        // one-cycle pulse
+    input  logic                    inj_done,       // one-cycle pulse
+    // apb_clk domain: a RAS_LOG clear not yet applied and acknowledged (hold PREADY low)
+    output logic                    clear_busy
 );
   localparam int unsigned COUNT_W = RAS_CNT_DATA_W_COUNT_W;
   // Settings bundle: {clear, arm, DPAR_EN, HPAR_EN, TO_EN, PRESCALE, BOUND, NODE, KIND, GRAN}
@@ -96,6 +99,7 @@ module bsn_ras_regs
   logic                     send_pending_q;
   logic                     arm_pending_q;
   logic                     clear_pending_q;
+  logic                     clear_sent_q;  // the bundle carrying a clear is in its handshake
   logic [              1:0] epoch_q;
   logic                     ctrl_src_valid;
   logic                     ctrl_src_ready;
@@ -158,19 +162,27 @@ module bsn_ras_regs
       send_pending_q  <= 1'b1;  // the reset values are sent once after reset
       arm_pending_q   <= 1'b0;
       clear_pending_q <= 1'b0;
+      clear_sent_q    <= 1'b0;
       epoch_q         <= '0;
     end else begin
       if (ctrl_src_valid && ctrl_src_ready) begin
         send_pending_q  <= 1'b0;
         arm_pending_q   <= 1'b0;
         clear_pending_q <= 1'b0;
+        clear_sent_q    <= clear_pending_q;
         if (clear_pending_q) epoch_q <= epoch_q + 2'd1;
+      end else if (ctrl_src_ready) begin
+        clear_sent_q <= 1'b0;
       end
       if (wr_ctrl || wr_to || wr_inj || wr_clear) send_pending_q <= 1'b1;
       if (wr_arm) arm_pending_q <= 1'b1;
       if (wr_clear) clear_pending_q <= 1'b1;
     end
   end
+
+  // The log applies the clear one noc_clk cycle after the bundle is captured, before the
+  // acknowledge rises; the source is ready again once the acknowledge has returned low.
+  assign clear_busy = wr_clear || clear_pending_q || (clear_sent_q && !ctrl_src_ready);
 
   assign ctrl_src_valid = send_pending_q;
   assign ctrl_src_data = {

@@ -8,9 +8,10 @@
 // congestion base, the congestion selection and the eight multicast sets cross to noc_clk as one
 // handshake bundle (latest value wins); the error log and the congestion value return as
 // handshake snapshots. The regulators do their own crossings (bsn_qos_cfg_if).
-// Latency: zero-wait APB (PREADY high in every access phase); a register write reaches noc_clk
-// after one handshake (a few cycles of each clock); an error reaches ERR_STATUS and IRQ_STATUS
-// about six cycles of each clock after the NI reports it.
+// Latency: APB without wait states, except a write of 1 to ERR_STATUS.VALID or RAS_LOG.VALID,
+// held until its clear is applied in noc_clk and the bundle handshake has returned (7 apb_clk
+// cycles at 100/625 MHz, 11 behind a bundle in flight); a register write reaches noc_clk after
+// one handshake; an error reaches ERR_STATUS about six cycles of each clock after its report.
 // Handshakes: APB4 setup and access phases; PSLVERR for unmapped offsets, for the regulator
 // blocks of absent initiators and for a refused FAULT_MAP write (bsn_fault_regs); PSTRB selects
 // the bytes written. irq is a registered level in the apb_clk domain.
@@ -230,8 +231,11 @@ module bsn_regblock
   // ---------------------------------------------------------------------------------------------
   // apb_clk domain: APB access decode
   // ---------------------------------------------------------------------------------------------
-  logic        access;
+  logic        access;  // first cycle of an access phase (write effects are applied once)
   logic        wr_access;
+  logic        apb_wait_q;  // access phase past its first cycle, PREADY low
+  logic        err_clr_busy;  // an ERR_STATUS clear not yet applied and acknowledged
+  logic        ras_clr_busy;  // likewise for RAS_LOG (bsn_ras_regs)
   logic [11:0] ofs;
   logic        flat_hit;
   logic        hit;
@@ -239,7 +243,7 @@ module bsn_regblock
   logic [31:0] rdata;
   logic [31:0] wmask;  // PSTRB expanded to bits
 
-  assign access    = apb.psel && apb.penable;
+  assign access    = apb.psel && apb.penable && !apb_wait_q;
   assign wr_access = access && apb.pwrite;
   assign ofs       = {apb.paddr[11:2], 2'b00};
 
@@ -348,7 +352,8 @@ module bsn_regblock
       .inj_kind     (ras_inj_kind),
       .inj_gran     (ras_inj_gran),
       .inj_arm      (ras_inj_arm),
-      .inj_done     (ras_inj_done)
+      .inj_done     (ras_inj_done),
+      .clear_busy   (ras_clr_busy)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -470,6 +475,7 @@ module bsn_regblock
   logic ctrl_pending_d;
   logic clear_pending_q;
   logic clear_pending_d;
+  logic clear_sent_q;  // the bundle carrying a clear is in its handshake
   logic [1:0] epoch_q;  // clears sent to noc_clk: snapshot epoch to accept
   logic log_valid_q;
   decerr_event_t log_info_q;
@@ -551,6 +557,12 @@ module bsn_regblock
     if (wr_err_clear) clear_pending_d = 1'b1;
   end
 
+  // A clear is applied in noc_clk one cycle after the destination captures the bundle, before
+  // the acknowledge rises; the source is ready again only after the acknowledge has returned
+  // low, so a clearing write that completes then has its clear applied before any error that
+  // an initiator NI reports after the completion.
+  assign err_clr_busy = wr_err_clear || clear_pending_q || (clear_sent_q && !ctrl_src_ready);
+
   assign ctrl_src_valid = ctrl_pending_q;
   assign ctrl_src_data = {
     clear_pending_q, mcast_apb, sel_port_q, sel_node_q, cong_base_apb_q, cap_q
@@ -566,6 +578,8 @@ module bsn_regblock
       sel_port_q      <= CONG_SEL_PORT_RESET;
       ctrl_pending_q  <= 1'b0;
       clear_pending_q <= 1'b0;
+      clear_sent_q    <= 1'b0;
+      apb_wait_q      <= 1'b0;
       epoch_q         <= '0;
       log_valid_q     <= 1'b0;
       log_count_q     <= '0;
@@ -574,12 +588,16 @@ module bsn_regblock
       irq_stat_q      <= irq_stat_d;
       ctrl_pending_q  <= ctrl_pending_d;
       clear_pending_q <= clear_pending_d;
+      apb_wait_q      <= apb.psel && apb.penable && !apb.pready;
       irq_en_q        <= irq_en_d;
       // irq is registered from the next status and enable, so it equals IRQ_STATUS & IRQ_ENABLE
       // in every cycle.
       irq             <= |(irq_stat_d & irq_en_d);
       if (ctrl_src_valid && ctrl_src_ready && clear_pending_q) begin
-        epoch_q <= epoch_q + 2'd1;
+        epoch_q      <= epoch_q + 2'd1;
+        clear_sent_q <= 1'b1;
+      end else if (ctrl_src_ready) begin
+        clear_sent_q <= 1'b0;
       end
       if (wr_cap) cap_q <= fld_wr(cap_q, TGT_LO_CAP_CAP_LSB);
       if (wr_cong_base) cong_base_apb_q <= fld_wr(cong_base_apb_q, CONG_BASE_BASE_LSB);
@@ -655,7 +673,8 @@ module bsn_regblock
     endcase
   end
 
-  assign apb.pready  = 1'b1;
+  // Wait states only while a clear written by this access is on its way (see err_clr_busy).
+  assign apb.pready  = !(err_clr_busy || ras_clr_busy);
   assign apb.prdata  = (access && !apb.pwrite && hit) ? rdata : '0;
   // PSLVERR: an unmapped offset, or a refused FAULT_MAP write (the map is unchanged).
   assign apb.pslverr = access && (!hit || fault_refuse);

@@ -3,13 +3,14 @@
 // setup phase (PSEL high, PENABLE low), then the access phase (PENABLE high) until PREADY.
 // With no idle cycle the next setup phase follows the completing edge at once. PSTRB is zero on
 // reads, as APB4 requires. A reset seen on apb_rst aborts the transfer (PSEL dropped), as the
-// reset manager of a bus would. More than max_wait wait states fail and abort the transfer.
+// reset manager of a bus would. More than max_wait wait states (the log-clear bound of cfg)
+// fail and abort the transfer.
 class bsn_regblock_tb_apb_drv;
   virtual bsn_apb_if         apb;
   virtual bsn_regblock_tb_if vif;
   bsn_regblock_tb_cfg        cfg;
   bit                        busy;
-  int unsigned               max_wait  = 16;
+  int unsigned               max_wait;
   int unsigned               n_started = 0;
 
   function new(virtual bsn_apb_if apb, virtual bsn_regblock_tb_if vif, bsn_regblock_tb_cfg cfg);
@@ -17,6 +18,7 @@ class bsn_regblock_tb_apb_drv;
     this.vif = vif;
     this.cfg = cfg;
     busy     = 1'b0;
+    max_wait = 16;
   endfunction
 
   function void drive_idle();
@@ -57,6 +59,8 @@ class bsn_regblock_tb_apb_drv;
     end
     apb.penable <= 1'b1;
     t.wait_states = 0;
+    // cfg may change its clocks after construction (a test's configure())
+    max_wait      = int'(cfg.bound_ps(cfg.clr_wait_apb, cfg.clr_wait_noc) / cfg.apb_period()) + 1;
     forever begin
       @(posedge vif.apb_clk);
       if (vif.apb_rst !== 1'b0) begin

@@ -35,8 +35,8 @@ class bsn_regblock_tb_cfg;
   int unsigned cap_lat_noc = 12;
   int unsigned cap_b2b_apb = 20;  // last of back-to-back writes to tgt_lo_cap
   int unsigned cap_b2b_noc = 20;
-  int unsigned clr_apb = 4;  // ERR_STATUS clear reaches the noc_clk log
-  int unsigned clr_noc = 6;
+  int unsigned clr_wait_apb = 16;  // wait states of a log clear: two four-phase handshakes
+  int unsigned clr_wait_noc = 16;
 
   function new(int unsigned num_ini, int unsigned num_tgt, int unsigned mesh_x, int unsigned mesh_y,
                int unsigned flit_w, int unsigned config_id);

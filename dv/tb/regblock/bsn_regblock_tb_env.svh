@@ -35,7 +35,7 @@ class bsn_regblock_tb_env;
       model.qos_sub[i] = qos[i];
     end
     drv = new(apb, vif, cfg);
-    mon = new(apb, vif, map, model);
+    mon = new(apb, vif, map, model, cfg);
     err = new(vif, cfg, model);
     cap = new(vif, model);
   endfunction
@@ -248,5 +248,14 @@ class bsn_regblock_tb_env;
     );
     tb_info(apb_msg);
     tb_info(ev_msg);
+    if (mon.n_clr_writes != 0) begin
+      tb_info($sformatf(
+              "log clears: %0d, %0d to %0d wait states (%s)",
+              mon.n_clr_writes,
+              mon.clr_wait_min,
+              mon.clr_wait_max,
+              cfg.clocks_str()
+              ));
+    end
   endfunction
 endclass

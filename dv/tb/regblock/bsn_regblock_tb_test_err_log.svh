@@ -10,10 +10,9 @@
 // - saturation: COUNT reaches 65534 exactly, then 65535 from several events in one cycle, stays
 //   there over 2,000 more cycles of events from every initiator (polled for a wrap), the first
 //   event stays held, and a clear then a new event count from 1 again;
-// - a new error right after a clear (swept over the noc_clk cycles after the clear): it is
-//   logged, COUNT 1, IRQ_STATUS set again; the old error never shows after the clear. An event
-//   that reaches the log before the clear has crossed (within clr_apb/clr_noc) may be cleared
-//   with it; the widest such delay is reported;
+// - a new error right after a clear (swept over the noc_clk cycles after the clearing write
+//   completes, from the first edge after it): it is always logged, COUNT 1, IRQ_STATUS set
+//   again; the old error never shows after the clear;
 // - stale snapshots: one, two or three back-to-back clears right after a burst of events (0 to
 //   7 apb_clk cycles after it) read as an empty log in every read afterwards, and IRQ_STATUS
 //   stays clear.
@@ -327,21 +326,20 @@ class bsn_regblock_tb_test_err_log extends bsn_regblock_tb_test;
         env.check_irq($sformatf("new error %0d cycles after a clear", d));
         if (ts_b - t_clr < min_logged) min_logged = ts_b - t_clr;
       end else begin
-        // Cleared with the old error: only allowed before the clear can have crossed.
+        // Reported after the clearing write completed, so it must have been logged.
+        string what;
+        string got;
         n_lost++;
         if (ts_b - t_clr > max_lost) max_lost = ts_b - t_clr;
-        if (ts_b - t_clr >= cfg.bound_ps(cfg.clr_apb, cfg.clr_noc)) begin
-          string what;
-          string got;
-          what = event_str(b);
-          got  = rs.fields_str(st);
-          tb_error(
-              $sformatf(
-              "error %s %0d ps after the clear not logged (ERR_STATUS %s)", what, ts_b - t_clr, got
-              ));
-        end
-        if (st != 0) tb_error($sformatf("ERR_STATUS %h with VALID 0", st));
-        // The model logged it; take the observed (allowed) outcome.
+        what = event_str(b);
+        got  = rs.fields_str(st);
+        tb_error($sformatf(
+                 "error %s %0d ps after the clear completed not logged (ERR_STATUS %s)",
+                 what,
+                 ts_b - t_clr,
+                 got
+                 ), "lost_after_clear");
+        // Continue from the observed state.
         env.model.clear_log();
         env.model.irq_status = 1'b0;
         env.check_reg("IRQ_STATUS", "error cleared with the old one");
@@ -350,9 +348,7 @@ class bsn_regblock_tb_test_err_log extends bsn_regblock_tb_test;
     tb_info($sformatf(
             "new error after a clear: %0d of %0d cleared with the old error", n_lost, max_after + 1
             ));
-    if (n_lost != 0) begin
-      measure("err_clear_window_ps", max_lost, cfg.bound_ps(cfg.clr_apb, cfg.clr_noc) - 1, "ps");
-    end
+    if (n_lost != 0) tb_info($sformatf("latest error lost after a clear: %0d ps", max_lost));
     if (min_logged != NEVER)
       tb_info($sformatf("earliest error logged after a clear: %0d ps", min_logged));
   endtask
