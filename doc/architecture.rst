@@ -51,7 +51,7 @@ Domain        Reference     Contents
 noc_clk       625 MHz       routers, links, initiator and target NIs, reorder buffers, target
                             ports, the error log of the register block
 agent_clk[k]  400 MHz       agent side of one asynchronous initiator's adapter (width
-                            conversion); the QoS regulator will sit here
+                            conversion) and its QoS regulator
 apb_clk       100 MHz       APB side of the register block
 ============  ============  ==================================================================
 
@@ -153,13 +153,11 @@ total (required: at most 45)                      42
 
 Router: four cycles per hop at zero load (buffer write with lookahead route computation; VC
 allocation with speculative switch allocation; switch traversal into the output register;
-registered link). A credit is usable 4 cycles after its flit left the output register, and a
-flit sent on it reaches the output register 2 cycles later, so one VC's credit loop is 6 cycles
-and one 4-flit VC carries at most 4/6 flits per cycle (417 M flits/s at 625 MHz), just below the
-17 flits per 16 beats that a 16-beat read stream at 400 MHz needs (425 M flits/s). The
-read-stream target therefore relies on successive response packets using both response VCs: the
-target NI alternates the response VC of new packets, and the routers' VC allocation keeps a
-packet on a VC of its own class (router document, Credit round trip).
+registered link). One VC's credit loop is 5 cycles, so one 4-flit VC carries at most 4/5 flits
+per cycle (500 M flits/s at 625 MHz) and a port with traffic on both VCs of a virtual network up
+to one flit per cycle (router document, Credit round trip). The target NI alternates the
+response VC of new packets, so a 16-beat read stream (17 flits per 16 beats at 400 MHz, 425 M
+flits/s) uses both response VCs.
 
 Targets
 -------
@@ -175,7 +173,9 @@ README and the known-issues list):
   per cycle (``make test``, mesh test ``throughput``);
 * one 128-bit initiator streaming 16-beat reads to one target: R busy on at least 95 percent of
   agent_clk cycles (``make test``, top test ``read_stream``);
-* hotspot with QoS regulation (not built in this release; see the known-issues list).
+* hotspot with QoS regulation: a high-priority initiator regulated to 25 percent of the port
+  receives at least 90 percent of its share, with mean read latency at most twice zero-load
+  (``make test``, top test ``hotspot``).
 
 Timing is 1.6 ns at the slow ASAP7 corner.
 
@@ -184,5 +184,6 @@ QoS
 
 Four levels (AxQOS[3:2]). In the network the level selects the request VC class for a new ID
 (levels 2 and 3: high class), ranks switch allocation, and orders target-NI issue. The
-per-initiator regulators (token buckets, outstanding limits, AxQOS override, urgency escalation)
-are not built in this release.
+per-initiator regulators (``bsn_qos_regulator``, one per initiator on its agent side: token
+buckets, outstanding limits, AxQOS override, urgency escalation, shadow registers applied at a
+quiet point) are specified in the QoS regulator document and set through the register block.

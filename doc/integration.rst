@@ -128,13 +128,23 @@ exclusive monitor, atomic unit), the index maps
 for multicast ``MCAST_BASE, INV_NODE_MASK, NUM_INV, INV_NODES, INV_DATA_W, INV_POIS_W``. ``bsn_noc``
 takes all of them as parameters and checks them at elaboration (``bsn_cfg_check``).
 
+============  ===============================================================================
+Config        Index maps (node id = y * MESH_X + x)
+============  ===============================================================================
+server-mesh   initiator i = 0 .. 11 at node 0, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 15; target
+              t = 0 .. 3 at node 1, 2, 13, 14, and ``MEM_NODES[t]`` in the same order, so
+              ``addr[13:12]`` = t; ``AGENT_CLK_IDX[i]`` = i
+edge-pair     initiator i at node i (i = 0 .. 2); target 0 at node 3; initiator 2 on
+              ``agent_clk[0]``
+============  ===============================================================================
+
 Fabric quiesce (Q-Channel) and router clock gating
 --------------------------------------------------
 
 Ports (both tops, ``noc_clk`` domain): ``qreq_n`` in, ``qaccept_n`` out, ``qdeny`` out,
 ``qactive`` out: an AMBA Q-Channel (AMBA Low Power Interface Specification, Q-Channel) for the
 SoC's clock controller. ``qreq_n`` may change asynchronously; it enters through a common-cell
-two-flop synchronizer (``bsn_sync_2ff``, reset value high). ``qaccept_n``, ``qdeny`` and
+two-flop synchronizer (``bsn_sync_2ff``, reset value low: a request). ``qaccept_n``, ``qdeny`` and
 ``qactive`` are registers on ``noc_clk``.
 
 Reset (AMBA Low Power Interface Specification, Q-Channel, device reset): in reset the fabric
@@ -295,6 +305,13 @@ To measure, write ``QOS_COMMIT.CLEAR`` = 1, wait until ``CLEAR_PENDING`` reads 0
 traffic, then read ``QOS_RD_BYTES`` .. ``QOS_WR_STALL``. ``QOS_STATUS`` and ``IRQ_STATUS``
 bits 1 (``QOS_SAT``) and 2 (``QOS_URG``) report counter saturation and urgency escalations;
 enable them in ``IRQ_ENABLE`` to raise ``irq``.
+
+Hotspot setting. With 11 batch initiators saturating one target beside a high-priority
+initiator regulated to 25 percent of the port (bucket depth two reads), its mean read latency
+stays within twice zero-load at any distance from the target with ``TGT_LO_CAP`` 2 (1.52 times
+at two hops, 1.57 at one); at ``TGT_LO_CAP`` 4 it is 2.49 times at two hops (1.88 at five).
+Measured by ``make test``, top test ``hotspot`` (zero-wait subordinate answering in order,
+latency from the AR handshake to the first R beat).
 
 Congestion base. ``CONG_BASE`` (reset 4, the zero-load flit-to-credit interval of a link) is the
 value every router's congestion monitor subtracts from its average; ``CONG_SEL`` and

@@ -7,7 +7,9 @@ high in the access phase), except a write of 1 to ``ERR_STATUS.VALID`` or ``RAS_
 is held until its clear has been applied in noc_clk and the control bundle's handshake has
 returned, 7 wait states at the rated clocks (100 MHz apb_clk, 625 MHz noc_clk), up to 11 when
 another settings write's bundle is still in flight. An access to an offset that is not in the
-table returns PSLVERR and has no effect. PSTRB selects the bytes that a write changes; PPROT is accepted and not checked.
+table returns PSLVERR and has no effect. A write to a read-only register or field has no effect
+and returns no PSLVERR. PSTRB selects the bytes that a write changes; PPROT is accepted and not
+checked.
 
 The map has one source, ``sw/bsn_regs.tsv``; ``sw/gen_regs.py`` generates from it the RTL package
 ``rtl/regs/bsn_regs_pkg.sv``, the C header ``sw/bsn_regs.h`` and the tables below, and
@@ -27,14 +29,17 @@ Notes
   that come from parameters).
 * ``ERR_STATUS``: the log holds the first error since the last clear, a decode error
   (``KIND`` = 0) or an exclusive access that an initiator NI refused with SLVERR (``KIND`` = 1,
-  initiator NI document, Exclusive accesses); both count in ``COUNT``; writing 1 to
+  initiator NI document, Exclusive accesses); both count in ``COUNT``, one error per request at
+  the initiator NI (a burst that the downsizer splits into several NI requests counts once per
+  request); writing 1 to
   ``VALID`` clears the log and the count. The log itself sits in the noc_clk domain; the
   registers show its latest snapshot, which crosses to apb_clk through the handshake bundle
   synchronizer a few cycles of each clock after the error. A snapshot taken before a clear took
   effect is discarded, and the clear takes effect before the clearing write completes (wait
   states above), so an error whose address handshake follows the completion of that write
   (PREADY high) always shows.
-* ``IRQ_STATUS.DECERR`` is set when a decode error appears in the log; ``irq`` is high while
+* ``IRQ_STATUS.DECERR`` is set when any entry appears in the log: a decode error, a refused
+  exclusive or a refused multicast access; ``irq`` is high while
   ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. Writing 1 clears the bit; a new error in the same
   cycle sets it again.
 * ``TGT_LO_CAP`` reaches every target NI in the noc_clk domain through the handshake bundle
@@ -70,7 +75,12 @@ Congestion base and read-out
 * ``CONG_VALUE`` (0x04c, RO): ``VALUE`` (bits 7:0), a snapshot of the selected port's
   congestion value, taken in the noc_clk domain and carried to apb_clk by the status snapshots;
   zero for a node or port that does not exist. ``SEL_NODE`` (bits 21:16) and ``SEL_PORT``
-  (bits 26:24) show the selection the snapshot was taken with.
+  (bits 26:24) show the selection the snapshot was taken with. A read of ``CONG_VALUE`` that
+  completes 12 or more apb_clk cycles after a ``CONG_BASE`` write completes shows a value under
+  the new base (rated clocks, control bundle idle; 7 to 12 cycles with the clock phase; a
+  router whose clock is gated keeps its value until it wakes): the bundle crossing, one noc_clk
+  cycle each in the router's monitor and the read-out register, then up to one whole read-out
+  handshake and its crossing.
 
 QoS regulators
 --------------

@@ -110,7 +110,8 @@ Initiator NI
   a write to a group whose set is empty              DECERR    ``ERR_KIND_MCAST_EMPTY``
   =================================================  ========  ======================
 
-  A read gets its len+1 DECERR beats locally, as an unmapped read; a refused write has its W
+  A write that breaks a format rule is a format error (SLVERR, kind 13) also when its group is
+  empty. A read gets its len+1 DECERR beats locally, as an unmapped read; a refused write has its W
   beats accepted and dropped and then gets its B, in ID order, as an unmapped write. No refused
   access reaches the network. The limit is one beat at edge-pair and three at server-mesh; a
   128-bit agent's one-beat write through the edge-pair downsizer is two flit-width beats and is

@@ -159,7 +159,8 @@ Kinds (``RAS_LOG.KIND``): 0 ``DATA_W``, 1 ``DATA_R``, 2 ``HDR_RTR``, 3 ``HDR_TGT
   collector in the noc_clk domain registers all events; when several arrive in one cycle the
   first in the order (kind, node, port) is logged. The log holds the first error since its clear
   (``RAS_LOG``: VALID, KIND, NODE, PORT, VC), and one 16-bit saturating counter per kind counts
-  every event (several in one cycle count several).
+  every event (several in one cycle count several). ``DATA_W`` and ``DATA_R`` events log port L
+  and VC 0 (the data is checked after it has left its VC).
 * Writing 1 to ``RAS_LOG.VALID`` clears the log and all counters.
 * Interrupt status bits (W1C, each with an enable in ``IRQ_ENABLE``): 3 ``DPAR`` (a data parity
   error), 4 ``HPAR`` (a header error), 5 ``TIMEOUT``, 6 ``LATE``. Bit 7 is reserved.
