@@ -58,10 +58,15 @@ Failing tests and missed targets
   makes and the checker did not allow. With the checker corrected both pass (``top_edge``: 13 of
   13 multicast and bypass lines; ``top_server``: ``mcast_bypass``, ``byp_single``, ``rand_rw``
   seed 1; ``make test LIST=top``). Found by the test, a weakness of the checker, not of the RTL.
-* The layout wrappers of the edge-pair initiator NI and register block (``syn/pnr/ini_ni``,
-  ``syn/pnr/regblock``) do not carry multicast: the NI there has no window (``INV_NODE_MASK``
-  zero) and the register block's ``mcast_mask`` output is left open, so a layout of them leaves
-  the multicast logic out; they were not changed with multicast.
+* QoS regulator AxVALID path (missed): with the port budgets that compose (layout document,
+  Constraints), the path from the regulator's applied-settings register (``u_commit.act_cfg``)
+  through the token compare to ``dn_awvalid`` arrives at 988 ps against the 960 ps its 40
+  percent share of the cycle leaves: -28.3 ps at the slow corner before placement, 21 cells
+  (``bash syn/synth.sh qos``). Its neighbour's share is used too: edge-pair's 128-bit
+  synchronous initiator's downsizer takes 638 ps from ``agent_awvalid`` into its response
+  tracker, so regulator, wire and downsizer need about 1.62 ns in one 1.6 ns cycle. Not fixed
+  in the RTL here: the compare computed a cycle early from registered state, or a register slice
+  on the regulator's dn side, would end the combinational path.
 * ``make pnr`` (edge-pair, unit by unit): adapter_sync (setup +376.3 ps, hold +50.5 ps at
   worst, DRC 0, 71 minutes) and qos (setup +83.7 ps, hold +47.6 ps, DRC 0, 25 minutes) pass on
   the RTL before header protection, the response timeout and node bypass; the adapter's run
@@ -195,9 +200,7 @@ Features not yet built
   (``RAS_INJ`` for its node arms the initiator NI only). Its events (``DATA_W``, ``HDR_TGT``) are
   error-log sources after the timeouts, so in a cycle with an earlier source's event they lose
   the first-error slot to it regardless of kind order. The adapter of an invalidation port
-  synthesizes its read path with constant inputs (no write-only form). The register block's
-  synthesis wrapper counts fewer error-log sources than the tops (no timeouts, no invalidation
-  NIs).
+  synthesizes its read path with constant inputs (no write-only form).
 * Error protection (units/ras): data parity, poison, header protection (generation, router
   check and route filter, NI checks and sinks), error injection and the response timeout with a
   4-bit slot generation are built. Remaining weaknesses: a late response 16 or more reuses of

@@ -23,39 +23,90 @@ Unit          What stands for the edge-pair instances                   Synthesi
 router        ``bsn_router`` (0, 0), 64-bit flits, 2-flit VCs. The      19,391 (x 4 in the top)
               four routers differ only in which two mesh ports face a
               neighbour.
-ini_ni        ``bsn_ini_ni`` of initiator 0 with its 8-entry reorder    13,727, 8 macros (x 3)
-              buffer. The three differ only in node and index; their
-              AXI side is at the flit width, after the adapter.
-tgt_ni        ``bsn_tgt_ni`` at node (1, 1).                            20,443
+ini_ni        ``bsn_ini_ni`` of initiator 0 with its 8-entry reorder    13,727, 8 macros (x 3),
+              buffer. The three differ only in node and index; their    before every port was
+              AXI side is at the flit width, after the adapter.         carried
+tgt_ni        ``bsn_tgt_ni`` at node (1, 1).                            20,443, before every port
+                                                                        was carried
+inv_ni        ``bsn_inv_ni`` with its ``bsn_tile_link_mux`` at node     not synthesized yet (x 3)
+              (0, 0); the three differ only in node.
 adapter       ``bsn_axi_adapter`` of initiator 2: 32-bit AXI on         20,250
               agent_clk (2.5 ns) upsized to 64 bits on noc_clk,
               asynchronous FIFOs on all five channels.
 adapter_sync  ``bsn_axi_adapter`` of initiator 1: 128-bit AXI           11,738
               downsized to 64 bits, both sides on noc_clk (no
               crossing).
+inv_adapter   ``bsn_axi_adapter`` of the 32-bit tile's invalidation     see ``make synth``
+              port: 64 to 32 bits (downsizer) on noc_clk, asynchronous  ``inv_adapter_32``
+              FIFOs to the tile's agent_clk (the clocks reversed).
+inv_adapter_  ``bsn_axi_adapter`` of the 128-bit tile's invalidation    see ``make synth``
+sync          port: 64 to 128 bits (upsizer), synchronous, noc_clk.     ``inv_adapter_128``
 qos           ``bsn_qos_regulator`` at 128 bits on a 1.6 ns clock (the  6,289 (x 3)
               synchronous initiators' clock), apb_clk 10 ns.
-regblock      ``bsn_regblock`` at edge-pair (3 initiators, 1 target,    9,367
-              2 x 2 mesh, configuration identifier 1).
+regblock      ``bsn_regblock`` at edge-pair (3 initiators, 1 target,    9,367, before every port
+              2 x 2 mesh, configuration identifier 1).                  was carried
 ============  ========================================================  ==========================
 
-Cell counts: ``PNR_STEP=synth syn/pnr.sh <unit>`` (and ``edge_pair`` for the whole top), the
-flow's synthesis statistics. The adapter of the 64-bit synchronous initiator (no width or clock
-conversion) has no logic of its own and is not a unit here.
+Each unit's wrapper carries every port of the unit as the edge-pair top instantiates it, at the
+top's parameters (the register block's error-protection source list and kinds, its bypass
+table, the multicast window of the initiator NI), so no logic is folded away by a constant or an
+open output; the invalidation adapters' read channels and AWID, AWLOCK and AWATOP are tied as in
+the top. Cell counts: ``PNR_STEP=synth syn/pnr.sh <unit>`` (and ``edge_pair`` for the whole top),
+the flow's synthesis statistics. The adapters of the 64-bit synchronous initiator and of its
+invalidation port (no width or clock conversion) have no logic of their own and are not units
+here.
 
 Constraints
 -----------
 
-Clocks at the specification's frequencies: noc_clk 1.6 ns, agent_clk 2.5 ns, apb_clk 10 ns.
-Every port has an input or output delay of 20 percent of the period of its domain's clock: the
-other side of each unit port is a register of the neighbouring unit (or of the SoC), so 20
-percent leaves the wire and that neighbour a share of the cycle; each SDC states this. The reset
-inputs come from the register of the domain's reset synchronizer and are timed like any other
-input (no false path, unlike the pre-placement SDCs of ``make synth``). Between clocks, the SDCs
-make the clocks asynchronous groups, with the reason: every crossing path runs through the
-project's crossing cells (gray-pointer asynchronous FIFOs, handshake bundle synchronizers, reset
-synchronizers). ``syn/pnr_check.tcl`` then checks those same paths for setup at the slow corner
-against a maximum delay of one period of the fastest clock. No other exception is used.
+Clocks at the specification's frequencies: noc_clk 1.6 ns, agent_clk 2.5 ns, apb_clk 10 ns; no
+clock is eased. Every port but the clocks has an input or output delay on the clock of its
+domain (an invalidation port on its tile's clock), and ``syn/pnr_check.tcl`` and, at ``make
+synth``, ``syn/sta.tcl`` fail on a port without one.
+
+* Budgets that compose. A unit port whose neighbour launches from or captures into a register
+  gets 20 percent of its clock's period in and out, which leaves the wire and the neighbour their
+  share. The QoS regulator is not such a neighbour: AxVALID, AxREADY and the W, B and R channels
+  pass through it combinationally (``bsn_qos_gate``: ``dn_valid = up_valid && gate_open``, with
+  ``gate_open`` from the same cycle's token compare of AxLEN and AxSIZE). Along those paths the
+  SoC, the regulator and its dn neighbour (the width and clock adapter, or the initiator NI where
+  the adapter is wires: edge-pair's 64-bit initiator) share one cycle, and the regulator's output
+  delay plus the neighbour's input delay is the whole period:
+
+  ===================================  =====  =========  ==========  ==============================
+  Path                                 SoC    Regulator  Neighbour   Delays
+  ===================================  =====  =========  ==========  ==============================
+  AWVALID, ARVALID, up to dn           20 %   40 %       40 %        regulator dn out 40 %,
+                                                                     neighbour in 60 %
+  other signals up to dn               20 %   30 %       50 %        regulator dn out 50 %,
+                                                                     neighbour in 50 %
+  READY of AW, W, AR; B and R, dn to   20 %   30 %       50 %        neighbour out 50 %,
+  up                                                                 regulator dn in 50 %
+  ===================================  =====  =========  ==========  ==============================
+
+  The regulator's up side keeps 20 percent in and out (the SoC's registers). The SDCs with these
+  budgets: ``syn/qos``, ``syn/adapter``, ``syn/adapter_128_64``, ``syn/pnr/qos``,
+  ``syn/pnr/adapter``, ``syn/pnr/adapter_sync`` and ``syn/pnr/ini_ni``. The server-mesh initiator
+  NI (``syn/ini_ni``) faces the adapter's asynchronous FIFOs (every server-mesh initiator is
+  asynchronous), so the regulator's path does not reach it. In the whole top
+  (``syn/pnr/edge_pair``) the paths lie inside, between the SoC's two 20 percent shares.
+* Minimum delays: 30 ps on every input, the clock-to-Q of ``DFFHQNx1_ASAP7_75t_R`` at the fast
+  corner (29.7 ps, RVT FF liberty) with no wire; -10 ps on every output, that flop's hold time at
+  the fast corner (8.8 ps) rounded up. Every input but the clocks is driven by a
+  ``BUFx2_ASAP7_75t_R``; every output drives 3.898 fF (the platform's ``ABC_LOAD_IN_FF``).
+* Asynchronous inputs: the resets and ``qreq_n`` (edge-pair top) enter only the first flop of
+  their synchronizer and carry the input delay of that synchronizer's clock, so that flop is
+  timed like any input register. The layout SDCs time the resets as inputs (no false path, unlike
+  the pre-placement SDCs of ``make synth``, where ``syn/sta.tcl`` accepts a port named in a
+  ``set_false_path -from``, with the reason in the SDC).
+* Between clocks, the SDCs make the clocks asynchronous groups, with the reason: every crossing
+  path runs through the project's crossing cells (gray-pointer asynchronous FIFOs, handshake
+  bundle synchronizers, reset and ``qreq_n`` synchronizers). ``syn/pnr_check.tcl`` then checks
+  those same paths for setup at the slow corner against a maximum delay of one period of the
+  fastest clock. No other exception is used.
+* The edge-pair top's ``qactive`` is constrained as a noc_clk output register; its SDC keeps a
+  marked place for the constraint of a combinational path from the initiator ports' ARVALID and
+  AWVALID.
 
 Flow settings (``syn/pnr/<unit>/config.mk``): as ``make synth``, plus ``CORE_UTILIZATION`` 50 and
 ``PLACE_DENSITY`` 0.60; ``CORNERS = WC BC``; the register-file macros' LEF and liberty where a

@@ -28,7 +28,8 @@ export TMPDIR=/tmp
 ulimit -s 1048576 || { echo "pnr: cannot raise the stack limit to 1 GB"; exit 1; }
 
 units=("$@")
-[ ${#units[@]} -gt 0 ] || units=(qos regblock router adapter adapter_sync tgt_ni ini_ni)
+[ ${#units[@]} -gt 0 ] ||
+  units=(qos regblock router adapter adapter_sync tgt_ni ini_ni inv_ni inv_adapter inv_adapter_sync)
 cores=${PNR_CORES:-2}
 min_mem=${PNR_MIN_MEM_MB:-10240}
 mem_wait=${PNR_MEM_WAIT_MIN:-60}

@@ -1,6 +1,7 @@
 # OpenSTA on one synthesized unit at the slow corner, before placement (ideal clocks).
 # Environment: LIB_FILES (slow-corner liberty files, standard cells first: their units, ps, are
 # the SDC's), NETLIST, TOP, SDC_FILE, SUMMARY (file for the per-clock summary lines).
+# Fails (exit status 1, no summary) when a port has no delay (see the port check below).
 # Reports: for every clock, the worst setup path ending at it, with its slack, start, end and
 # logic depth (cells in series, buffers included). With two clocks, the paths between them are
 # asynchronous clock groups in the SDC; here they are also checked against a maximum delay of one
@@ -15,6 +16,73 @@ read_sdc $::env(SDC_FILE)
 
 report_units
 check_setup -verbose
+
+# Port check: every input but the clocks starts, and every output ends, a path timed against a
+# clock, or is named in a set_false_path -from of the SDC (the pre-placement resets, with their
+# reason there). A port with no path at all (an input that drives no logic, an output driven by
+# a constant) is listed apart. Any other port has no delay: the unit fails.
+set clock_ports {}
+foreach clk [all_clocks] {
+  foreach src [get_property $clk sources] {
+    lappend clock_ports [get_full_name $src]
+  }
+}
+set excepted {}
+set sdc [open $::env(SDC_FILE)]
+foreach line [split [read $sdc] "\n"] {
+  if {[regexp {^\s*set_false_path\s+-from\s+\[get_ports\s+\{?([^\]\}]+)\}?\]} $line -> names]} {
+    foreach name $names {
+      lappend excepted $name
+    }
+  }
+}
+close $sdc
+set no_delay 0
+set no_path 0
+foreach port [get_ports *] {
+  set name [get_full_name $port]
+  if {$name in $clock_ports} {
+    continue
+  }
+  set skip 0
+  foreach pattern $excepted {
+    if {[string match $pattern $name]} {
+      set skip 1
+    }
+  }
+  if {$skip} {
+    continue
+  }
+  # A finite worst slack through the port: a timed path. Only the others are searched path by
+  # path (the search is slow on a unit with thousands of ports).
+  set slack [get_property $port slack_max]
+  if {$slack ne "INF" && $slack < 1e29} {
+    continue
+  }
+  set dir [get_property $port direction]
+  set paths [expr {$dir eq "input" ?
+                   [find_timing_paths -from $port -path_delay max -unconstrained] :
+                   [find_timing_paths -to $port -path_delay max -unconstrained]}]
+  set constrained 0
+  foreach path_end $paths {
+    set slack [get_property $path_end slack]
+    if {$slack ne "INF" && $slack < 1e29} {
+      set constrained 1
+    }
+  }
+  if {[llength $paths] == 0} {
+    incr no_path
+    puts "sta: port $name has no path"
+  } elseif {!$constrained} {
+    incr no_delay
+    puts "sta: no delay on port $name"
+  }
+}
+puts "sta: $no_delay ports without a delay, $no_path ports without a path"
+if {$no_delay > 0} {
+  puts "sta: FAIL: $no_delay ports without a delay (listed above)"
+  exit 1
+}
 
 set summary [open $::env(SUMMARY) w]
 

@@ -7,7 +7,8 @@
 # files.f (the synthesis file list; rtl/bsn_common.f is read as rtl/bsn_common_asap7.f, the
 # technology RAM wrappers). Work folder: build/synth/<unit>. Usage: syn/synth.sh [unit ...]
 # (default: all). At most two units run at a time (SYNTH_JOBS, 1 or 2). Exit status 1 if a unit
-# fails to synthesize or to report, or if a slack is negative.
+# fails to synthesize or to report, if a port has no delay (syn/sta.tcl), or if a slack is
+# negative.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow scripts (flow folder)}"
@@ -16,7 +17,7 @@ for tool in yosys sta make; do
 done
 export TMPDIR=/tmp
 
-all_units=(router ini_ni tgt_ni inv_ni adapter_128 adapter_64 regblock qos)
+all_units=(router ini_ni tgt_ni inv_ni adapter_128 adapter_64 inv_adapter regblock qos)
 units=("$@")
 [ ${#units[@]} -gt 0 ] || units=("${all_units[@]}")
 jobs_max=${SYNTH_JOBS:-2}
@@ -69,7 +70,7 @@ run_unit() {
   LIB_FILES="$lib_files" NETLIST="$netlist" TOP="$top" SDC_FILE="$sdc" \
     SUMMARY="$work/summary.txt" sta -no_init -exit "$root/syn/sta.tcl" > "$work/sta_wc.txt" 2>&1
   if ! grep -qx done "$work/summary.txt" 2> /dev/null; then
-    echo "timing failed: $work/sta_wc.txt"
+    echo "timing failed: $(grep -m1 '^sta: FAIL' "$work/sta_wc.txt") $work/sta_wc.txt"
     return 1
   fi
   # Cells and area of the top (the last "cells" and "Chip area" lines cover the whole design).

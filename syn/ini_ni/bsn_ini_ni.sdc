@@ -1,7 +1,9 @@
 # Timing constraints of one bsn_ini_ni (synthesis wrapper bsn_ini_ni_synth_top), ASAP7 units (ps).
 # noc_clk at 625 MHz. The AXI port faces the NI side of the width and clock adapter (its
-# asynchronous FIFOs) and the links face the local router's registers, so the input and output
-# delays leave the NI and its neighbour each their share of the cycle.
+# asynchronous FIFOs: every server-mesh initiator is asynchronous, so the QoS regulator's
+# combinational AxVALID path ends at the adapter's FIFOs and does not reach this port) and the
+# links face the local router's registers, so the input and output delays, 20 percent of the
+# period, leave the NI and its neighbour each their share of the cycle.
 current_design bsn_ini_ni_synth_top
 
 set clk_period 1600
@@ -9,8 +11,21 @@ set io_delay   [expr {$clk_period * 0.2}]
 
 create_clock -name noc_clk -period $clk_period [get_ports clk]
 
-set_input_delay  $io_delay -clock noc_clk [delete_from_list [all_inputs] [get_ports clk]]
-set_output_delay $io_delay -clock noc_clk [all_outputs]
+# Port environment. Every input but the clocks is driven by a BUFx2_ASAP7_75t_R and every output
+# drives 3.898 fF (ABC_LOAD_IN_FF, the load the platform's flow maps for). Minimum delays: an
+# input changes at the earliest 30 ps after its clock edge, the clock-to-Q of
+# DFFHQNx1_ASAP7_75t_R at the fast corner (29.7 ps, RVT FF liberty) with no wire; an output must
+# hold 10 ps past the edge, that flop's hold time at the fast corner (8.8 ps) rounded up.
+set in_min  30
+set out_min -10
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \
+    [delete_from_list [all_inputs] [get_ports {clk}]]
+set_load 3.898 [all_outputs]
+
+set_input_delay  -max $io_delay -clock noc_clk [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay  -min $in_min   -clock noc_clk [delete_from_list [all_inputs] [get_ports clk]]
+set_output_delay -max $io_delay -clock noc_clk [all_outputs]
+set_output_delay -min $out_min  -clock noc_clk [all_outputs]
 
 # Reset: before placement the reset is one unbuffered net to every control flop (its buffer tree
 # is built at placement), so its pre-placement delay means nothing. These constraints are for the

@@ -1,22 +1,26 @@
 // bsn_regblock_synth_top: flat-port wrapper of one bsn_regblock for synthesis and timing.
-// Function: brings every signal of the register block's APB4 port (apb_clk) out to flat ports,
-// with its noc_clk-side ports (decode-error events of every initiator NI, the target NIs'
-// low-class cap, the congestion base and every router port's congestion value), the flattened
-// QoS regulator interfaces (apb_clk), the error-protection events and settings (noc_clk) and
-// its interrupt. Parameters: server-mesh
-// (bsn_cfg_server_mesh_pkg): 12 initiators, 4 targets, 4 x 4 mesh, 128-bit flits, configuration
-// identifier 0.
+// Function: brings every port of the register block out to flat ports: APB4 (apb_clk), the
+// noc_clk-side ports (decode-error events, low-class cap, congestion base and values, the
+// error-protection events and settings, clock-gating and Q-Channel settings and status, node
+// bypass, multicast group sets), the flattened QoS regulator interfaces (apb_clk) and the
+// interrupt. Parameters: as the server-mesh top instantiates it (bsn_cfg_server_mesh_pkg): 12
+// initiators, 4 targets, 4 x 4 mesh, 128-bit flits, configuration identifier 0, the top's
+// error-protection source list and kinds, the node table's bypass directions.
 // Latency: that of bsn_regblock. Handshakes: APB4 setup and access phases.
 module bsn_regblock_synth_top
   import bsn_pkg::*;
+  import bsn_byp_pkg::*;
   import bsn_cfg_server_mesh_pkg::*;
   import bsn_qos_pkg::qos_cfg_t;
   import bsn_qos_pkg::qos_snap_t;
 #(
-    parameter  int unsigned APB_ADDR_W  = 12,
-    parameter  int unsigned APB_DATA_W  = 32,
-    // Error-protection event sources of server-mesh with the header checks
-    localparam int unsigned NUM_RAS_SRC = 2 * (NUM_TGT + NUM_INI) + MESH_X * MESH_Y * NUM_PORTS
+    parameter int unsigned APB_ADDR_W = 12,
+    parameter int unsigned APB_DATA_W = 32,
+    // Error-protection event sources, in the top's order: DATA_W per target, DATA_R per
+    // initiator, HDR_RTR per router port, HDR_TGT two per target, HDR_INI per initiator, TIMEOUT
+    // and LATE per initiator, DATA_W and HDR_TGT per invalidation port
+    localparam int unsigned NUM_RAS_SRC = 3 * NUM_TGT + 4 * NUM_INI + MESH_X * MESH_Y * NUM_PORTS +
+                                          2 * NUM_INV
 ) (
     // APB4 port (apb_clk domain): clock and synchronous reset
     input  logic                                                     apb_clk,
@@ -51,9 +55,8 @@ module bsn_regblock_synth_top
     input  logic                  [      NUM_INI-1:0]                qos_clear_ready,
     input  logic                  [      NUM_INI-1:0]                qos_snap_valid,
     input  qos_snap_t             [      NUM_INI-1:0]                qos_snap,
-    // noc_clk domain: error-protection events (server-mesh source list with the header checks:
-    // DATA_W per target, DATA_R per initiator, HDR_RTR per router port, HDR_TGT, HDR_INI; kinds
-    // fixed by source, locations from the ports) and settings
+    // noc_clk domain: error-protection events (kinds fixed by source as in the top, locations
+    // from the ports) and settings
     input  logic                  [  NUM_RAS_SRC-1:0]                ras_ev_valid,
     input  bsn_ras_pkg::ras_loc_t [  NUM_RAS_SRC-1:0]                ras_ev_loc,
     output logic                                                     ras_dpar_en,
@@ -66,9 +69,22 @@ module bsn_regblock_synth_top
     output logic                                                     ras_inj_gran,
     output logic                                                     ras_inj_arm,
     input  logic                                                     ras_inj_done,
-    // noc_clk domain: node bypass: the quiesce state in, the fault controller's quiesce request
-    // and the applied map and fault configuration out
+    // noc_clk domain: router clock gating and fabric quiesce settings out, status in
+    output logic                  [             15:0]                pm_idle_time,
+    output logic                                                     pm_cnt_clear,
+    output logic                                                     qch_sw_req,
+    output logic                  [             15:0]                qch_deny_bound,
+    input  logic                  [MESH_X*MESH_Y-1:0]                rtr_asleep,
+    input  logic                  [MESH_X*MESH_Y-1:0][         31:0] gated_cnt,
+    input  logic                                                     gated_sat,
     input  logic                  [              1:0]                qch_state,
+    input  logic                                                     qch_req,
+    input  logic                                                     qch_active,
+    input  logic                                                     qch_drained,
+    input  logic                  [              7:0]                qch_accept_cnt,
+    input  logic                  [              7:0]                qch_deny_cnt,
+    // noc_clk domain: node bypass: the fault controller's quiesce request, the applied map and
+    // fault configuration
     output logic                                                     fault_req,
     output logic                  [MESH_X*MESH_Y-1:0]                fault_map,
     output byp_cfg_t                                                 fault_cfg,
@@ -78,14 +94,36 @@ module bsn_regblock_synth_top
     output logic                                                     irq
 );
 
-  localparam int unsigned SrcTgtHdr = NUM_TGT + NUM_INI + MESH_X * MESH_Y * NUM_PORTS;
+  // First source of each group of the top's error-protection source list.
+  localparam int unsigned SrcRtrHdr = NUM_TGT + NUM_INI;
+  localparam int unsigned SrcTgtHdr = SrcRtrHdr + MESH_X * MESH_Y * NUM_PORTS;
+  localparam int unsigned SrcIniHdr = SrcTgtHdr + 2 * NUM_TGT;
+  localparam int unsigned SrcTmo = SrcIniHdr + NUM_INI;
+  localparam int unsigned SrcLate = SrcTmo + NUM_INI;
+  localparam int unsigned SrcInvDpar = SrcLate + NUM_INI;
+  localparam int unsigned SrcInvHdr = SrcInvDpar + NUM_INV;
+
+  // Bypass-neighbour direction of every tile: the node table's column, as the top passes it.
+  function automatic byp_table_t byp_table();
+    byp_table_t t;
+    t = '0;
+    for (int unsigned n = 0; n < MESH_X * MESH_Y; n++) begin
+      t[n] = NODE_TABLE[n].byp_dir;
+    end
+    return t;
+  endfunction
+
   bsn_ras_pkg::ras_kind_e [NUM_RAS_SRC-1:0] ras_ev_kind;
 
   for (genvar s = 0; s < NUM_RAS_SRC; s++) begin : g_kind
     assign ras_ev_kind[s] = (s < NUM_TGT) ? bsn_ras_pkg::RAS_DATA_W :
-        (s < NUM_TGT + NUM_INI) ? bsn_ras_pkg::RAS_DATA_R :
+        (s < SrcRtrHdr) ? bsn_ras_pkg::RAS_DATA_R :
         (s < SrcTgtHdr) ? bsn_ras_pkg::RAS_HDR_RTR :
-        (s < SrcTgtHdr + NUM_TGT) ? bsn_ras_pkg::RAS_HDR_TGT : bsn_ras_pkg::RAS_HDR_INI;
+        (s < SrcIniHdr) ? bsn_ras_pkg::RAS_HDR_TGT :
+        (s < SrcTmo) ? bsn_ras_pkg::RAS_HDR_INI :
+        (s < SrcLate) ? bsn_ras_pkg::RAS_TIMEOUT :
+        (s < SrcInvDpar) ? bsn_ras_pkg::RAS_LATE :
+        (s < SrcInvHdr) ? bsn_ras_pkg::RAS_DATA_W : bsn_ras_pkg::RAS_HDR_TGT;
   end
 
   bsn_apb_if #(
@@ -117,13 +155,14 @@ module bsn_regblock_synth_top
   end
 
   bsn_regblock #(
-      .NUM_INI  (NUM_INI),
-      .NUM_TGT  (NUM_TGT),
-      .MESH_X   (MESH_X),
-      .MESH_Y   (MESH_Y),
-      .FLIT_W   (FLIT_W),
-      .CONFIG_ID(0),
-      .NUM_RAS_SRC(NUM_RAS_SRC),
+      .NUM_INI      (NUM_INI),
+      .NUM_TGT      (NUM_TGT),
+      .MESH_X       (MESH_X),
+      .MESH_Y       (MESH_Y),
+      .FLIT_W       (FLIT_W),
+      .CONFIG_ID    (0),
+      .NUM_RAS_SRC  (NUM_RAS_SRC),
+      .BYP_DIR      (byp_table()),
       .INV_NODE_MASK(INV_NODE_MASK)
   ) u_regblock (
       .apb_clk        (apb_clk),
@@ -150,7 +189,19 @@ module bsn_regblock_synth_top
       .cong_base      (cong_base),
       .cong_value     (cong_value),
       .qos            (qos),
+      .pm_idle_time   (pm_idle_time),
+      .pm_cnt_clear   (pm_cnt_clear),
+      .qch_sw_req     (qch_sw_req),
+      .qch_deny_bound (qch_deny_bound),
+      .rtr_asleep     (rtr_asleep),
+      .gated_cnt      (gated_cnt),
+      .gated_sat      (gated_sat),
       .qch_state      (qch_state),
+      .qch_req        (qch_req),
+      .qch_active     (qch_active),
+      .qch_drained    (qch_drained),
+      .qch_accept_cnt (qch_accept_cnt),
+      .qch_deny_cnt   (qch_deny_cnt),
       .fault_req      (fault_req),
       .fault_map      (fault_map),
       .fault_cfg      (fault_cfg),

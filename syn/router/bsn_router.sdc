@@ -14,8 +14,21 @@ create_clock -name noc_clk -period $clk_period [get_ports clk]
 # cell (CLK to GCLK), so the gated flops are timed as noc_clk flops, and the cell's own setup
 # check times the enable (a register of the gating controller on the ungated clock).
 
-set_input_delay  $io_delay -clock noc_clk [delete_from_list [all_inputs] [get_ports clk]]
-set_output_delay $io_delay -clock noc_clk [all_outputs]
+# Port environment. Every input but the clocks is driven by a BUFx2_ASAP7_75t_R and every output
+# drives 3.898 fF (ABC_LOAD_IN_FF, the load the platform's flow maps for). Minimum delays: an
+# input changes at the earliest 30 ps after its clock edge, the clock-to-Q of
+# DFFHQNx1_ASAP7_75t_R at the fast corner (29.7 ps, RVT FF liberty) with no wire; an output must
+# hold 10 ps past the edge, that flop's hold time at the fast corner (8.8 ps) rounded up.
+set in_min  30
+set out_min -10
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \
+    [delete_from_list [all_inputs] [get_ports {clk}]]
+set_load 3.898 [all_outputs]
+
+set_input_delay  -max $io_delay -clock noc_clk [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay  -min $in_min   -clock noc_clk [delete_from_list [all_inputs] [get_ports clk]]
+set_output_delay -max $io_delay -clock noc_clk [all_outputs]
+set_output_delay -min $out_min  -clock noc_clk [all_outputs]
 
 # Reset: before placement the reset is one unbuffered net to every control flop (its buffer tree
 # is built at placement), so its pre-placement delay means nothing. These constraints are for the
