@@ -299,19 +299,17 @@ paths on their own against a maximum delay of one ``noc_clk`` period (1.6 ns).
 ===================================  ===========================================================
 Figure                               Result
 ===================================  ===========================================================
-cells                                31,594
-cell area                            4,466.7 um2, of which 48 percent in flops (5,897 flops:
-                                     per regulator the shadow and send sets and the four
-                                     counters, most of the rest)
-worst setup slack, ``noc_clk``       +836.1 ps, 14 cells: from an event-valid register of the
-                                     error log (``u_err_log.ev_valid_q``) to its saturating
-                                     error count (``u_err_log.snap_count``)
-worst setup slack, ``apb_clk``       +5365.5 ps, 13 cells: from input ``paddr`` through the read
+cells                                43,333
+cell area                            6,257.4 um2
+worst setup slack, ``noc_clk``       +296.4 ps, 25 cells: from an event-valid register of the
+                                     error-protection log (``u_ras_regs.u_log.ev_valid_q``) to
+                                     its saturating counters (``u_ras_regs.u_log.snap_count``)
+worst setup slack, ``apb_clk``       +5290.0 ps, 14 cells: from input ``paddr`` through the read
                                      multiplexer to output ``prdata`` (zero-wait read, within
                                      the access phase)
 crossing ``noc_clk`` to ``apb_clk``  +1421.8 ps against 1.6 ns, 2 cells: congestion snapshot
                                      word, source register to destination register
-crossing ``apb_clk`` to ``noc_clk``  +1421.8 ps against 1.6 ns, 2 cells: control word, source
+crossing ``apb_clk`` to ``noc_clk``  +1421.3 ps against 1.6 ns, 2 cells: control word, source
                                      register to destination register
 ===================================  ===========================================================
 
