@@ -58,6 +58,7 @@ bind bsn_ini_ni bsn_ini_ni_chk #(
     .out_crd_vc     (net_out.crd_vc),
     .free_valid     (rob_slot.free_valid),
     .free_slot      (rob_slot.free_slot),
+    .free_gen       (rob_slot.free_gen),
     .alloc_valid    (rob_slot.alloc_valid),
     .alloc_write    (rob_slot.alloc_write),
     .alloc_rslot    (u_alloc.wr_gnt && u_alloc.wr_rslot),

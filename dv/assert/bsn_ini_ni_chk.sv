@@ -7,8 +7,9 @@
 // cycles). Link: a flit only on a request VC and only with a credit (own counter per VC, reset
 // to VC_DEPTH), never more than VC_DEPTH credits, packets contiguous per VC. Slots: allocation
 // only while free_valid; per direction no more parts allocated than the accepted requests
-// contain; every mapped allocation is injected exactly once (its tag is pending until its head
-// flit), every head flit carries a pending tag; lerr_valid only for a pending unmapped write;
+// contain; every mapped allocation (slot and generation: an expired slot is reserved again
+// while its old packet waits) is injected exactly once, and every head flit carries a pending
+// slot and generation; lerr_valid only for a pending unmapped write;
 // retirement only of a stream with allocated slots; a decode-error event only in the cycle after
 // the allocation of an unmapped part. VC pinning: while a stream (ID tracker entry) of a direction
 // has allocated slots, all its packets use one VC, and the first packet of the stream takes the
@@ -88,6 +89,7 @@ module bsn_ini_ni_chk
     // Slot interface
     input logic                                    free_valid,
     input logic       [   $clog2(ROB_ENTRIES)-1:0] free_slot,
+    input gen_t                                    free_gen,         // generation it takes
     input logic                                    alloc_valid,
     input logic                                    alloc_write,
     input logic                                    alloc_rslot,      // R slot of an atomic
@@ -117,6 +119,7 @@ module bsn_ini_ni_chk
   localparam int unsigned MaxSize = $clog2(FLIT_W / 8);
   localparam int unsigned HdrFlits = req_hdr_flits(FLIT_W);
   localparam int unsigned LinkHiRun = 4;  // the specification's starvation bound of VC 0
+  localparam int unsigned NumGens = 1 << GEN_W;
 
   // An accepted address request, until all its parts are allocated.
   typedef struct {
@@ -135,9 +138,11 @@ module bsn_ini_ni_chk
   bit reset_seen;
   int credits[NumReqVcs];
   bit in_pkt[NumReqVcs];
-  bit inj_pending[ROB_ENTRIES];
-  int unsigned heads_due[ROB_ENTRIES];  // head flits still to come for the slot
-  bit unroll_tag[ROB_ENTRIES];  // slot of an unrolled multicast part
+  // Per slot and generation: an allocation whose packet has not yet left, its head flits still
+  // to come, and whether it is an unrolled multicast part.
+  bit inj_pending[ROB_ENTRIES][NumGens];
+  int unsigned heads_due[ROB_ENTRIES][NumGens];
+  bit unroll_tag[ROB_ENTRIES][NumGens];
   bit lerr_pending[ROB_ENTRIES];
   int unsigned parts_due[2];
   int unsigned stream_slots[2][ID_TRK_ENTRIES];
@@ -149,6 +154,8 @@ module bsn_ini_ni_chk
   int unsigned w_beat;
   int unsigned aw_len_q[$];
   logic [TAG_W-1:0] head_tag;
+  gen_t head_gen;
+  int unsigned head_key;  // slot and generation of the head flit (stream order key)
   route_hdr_t head_rt;
   txn_hdr_t head_txn;
   bit pin_valid[2][ID_TRK_ENTRIES];
@@ -157,8 +164,8 @@ module bsn_ini_ni_chk
   int unsigned stream_outs[2][ID_TRK_ENTRIES];  // parts counted as the ID tracker does
   ax_rec_t ax_q[2][$];  // accepted requests with parts left, in AXI order
   int unsigned stream_tags[2][ID_TRK_ENTRIES][$];  // mapped slots of a stream, allocation order
-  addr_t exp_addr[ROB_ENTRIES];  // header address of the part in a slot
-  logic [PKT_LEN_W-1:0] exp_len[ROB_ENTRIES];
+  addr_t exp_addr[ROB_ENTRIES][NumGens];  // header address of the part in a slot (generation)
+  logic [PKT_LEN_W-1:0] exp_len[ROB_ENTRIES][NumGens];
   logic [FLIT_W-1:0] hdr_lo[NumReqVcs];  // 64-bit flits: head flit waiting for its second flit
   bit hdr_wait[NumReqVcs];
   int unsigned hi_run;  // VC 1 sent in a row while both VCs requested
@@ -169,6 +176,8 @@ module bsn_ini_ni_chk
   assign head_tag = out_data[ROUTE_HDR_W+:TAG_W];
   assign head_rt  = out_data[ROUTE_HDR_W-1:0];
   assign head_txn = out_data[ROUTE_HDR_W+:TXN_HDR_W];
+  assign head_gen = head_txn.gen;
+  assign head_key = int'(head_gen) * ROB_ENTRIES + int'(head_tag);
 
   // Port assumption on one address request.
   function automatic bit ax_legal(addr_t addr, logic [7:0] len, logic [2:0] size, logic [1:0] burst,
@@ -194,8 +203,9 @@ module bsn_ini_ni_chk
     m = mcast_hdr_t'(bits);
     if (int'(m.txn.tag) < ROB_ENTRIES) begin
       a_mc_hdr :
-      assert (m.rt.pkt_type == PKT_MCAST_INV && m.ofs == exp_addr[m.txn.tag][MCAST_OFS_LSB+:MCAST_OFS_W]
-              && 4'(m.len) == 4'(exp_len[m.txn.tag]) && m.dst_mask != '0 &&
+      assert (m.rt.pkt_type == PKT_MCAST_INV &&
+              m.ofs == exp_addr[m.txn.tag][m.txn.gen][MCAST_OFS_LSB+:MCAST_OFS_W] &&
+              4'(m.len) == 4'(exp_len[m.txn.tag][m.txn.gen]) && m.dst_mask != '0 &&
               m.rt.ports == mcast_port_set(
           MESH_X, m.rt.src_x, m.rt.src_y, m.dst_mask
       ) && m.rsvd_hi == '0)
@@ -218,21 +228,22 @@ module bsn_ini_ni_chk
     addr_t    a;
     h = req_hdr_t'(bits);
     if (int'(h.txn.tag) < ROB_ENTRIES) begin
-      a = exp_addr[h.txn.tag];
-      if (unroll_tag[h.txn.tag]) begin
+      a = exp_addr[h.txn.tag][h.txn.gen];
+      if (unroll_tag[h.txn.tag][h.txn.gen]) begin
         a                             = '0;
-        a[MCAST_OFS_LSB+:MCAST_OFS_W] = exp_addr[h.txn.tag][MCAST_OFS_LSB+:MCAST_OFS_W];
+        a[MCAST_OFS_LSB+:MCAST_OFS_W] = exp_addr[h.txn.tag][h.txn.gen][MCAST_OFS_LSB+:MCAST_OFS_W];
       end
       a_part_hdr :
-      assert (h.addr == a && h.len == exp_len[h.txn.tag])
+      assert (h.addr == a && h.len == exp_len[h.txn.tag][h.txn.gen])
       else
         $error(
-            "bsn_ini_ni_chk: slot %0d header addr %h len %0d, its part addr %h len %0d",
+            "bsn_ini_ni_chk: slot %0d gen %0d header addr %h len %0d, its part addr %h len %0d",
             h.txn.tag,
+            h.txn.gen,
             h.addr,
             h.len,
-            exp_addr[h.txn.tag],
-            exp_len[h.txn.tag]
+            exp_addr[h.txn.tag][h.txn.gen],
+            exp_len[h.txn.tag][h.txn.gen]
         );
     end
   endtask
@@ -245,7 +256,7 @@ module bsn_ini_ni_chk
         in_pkt[v]  = 1'b0;
       end
       for (int e = 0; e < ROB_ENTRIES; e++) begin
-        inj_pending[e]  = 1'b0;
+        for (int g = 0; g < NumGens; g++) inj_pending[e][g] = 1'b0;
         lerr_pending[e] = 1'b0;
       end
       for (int d = 0; d < 2; d++) begin
@@ -346,11 +357,16 @@ module bsn_ini_ni_chk
             assert (!in_pkt[out_vc])
             else $error("bsn_ini_ni_chk: head flit inside a packet on VC %0d", out_vc);
             a_head_tag :
-            assert ((int'(head_tag) < ROB_ENTRIES) && inj_pending[head_tag])
-            else $error("bsn_ini_ni_chk: head flit with tag %0d that was not allocated", head_tag);
+            assert ((int'(head_tag) < ROB_ENTRIES) && inj_pending[head_tag][head_gen])
+            else
+              $error(
+                  "bsn_ini_ni_chk: head flit with tag %0d gen %0d that was not allocated",
+                  head_tag,
+                  head_gen
+              );
             if (int'(head_tag) < ROB_ENTRIES) begin
-              if (heads_due[head_tag] > 0) heads_due[head_tag]--;
-              if (heads_due[head_tag] == 0) inj_pending[head_tag] = 1'b0;
+              if (heads_due[head_tag][head_gen] > 0) heads_due[head_tag][head_gen]--;
+              if (heads_due[head_tag][head_gen] == 0) inj_pending[head_tag][head_gen] = 1'b0;
             end
             begin
               int d;
@@ -360,15 +376,16 @@ module bsn_ini_ni_chk
               st = int'(head_txn.stream);
               if (st < ID_TRK_ENTRIES) begin
                 a_stream_order :
-                assert (stream_tags[d][st].size() != 0 && stream_tags[d][st][0] == int'(head_tag))
+                assert (stream_tags[d][st].size() != 0 && stream_tags[d][st][0] == head_key)
                 else
                   $error(
-                      "bsn_ini_ni_chk: stream %0d (write %0d) sent slot %0d out of order",
+                      "bsn_ini_ni_chk: stream %0d (write %0d) sent slot %0d gen %0d out of order",
                       st,
                       d,
-                      head_tag
+                      head_tag,
+                      head_gen
                   );
-                if (stream_tags[d][st].size() != 0 && !inj_pending[head_tag]) begin
+                if (stream_tags[d][st].size() != 0 && !inj_pending[head_tag][head_gen]) begin
                   void'(stream_tags[d][st].pop_front());
                 end
                 if (pin_valid[d][st]) begin
@@ -465,13 +482,21 @@ module bsn_ini_ni_chk
         assert (parts_due[alloc_write||alloc_rslot] != 0)
         else $error("bsn_ini_ni_chk: more parts allocated than requested (write %0d)", alloc_write);
         if (parts_due[alloc_write||alloc_rslot] != 0) parts_due[alloc_write||alloc_rslot]--;
+        // A slot allocated again after its expiry may still have its old packet waiting; the
+        // new generation tells them apart, so only the same slot and generation is a repeat.
         a_alloc_once :
-        assert (!inj_pending[free_slot] && !lerr_pending[free_slot])
-        else $error("bsn_ini_ni_chk: slot %0d allocated again before its packet", free_slot);
+        assert (!inj_pending[free_slot][free_gen] && !lerr_pending[free_slot])
+        else
+          $error(
+              "bsn_ini_ni_chk: slot %0d gen %0d allocated again before its packet",
+              free_slot,
+              free_gen
+          );
         if (!alloc_decerr && !alloc_rslot) begin
-          inj_pending[free_slot] = 1'b1;
-          heads_due[free_slot]   = (alloc_unroll && alloc_heads != 0) ? int'(alloc_heads) : 1;
-          unroll_tag[free_slot]  = alloc_unroll;
+          inj_pending[free_slot][free_gen] = 1'b1;
+          heads_due[free_slot][free_gen]   = (alloc_unroll && alloc_heads != 0) ?
+              int'(alloc_heads) : 1;
+          unroll_tag[free_slot][free_gen] = alloc_unroll;
         end
         if (alloc_decerr && alloc_write) lerr_pending[free_slot] = 1'b1;
         begin
@@ -542,10 +567,11 @@ module bsn_ini_ni_chk
               ofs            = ofs + 12'((ax_q[d][k].part * MAX_PKT_BEATS) << ax_q[d][k].size);
               addr_exp[11:0] = ofs;
             end
-            exp_addr[free_slot] = addr_exp;
-            exp_len[free_slot]  = len_exp;
+            exp_addr[free_slot][free_gen] = addr_exp;
+            exp_len[free_slot][free_gen]  = len_exp;
             if (!alloc_decerr && !alloc_rslot)
-              stream_tags[d][alloc_stream].push_back(int'(free_slot));
+              stream_tags[d][alloc_stream].push_back(
+                  int'(free_gen) * ROB_ENTRIES + int'(free_slot));
             if (amo) begin
               // Each part of an atomic counts one slot in its own direction's tracker.
               int unsigned dd;
