@@ -41,7 +41,10 @@ and ``out_valid``. Parameter ``WIDTH``. Ports: ``clk, rst, in_valid, in_ready, i
 out_valid, out_ready, out_data[WIDTH]``. Latency one cycle.
 
 Microarchitecture. An output register (``out_valid``, ``out_data``) and a skid register.
-``in_ready`` is the inverted valid flop of the skid register, so it is a flop output. A word
+``in_ready`` is a flop loaded with the inverse of the skid register's next valid, so it is high
+exactly when the skid register is empty, except that it resets low: it is low while ``rst`` is
+high and in the first cycle after, and rises after the first edge with ``rst`` low, so no word is
+taken while the valid flops that would keep it are held in reset. A word
 goes straight to the output register when that register is empty or is being drained; it goes
 to the skid register only in the cycle after ``out_ready`` fell, when the output register is
 full and upstream has not yet seen ``in_ready`` low. The skid word moves to the output register
@@ -62,7 +65,9 @@ pointer of ``$clog2(DEPTH)+1`` bits (the array address plus a lap bit) and its g
 register; only the gray registers cross, each through a ``bsn_sync_2ff`` of ``SYNC_STAGES``
 flops in the other domain. ``wr_ready`` is the inverted full flop: full is registered from the
 next write gray pointer compared with the synchronized read gray pointer with its two MSBs
-inverted. The read side has an output register (``rd_valid``, ``rd_data``) loaded from the array
+inverted. Full resets high, so ``wr_ready`` is low while ``wr_rst`` holds the write pointer and in
+the first ``wr_clk`` cycle after, and rises after the first edge with ``wr_rst`` low; a word
+written while ``rd_rst`` is still high is kept and read once the read side leaves reset. The read side has an output register (``rd_valid``, ``rd_data``) loaded from the array
 whenever it is empty or being read and the array is not empty; the array-empty flag is
 registered from the next read gray pointer compared with the synchronized write gray pointer.
 So the FIFO holds ``DEPTH`` words in the array plus one in the output register, and every
@@ -316,7 +321,9 @@ What was run on the common cells (all at the date of this page):
   common-cell unit testbench has no test of ``bsn_arb_2class`` yet.
 * Formal (``make formal``, which runs ``dv/scripts/run_formal.sh`` over ``dv/formal/*/*.sby``;
   SymbiYosys with ``read_slang``; each wrapper assumes reset in the first cycle and legal use
-  of the cell). All are full proofs (prove mode), none bounded; the run takes about 20 s:
+  of the cell). All are full proofs (prove mode), none bounded, beside one reachability cover
+  of ``bsn_async_fifo``; ``make formal`` with ``FORMAL_JOBS=2`` on a loaded machine took 25
+  minutes, the longest proof ``bsn_async_fifo`` at DEPTH 8 (193 s):
 
   ================  =============  ==============  =============================================
   Cell              Parameters     Engine          Properties proved
@@ -337,6 +344,19 @@ What was run on the common cells (all at the date of this page):
                                                    integrity: an arbitrary tracked push leaves
                                                    after exactly the entries ahead of it, with
                                                    its data
+  bsn_skid_buf      WIDTH = 1, 4   abc pdr         output held while stalled, at most two
+                                                   words, ``out_valid`` exactly when a word is
+                                                   held, ``in_ready`` low in reset and in the
+                                                   first cycle after, otherwise only with two
+                                                   words held; an arbitrary tracked word leaves
+                                                   once, in order, unchanged
+  bsn_async_fifo    DEPTH = 4, 8   abc pdr         both clocks free (multiclock): pointers equal
+                                   (cover: smtbmc  the words accepted and delivered, at most
+                                   yices, DEPTH 4) ``DEPTH`` words, gray codes one bit per edge,
+                                                   read side held while stalled, ``wr_ready`` low
+                                                   in write reset and in the first write cycle
+                                                   after; an arbitrary tracked word is read
+                                                   unchanged at its pointer
   bsn_credit_cnt    DEPTH = 1,     smtbmc yices    ``count`` equals ``DEPTH`` minus ``dec``
                     3, 4           (k-induction)   plus ``inc``, ``count`` within 0..DEPTH,
                                                    ``avail == (count != 0)``
@@ -362,9 +382,10 @@ What was run on the common cells (all at the date of this page):
 
 Not proved or not run:
 
-* No formal proof of ``bsn_skid_buf``, ``bsn_async_fifo``, ``bsn_hs_sync``, ``bsn_sync_2ff``
-  and ``bsn_rst_sync``; the crossing cells are covered by the bound checkers and simulation
-  only, and no CDC tool was run. Metastability is not modelled in simulation.
+* No formal proof of ``bsn_hs_sync``, ``bsn_sync_2ff`` and ``bsn_rst_sync``; they are covered
+  by the bound checkers and simulation only, and no CDC tool was run. The ``bsn_async_fifo``
+  proof treats the synchronizer flops as plain registers; metastability is modelled neither
+  there nor in simulation.
 * The proofs hold at the parameters listed; larger N and DEPTH are covered only by the bound
   checkers in simulation. The FIFO proofs use WIDTH = 4.
 * ``bsn_arb_prio`` behavior for a ``prio`` with more than one bit set is outside the contract

@@ -11,8 +11,10 @@
 // synchronizer stage holds a pointer that lags its source, more so further from it, by at most
 // DEPTH; with full low the write side sees fewer than DEPTH words, with empty low the read side
 // sees a word; the array holds the reference queue's words at their pointers. Occupancy is taken
-// from the binary pointers of both domains, which the simulation may read directly. Checks start
-// after the first reset of both sides and are off while either reset is high.
+// from the binary pointers of both domains, which the simulation may read directly. Reset:
+// wr_ready is low in every write-side cycle after a wr_clk edge with wr_rst high (in reset and in
+// the first cycle after it), checked from the first write reset on. The other checks start after
+// the first reset of both sides and are off while either reset is high.
 module bsn_async_fifo_chk #(
     parameter int unsigned WIDTH       = 8,
     parameter int unsigned DEPTH       = 8,
@@ -63,6 +65,8 @@ module bsn_async_fifo_chk #(
   endfunction
 
   bit               wr_reset_seen;
+  // wr_rst at the previous wr_clk edge
+  bit               wr_rst_q;
   bit               rd_reset_seen;
   logic [ PtrW-1:0] array_count;
   logic [WIDTH-1:0] ref_queue     [$];
@@ -76,6 +80,7 @@ module bsn_async_fifo_chk #(
 
   initial begin
     wr_reset_seen = 1'b0;
+    wr_rst_q      = 1'b0;
     rd_reset_seen = 1'b0;
   end
 
@@ -134,6 +139,7 @@ module bsn_async_fifo_chk #(
   end
 
   always @(posedge wr_clk) begin
+    wr_rst_q <= wr_rst;
     if (wr_rst) begin
       wr_reset_seen <= 1'b1;
       ref_wr_cnt    <= '0;
@@ -156,6 +162,9 @@ module bsn_async_fifo_chk #(
     end
   end
 
+  a_wr_rst_ready :
+  assert property (@(posedge wr_clk) disable iff (!wr_reset_seen) wr_rst_q |-> !wr_ready)
+  else $error("bsn_async_fifo_chk: wr_ready high in write reset or in the first cycle after it");
   a_no_write_full :
   assert property (@(posedge wr_clk) disable iff (wr_rst || rd_rst || !wr_reset_seen ||
       !rd_reset_seen) wr_valid && wr_ready |-> array_count < PtrW'(DEPTH))

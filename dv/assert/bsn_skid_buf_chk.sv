@@ -2,9 +2,10 @@
 //
 // Cell: out_valid and out_data hold while out_valid is high and out_ready low; the words leave
 // in the order they entered and unchanged (reference queue); at most two words are held, in_ready
-// is low only with two words held, out_valid is high whenever a word is held, and the words held
-// are out_valid plus (not in_ready). Checks start
-// after the first reset and are off while rst is high.
+// is low in every cycle after an edge with rst high (in reset and in the first cycle after it)
+// and otherwise only with two words held, out_valid is high whenever a word is held, and the
+// words held are out_valid plus (not in_ready) outside the first cycle after reset. Checks start
+// after the first reset; all but the reset check of in_ready are off while rst is high.
 module bsn_skid_buf_chk #(
     parameter int unsigned WIDTH = 8
 ) (
@@ -19,13 +20,19 @@ module bsn_skid_buf_chk #(
 );
 
   bit                      reset_seen;
+  // rst at the previous edge
+  bit                      rst_q;
   logic        [WIDTH-1:0] ref_queue  [$];
   logic        [WIDTH-1:0] ref_head;
   int unsigned             ref_size;
 
-  initial reset_seen = 1'b0;
+  initial begin
+    reset_seen = 1'b0;
+    rst_q      = 1'b0;
+  end
 
   always @(posedge clk) begin
+    rst_q <= rst;
     if (rst) begin
       reset_seen <= 1'b1;
       ref_queue.delete();
@@ -56,11 +63,14 @@ module bsn_skid_buf_chk #(
   assert property (ref_size <= 2)
   else $error("bsn_skid_buf_chk: more than two words held");
   a_in_ready :
-  assert property (!in_ready |-> ref_size == 2)
+  assert property (!in_ready && !rst_q |-> ref_size == 2)
   else $error("bsn_skid_buf_chk: in_ready low with a free entry");
   a_held :
-  assert property (ref_size == int'(out_valid) + int'(!in_ready))
+  assert property (ref_size == int'(out_valid) + int'(!in_ready && !rst_q))
   else $error("bsn_skid_buf_chk: words held differ from out_valid plus not in_ready");
+  a_rst_ready :
+  assert property (@(posedge clk) disable iff (!reset_seen) rst_q |-> !in_ready)
+  else $error("bsn_skid_buf_chk: in_ready high in reset or in the first cycle after it");
   a_out_valid :
   assert property (out_valid == (ref_size != 0))
   else $error("bsn_skid_buf_chk: out_valid inconsistent with the words held");

@@ -6,9 +6,8 @@
 // crossing, the empty flag, the output register; plus up to one edge of sampling uncertainty).
 // Full rate: one transfer per cycle on each side while the other keeps up, given DEPTH of at
 // least the pointer round trip (about 2 * SYNC_STAGES + 3 cycles).
-// Handshakes: valid/ready on both sides; a transfer happens when valid and ready are both high.
-// wr_ready is the registered not-full flag; rd_valid and rd_data are flop outputs and stay stable
-// while rd_valid is high and rd_ready is low.
+// Handshakes: valid/ready on both sides (a transfer when both are high). wr_ready is the
+// registered not-full flag; rd_valid and rd_data are flops, stable while rd_ready is low.
 // Crossing: each side keeps a binary pointer (array address) and its gray code in a register;
 // only the gray registers cross, through bsn_sync_2ff. Full compares the next write gray pointer
 // with the synchronized read pointer (two MSBs inverted), empty compares the next read gray
@@ -16,8 +15,9 @@
 // (wr_clk flops selected by the rd_clk pointer) ends in the rd_clk output register; the entry it
 // selects was written at least SYNC_STAGES rd_clk cycles earlier. Constrain that path, and the
 // gray pointers into the synchronizers, with a maximum delay of one period of the faster clock.
-// Reset: wr_rst and rd_rst are asserted together and held for SYNC_STAGES + 2 cycles of the
-// slower clock; the FIFO is then empty.
+// Reset: wr_rst and rd_rst asserted together for SYNC_STAGES + 2 cycles of the slower clock
+// empty the FIFO. Full resets high: wr_ready is low in wr_rst and rises after the first wr_clk
+// edge with wr_rst low (a word written while rd_rst is still held is kept).
 module bsn_async_fifo #(
     parameter int unsigned WIDTH       = 8,
     parameter int unsigned DEPTH       = 8,
@@ -94,7 +94,7 @@ module bsn_async_fifo #(
     if (wr_rst) begin
       wr_bin_q  <= '0;
       wr_gray_q <= '0;
-      wr_full_q <= 1'b0;
+      wr_full_q <= 1'b1;
     end else begin
       wr_bin_q  <= wr_bin_d;
       wr_gray_q <= wr_gray_d;

@@ -9,7 +9,9 @@
 // Handshakes: a transfer happens on each side when valid and ready are both high. out_valid and
 // out_data stay stable while out_valid is high and out_ready is low. in_ready and out_valid are
 // flop outputs.
-// Reset: synchronous; both entries empty. Data registers are not reset.
+// Reset: synchronous; both entries empty, in_ready low, so that nothing is taken while the
+// registers that would keep it are held; in_ready rises in the cycle after the first edge with
+// rst low. Data registers are not reset.
 module bsn_skid_buf #(
     parameter int unsigned WIDTH = 8
 ) (
@@ -36,14 +38,16 @@ module bsn_skid_buf #(
   logic             skid_valid_q;
   logic             skid_valid_d;
   logic [WIDTH-1:0] skid_data_q;
+  logic             in_ready_q;
   logic             in_fire;
   logic             out_free;
   logic             load_out_from_in;
   logic             load_out_from_skid;
   logic             load_skid;
 
-  // in_ready is high exactly when the skid register is empty.
-  assign in_fire            = in_valid && !skid_valid_q;
+  // Out of reset, in_ready_q is high exactly when the skid register is empty (it is loaded with
+  // the skid register's next value inverted); in reset and in the cycle after, it is low.
+  assign in_fire            = in_valid && in_ready_q;
   // The output register can take a new entry when it is empty or is being drained.
   assign out_free           = !out_valid_q || out_ready;
   assign load_out_from_skid = skid_valid_q && out_ready;
@@ -73,9 +77,11 @@ module bsn_skid_buf #(
     if (rst) begin
       out_valid_q  <= 1'b0;
       skid_valid_q <= 1'b0;
+      in_ready_q   <= 1'b0;
     end else begin
       out_valid_q  <= out_valid_d;
       skid_valid_q <= skid_valid_d;
+      in_ready_q   <= !skid_valid_d;
     end
   end
 
@@ -93,7 +99,7 @@ module bsn_skid_buf #(
     end
   end
 
-  assign in_ready  = !skid_valid_q;
+  assign in_ready  = in_ready_q;
   assign out_valid = out_valid_q;
   assign out_data  = out_data_q;
 

@@ -18,6 +18,8 @@
 // pointer that lags its source by at most DEPTH, more so further from the source; with full low
 // the write side sees fewer than DEPTH words, with empty low the read side sees a word; the
 // tracked word sits in the array at its pointer until it is read.
+// Reset: wr_ready is low in every write-side cycle after a wr_clk edge with rst high (in reset
+// and in the first write-side cycle after it), so no write is taken while the pointer is held.
 module bsn_async_fifo_formal #(
     parameter int unsigned WIDTH       = 1,
     parameter int unsigned DEPTH       = 4,
@@ -90,6 +92,7 @@ module bsn_async_fifo_formal #(
   assign array_count = wr_bin - rd_bin;
 
   logic             wr_rst_done = 1'b0;
+  logic             wr_rst_q = 1'b0;  // rst at the previous wr_clk edge
   logic             rd_rst_done = 1'b0;
   logic             checking;
   logic             wr_fire;
@@ -113,6 +116,10 @@ module bsn_async_fifo_formal #(
   assign rd_fire  = rd_valid && rd_ready;
 
   // Write domain references.
+  always_ff @(posedge wr_clk) begin
+    wr_rst_q <= rst;
+  end
+
   always_ff @(posedge wr_clk) begin
     if (rst) begin
       wr_rst_done        <= 1'b1;
@@ -161,10 +168,14 @@ module bsn_async_fifo_formal #(
     end else begin
       assume (!rst);
     end
+    if (wr_rst_q) begin
+      assert (!wr_ready);
+    end
     if (checking) begin
-      // Full seen by the write side while the read side sees empty: both flags are conservative,
-      // so this is reachable (covered by the cover task), not a fault.
-      cover (u_dut.wr_full_q && u_dut.rd_empty_q);
+      // Full seen by the write side, after writes, while the read side sees empty: both flags are
+      // conservative, so this is reachable (covered by the cover task), not a fault. (Full from
+      // reset, before any write, does not count.)
+      cover (u_dut.wr_full_q && u_dut.rd_empty_q && (ref_wr_cnt != '0));
       assert (wr_bin == ref_wr_cnt);
       assert (rd_bin == ref_rd_cnt + PtrW'(rd_valid));
       assert (array_count <= PtrW'(DEPTH));

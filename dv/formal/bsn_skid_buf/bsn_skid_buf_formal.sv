@@ -3,8 +3,10 @@
 // Free inputs: rst, in_valid, in_data, out_ready, track; rst is assumed high in the first cycle.
 // A reference count (words accepted upstream minus words delivered downstream) is kept here.
 // Properties: out_valid and out_data hold while out_valid is high and out_ready low; at most two
-// words are held; in_ready is low only with two words held; out_valid is high exactly when a word
-// is held; the words held are out_valid plus (not in_ready). Order, loss and duplication: the word accepted in a cycle with track high (while no
+// words are held; in_ready is low in every cycle after an edge with rst high (in reset and in the
+// first cycle after it), and otherwise only with two words held; out_valid is high exactly when a
+// word is held; the words held are out_valid plus (not in_ready) outside the first cycle after
+// reset. Order, loss and duplication: the word accepted in a cycle with track high (while no
 // word is tracked) is tracked with the number of words ahead of it; each delivery decrements that
 // number, the tracked word stays held until it leaves (lemma: number ahead below the count), and
 // whenever it is at the head with out_valid high, out_data must equal it. As the tracked word is
@@ -40,6 +42,7 @@ module bsn_skid_buf_formal #(
   );
 
   logic              f_past_valid = 1'b0;
+  logic              f_rst_q = 1'b0;  // rst at the previous edge
   logic              in_fire;
   logic              out_fire;
   logic [CountW-1:0] ref_count;
@@ -54,6 +57,7 @@ module bsn_skid_buf_formal #(
 
   always_ff @(posedge clk) begin
     f_past_valid <= 1'b1;
+    f_rst_q      <= rst;
   end
 
   always_ff @(posedge clk) begin
@@ -92,14 +96,17 @@ module bsn_skid_buf_formal #(
     if (!f_past_valid) begin
       assume (rst);
     end
+    if (f_rst_q) begin
+      assert (!in_ready);
+    end
     if (f_past_valid && !rst) begin
       if (stall_q) begin
         assert (out_valid && (out_data == stall_data_q));
       end
       assert (ref_count <= CountW'(2));
-      assert (in_ready || (ref_count == CountW'(2)));
+      assert (in_ready || f_rst_q || (ref_count == CountW'(2)));
       assert (out_valid == (ref_count != '0));
-      assert (ref_count == CountW'(out_valid) + CountW'(!in_ready));
+      assert (ref_count == CountW'(out_valid) + CountW'(!in_ready && !f_rst_q));
       if (trk_valid) begin
         assert (trk_ahead < ref_count);
       end
