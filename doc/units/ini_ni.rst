@@ -552,7 +552,11 @@ clears the ID trackers, the write sequencer, the per-VC packet state and the AW/
 sets the credit counters to ``VC_DEPTH``. Datapath registers (header queue entries, tracker IDs,
 the output register payload) are not reset; every one of them is written before it is used.
 Every control output of the AXI port is known from reset on: ``arready``, ``awready`` and
-``wready`` come from reset flops, ``rvalid`` and ``bvalid`` from the reorder buffer's reset queue
+``wready`` come from flops that reset low, so no request or beat is taken while the state that
+would keep it is held in reset. ``arready`` and ``awready`` rise at the earliest after the first
+edge with ``rst`` low, and only with ``hold`` low (at the tops the Q-Channel controller leaves
+reset in DRAIN, so they stay low until it reaches RUN); ``wready`` rises only after an AW
+handshake. ``rvalid`` and ``bvalid`` come from the reorder buffer's reset queue
 flags (``bvalid`` is the head's B-entry flag ANDed with the not-empty flag), and ``rlast`` is the
 R queue head's flag ANDed with ``rvalid`` (reorder buffer, R output queue). ``rid``, ``rdata``,
 ``rresp``, ``bid`` and ``bresp`` are data, defined while their VALID is high.

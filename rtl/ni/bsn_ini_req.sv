@@ -250,7 +250,8 @@ module bsn_ini_req #(
       };
 
   // AxREADY is one register: both entries free of a request taken in this cycle, and no quiesce
-  // hold (which therefore takes effect in the next cycle).
+  // hold (which therefore takes effect in the next cycle). It resets low, so no request is taken
+  // while the entry valid flags are held in reset; it rises after the first edge with rst low.
   assign ax_ready = ready_q;
   assign buf_empty = (ent_vld_q == '0);
   assign ax_accept = ax_valid && ax_ready;
@@ -306,7 +307,7 @@ module bsn_ini_req #(
       ent_vld_q <= '0;
       old_q     <= 1'b0;
       ofs_q     <= 1'b0;
-      ready_q   <= 1'b1;
+      ready_q   <= 1'b0;
     end else begin
       ent_vld_q <= ent_vld_d;
       old_q     <= old_d;

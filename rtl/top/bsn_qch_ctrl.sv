@@ -175,8 +175,8 @@ module bsn_qch_ctrl #(
   assign qaccept_n    = qaccept_n_q;
   assign qdeny        = qdeny_q;
   assign qactive      = qactive_q;
-  // Low in reset: the initiator NIs' AxREADY registers reset high, so the hold of the reset
-  // state takes effect, as any hold does, from the second cycle after it is seen.
+  // Low in reset: the initiator NIs' AxREADY registers are low in reset and in the first cycle
+  // after it; the hold of the reset state keeps them low from the second cycle on.
   assign hold         = ((state_q == Q_DRAIN) || (state_q == Q_QUIESCED)) && !rst;
   assign fab_quiesced = (state_q == Q_QUIESCED);
   assign state        = state_q;
