@@ -3,7 +3,8 @@ Registers
 
 The register block (``bsn_regblock``) is an APB4 subordinate on ``apb_clk`` with a 4 KB window of
 32-bit registers at word-aligned offsets. Every access completes with zero wait states (PREADY
-high in the access phase). An access to an offset that is not in the table returns PSLVERR and
+high in the access phase) out of reset; while the register block's reset is held PREADY is low
+and no access takes effect. An access to an offset that is not in the table returns PSLVERR and
 has no effect. PSTRB selects the bytes that a write changes; PPROT is accepted and not checked.
 
 The map has one source, ``sw/bsn_regs.tsv``; ``sw/gen_regs.py`` generates from it the RTL package

@@ -8,9 +8,10 @@
 // congestion base, the congestion selection and the eight multicast sets cross to noc_clk as one
 // handshake bundle (latest value wins); the error log and the congestion value return as
 // handshake snapshots. The regulators do their own crossings (bsn_qos_cfg_if).
-// Latency: zero-wait APB (PREADY high in every access phase); a register write reaches noc_clk
-// after one handshake (a few cycles of each clock); an error reaches ERR_STATUS and IRQ_STATUS
-// about six cycles of each clock after the NI reports it.
+// Latency: zero-wait APB (PREADY high in every access phase out of reset; low, with no access
+// taken, while apb_rst is high); a register write reaches noc_clk after one handshake (a few
+// cycles of each clock); an error reaches ERR_STATUS and IRQ_STATUS about six cycles of each
+// clock after the NI reports it.
 // Handshakes: APB4 setup and access phases; PSLVERR for unmapped offsets, for the regulator
 // blocks of absent initiators and for a refused FAULT_MAP write (bsn_fault_regs); PSTRB selects
 // the bytes written. irq is a registered level in the apb_clk domain.
@@ -239,7 +240,8 @@ module bsn_regblock
   logic [31:0] rdata;
   logic [31:0] wmask;  // PSTRB expanded to bits
 
-  assign access    = apb.psel && apb.penable;
+  // No access completes while the apb_clk registers are held in reset: PREADY is low then.
+  assign access    = apb.psel && apb.penable && !apb_rst;
   assign wr_access = access && apb.pwrite;
   assign ofs       = {apb.paddr[11:2], 2'b00};
 
@@ -655,7 +657,7 @@ module bsn_regblock
     endcase
   end
 
-  assign apb.pready  = 1'b1;
+  assign apb.pready  = !apb_rst;
   assign apb.prdata  = (access && !apb.pwrite && hit) ? rdata : '0;
   // PSLVERR: an unmapped offset, or a refused FAULT_MAP write (the map is unchanged).
   assign apb.pslverr = access && (!hit || fault_refuse);
