@@ -30,6 +30,29 @@ Every reset input is active low and may be asserted asynchronously; each is sync
 domain by ``bsn_rst_sync`` and all flops use synchronous reset, so each clock must run while its
 reset is asserted. Assert all resets together for at least 8 cycles of the slowest clock.
 
+Release: number the edges of a domain's clock from the first one at which its reset input is high
+(edge 1). The domain's internal reset ends after edge 2. No READY is high while the state that
+would keep the transfer is held in reset; an agent may raise VALID from edge 1, and the transfer
+waits for READY, which is:
+
+* ``ini_arready``, ``ini_awready`` of an asynchronous initiator (its ``agent_clk``) and of a
+  synchronous initiator with a width converter (``noc_clk``): first high after edge 3, so the
+  first handshake is at edge 4; ``ini_wready`` likewise, except behind an upsizer, where it rises
+  only after an AW handshake. A request taken while the NI is still in reset or held waits in
+  the adapter.
+* ``ini_arready``, ``ini_awready`` of a synchronous initiator without a converter (the initiator
+  NI's registers, ``noc_clk``): low in reset and in the first cycle after it, then held low by the
+  Q-Channel controller, which leaves reset in DRAIN (below); with ``qreq_n`` high at the release
+  first high after edge 6, first handshake at edge 7. Its ``ini_wready`` rises only after an AW
+  handshake.
+* ``tgt_rready``, ``tgt_bready`` (``noc_clk``) and ``inv_bready`` (the tile's clock, ``noc_clk``
+  for a synchronous tile): first high after edge 3.
+* ``pready`` (``apb_clk``): low while the register block is in reset, high from the cycle after
+  edge 2; an access phase, which at the earliest ends at edge 3, completes with no wait state.
+
+Each count is one edge later when the reset input rises too close to an edge to be sampled there
+(the synchronizer's sampling uncertainty).
+
 Ports
 -----
 
@@ -145,14 +168,15 @@ reset in either interface state:
 * ``qreq_n`` high (Q_EXIT): the synchronizer resets to a request, so the controller leaves reset
   in DRAIN with ``hold`` high; the synchronized ``qreq_n`` shows high in the third cycle after
   reset, and in the fourth the controller is in RUN and ``qaccept_n`` is high, which completes
-  Q_EXIT into Q_RUN. The
-  initiator NIs take no AXI request in the second to fourth cycles after reset.
+  Q_EXIT into Q_RUN. The initiator NIs' AxREADY registers reset low and ``hold`` keeps them low,
+  so the NIs take no AXI request in the first to fourth cycles after reset; their AxREADY is
+  first high in the fifth.
 * ``qreq_n`` low (Q_STOPPED): ``qaccept_n`` stays low until ``qreq_n`` rises; the controller
   drains the empty fabric into QUIESCED (4 cycles after reset, ``fab_quiesced`` high) and cannot
-  deny. An AXI request presented in the first cycle after reset can still be taken (the
-  initiator NIs' AxREADY registers reset high; ``hold`` takes effect from the second cycle): it
-  is carried and completes once ``noc_clk`` runs, so an agent must not issue requests while its
-  fabric leaves reset in Q_STOPPED.
+  deny. The initiator NIs' AxREADY registers reset low and ``hold`` keeps them low from the
+  first cycle after reset, so no NI takes a request until the Q-Channel exit: at a synchronous
+  port without a converter ARREADY and AWREADY stay low; at the other ports the adapter takes a
+  request (Clocks and resets) and it waits there, showing on ``qactive``, until the exit.
 
 The controller (``bsn_qch_ctrl`` in ``bsn_noc``) has four states; ``QCH_STATUS.STATE`` shows
 them. A request is the synchronized ``qreq_n`` low or ``QCH_CTRL.SW_REQ`` = 1 (software quiesce,

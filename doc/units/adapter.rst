@@ -330,6 +330,11 @@ Zero-load latency of a FIFO: up to one write-clock cycle plus four read-clock cy
 
 Reset: ``agent_rst`` and ``noc_rst`` (each synchronous to its clock) must be asserted together
 and held for at least 4 cycles of the slower clock; the FIFOs and converters are then empty.
+Every READY the adapter drives comes from a converter's ``bsn_skid_buf`` or a crossing FIFO's
+full flag, so it is low while the reset of its side is high and in the first cycle after, and
+rises after the first edge with that reset low; a request taken on the agent side while
+``noc_rst`` is still high waits in its crossing FIFO. With no converter and ``SYNC = 1`` the
+READYs are the NI's.
 
 With ``SYNC = 1`` the crossing is wires only: no FIFO, no cycle.
 

@@ -159,6 +159,9 @@ Status snapshots
 Reset
   Both domains reset together (the top resets every domain from its own input). After reset the
   applied set is all zero, the bucket is full at depth zero, the counts and counters are zero.
+  The regulator has no READY of its own: AxREADY and WREADY at ``up`` are those of ``dn``
+  (AxREADY ANDed with admission), so they are low while the adapter below holds them low in
+  reset.
 
 Microarchitecture
 -----------------

@@ -214,7 +214,8 @@ whose beats are slow to arrive holds up the W bursts of later writes, as AXI4 W 
 Response packetization (bsn_tgt_rsp, bsn_tgt_rsp_lane, bsn_tgt_rsp_crd)
 -----------------------------------------------------------------------
 
-R and B enter through ``bsn_skid_buf`` each (registered ``RREADY``/``BREADY``). The R path has
+R and B enter through ``bsn_skid_buf`` each (registered ``RREADY``/``BREADY``, low in reset and
+in the first cycle after it). The R path has
 two *lanes*, one per response VC: lane 0 sends on VC 2 (escape), lane 1 on VC 3 (adaptive). A
 lane (``bsn_tgt_rsp_lane``) holds at most one read response packet at a time: its header
 register, its beat buffer of ``RSP_LANE_BEATS`` beats and its state. So two read response
