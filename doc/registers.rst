@@ -3,13 +3,14 @@ Registers
 
 The register block (``bsn_regblock``) is an APB4 subordinate on ``apb_clk`` with a 4 KB window of
 32-bit registers at word-aligned offsets. Every access completes with zero wait states (PREADY
-high in the access phase), except a write of 1 to ``ERR_STATUS.VALID`` or ``RAS_LOG.VALID``: it
-is held until its clear has been applied in noc_clk and the control bundle's handshake has
-returned, 7 wait states at the rated clocks (100 MHz apb_clk, 625 MHz noc_clk), up to 11 when
-another settings write's bundle is still in flight. An access to an offset that is not in the
-table returns PSLVERR and has no effect. A write to a read-only register or field has no effect
-and returns no PSLVERR. PSTRB selects the bytes that a write changes; PPROT is accepted and not
-checked.
+high in the access phase) out of reset, except a write of 1 to ``ERR_STATUS.VALID`` or
+``RAS_LOG.VALID``: it is held until its clear has been applied in noc_clk and the control
+bundle's handshake has returned, 7 wait states at the rated clocks (100 MHz apb_clk, 625 MHz
+noc_clk), up to 11 when another settings write's bundle is still in flight. While the register
+block's reset is held PREADY is low and no access takes effect. An access to an offset that is
+not in the table returns PSLVERR and has no effect. A write to a read-only register or field has
+no effect and returns no PSLVERR. PSTRB selects the bytes that a write changes; PPROT is
+accepted and not checked.
 
 The map has one source, ``sw/bsn_regs.tsv``; ``sw/gen_regs.py`` generates from it the RTL package
 ``rtl/regs/bsn_regs_pkg.sv``, the C header ``sw/bsn_regs.h`` and the tables below, and

@@ -8,10 +8,11 @@
 // congestion base, the congestion selection and the eight multicast sets cross to noc_clk as one
 // handshake bundle (latest value wins); the error log and the congestion value return as
 // handshake snapshots. The regulators do their own crossings (bsn_qos_cfg_if).
-// Latency: APB without wait states, except a write of 1 to ERR_STATUS.VALID or RAS_LOG.VALID,
-// held until its clear is applied in noc_clk and the bundle handshake has returned (7 apb_clk
-// cycles at 100/625 MHz, 11 behind a bundle in flight); a register write reaches noc_clk after
-// one handshake; an error reaches ERR_STATUS about six cycles of each clock after its report.
+// Latency: APB without wait states out of reset, except a write of 1 to ERR_STATUS.VALID or
+// RAS_LOG.VALID, held until its clear is applied in noc_clk and the bundle handshake has
+// returned (7 apb_clk cycles at 100/625 MHz, 11 behind a bundle in flight); PREADY low, with no
+// access taken, while apb_rst is high; a register write reaches noc_clk after one handshake; an
+// error reaches ERR_STATUS about six cycles of each clock after its report.
 // Handshakes: APB4 setup and access phases; PSLVERR for unmapped offsets, for the regulator
 // blocks of absent initiators and for a refused FAULT_MAP write (bsn_fault_regs); PSTRB selects
 // the bytes written. irq is a registered level in the apb_clk domain.
@@ -243,7 +244,8 @@ module bsn_regblock
   logic [31:0] rdata;
   logic [31:0] wmask;  // PSTRB expanded to bits
 
-  assign access    = apb.psel && apb.penable && !apb_wait_q;
+  // No access completes while the apb_clk registers are held in reset: PREADY is low then.
+  assign access    = apb.psel && apb.penable && !apb_wait_q && !apb_rst;
   assign wr_access = access && apb.pwrite;
   assign ofs       = {apb.paddr[11:2], 2'b00};
 
@@ -673,8 +675,9 @@ module bsn_regblock
     endcase
   end
 
-  // Wait states only while a clear written by this access is on its way (see err_clr_busy).
-  assign apb.pready  = !(err_clr_busy || ras_clr_busy);
+  // Wait states while the apb_clk registers are held in reset, and while a clear written by this
+  // access is on its way (see err_clr_busy).
+  assign apb.pready  = !apb_rst && !(err_clr_busy || ras_clr_busy);
   assign apb.prdata  = (access && !apb.pwrite && hit) ? rdata : '0;
   // PSLVERR: an unmapped offset, or a refused FAULT_MAP write (the map is unchanged).
   assign apb.pslverr = access && (!hit || fault_refuse);
