@@ -8,17 +8,20 @@ analyses behind these lines are in the test plans and unit documents.
 Failing tests and missed targets
 --------------------------------
 
-* ``top_server mcast_narrow`` (new, not yet run): a narrow multicast write's NI beats go out at
-  flit-width addresses, so its bytes land at other slot offsets; at edge-pair every such case of
-  several NI beats is past the one-beat limit, so ``top_edge mcast_narrow`` may pass.
-* ``rsp_timeout_wlast`` (new, not yet run, both tops): an expired write's SLVERR B leaves before
-  its last W beat has been taken.
-* ``top_edge err_clear_race`` (new, not yet run): a decode error logged between the completion of
-  the clearing APB write and the clear's arrival in noc_clk is cleared with the old one.
-* ``reset_assert_async`` (new, not yet run, both tops): the initiator NI and adapter checkers
-  judge an AW port whose reset input is already low.
-* ``top_edge rsp_timeout_backlog`` (new, not yet run): the initiator NI checkers stop a run in
-  which a slot expires before its packet leaves the NI.
+* New top-level tests not yet run at server-mesh, listed as known failures until they have run
+  there: ``top_server reset_release``, ``qch_clkstop_qactive``, ``qos_atomic_rdmax``,
+  ``mcast_narrow``, ``rsp_timeout_wlast`` and ``reset_assert_async``; each passes at edge-pair
+  (``make test LIST=top``, seed 1).
+* Checkers on an asynchronous reset assertion: the initiator NI checker (``a_aw_stable``) and the
+  adapter checker (``a_agent_aw_hold``) are disabled by the synchronized reset, which rises two
+  edges after the reset input falls, so they can judge a port whose reset input is already low;
+  not yet corrected (the checkers see no reset input in the unit builds). ``top_edge
+  reset_assert_async`` passes on seed 1 without reaching that case.
+* ``top_edge rsp_timeout_backlog`` (both lines): a slot reserved again after its expiry while its
+  old packet still waits in the NI: ``a_alloc_once`` and the expected-header checks now key by
+  slot and generation, but the stream checker ``a_vc_pinned`` then stops the run ("stream 2
+  (write 0) moved from VC 1 to VC 0"); the checker is not yet corrected for a stream whose
+  expired slot is reused (seed 1, ``make test LIST=top``).
 * ``top_server hotspot`` (missed): the target's R channel is busy 0.769 and 0.719 of the cycles
   in phases 1 and 2 against the test's floor of 0.80 (was 0.643), R waiting for the target NI
   0.115; the customer's figures pass in the same run: 100.1 percent of the 25 percent share,
@@ -50,11 +53,11 @@ Failing tests and missed targets
   flags, 27 cells), down from +96.7 ps before the invalidation ports and +258.8 ps before header
   protection: positive as the requirement asks, but thin for placement (``bash syn/synth.sh
   tgt_ni``); not restructured in this release.
-* ``top_edge hdr_timeout``: on this tree 17 of its 18 cases pass; the response hpar error on a
-  read of initiator 2 completes SLVERR by the timeout after 229 cycles, but the first error-log
-  entry read is initiator 2's TIMEOUT (node 2), where the test expects HDR_RTR at node 3 port
-  0 (seed 1; ``make test LIST=top``). It passed on the tree before the router's multicast
-  replication and the invalidation ports were merged; not analysed.
+* ``top_edge hdr_timeout``: one of its 18 cases fails on this tree (seed 1): the response hpar
+  error on a write of initiator 1 to target 0 is logged as kind 5 at node 1, port 0, VC 1, where
+  the test expects HDR_RTR at node 3, port 0; the tree before the router's multicast replication
+  passed, and the previous tree failed a read case of initiator 2 instead; not analysed
+  (``make test LIST=top``).
 * ``router_smoke route_filter`` and ``router_smoke_ep route_filter`` (the route-filter test,
   new with header protection): the router's input bound checker (``a_xy_only``) compares the
   port a head requests with the route field as the head arrived on the link; for a route that
@@ -69,12 +72,6 @@ Failing tests and missed targets
   makes and the checker did not allow. With the checker corrected both pass (``top_edge``: 13 of
   13 multicast and bypass lines; ``top_server``: ``mcast_bypass``, ``byp_single``, ``rand_rw``
   seed 1; ``make test LIST=top``). Found by the test, a weakness of the checker, not of the RTL.
-* ``reset_release``, ``qch_clkstop_qactive`` and ``qos_atomic_rdmax`` (both tops, new): written
-  to fail on this RTL and listed as known failures: a request handshaken in the first edges
-  after the reset release is lost; ``qactive`` does not rise from an agent request while
-  ``noc_clk`` is stopped in QUIESCED; after atomics that return R the regulator admits no read
-  under ``RD_MAX``. Not yet run (``make test LIST=top``): their builds did not finish on the
-  loaded machine.
 * QoS regulator AxVALID path (missed): with the port budgets that compose (layout document,
   Constraints), the path from the regulator's applied-settings register (``u_commit.act_cfg``)
   through the token compare to ``dn_awvalid`` arrives at 988 ps against the 960 ps its 40
