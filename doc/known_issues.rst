@@ -8,10 +8,11 @@ analyses behind these lines are in the test plans and unit documents.
 Failing tests and missed targets
 --------------------------------
 
-* New top-level tests not yet run at server-mesh, listed as known failures until they have run
-  there: ``top_server reset_release``, ``qch_clkstop_qactive``, ``qos_atomic_rdmax``,
-  ``mcast_narrow``, ``rsp_timeout_wlast`` and ``reset_assert_async``; each passes at edge-pair
-  (``make test LIST=top``, seed 1).
+* ``top_server hdr_timeout`` part 1: one case on this tree (seed 1): the request hpar error on
+  a read of initiator 0 to target 3 completes SLVERR 314 cycles after its address handshake,
+  outside the test's window of 192 to 284 (the expiry window plus 60 cycles of port slack);
+  parts 2 and 3 pass; it passed on the tree before this release's reset-release, timeout and
+  test-agent changes; not analysed (``make test LIST=top``).
 * Checkers on an asynchronous reset assertion: the initiator NI checker (``a_aw_stable``) and the
   adapter checker (``a_agent_aw_hold``) are disabled by the synchronized reset, which rises two
   edges after the reset input falls, so they can judge a port whose reset input is already low;
@@ -58,29 +59,25 @@ Failing tests and missed targets
   the test expects HDR_RTR at node 3, port 0; the tree before the router's multicast replication
   passed, and the previous tree failed a read case of initiator 2 instead; not analysed
   (``make test LIST=top``).
-* ``router_smoke route_filter`` and ``router_smoke_ep route_filter`` (the route-filter test,
-  new with header protection): the router's input bound checker (``a_xy_only``) compares the
-  port a head requests with the route field as the head arrived on the link; for a route that
-  names a port not built, the specification's filter replaces it by the XY port (or port L),
-  which the RTL requests, so the first such head stops the run (server-mesh node 6, local input,
-  VC 2; edge-pair node 1, local input, VC 0). The checker needs the filtered route computed
-  from the router's built ports and the destination; not changed here, so the test's delivery
-  and event counts were not reached (``make test LIST=router_smoke``).
 * Multicast under node bypass: ``mcast_bypass`` passed the model's checks but failed the hop
   checker at both tops in the clean-clone CI run of this tree: a bypassed NI's copy to its own
   tile comes in and leaves on the bypass port, a turn the router document's bypass routing
   makes and the checker did not allow. With the checker corrected both pass (``top_edge``: 13 of
   13 multicast and bypass lines; ``top_server``: ``mcast_bypass``, ``byp_single``, ``rand_rw``
   seed 1; ``make test LIST=top``). Found by the test, a weakness of the checker, not of the RTL.
-* QoS regulator AxVALID path (missed): with the port budgets that compose (layout document,
-  Constraints), the path from the regulator's applied-settings register (``u_commit.act_cfg``)
-  through the token compare to ``dn_awvalid`` arrives at 988 ps against the 960 ps its 40
-  percent share of the cycle leaves: -28.3 ps at the slow corner before placement, 21 cells
-  (``bash syn/synth.sh qos``). Its neighbour's share is used too: edge-pair's 128-bit
-  synchronous initiator's downsizer takes 638 ps from ``agent_awvalid`` into its response
-  tracker, so regulator, wire and downsizer need about 1.62 ns in one 1.6 ns cycle. Not fixed
-  in the RTL here: the compare computed a cycle early from registered state, or a register slice
-  on the regulator's dn side, would end the combinational path.
+* Initiator NI synthesis margin (missed): +59.7 ps at server-mesh before placement on this tree
+  with the composed port budgets, minimum delays, driving cell and load, against the +80 ps floor
+  (85,009 cells; worst path from the ``fault_cfg`` input, 320 ps input delay, through the
+  request path's route decode into the reorder buffer's order heads, 27 cells; ``bash
+  syn/synth.sh ini_ni``). The fault configuration changes only at a drained fabric, so a
+  register at the NI's input would take it off every path; not done here. The target NI's known
+  worst path starts at the same input.
+* QoS regulator AxVALID path (thin): with the composed port budgets, the path from the
+  regulator's applied-settings register (``u_commit.act_cfg``) through the token compare to
+  ``dn_awvalid`` leaves +5.5 ps at agent_clk on this tree (8,608 cells; ``bash syn/synth.sh
+  qos``), and -28.3 ps on the regulator before its atomic-ID flags: positive but thin. The
+  compare computed a cycle early from registered state, or a register slice on the regulator's
+  dn side, would end the combinational path; not done here.
 * ``make pnr`` (edge-pair, unit by unit): adapter_sync (setup +376.3 ps, hold +50.5 ps at
   worst, DRC 0, 71 minutes) and qos (setup +83.7 ps, hold +47.6 ps, DRC 0, 25 minutes) pass on
   the RTL before header protection, the response timeout and node bypass; the adapter's run
