@@ -29,10 +29,6 @@ Failing tests and missed targets
   mean read latency 144.5 ns against 219.3 ns, batch switch-allocation wait 2 cycles against 36
   (``make test``, top test ``hotspot``). Phase 2's batch share: 99.8 percent of the 4.298 B/ns
   that the target's beats carried for the batch initiators (floor 95 percent).
-* ``top_server same_id_reversed``: initiator 2 reaches 56 reads accepted at once where the test's
-  precondition asks for 60 (``ROB_ENTRIES - 4``; initiators 0 and 7 reach 22 and 60); the check
-  of the scenario, not of the data, fails; not analysed (``make test``, top test
-  ``same_id_reversed``).
 * ``tgt_ni_smoke rsp_hold_close``: after a gap of exactly ``RSP_HOLD_MAX`` = 8 idle R cycles the
   response lane keeps its packet open (4 and 5 of 60 reads) where the target NI document closes
   it; a one-line RTL fix passed the unit tests but made ``top_edge rand_rw`` seeds 1 and 4 fail
@@ -41,14 +37,6 @@ Failing tests and missed targets
 * ``tgt_ni_smoke rsp_third_id`` (edge-pair) and ``rsp_b_open``: the bench's lane model is unsure
   on more than its limit of 10 percent of the beats (422 of 1,536; 619 of 1,600): weaknesses of
   the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
-* ``top_server rsp_timeout``: the follow reads now carry a bound of 960 to 1,024 cycles (the
-  subordinate model's ARREADY stalls and 68 same-target reads had put their response time above
-  the case's 160 or 192 cycles, which the specification's rule excludes), and the test runs as
-  three list lines by initiator range. In the clean-clone CI run of this tree parts 1 and 3
-  pass; part 2 fails one case: a late response of initiator 5 to target 2 (prescale 15, bound
-  9) completes SLVERR 224 cycles after its address handshake, outside the test's window 144 to
-  220 (seed 1; ``make test LIST=top``). ``top_server hdr_timeout`` (three parts) and
-  ``par_inject`` pass in that run.
 * Target NI synthesis margin: +53.2 ps at server-mesh before placement on this release's merged
   RTL (64,114 cells; worst path from the fault configuration input into the tracker's head
   flags, 27 cells), down from +96.7 ps before the invalidation ports and +258.8 ps before header
