@@ -284,8 +284,9 @@ crosses to ``noc_clk``, where the fault controller in ``bsn_fault_regs`` raises 
 (ORed with ``QCH_CTRL.SW_REQ`` into the Q-Channel controller) and the fabric drains as for any
 quiesce: the initiator NIs hold new AR and AW requests, outstanding transactions complete, the
 network empties. In the first cycle the controller sees QUIESCED it writes the new map into the
-one applied-map register (every router, tile multiplexer, clock enable and NI sees it in the
-same cycle), then withdraws its request; the Q-Channel controller returns to RUN (unless
+one applied-map register (every router, tile multiplexer and clock enable sees it in the same
+cycle, the NIs, which register it, one cycle later, before requests resume), then withdraws its
+request; the Q-Channel controller returns to RUN (unless
 ``qreq_n`` or ``SW_REQ`` still holds it) and requests resume. If the drain is denied
 (``QCH_CTRL.DENY_BOUND`` non-zero and an agent request held past it), the controller withdraws,
 waits for RUN and requests again; ``PENDING`` stays 1 until the map is applied. A map is

@@ -51,7 +51,10 @@ Port                   Dir   Meaning
 ``late_vc``
 ``mcast_mask``         in    ``mcast_mask_t [MCAST_GROUPS-1:0]``: the group sets, the register
                              block's ``noc_clk`` copy (default zero)
-``fault_map_any``      in    a node-bypass fault map is applied (multicast is unrolled)
+``fault_cfg``          in    ``bsn_pkg::byp_cfg_t``: the applied node-bypass fault configuration
+                             (registered at the input; section First-hop route under node bypass)
+``fault_map_any``      in    a node-bypass fault map is applied (multicast is unrolled;
+                             registered with ``fault_cfg``)
 =====================  ====  ================================================================
 
 Structure
@@ -351,10 +354,21 @@ the router document (Node bypass and fault-aware routing), with D the decoded ta
 first router is the NI's own node, or its bypass neighbour B when the NI's own router is the
 failed one (its links then reach B's bypass port). With the map empty this is the first-release
 ``xy_route`` from the straps. The route of each region and memory-set entry is computed from
-the entry's constant coordinates and ``fault_cfg`` (a register that changes only while the
-fabric is drained), beside the address compare and off its path, and the decoder selects among
-the entries as before; destination replacement (step 1) is part of ``R``: the header's ``dst``
-stays the decoded target node.
+the entry's constant coordinates and the NI's copy of ``fault_cfg`` (below), beside the address
+compare and off its path, and the decoder selects among the entries as before; destination
+replacement (step 1) is part of ``R``: the header's ``dst`` stays the decoded target node.
+
+Fault configuration register. ``fault_cfg`` and ``fault_map_any`` change only at a drained
+fabric (integration guide, Node bypass), so the NI registers them at its input (reset to the
+empty map, loaded when the input differs) and no path starts at these ports; the decoders, the
+link class and the multicast unrolling read the copy. Ordering, with A the cycle in which the
+fault controller applies the map (its first QUIESCED cycle): the routers use the new map from
+cycle A+1, this copy from A+2. The controller withdraws its quiesce request in A+1, so ``hold``
+is low from A+2 at the earliest; AxREADY, a register of ``!hold``, rises in A+3, and a request
+taken then is decoded from its input-buffer entry in A+4, two cycles after the copy changed.
+Until then the fabric is drained and no request is taken, so no request or response is routed
+under either map while routers and NIs disagree, and neither the routers' map nor the quiesce
+release needs a further stage.
 
 W path
 ------

@@ -1079,8 +1079,9 @@ Fault configuration inputs. Router and NIs receive ``fault_cfg`` (``bsn_pkg::byp
 ``on`` (``M`` not empty), ``fx``, ``fy``, ``bx``, ``by`` (B), ``bp``, and the fixed sides of
 rules 4b and 5 (``side_n``, ``side_e``), all from one register
 on the ungated ``noc_clk`` in ``bsn_fault_regs`` (written once per change, while the fabric is
-quiesced), so every router, bypass multiplexer, clock enable and NI sees a new map in the same
-cycle. The router also takes ``byp_in[p]``: its input port p is a bypass port (the
+quiesced), so every router, bypass multiplexer and clock enable sees a new map in the same
+cycle; the NIs register it at their inputs and see it one cycle later, before any request is
+taken again (initiator NI document, First-hop route under node bypass). The router also takes ``byp_in[p]``: its input port p is a bypass port (the
 neighbour behind p is failed and this router is its bypass neighbour), from ``bsn_mesh``.
 The lookahead route with the map applied, ``R(C + route, D, M)``, is computed in the
 buffer-write cycle beside the first-release lookahead and selected by ``on``, so no cycle is

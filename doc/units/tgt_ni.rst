@@ -351,6 +351,12 @@ routing):
   target's responses are held to one VC's credit loop (4/5 flits per cycle at server-mesh).
 
 The map changes only at a drained fabric: no lane is open and no B waits when it does.
+``fault_cfg`` is registered at the NI's input (reset to the empty map, loaded when the input
+differs), and the tracker's route and the one-lane rule read the copy, so no path starts at the
+port. The copy follows the routers' map one cycle later (from the second cycle after the apply;
+initiator NI document, First-hop route under node bypass): the first request the initiator NIs
+take after the quiesce is decoded in the fourth cycle after the apply at the earliest and
+reaches a target NI through at least one router (4 cycles per hop) later still.
 
 Deadlock freedom
 ----------------

@@ -10,7 +10,7 @@ bind bsn_ini_ni bsn_ini_ni_chk #(
 ) u_ini_ni_chk (
     .clk            (clk),
     .rst            (rst),
-    .fault_on       (fault_cfg.on),
+    .fault_on       (fault_cfg_q.on),
     .arvalid        (axi.arvalid),
     .arready        (axi.arready),
     .arid           (axi.arid),

@@ -23,7 +23,7 @@ bind bsn_tgt_ni bsn_tgt_ni_chk #(
     .out_data     (net_out.data),
     .out_crd_valid(net_out.crd_valid),
     .out_crd_vc   (net_out.crd_vc),
-    .one_lane     (fault_cfg.on),
+    .one_lane     (fault_cfg_q.on),
     .awid         (axi.awid),
     .awaddr       (axi.awaddr),
     .awlen        (axi.awlen),

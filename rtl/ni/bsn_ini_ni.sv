@@ -93,6 +93,28 @@ module bsn_ini_ni #(
 
   localparam int unsigned ParN = bsn_ras_pkg::grans(FLIT_W);
 
+  // Node-bypass fault configuration and map flag, registered here so that the input port is on
+  // no path. They change only while the fabric is quiesced and drained: the routers use a new
+  // map from the cycle after it is applied, this copy from the cycle after that, in which hold
+  // falls at the earliest; AxREADY rises a cycle later and a taken request is decoded from its
+  // input-buffer entry one cycle after that, so no request is routed under an old copy. Loaded
+  // only when the input differs (quasi-static).
+  byp_cfg_t fault_cfg_q;
+  logic     fault_any_q;
+  logic     fault_load;
+
+  assign fault_load = (fault_cfg != fault_cfg_q) || (fault_map_any != fault_any_q);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fault_cfg_q <= '0;
+      fault_any_q <= 1'b0;
+    end else if (fault_load) begin
+      fault_cfg_q <= fault_cfg;
+      fault_any_q <= fault_map_any;
+    end
+  end
+
   // Stored data protection of the R beat at the reorder buffer output, {poison, dpar}.
   logic [2*ParN-1:0] r_prot;
 
@@ -198,7 +220,7 @@ module bsn_ini_ni #(
       .rst          (rst),
       .node_x       (node_x),
       .node_y       (node_y),
-      .fault_cfg    (fault_cfg),
+      .fault_cfg    (fault_cfg_q),
       .mcast_mask   (mcast_mask),
       .fault_map_any(1'b0),
       .ax_valid     (axi.arvalid),
@@ -282,9 +304,9 @@ module bsn_ini_ni #(
       .rst          (rst),
       .node_x       (node_x),
       .node_y       (node_y),
-      .fault_cfg    (fault_cfg),
+      .fault_cfg    (fault_cfg_q),
       .mcast_mask   (mcast_mask),
-      .fault_map_any(fault_map_any),
+      .fault_map_any(fault_any_q),
       .ax_valid     (axi.awvalid),
       .ax_ready     (axi.awready),
       .ax_id        (axi.awid),
@@ -412,7 +434,7 @@ module bsn_ini_ni #(
   ) u_inject (
       .clk         (clk),
       .rst         (rst),
-      .fault_cfg   (fault_cfg),
+      .fault_cfg   (fault_cfg_q),
       .rd_push     (rd_gnt && !rd_decerr),
       .rd_vc_class (rd_vc_class),
       .rd_hdr      (rd_hdr),

@@ -77,6 +77,24 @@ module bsn_inv_ni
     $error("bsn_inv_ni: the AXI port has ID_W 1 and DATA_W FLIT_W");
   end
 
+  // Node-bypass fault configuration, registered here so that the input port is on no path. It
+  // changes only while the fabric is quiesced and drained: the routers use a new map from the
+  // cycle after it is applied, this copy from the cycle after that, and the first request taken
+  // after the quiesce reaches this NI several cycles later still (unit document), so no
+  // response is routed under an old copy. Loaded only when the input differs (quasi-static).
+  byp_cfg_t fault_cfg_q;
+  logic     fault_load;
+
+  assign fault_load = (fault_cfg != fault_cfg_q);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fault_cfg_q <= '0;
+    end else if (fault_load) begin
+      fault_cfg_q <= fault_cfg;
+    end
+  end
+
   // AW of one accepted write.
   typedef struct packed {
     addr_t                  addr;
@@ -157,8 +175,8 @@ module bsn_inv_ni
     acc_info = '0;
     acc_info.src_x = acc_hdr.rt.src_x;
     acc_info.src_y = acc_hdr.rt.src_y;
-    acc_info.route =
-        bsn_byp_pkg::first_hop_route(node_x, node_y, acc_hdr.rt.src_x, acc_hdr.rt.src_y, fault_cfg);
+    acc_info.route = bsn_byp_pkg::first_hop_route(node_x, node_y, acc_hdr.rt.src_x,
+                                                  acc_hdr.rt.src_y, fault_cfg_q);
     acc_info.tag = acc_hdr.txn.tag;
     acc_info.gen = acc_hdr.txn.gen;
     acc_info.stream = acc_hdr.txn.stream;
@@ -287,7 +305,7 @@ module bsn_inv_ni
       .rst       (rst),
       .node_x    (node_x),
       .node_y    (node_y),
-      .one_lane  (fault_cfg.on),
+      .one_lane  (fault_cfg_q.on),
       .rid       ('0),
       .rdata     ('0),
       .rresp     ('0),

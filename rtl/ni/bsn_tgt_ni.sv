@@ -80,6 +80,24 @@ module bsn_tgt_ni
     $error("bsn_tgt_ni: FLIT_W must be 64 or 128");
   end
 
+  // Node-bypass fault configuration, registered here so that the input port is on no path. It
+  // changes only while the fabric is quiesced and drained: the routers use a new map from the
+  // cycle after it is applied, this copy from the cycle after that, and the first request taken
+  // after the quiesce reaches this NI several cycles later still (unit document), so no
+  // response is routed under an old copy. Loaded only when the input differs (quasi-static).
+  byp_cfg_t fault_cfg_q;
+  logic     fault_load;
+
+  assign fault_load = (fault_cfg != fault_cfg_q);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fault_cfg_q <= '0;
+    end else if (fault_load) begin
+      fault_cfg_q <= fault_cfg;
+    end
+  end
+
   // Acceptance and resources
   logic                       hi_entry_ok;
   logic                       lo_entry_ok;
@@ -177,7 +195,7 @@ module bsn_tgt_ni
       .rst        (rst),
       .node_x     (node_x),
       .node_y     (node_y),
-      .fault_cfg  (fault_cfg),
+      .fault_cfg  (fault_cfg_q),
       .lo_cap     (lo_cap),
       .hi_entry_ok(hi_entry_ok),
       .lo_entry_ok(lo_entry_ok),
@@ -298,7 +316,7 @@ module bsn_tgt_ni
       .rst       (rst),
       .node_x    (node_x),
       .node_y    (node_y),
-      .one_lane  (fault_cfg.on),
+      .one_lane  (fault_cfg_q.on),
       .rid       (rsp_rid),
       .rdata     (int_axi.rdata),
       .rresp     (rsp_rresp),

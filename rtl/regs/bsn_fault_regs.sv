@@ -9,8 +9,9 @@
 // RUN. The applied map and toggle return as back-to-back snapshots: PENDING clears, and APPLIED
 // shows the new map, when the snapshot's toggle equals the last accepted one.
 // Latency: zero-wait APB (read data, hit and refusal combinational on the offset); the apply
-// follows the drain; the applied registers drive every router, tile multiplexer, clock enable
-// and NI, so a new map reaches all of them in the same cycle.
+// follows the drain; the applied registers drive every router, tile multiplexer and clock
+// enable, so a new map reaches all of them in the same cycle, and the NIs, which register it
+// once more, in the next cycle, before the quiesce release lets a request in.
 // Handshakes: none at the ports (fault_req a level; fault_event a one-cycle pulse on apb_clk);
 // the crossings are the four-phase handshakes inside bsn_hs_sync.
 module bsn_fault_regs
