@@ -37,11 +37,6 @@ Failing tests and missed targets
 * ``tgt_ni_smoke rsp_third_id`` (edge-pair) and ``rsp_b_open``: the bench's lane model is unsure
   on more than its limit of 10 percent of the beats (422 of 1,536; 619 of 1,600): weaknesses of
   the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
-* Target NI synthesis margin: +53.2 ps at server-mesh before placement on this release's merged
-  RTL (64,114 cells; worst path from the fault configuration input into the tracker's head
-  flags, 27 cells), down from +96.7 ps before the invalidation ports and +258.8 ps before header
-  protection: positive as the requirement asks, but thin for placement (``bash syn/synth.sh
-  tgt_ni``); not restructured in this release.
 * ``top_edge hdr_timeout``: one of its 18 cases fails on this tree (seed 1): the response hpar
   error on a write of initiator 1 to target 0 is logged as kind 5 at node 1, port 0, VC 1, where
   the test expects HDR_RTR at node 3, port 0; the tree before the router's multicast replication
@@ -53,13 +48,6 @@ Failing tests and missed targets
   makes and the checker did not allow. With the checker corrected both pass (``top_edge``: 13 of
   13 multicast and bypass lines; ``top_server``: ``mcast_bypass``, ``byp_single``, ``rand_rw``
   seed 1; ``make test LIST=top``). Found by the test, a weakness of the checker, not of the RTL.
-* Initiator NI synthesis margin (missed): +59.7 ps at server-mesh before placement on this tree
-  with the composed port budgets, minimum delays, driving cell and load, against the +80 ps floor
-  (85,009 cells; worst path from the ``fault_cfg`` input, 320 ps input delay, through the
-  request path's route decode into the reorder buffer's order heads, 27 cells; ``bash
-  syn/synth.sh ini_ni``). The fault configuration changes only at a drained fabric, so a
-  register at the NI's input would take it off every path; not done here. The target NI's known
-  worst path starts at the same input.
 * QoS regulator AxVALID path (thin): with the composed port budgets, the path from the
   regulator's applied-settings register (``u_commit.act_cfg``) through the token compare to
   ``dn_awvalid`` leaves +5.5 ps at agent_clk on this tree (8,608 cells; ``bash syn/synth.sh

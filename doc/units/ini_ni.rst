@@ -704,6 +704,15 @@ Synthesis: see the next section.
 Synthesis results (make synth)
 ------------------------------
 
+Current figure (``bash syn/synth.sh ini_ni``, 2026-12-21, with the port budgets, minimum delays,
+driving cell and load of the layout document's Constraints section and the fault configuration
+registered at the input): 85,152 cells, 17,808.0 um2, worst setup slack +275.1 ps at the slow
+corner, inside the reorder buffer (``u_rob/u_beats.slot_ready`` to ``u_beats.byp_ready``, 25
+cells): the +80 ps floor is met. The worst path through the fault configuration copy (OpenSTA
+on the same netlist, by hand) has +458.6 ps (into the R order list's one-hot head); with the
+input unregistered it was the unit's worst path at +59.7 ps. The rest of this section gives
+earlier runs.
+
 Run: ``make synth`` (``syn/synth.sh``, unit ``ini_ni``). ``bsn_ini_ni`` at server-mesh
 parameters, the 128-bit initiator at node (0, 1) (``ini_index`` 2; the wrapper ties the straps to
 that node's constants, as the top does), with the region table and

@@ -803,6 +803,16 @@ the top level, coverage with exclusions as a make target, formal proofs, placeme
 Synthesis results (make synth)
 ------------------------------
 
+Current figure (``bash syn/synth.sh tgt_ni``, 2026-12-21, with the port budgets, minimum delays,
+driving cell and load of the layout document's Constraints section and the fault configuration
+registered at the input): 64,324 cells, 9,154.1 um2, worst setup slack +187.9 ps at the slow
+corner, through the write data buffer's write-address select (``u_wdb.g_ram.u_ram.wr_addr``)
+into its beat-valid flags (``u_wdb.beat_vld_q``), 26 cells, from a register whose name synthesis
+lost: the +80 ps floor is met. The worst path through the fault configuration copy (OpenSTA on
+the same netlist, by hand) has +318.8 ps (into the tracker's head flags, ``u_trk.ent_head_q``);
+with the input unregistered that path was the unit's worst (+53.2 ps with the earlier
+constraints). The rest of this section gives earlier runs.
+
 With the drain flag and the sleep handshake (section "Drain flag and sleep handshake"; the
 wrapper brings ``idle`` and the handshake out as ports), ``bash syn/synth.sh tgt_ni`` on
 2026-12-20: 60,326 cells, 8,548.3 um2, worst setup slack +368.3 ps (from the R skid buffer's
