@@ -351,6 +351,12 @@ routing):
   target's responses are held to one VC's credit loop (4/5 flits per cycle at server-mesh).
 
 The map changes only at a drained fabric: no lane is open and no B waits when it does.
+``fault_cfg`` is registered at the NI's input (reset to the empty map, loaded when the input
+differs), and the tracker's route and the one-lane rule read the copy, so no path starts at the
+port. The copy follows the routers' map one cycle later (from the second cycle after the apply;
+initiator NI document, First-hop route under node bypass): the first request the initiator NIs
+take after the quiesce is decoded in the fourth cycle after the apply at the earliest and
+reaches a target NI through at least one router (4 cycles per hop) later still.
 
 Deadlock freedom
 ----------------
@@ -796,6 +802,16 @@ the top level, coverage with exclusions as a make target, formal proofs, placeme
 
 Synthesis results (make synth)
 ------------------------------
+
+Current figure (``bash syn/synth.sh tgt_ni``, 2026-12-21, with the port budgets, minimum delays,
+driving cell and load of the layout document's Constraints section and the fault configuration
+registered at the input): 64,324 cells, 9,154.1 um2, worst setup slack +187.9 ps at the slow
+corner, through the write data buffer's write-address select (``u_wdb.g_ram.u_ram.wr_addr``)
+into its beat-valid flags (``u_wdb.beat_vld_q``), 26 cells, from a register whose name synthesis
+lost: the +80 ps floor is met. The worst path through the fault configuration copy (OpenSTA on
+the same netlist, by hand) has +318.8 ps (into the tracker's head flags, ``u_trk.ent_head_q``);
+with the input unregistered that path was the unit's worst (+53.2 ps with the earlier
+constraints). The rest of this section gives earlier runs.
 
 With the drain flag and the sleep handshake (section "Drain flag and sleep handshake"; the
 wrapper brings ``idle`` and the handshake out as ports), ``bash syn/synth.sh tgt_ni`` on
