@@ -15,18 +15,30 @@ credit, no head inside an open packet, and the cycle watchdog of 200,000 cycles.
 Lane model (``tgt_ni_rsp_lane_model``)
 --------------------------------------
 
-A sequence model of the specification's lane rules, fed with the subordinate's R and B
-handshakes. Two lanes; a beat of an ARID that has an open lane continues its packet; any other
-beat starts one and, with both lanes open, closes the lane opened first (closing 3); an RLAST
-beat closes its lane (closing 1); a B that waits while both lanes carry an open packet on the
-link closes the lane opened first (closing 3). The hold time (closing 2) runs while a lane holds
-only its held beat and no beat enters it, which the AXI port does not show: a lane whose ARID has
-had no beat for ``RSP_HOLD_MAX`` = 8 idle R cycles may have closed. With ``hold_exact`` (a
-stimulus in which the lane has sent everything but its held beat before every gap) such a gap
-closes the lane; otherwise the beat is marked either way and the model is unsure until the reads
-it follows have ended. Per beat the model writes START_NEW, START_CONT or START_EITHER into the
-request; the response checker compares every beat flit with it (first beat of a packet or not),
-and the packet count with the model's range.
+A cycle model of the target NI page's response path (``dv/tb/tgt_ni_smoke/``), fed with the
+subordinate's R and B handshakes, the flits on ``net_out`` and the credits returned to it. In
+every NI cycle it applies the page's rules in order: closings decided in the cycle before take
+effect; the beat at the R skid output enters the open lane of its ARID if that lane holds fewer
+than ``RSP_LANE_BEATS`` = 8 beats, else an idle lane (the one whose VC is not ``last_vc`` first),
+else it waits, and with both lanes open it closes the older lane (closing 3); an RLAST beat moves
+its lane to closing as it enters (closing 1); each lane may send its header, else its oldest beat
+when it is not the held one (two beats, or one and the next entering), else in closing its last
+beat as the tail; a B in the B register waiting while both lanes are open with their headers sent
+closes the older lane (closing 3); ``RSP_HOLD_MAX`` = 8 cycles in a row open, header sent, only
+the held beat and no beat entering close a lane (closing 2); the B takes a VC with a credit and no
+read packet on the link, the one that is not ``last_vc`` first. So every beat has one lane (VC) and
+one packet, and the model checks every response flit against it: its VC, head, body or tail, read
+and beat, the header's ``beat_ofs``, and that a flit goes whenever one could. Timing from the
+documents: the R and B skid buffers add a cycle (common cells, ``bsn_skid_buf``), the B register
+one more (B handshake to B flit: 3 cycles), a flit on ``net_out`` was selected a cycle earlier;
+which flit the output arbitration sends is taken from the link and checked against the QoS
+ranking of the lanes where the page leaves no choice (a higher level first when the lower could
+not go in the cycle before, at most ``HI_BURST`` = 4 higher-level flits passing a lower one, equal
+levels alternating). One choice the page leaves open: a B sent and a lane opened in one cycle
+both set ``last_vc``; the model then leaves the next choice between two idle lanes open and binds
+it by that lane's first flit (a beat so placed counts as undecided). After a flit against the
+rules the model reports it with the lane's state and the closing rule that applied, does not
+decide the beats in flight, and starts again once every beat taken is on the link.
 
 Tests
 -----
@@ -53,23 +65,26 @@ Tests
    * - ``rsp_hold_close``
      - one read at a time, 60 reads of 16 beats; before every beat a gap drawn from 3, 4, 5, 6,
        7, 8, 9, 11 and 16 idle R cycles; credits returned in the next cycle
-     - exact (``hold_exact``): a packet ends before a beat that follows a gap of at least
-       ``RSP_HOLD_MAX`` = 8 idle cycles (the specification: a gap ``g`` below ``RSP_HOLD_MAX``
+     - every flit against the lane model; so a packet ends before a beat that follows a gap of
+       at least ``RSP_HOLD_MAX`` = 8 idle cycles (the specification: a gap ``g`` below ``RSP_HOLD_MAX``
        delays the held beat by ``g``, a longer one sends it as the tail after
        ``RSP_HOLD_MAX`` + 1 cycles) and only there; the next packet's ``beat_ofs``; at least 20
        gaps on each side of the bound
    * - ``rsp_third_id``
      - 96 reads in groups of three, each beat's ARID drawn among the group as above; credits on
        the 5-cycle loop
-     - every beat against the lane model; at least 50 closings for a third ARID; the model sure
-       on at least 90 percent of the beats
+     - every flit against the lane model; at least 50 closings for a third ARID; the model
+       decides at least 90 percent of the beats
    * - ``rsp_b_open``
      - 160 requests, 60 percent reads of 16 beats in pairs interleaved, an R beat every other
-       cycle (both lanes stay open), writes of 16 beats; a B is handed over only with no R
-       handshake within two cycles and every head and tail that the model predicts already on
-       the link; credits on the 5-cycle loop
-     - every beat against the lane model (the B closes the lane opened first); at least 10
-       closings by a B; the model sure on at least 90 percent of the beats
+       cycle (both lanes stay open), writes of 16 beats; one B on its way at a time: a B that is
+       ready arms the subordinate, which then sends only non-RLAST beats of the two open lanes'
+       ARIDs, and hands the B over once the lane model shows both lanes open with their headers
+       sent and both hold counts at most 2 (from 3 cycles after arming; an arming without such a
+       window for 16 cycles is dropped for 8; a B ready for 64 cycles goes anyway); until the B
+       is on the link no beat of the ARID whose lane it closes; credits on the 5-cycle loop
+     - every flit against the lane model (the B closes the lane opened first and takes its VC);
+       at least 10 closings by a B; the model decides at least 90 percent of the beats
 
 Results
 -------

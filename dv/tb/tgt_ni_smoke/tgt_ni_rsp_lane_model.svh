@@ -1,138 +1,633 @@
-// tgt_ni_rsp_lane_model: the target NI specification's response lane rules as a sequence model,
-// independent of the design: from the subordinate's R and B handshakes it predicts, per R beat,
-// whether the beat starts a response packet. Two lanes; a lane is open for one ARID from the beat
-// that opens it until it closes: its RLAST beat (closing 1), its hold time (closing 2: the lane
-// receives no beat for RSP_HOLD_MAX cycles in a row while it holds only its held beat), or the VC
-// being needed while both lanes are open (closing 3: a beat of an ARID that no open lane has, or
-// a B, closes the lane that opened first). A beat of an ARID with an open lane continues that
-// packet; any other beat starts one. The hold time cannot be seen from the AXI port alone: a
-// beat that follows the previous beat of its ARID by more than RSP_HOLD_MAX idle cycles of that
-// ARID may start a packet or not (EITHER) when hold_exact is 0, and must start one when it is 1
-// (a test whose stimulus lets the lane send everything but the held beat before the gap). After
-// an EITHER beat the model no longer knows which lanes are open: every beat is EITHER until both
-// lanes are known idle (every ARID of the open set has had its RLAST). Latency: none.
+// tgt_ni_rsp_lane_model: the target NI document's response lanes as a cycle model, independent
+// of the design. Inputs: the R and B handshakes at the AXI port, the flits on net_out and the
+// credits returned to it. Per NI cycle it applies the document's rules: beat steering (own open
+// lane with room, else an idle lane, not last_vc first, else wait), closings (RLAST; hold time:
+// RSP_HOLD_MAX cycles open, header sent, only the held beat, no beat entering; a new ARID or a
+// waiting B with both lanes open closes the older lane), the flit a lane may send (header, a
+// body beat that is not the held one, the tail when closing), the B's VC (no read packet on the
+// link, with a credit, not last_vc first) and last_vc. So it decides for every beat its lane
+// (VC) and whether it starts a packet, and checks every response flit: VC, kind, read and beat,
+// beat offset. The link's timing is an input (which flit went in which cycle), the output
+// arbitration is checked against the document's QoS ranking bounds. Timing taken from the
+// document: the R and B skid buffers add one cycle (common cells, bsn_skid_buf), the B register
+// one more (B handshake to its flit on net_out: 3 cycles), a flit on net_out was selected in the
+// cycle before. Where the document leaves the order open (a B sent and a lane opened in the same
+// cycle set last_vc) the next choice between two idle lanes is bound by the first flit of the
+// opened lane. After a flit against the rules the model reports it, stops deciding (the beats
+// until then count as unsure) and starts again once nothing is in flight.
 class tgt_ni_rsp_lane_model;
+  typedef struct {
+    int          arid;
+    int          req;
+    int unsigned k;
+    bit          last;
+    int unsigned qos;
+    longint      t;
+  } beat_t;
+  typedef enum {
+    OBS_HEAD,
+    OBS_BODY,
+    OBS_TAIL,
+    OBS_B
+  } obs_e;
+  typedef struct {
+    obs_e        kind;
+    int          lane;
+    int          req;
+    int unsigned beat;
+  } obs_t;
+  typedef enum {
+    L_IDLE,
+    L_OPEN,
+    L_CLOSING
+  } lane_st_e;
+  typedef enum {
+    F_NONE,
+    F_HEAD,
+    F_BODY,
+    F_TAIL
+  } flit_e;
+
   int unsigned hold_max;
-  bit hold_exact;
-  int open_id[$];  // ARIDs of the open lanes, the lane opened first at [0]
-  longint last_hs[int];  // cycle of the last beat handshake per ARID
-  bit unsure;
-  bit dbg;
-  int unsigned n_new;  // beats predicted to start a packet
-  int unsigned n_either;  // beats that may or may not start one
-  int unsigned n_beats;
-  int unsigned n_close3;  // closing 3 events predicted (new ARID or B, both lanes open)
-  int unsigned n_close3_b;  // of them by a B
-  int unsigned n_opened;  // packets opened and closed by the model (while it is sure)
-  int unsigned n_closed;
+  int unsigned lane_beats;
+  int unsigned vc_depth;
+  int unsigned hi_burst;
+  bit dbg;  // trace the NI cycles dbg_from to dbg_to
+  longint dbg_from;
+  longint dbg_to;
 
-  function new(int unsigned hold_max, bit hold_exact);
+  // Inputs not yet used, by the cycle they belong to
+  beat_t skid[$];  // R beats handshaken, not yet in a lane
+  longint b_hs_t[$];  // B handshakes not yet in the B register
+  obs_t obs[longint];  // flit on net_out by its link cycle
+  int crd_arr[longint];  // credits arriving, bit per lane
+  // Lanes (lane 0: VC 2, lane 1: VC 3)
+  lane_st_e st[2];
+  int id[2];
+  int req[2];
+  int unsigned qos[2];
+  bit hdr_sent[2];
+  int unsigned ofs[2];
+  beat_t buff[2][$];
+  int unsigned hold[2];
+  longint t_open[2];
+  bit close_nx[2];
+  string close_why[2];
+  int last_vc;  // lane of the last new packet
+  bit last_vc_known;
+  bit tentative;  // lanes opened while last_vc was unknown, not yet seen on the link
+  int unsigned crd[2];
+  bit breg;  // B register full
+  // QoS ranking checks
+  bit go_q[2];
+  int unsigned pkt_q[2];
+  int unsigned pkt_n[2];
+  int unsigned wait_hi[2];
+  int unsigned wait_eq[2];
+  // Resynchronisation after a flit against the rules
+  bit lost;
+  int unsigned obs_open[2];
+  longint n_hs;
+  longint n_obs_beats;
+  longint n_b_hs;
+  longint n_b_obs;
+  // Results
+  int unsigned n_beats;  // beats handshaken
+  int unsigned n_new;  // beats the model decided to start a packet
+  int unsigned n_cont;  // beats the model decided to continue one
+  int unsigned n_either;  // beats the model did not decide
+  int unsigned n_close_last;
+  int unsigned n_close_hold;
+  int unsigned n_close3;  // closings for a new ARID or a B, both lanes open
+  int unsigned n_close3_b;  // of them for a B
+  int unsigned n_err;
+  int unsigned n_arb_checked;  // cycles in which both lanes could send and an R flit went
+  string msgs[$];  // flits against the rules
+  string notes[$];
+
+  function new(int unsigned hold_max, int unsigned lane_beats, int unsigned vc_depth,
+               int unsigned hi_burst);
     this.hold_max   = hold_max;
-    this.hold_exact = hold_exact;
+    this.lane_beats = lane_beats;
+    this.vc_depth   = vc_depth;
+    this.hi_burst   = hi_burst;
+    dbg             = 1'b0;
+    dbg_from        = 0;
+    dbg_to          = 0;
+    n_beats         = 0;
+    n_new           = 0;
+    n_cont          = 0;
+    n_either        = 0;
+    n_close_last    = 0;
+    n_close_hold    = 0;
+    n_close3        = 0;
+    n_close3_b      = 0;
+    n_err           = 0;
+    n_arb_checked   = 0;
+    reset();
   endfunction
 
+  protected function void idle_lanes();
+    for (int l = 0; l < 2; l++) begin
+      st[l]       = L_IDLE;
+      id[l]       = -1;
+      req[l]      = -1;
+      hdr_sent[l] = 1'b0;
+      hold[l]     = 0;
+      close_nx[l] = 1'b0;
+      go_q[l]     = 1'b0;
+      wait_hi[l]  = 0;
+      wait_eq[l]  = 0;
+      buff[l].delete();
+    end
+    skid.delete();
+    b_hs_t.delete();
+    breg      = 1'b0;
+    tentative = 1'b0;
+  endfunction
+
+  // Reset of the NI: lanes idle, last_vc = VC 2, credits VC_DEPTH.
   function void reset();
-    open_id.delete();
-    last_hs.delete();
-    unsure = 1'b0;
+    idle_lanes();
+    obs.delete();
+    crd_arr.delete();
+    last_vc       = 0;
+    last_vc_known = 1'b1;
+    lost          = 1'b0;
+    n_hs          = 0;
+    n_obs_beats   = 0;
+    n_b_hs        = 0;
+    n_b_obs       = 0;
+    for (int l = 0; l < 2; l++) begin
+      crd[l]      = vc_depth;
+      obs_open[l] = 0;
+      pkt_n[l]    = 0;
+      pkt_q[l]    = 0;
+    end
   endfunction
 
-  function bit is_open(int id);
-    return find(id) >= 0;
+  // ---- inputs, each with the cycle it was seen in ----
+  function void r_hs(longint t, int arid, int rq, int unsigned k, bit last, int unsigned q);
+    beat_t b;
+    b.arid = arid;
+    b.req  = rq;
+    b.k    = k;
+    b.last = last;
+    b.qos  = q;
+    b.t    = t;
+    skid.push_back(b);
+    n_hs++;
+    n_beats++;
+    if (lost) n_either++;
   endfunction
 
-  protected function int find(int id);
-    foreach (open_id[k]) if (open_id[k] == id) return k;
-    return -1;
+  function void b_hs(longint t);
+    b_hs_t.push_back(t);
+    n_b_hs++;
   endfunction
 
-  // Open lanes whose ARID has had no beat for the hold time by cycle t may have closed by it:
-  // removed (hold_exact) or the model becomes unsure.
-  protected function void hold_sweep(longint t, int except_id);
-    for (int k = open_id.size() - 1; k >= 0; k--) begin
-      int x = open_id[k];
-      if (x == except_id || !last_hs.exists(x)) continue;
-      if (t - last_hs[x] - 1 >= longint'(hold_max)) begin
-        if (hold_exact) begin
-          open_id.delete(k);
-          n_closed++;
+  // A response flit on net_out in cycle t on VC vc: a read head (rq, beat = its beat_ofs), a
+  // body or tail beat (rq, beat index), or a B.
+  function void link(longint t, int vc, obs_e kind, int rq, int unsigned beat);
+    obs_t o;
+    o.kind = kind;
+    o.lane = vc - 2;
+    o.req  = rq;
+    o.beat = beat;
+    obs[t] = o;
+    if (kind == OBS_B) n_b_obs++;
+    if (kind == OBS_HEAD) obs_open[o.lane] = 1;
+    if (kind == OBS_BODY || kind == OBS_TAIL) n_obs_beats++;
+    if (kind == OBS_TAIL) obs_open[o.lane] = 0;
+  endfunction
+
+  function void credit(longint t, int vc);
+    if (!crd_arr.exists(t)) crd_arr[t] = 0;
+    crd_arr[t] |= 1 << (vc - 2);
+  endfunction
+
+  // ---- queries for the stimulus ----
+  function bit is_open(int arid);
+    if (lost) return 1'b0;
+    for (int l = 0; l < 2; l++) if (st[l] == L_OPEN && id[l] == arid) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Both lanes open with their headers on the link, no closing decided, the hold counts at most
+  // max_hold, and every beat waiting at the skid one of the open lanes' non-RLAST beats: a B
+  // handed over now finds the same state when it reaches the B register.
+  function bit b_window_ok(int unsigned max_hold);
+    if (lost || tentative || breg || b_hs_t.size() != 0) return 1'b0;
+    for (int l = 0; l < 2; l++) begin
+      if (st[l] != L_OPEN || !hdr_sent[l] || close_nx[l] || hold[l] > max_hold) return 1'b0;
+    end
+    foreach (skid[i]) if (skid[i].last || !is_open(skid[i].arid)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // ARID of the lane that a B closes when both lanes are open (the older), else -1.
+  function int older_open_id();
+    return both_open() ? id[older()] : -1;
+  endfunction
+
+  function bit both_open();
+    return !lost && st[0] == L_OPEN && st[1] == L_OPEN;
+  endfunction
+
+  // ---- the cycle model ----
+  protected function string lane_str(int l);
+    return $sformatf(
+        "lane %0d (VC %0d) %s ARID %0d read %0d, header %0s, %0d beats buffered",
+        l,
+        l + 2,
+        st[l].name(),
+        id[l],
+        req[l],
+        hdr_sent[l] ? "sent" : "not sent",
+        buff[l].size()
+    );
+  endfunction
+
+  // A finding; with lose the model's lanes no longer follow the design's (a flit of a lane
+  // other than the rules give), and it stops deciding until nothing is in flight.
+  protected function void err(longint x, string m, bit lose = 1'b1);
+    n_err++;
+    msgs.push_back($sformatf("lane model, NI cycle %0d: %s", x, m));
+    if (lose && !lost) begin
+      lost = 1'b1;
+      n_either += skid.size();
+    end
+  endfunction
+
+  protected function int older();
+    return (t_open[0] < t_open[1]) ? 0 : 1;
+  endfunction
+
+  protected function void swap_lanes();
+    lane_st_e    s;
+    int          i;
+    int unsigned u;
+    bit          b;
+    longint      t;
+    string       w;
+    beat_t       q [$];
+    s            = st[0];
+    st[0]        = st[1];
+    st[1]        = s;
+    i            = id[0];
+    id[0]        = id[1];
+    id[1]        = i;
+    i            = req[0];
+    req[0]       = req[1];
+    req[1]       = i;
+    u            = qos[0];
+    qos[0]       = qos[1];
+    qos[1]       = u;
+    b            = hdr_sent[0];
+    hdr_sent[0]  = hdr_sent[1];
+    hdr_sent[1]  = b;
+    u            = ofs[0];
+    ofs[0]       = ofs[1];
+    ofs[1]       = u;
+    q            = buff[0];
+    buff[0]      = buff[1];
+    buff[1]      = q;
+    u            = hold[0];
+    hold[0]      = hold[1];
+    hold[1]      = u;
+    t            = t_open[0];
+    t_open[0]    = t_open[1];
+    t_open[1]    = t;
+    b            = close_nx[0];
+    close_nx[0]  = close_nx[1];
+    close_nx[1]  = b;
+    w            = close_why[0];
+    close_why[0] = close_why[1];
+    close_why[1] = w;
+    last_vc      = 1 - last_vc;
+  endfunction
+
+  // NI cycle x: every input of cycles up to x + 1 must have been given.
+  function void step(longint x);
+    obs_t        o;
+    bit          have_o;
+    int          arr;
+    int unsigned occ            [2];
+    bit          hdr0           [2];
+    bit          enter          [2];
+    flit_e       fl             [2];
+    bit          can_crd        [2];
+    bit          go             [2];
+    bit          elig           [2];
+    bit          breg0;
+    int          last_vc0;
+    bit          last_vc_known0;
+    bit          opened;
+    int          sent_l;
+    int          l;
+    beat_t       b;
+    have_o = obs.exists(x + 1);
+    if (have_o) begin
+      o = obs[x+1];
+      obs.delete(x + 1);
+    end
+    arr = crd_arr.exists(x) ? crd_arr[x] : 0;
+    crd_arr.delete(x);
+    for (int j = 0; j < 2; j++) can_crd[j] = crd[j] != 0 || arr[j];
+    // Credits move by the credit returned less the flit sent.
+    for (int j = 0; j < 2; j++) begin
+      crd[j] += arr[j];
+      // A flit without a credit is the response checker's error; the count stays at zero.
+      if (have_o && o.lane == j && crd[j] != 0) crd[j]--;
+    end
+    if (lost) begin
+      // Start again once every beat taken has been seen, no packet is open on the link and
+      // every B has gone; last_vc is then unknown.
+      if (n_hs == n_obs_beats && obs_open[0] == 0 && obs_open[1] == 0 && n_b_hs == n_b_obs) begin
+        idle_lanes();
+        lost          = 1'b0;
+        last_vc_known = 1'b0;
+        notes.push_back($sformatf("lane model, NI cycle %0d: nothing in flight, restarts", x));
+      end
+      return;
+    end
+    // 1. Closings decided in the cycle before.
+    for (int j = 0; j < 2; j++) begin
+      if (close_nx[j] && st[j] == L_OPEN) st[j] = L_CLOSING;
+      close_nx[j] = 1'b0;
+      occ[j]      = buff[j].size();
+      hdr0[j]     = hdr_sent[j];
+      enter[j]    = 1'b0;
+    end
+    breg0          = breg;
+    last_vc0       = last_vc;
+    last_vc_known0 = last_vc_known;
+    opened         = 1'b0;
+    // 2. Beat steering: the beat at the R skid output (taken one cycle before or earlier).
+    if (skid.size() != 0 && skid[0].t < x) begin
+      b = skid[0];
+      l = -1;
+      for (int j = 0; j < 2; j++) if (st[j] == L_OPEN && id[j] == b.arid) l = j;
+      if (l >= 0) begin
+        if (occ[l] >= lane_beats) l = -1;  // its lane is full: the beat waits
+      end else begin
+        if (st[1-last_vc] == L_IDLE) l = 1 - last_vc;
+        else if (st[last_vc] == L_IDLE) l = last_vc;
+        if (l < 0 && st[0] == L_OPEN && st[1] == L_OPEN && !close_nx[older()]) begin
+          close_nx[older()]  = 1'b1;
+          close_why[older()] = $sformatf("ARID %0d needs the VC (closing 3)", b.arid);
+          n_close3++;
+        end
+        if (l >= 0) begin
+          if (!last_vc_known && st[1-l] == L_IDLE) tentative = 1'b1;
+          st[l]         = L_OPEN;
+          id[l]         = b.arid;
+          req[l]        = b.req;
+          qos[l]        = b.qos;
+          hdr_sent[l]   = 1'b0;
+          hdr0[l]       = 1'b0;
+          ofs[l]        = b.k;
+          hold[l]       = 0;
+          t_open[l]     = x;
+          close_why[l]  = "";
+          last_vc       = l;
+          last_vc_known = 1'b1;
+          pkt_n[l]++;
+          opened = 1'b1;
+          n_new++;
         end else begin
-          unsure = 1'b1;
+          l = -1;
+        end
+      end
+      if (l >= 0) begin
+        void'(skid.pop_front());
+        buff[l].push_back(b);
+        enter[l] = 1'b1;
+        if (!opened) n_cont++;
+        if (tentative) n_either++;
+        if (dbg && x >= dbg_from && x <= dbg_to)
+          $display(
+              "lane model %0d: read %0d beat %0d (ARID %0d) %s lane %0d",
+              x,
+              b.req,
+              b.k,
+              b.arid,
+              opened ? "opens" : "enters",
+              l
+          );
+        // RLAST: the lane closes as the beat enters.
+        if (b.last) begin
+          st[l]        = L_CLOSING;
+          close_why[l] = "its RLAST beat entered (closing 1)";
+          n_close_last++;
         end
       end
     end
-  endfunction
-
-  // One R beat handshake in cycle t: ARID id, beat k of the read (k = 0 opens), last = RLAST.
-  function beat_start_e beat(int id, int unsigned k, bit last, longint t);
-    beat_start_e c;
-    int          i;
-    bit          gap;
-    n_beats++;
-    if (!unsure) hold_sweep(t, id);
-    gap = (k != 0) && last_hs.exists(id) && (t - last_hs[id] - 1 >= longint'(hold_max));
-    i   = find(id);
-    if (unsure) begin
-      c = (k == 0) ? START_NEW : START_EITHER;
-    end else if (i >= 0 && k != 0 && !gap) begin
-      c = START_CONT;
-    end else if (i >= 0 && k != 0 && gap && !hold_exact) begin
-      c      = START_EITHER;
-      unsure = 1'b1;
-    end else begin
-      c = START_NEW;
-      n_opened++;
-      if (i >= 0) begin
-        open_id.delete(i);
-        n_closed++;
-      end else if (open_id.size() == 2) begin
-        void'(open_id.pop_front());
-        n_close3++;
-        n_closed++;
+    // 3. What each lane may send in this cycle, the B's VCs, and the flit that went.
+    for (int j = 0; j < 2; j++) begin
+      fl[j] = F_NONE;
+      if (st[j] != L_IDLE) begin
+        if (!hdr0[j]) fl[j] = F_HEAD;
+        else if (occ[j] >= 2 || (occ[j] == 1 && enter[j])) fl[j] = F_BODY;
+        else if (occ[j] == 1 && st[j] == L_CLOSING) fl[j] = F_TAIL;
       end
-      open_id.push_back(id);
+      go[j]   = fl[j] != F_NONE && can_crd[j];
+      elig[j] = can_crd[j] && (st[j] == L_IDLE || !hdr0[j]);
     end
-    if (dbg)
-      $display(
-          "lane model %0d: beat ARID %0d k %0d last %0d -> %s, open %p",
-          t,
-          id,
-          k,
-          last,
-          c.name(),
-          open_id
-      );
-    if (c == START_NEW) n_new++;
-    if (c == START_EITHER) n_either++;
-    last_hs[id] = t;
-    if (last) begin
-      i = find(id);
-      if (i >= 0) begin
-        open_id.delete(i);
-        n_closed++;
+    // A lane opened while last_vc was unknown: its first flit on the link binds its VC.
+    if (tentative && have_o && o.kind != OBS_B && fl[o.lane] == F_NONE && fl[1-o.lane] != F_NONE)
+    begin
+      bit          tb;
+      int unsigned tu;
+      flit_e       tf;
+      swap_lanes();
+      tb       = enter[0];
+      enter[0] = enter[1];
+      enter[1] = tb;
+      tb       = hdr0[0];
+      hdr0[0]  = hdr0[1];
+      hdr0[1]  = tb;
+      tu       = occ[0];
+      occ[0]   = occ[1];
+      occ[1]   = tu;
+      tf       = fl[0];
+      fl[0]    = fl[1];
+      fl[1]    = tf;
+      for (int j = 0; j < 2; j++) begin
+        go[j]   = fl[j] != F_NONE && can_crd[j];
+        elig[j] = can_crd[j] && (st[j] == L_IDLE || !hdr0[j]);
       end
-      last_hs.delete(id);
-      if (unsure && last_hs.size() == 0) begin
-        unsure = 1'b0;
-        open_id.delete();
-      end
-    end else if (unsure && find(id) < 0) begin
-      open_id.push_back(id);
     end
-    return c;
-  endfunction
-
-  // One B handshake while no R beat is within two cycles of it and every packet that the model
-  // opened or closed shows its header or tail on the link: with both lanes open, the lane
-  // opened first closes.
-  function void b_beat(longint t);
-    if (!unsure) hold_sweep(t, -1);
-    if (dbg) $display("lane model %0d: B, open %p", t, open_id);
-    if (!unsure && open_id.size() == 2) begin
-      void'(open_id.pop_front());
+    if (have_o && o.kind != OBS_B) tentative = 1'b0;
+    if (dbg && x >= dbg_from && x <= dbg_to) begin
+      $display("lane model %0d: may send %s/%s go %0d%0d crd %0d%0d B %0d, sent %s; %s; %s", x,
+               fl[0].name(), fl[1].name(), go[0], go[1], crd[0], crd[1], breg0, have_o ? $sformatf
+               ("%s VC %0d read %0d beat %0d", o.kind.name(), o.lane + 2, o.req, o.beat) : "none",
+               lane_str(0), lane_str(1));
+    end
+    sent_l = -1;
+    if (have_o && o.kind == OBS_B) begin
+      if (!breg0) begin
+        err(x, $sformatf("B flit on VC %0d with no B in the B register", o.lane + 2), 1'b0);
+      end else if (!elig[o.lane]) begin
+        err(x, $sformatf(
+            "B flit on VC %0d, which carries a read packet: %s", o.lane + 2, lane_str(o.lane)),
+            1'b0);
+      end else if (!tentative && last_vc_known0 && o.lane == last_vc0 && elig[1-last_vc0]) begin
+        err(x, $sformatf(
+            "B flit on last_vc (VC %0d) while VC %0d could take it", o.lane + 2, 3 - o.lane), 1'b0);
+      end
+      breg = 1'b0;
+      if (opened && last_vc != o.lane) last_vc_known = 1'b0;
+      else last_vc = o.lane;
+    end else if (have_o) begin
+      l      = o.lane;
+      sent_l = l;
+      case (fl[l])
+        F_HEAD: begin
+          if (o.kind != OBS_HEAD || o.req != req[l] || o.beat != ofs[l]) begin
+            err(x, $sformatf(
+                "%s flit of read %0d beat %0d on VC %0d where the lane rules send the header %s",
+                o.kind.name(),
+                o.req,
+                o.beat,
+                l + 2,
+                $sformatf(
+                    "of read %0d, beat_ofs %0d (%s)", req[l], ofs[l], lane_str(l)
+                )
+                ));
+          end
+          hdr_sent[l] = 1'b1;
+        end
+        F_BODY, F_TAIL: begin
+          obs_e k;
+          k = (fl[l] == F_TAIL) ? OBS_TAIL : OBS_BODY;
+          if (o.kind != k || o.req != buff[l][0].req || o.beat != buff[l][0].k) begin
+            err(x, $sformatf(
+                "%s flit of read %0d beat %0d on VC %0d where the lane rules send %s of read %0d%s",
+                o.kind.name(),
+                o.req,
+                o.beat,
+                l + 2,
+                k.name(),
+                buff[l][0].req,
+                $sformatf(
+                    " beat %0d (%s%s)",
+                    buff[l][0].k,
+                    lane_str(
+                        l
+                    ),
+                    (close_why[l] != "") ? {", closed: ", close_why[l]} : ""
+                )
+                ));
+          end
+          void'(buff[l].pop_front());
+          if (fl[l] == F_TAIL) st[l] = L_IDLE;
+        end
+        default: begin
+          err(x, $sformatf(
+              "%s flit of read %0d beat %0d on VC %0d where the lane has nothing to send (%s%s)",
+              o.kind.name(),
+              o.req,
+              o.beat,
+              l + 2,
+              lane_str(
+                  l
+              ),
+              (buff[l].size() == 1 && st[l] == L_OPEN) ? ": the beat is held, the lane open" : ""
+              ));
+        end
+      endcase
+    end else if (go[0] || go[1] || (breg0 && (elig[0] || elig[1]))) begin
+      err(x, $sformatf(
+          "no flit sent while one could go: %s; %s; B register %0s",
+          lane_str(
+              0
+          ),
+          lane_str(
+              1
+          ),
+          breg0 ? "full" : "empty"
+          ), 1'b0);
+    end
+    if (lost) return;
+    // QoS ranking between the lanes (output arbitration, stage 1), checked where the document
+    // leaves no choice: a higher level goes first; the lower level goes after at most HI_BURST
+    // higher-level flits sent while it could go; equal levels alternate.
+    for (int j = 0; j < 2; j++) begin
+      if (!go[j] || sent_l == j || pkt_n[j] != pkt_q[j] || pkt_n[1-j] != pkt_q[1-j]) begin
+        wait_hi[j] = 0;
+        wait_eq[j] = 0;
+      end
+    end
+    if (sent_l >= 0 && go[0] && go[1]) begin
+      int w;
+      w = 1 - sent_l;
+      n_arb_checked++;
+      if (qos[sent_l] < qos[w] && !go_q[sent_l] && pkt_n[0] == pkt_q[0] && pkt_n[1] == pkt_q[1])
+      begin
+        err(x, $sformatf(
+            "lane %0d (QoS %0d) sent before lane %0d (QoS %0d), %s",
+            sent_l,
+            qos[sent_l],
+            w,
+            qos[w],
+            "which could go: the higher level goes first"
+            ), 1'b0);
+      end else if (qos[sent_l] > qos[w]) begin
+        wait_eq[w] = 0;
+        wait_hi[w]++;
+        if (wait_hi[w] > hi_burst) begin
+          err(x, $sformatf(
+              "lane %0d (QoS %0d) passed %0d times in a row by lane %0d (QoS %0d)",
+              w,
+              qos[w],
+              wait_hi[w],
+              sent_l,
+              qos[sent_l]
+              ), 1'b0);
+        end
+      end else if (qos[sent_l] == qos[w]) begin
+        wait_hi[w] = 0;
+        wait_eq[w]++;
+        if (wait_eq[w] > 1) begin
+          err(x, $sformatf(
+              "lane %0d passed twice in a row by lane %0d at equal QoS %0d", w, sent_l, qos[w]),
+              1'b0);
+        end
+      end
+    end
+    for (int j = 0; j < 2; j++) begin
+      go_q[j]  = go[j];
+      pkt_q[j] = pkt_n[j];
+    end
+    if (lost) return;
+    // 4. A B waiting while both lanes are open with their headers on the link closes the older.
+    if (breg0 && st[0] == L_OPEN && hdr0[0] && st[1] == L_OPEN && hdr0[1] && !close_nx[older()])
+    begin
+      close_nx[older()]  = 1'b1;
+      close_why[older()] = "a B needs the VC (closing 3)";
       n_close3++;
       n_close3_b++;
-      n_closed++;
+    end
+    // 5. Hold time.
+    for (int j = 0; j < 2; j++) begin
+      if (st[j] == L_OPEN && hdr0[j] && occ[j] == 1 && !enter[j]) begin
+        hold[j]++;
+        if (hold[j] >= hold_max && !close_nx[j]) begin
+          close_nx[j]  = 1'b1;
+          close_why[j] = $sformatf("hold time of %0d cycles ran out (closing 2)", hold_max);
+          n_close_hold++;
+        end
+      end else begin
+        hold[j] = 0;
+      end
+    end
+    // 6. The B register takes the next B from its skid buffer when it is empty.
+    if (!breg0 && b_hs_t.size() != 0 && b_hs_t[0] < x) begin
+      void'(b_hs_t.pop_front());
+      breg = 1'b1;
     end
   endfunction
+
 endclass

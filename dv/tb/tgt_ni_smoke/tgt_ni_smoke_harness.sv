@@ -145,8 +145,7 @@ module tgt_ni_smoke_harness
   bit          esc_hold;  // escape VC credits held while an adaptive read packet is open
   bit          gap_set;  // a gap drawn from GapSet before every beat but the first
   bit          b_clean;  // R every other cycle, B only with no R beat within two cycles
-  bit          pkt_model;  // packet boundaries checked against tgt_ni_rsp_lane_model
-  bit          hold_exact;  // the model's hold closing is exact (see the model)
+  bit          pkt_model;  // every response flit checked against tgt_ni_rsp_lane_model
   int unsigned bad_pct;  // percent of drawn packets sent with a corrupted header (sink_bad)
 
   initial begin
@@ -183,7 +182,6 @@ module tgt_ni_smoke_harness
     gap_set        = 1'b0;
     b_clean        = 1'b0;
     pkt_model      = 1'b0;
-    hold_exact     = 1'b0;
     bad_pct        = 0;
     case (test)
       "smoke_basic": ;
@@ -331,15 +329,14 @@ module tgt_ni_smoke_harness
       "rsp_hold_close": begin
         // One read at a time; before every beat but the first a gap of 3 to 16 idle cycles:
         // a packet ends where a gap of RSP_HOLD_MAX or more cycles comes, and only there.
-        num_reqs   = 60;
-        rd_pct     = 100;
-        min_len    = 15;
-        max_len    = 15;
-        err_pct    = 0;
-        max_out    = 8;
-        gap_set    = 1'b1;
-        pkt_model  = 1'b1;
-        hold_exact = 1'b1;
+        num_reqs  = 60;
+        rd_pct    = 100;
+        min_len   = 15;
+        max_len   = 15;
+        err_pct   = 0;
+        max_out   = 8;
+        gap_set   = 1'b1;
+        pkt_model = 1'b1;
       end
       "rsp_third_id": begin
         // Groups of three reads, the next beat's ARID drawn among them: a beat of an ARID that
@@ -677,23 +674,37 @@ module tgt_ni_smoke_harness
   tgt_ni_rsp_lane_model lane_mdl;
   int grp_ids[$];  // grp_max: the reads of the current group
   int unsigned r_wait;  // idle cycles before the next R beat
-  longint last_r_hs;  // cycle of the last R handshake
-  longint b_quiet_until;  // b_clean: no R beat before this cycle
-  bit b_avail;  // b_clean: a B is ready at the subordinate
-  bit b_pend;  // BVALID driven, not yet taken
-  longint b_wait_since;  // b_clean: cycle since which a B is ready
+  localparam int unsigned RspLaneBeats = 8;  // RSP_LANE_BEATS of the specification
+  localparam int unsigned HiBurst = 4;  // HI_BURST of the specification
+  // b_clean: a B that is ready arms the subordinate; while armed, and until the B is on the
+  // link, R beats are only non-RLAST beats of the two open lanes' ARIDs, and after the B is
+  // handed over none of the ARID whose lane it closes. The B is handed over once the lane model
+  // shows both lanes open with their headers sent and no closing near (BArmCycles after arming
+  // at the earliest), so that it reaches the B register with both lanes open. An arming that
+  // finds no such window within BArmMax cycles is dropped for BBackoff cycles; a B that has
+  // waited BGiveUp cycles goes anyway (the model decides it all the same).
+  localparam int unsigned BArmCycles = 3;
+  localparam int unsigned BArmMax = 16;
+  localparam int unsigned BBackoff = 8;
+  localparam int unsigned BGiveUp = 64;
+  localparam int unsigned BHoldMargin = 2;  // hold count at most this when the B is handed over
+  longint      last_r_hs;  // cycle of the last R handshake
+  bit          b_avail;  // b_clean: a B is ready at the subordinate
+  bit          b_pend;  // BVALID driven, not yet taken
+  longint      b_wait_since;  // b_clean: cycle since which a B is ready
+  bit          b_arm;
+  longint      b_arm_since;
+  longint      b_backoff_until;
+  int          b_close_id;  // ARID of the lane that the B handed over closes, -1 for none
   int unsigned b_hs_cnt;  // b_clean: B handed over, and B flits seen on the link
   int unsigned b_flit_cnt;
-  bit r_hold_b;  // b_clean: no R beat while a B waits; until it is on the link, only beats of
-                 // the lane that stayed open (no new packet races the B for the freed VC)
   int unsigned rd_heads;  // read response heads seen on the link
   int unsigned rd_pkts;  // read packets completed (tails seen on the link)
-  longint t_rd_evt;  // cycle of the last read head or tail on the link
   int unsigned gap_split;  // rsp_hold_close: gaps of RSP_HOLD_MAX or more
   int unsigned gap_cont;  // and below
 
   initial begin
-    lane_mdl  = new(RspHoldMax, 1'b0);
+    lane_mdl  = new(RspHoldMax, RspLaneBeats, VC_DEPTH, HiBurst);
     gap_split = 0;
     gap_cont  = 0;
   end
@@ -748,6 +759,10 @@ module tgt_ni_smoke_harness
   // grp_max: the subordinate answers groups of grp_min..grp_max of the oldest active reads and
   // draws each beat's ARID among the active members of the group, another one than the last
   // beat's where it can, until all are done. The last reads of the test form a smaller group.
+  function automatic bit b_restrict();
+    return b_clean && (b_arm || b_pend || b_flit_cnt != b_hs_cnt);
+  endfunction
+
   function automatic bit grp_pick();
     int n;
     int c [$];
@@ -761,11 +776,15 @@ module tgt_ni_smoke_harness
       for (int k = 0; k < n && k < rd_ids.size(); k++) grp_ids.push_back(rd_ids[k]);
       if (grp_ids.size() == 0) return 1'b0;
     end
-    foreach (grp_ids[k])
-    if (grp_ids[k] != r_last_rid || grp_ids.size() == 1) c.push_back(grp_ids[k]);
-    if (b_clean && b_flit_cnt != b_hs_cnt) begin
-      for (int k = c.size() - 1; k >= 0; k--) if (!lane_mdl.is_open(c[k])) c.delete(k);
-      if (c.size() == 0) return 1'b0;
+    foreach (grp_ids[k]) begin
+      if (!b_restrict() || (lane_mdl.is_open(
+              grp_ids[k]
+          ) && grp_ids[k] != b_close_id && rd_act[grp_ids[k]].beat != rd_act[grp_ids[k]].len))
+        c.push_back(grp_ids[k]);
+    end
+    if (c.size() == 0) return 1'b0;
+    if (c.size() > 1) begin
+      for (int k = c.size() - 1; k >= 0; k--) if (c[k] == r_last_rid) c.delete(k);
     end
     r_cur = c[$urandom_range(c.size()-1)];
     return 1'b1;
@@ -775,37 +794,43 @@ module tgt_ni_smoke_harness
     tgt_ni_req r;
     rd_state_t s;
     int        pick;
-    int        idx  [$];
+    int        idx      [$];
     bit        go;
+    string     dbg_name;
     if (rst) begin
       axi.arready <= 1'b0;
       axi.rvalid  <= 1'b0;
       grp_ids.delete();
       lane_mdl.reset();
-      lane_mdl.hold_exact = hold_exact;
-      lane_mdl.dbg        = $test$plusargs("lane_dbg") && NAME == "server";
-      r_wait              = 0;
-      last_r_hs           = 0;
-      b_quiet_until       = 0;
-      b_hs_cnt            = 0;
-      b_flit_cnt          = 0;
-      b_wait_since        = 0;
-      pair_id             = '{-1, -1};
-      pair_turn           = 1'b0;
-      sub_rd_done         = 0;
-      r_hs_beats          = 0;
-      r_id_changes        = 0;
-      r_last_rid          = -1;
-      bw_cyc              = 0;
-      bw_rready           = 0;
-      bw_rvalid           = 0;
-      bw_beats            = 0;
-      bw_flits            = 0;
-      r_pend              = 1'b0;
-      r_cur               = -1;
-      lo_at_sub           = 0;
-      ar_hi_cnt           = 0;
-      ar_lo_cnt           = 0;
+      // +lane_dbg=<server|edge> +lane_dbg_from=<cycle> +lane_dbg_to=<cycle>: the model's trace
+      if ($value$plusargs("lane_dbg=%s", dbg_name)) lane_mdl.dbg = dbg_name == NAME;
+      if (!$value$plusargs("lane_dbg_from=%d", lane_mdl.dbg_from)) lane_mdl.dbg_from = 0;
+      if (!$value$plusargs("lane_dbg_to=%d", lane_mdl.dbg_to)) lane_mdl.dbg_to = 64'h7fff_ffff_ffff;
+      r_wait          = 0;
+      last_r_hs       = 0;
+      b_hs_cnt        = 0;
+      b_flit_cnt      = 0;
+      b_wait_since    = 0;
+      b_arm           = 1'b0;
+      b_arm_since     = 0;
+      b_backoff_until = 0;
+      b_close_id      = -1;
+      pair_id         = '{-1, -1};
+      pair_turn       = 1'b0;
+      sub_rd_done     = 0;
+      r_hs_beats      = 0;
+      r_id_changes    = 0;
+      r_last_rid      = -1;
+      bw_cyc          = 0;
+      bw_rready       = 0;
+      bw_rvalid       = 0;
+      bw_beats        = 0;
+      bw_flits        = 0;
+      r_pend          = 1'b0;
+      r_cur           = -1;
+      lo_at_sub       = 0;
+      ar_hi_cnt       = 0;
+      ar_lo_cnt       = 0;
       rd_act.delete();
       rd_ids.delete();
     end else begin
@@ -854,14 +879,12 @@ module tgt_ni_smoke_harness
         if (r_hs_beats != 0 && r_cur != r_last_rid) r_id_changes++;
         if (pkt_model && reqs.exists(s.req_id)) begin
           if (gap_set && s.beat != 0) begin
-            if (cycle - 1 - last_r_hs - 1 >= RspHoldMax) gap_split++;
+            if (cycle - last_r_hs - 1 >= RspHoldMax) gap_split++;
             else gap_cont++;
           end
-          reqs[s.req_id].pre_gap[s.beat] = int'(cycle - 1 - last_r_hs - 1);
-          reqs[s.req_id].start_cls[s.beat] =
-              lane_mdl.beat(r_cur, s.beat, s.beat == s.len, cycle - 1);
+          lane_mdl.r_hs(cycle, r_cur, s.req_id, s.beat, s.beat == s.len, reqs[s.req_id].qos);
         end
-        last_r_hs = cycle - 1;
+        last_r_hs = cycle;
         if (gap_set) r_wait = GapSet[$urandom_range(8)];
         if (b_clean) r_wait = 1;
         r_last_rid = r_cur;
@@ -878,13 +901,10 @@ module tgt_ni_smoke_harness
         end
       end
       // Next R beat: continue the current burst, or with interleaving any active read.
-      go       = 1'b0;
-      r_hold_b = b_clean && (b_pend || b_avail || cycle < b_quiet_until);
+      go = 1'b0;
       if (!r_pend && r_wait != 0) begin
         r_wait--;
-      end else if (!r_pend && rd_ids.size() != 0 && $urandom_range(
-              99
-          ) >= r_gap_pct && !r_hold_b) begin
+      end else if (!r_pend && rd_ids.size() != 0 && $urandom_range(99) >= r_gap_pct) begin
         go = 1'b1;
         if (pair_ilv) begin
           go = pair_pick();
@@ -994,7 +1014,7 @@ module tgt_ni_smoke_harness
       // B handshake of the previous cycle
       if (b_pend && axi.bready) begin
         b_pend = 1'b0;
-        if (pkt_model) lane_mdl.b_beat(cycle - 1);
+        if (pkt_model) lane_mdl.b_hs(cycle);
         if (measure_lat) t_b_hs = $time - Period;
         wr_at_sub--;
         if (!reqs[b_cur_id].hi) lo_wr_at_sub--;
@@ -1006,20 +1026,34 @@ module tgt_ni_smoke_harness
         end
         if (awids.size() != 0 && !b_avail) b_wait_since = cycle;
         b_avail = (awids.size() != 0);
-        // b_clean: a B only with no R beat within two cycles of its handshake, and with the
-        // heads and tails of the packets that the lane model opened and closed on the link at
-        // least two cycles before. After 6 cycles of waiting it goes anyway (the lanes may have
-        // closed by their hold time meanwhile) and the lane model becomes unsure.
+        // b_clean: one B on its way at a time; arm, then hand over in a window (see above).
         if (b_clean && awids.size() != 0) begin
-          bit clean;
-          clean = !r_pend && cycle - last_r_hs >= 2 && rd_heads == lane_mdl.n_opened &&
-              rd_pkts == lane_mdl.n_closed && cycle - t_rd_evt >= 2;
-          if (r_pend || (!clean && cycle - b_wait_since < 6)) awids.delete();
-          else if (!clean) lane_mdl.unsure = 1'b1;
-        end
-        if (b_clean && awids.size() != 0) begin
-          b_quiet_until = cycle + 2;
-          b_hs_cnt++;
+          bit hand;
+          hand = 1'b0;
+          if (b_flit_cnt != b_hs_cnt) begin
+            hand = 1'b0;
+          end else if (cycle - b_wait_since >= BGiveUp) begin
+            hand = 1'b1;
+          end else if (!b_arm) begin
+            if (cycle >= b_backoff_until && lane_mdl.both_open()) begin
+              b_arm       = 1'b1;
+              b_arm_since = cycle;
+              b_close_id  = -1;
+            end
+          end else if (cycle - b_arm_since >= BArmCycles && lane_mdl.b_window_ok(BHoldMargin)) begin
+            hand = 1'b1;
+          end else if (cycle - b_arm_since >= BArmMax) begin
+            b_arm           = 1'b0;
+            b_backoff_until = cycle + BBackoff;
+          end
+          if (hand) begin
+            b_close_id = lane_mdl.older_open_id();
+            b_arm      = 1'b0;
+            b_avail    = 1'b0;
+            b_hs_cnt++;
+          end else begin
+            awids.delete();
+          end
         end
         if (awids.size() != 0) begin
           pick     = awids[$urandom_range(awids.size()-1)];
@@ -1063,7 +1097,6 @@ module tgt_ni_smoke_harness
   int unsigned ep_count;
   longint ep_max;
   int unsigned ep_vc2_open;  // episodes that began with a read packet open on VC 2
-  int unsigned cls_errs;  // pkt_model: beats that start or continue a packet against the model
 
   function automatic void complete(tgt_ni_req r);
     if (r.is_write) begin
@@ -1092,7 +1125,6 @@ module tgt_ni_smoke_harness
     ep_count    = 0;
     ep_max      = 0;
     ep_vc2_open = 0;
-    cls_errs    = 0;
   end
 
   function automatic void check_one_packet(tgt_ni_req r, int vc);
@@ -1130,12 +1162,15 @@ module tgt_ni_smoke_harness
   endtask
 
   always @(posedge clk) begin
-    rsp_hdr_t  h;
-    tgt_ni_req r;
-    int        vc;
-    int        key;
-    addr_t     a;
-    int        idx [$];
+    rsp_hdr_t                    h;
+    tgt_ni_req                   r;
+    int                          vc;
+    int                          key;
+    addr_t                       a;
+    int                          idx    [$];
+    tgt_ni_rsp_lane_model::obs_e m_kind;
+    int                          m_req;
+    int unsigned                 m_beat;
     if (rst) begin
       ep_on = 1'b0;
       rsp_link.crd_valid <= 1'b0;
@@ -1150,10 +1185,16 @@ module tgt_ni_smoke_harness
       rx_open_max  = 0;
       rd_pkts      = 0;
       rd_heads     = 0;
-      t_rd_evt     = 0;
     end else begin
+      // The credit returned in this cycle (driven at the edge before).
+      if (pkt_model && rsp_link.crd_valid) lane_mdl.credit(cycle, int'(rsp_link.crd_vc));
       if (rsp_link.valid) begin
         vc = int'(rsp_link.vc);
+        // What the lane model gets of the flit: a flit of no known read unless decoded below.
+        m_kind = flit_is_head(rsp_link.ftype) ? tgt_ni_rsp_lane_model::OBS_HEAD : flit_is_tail(
+            rsp_link.ftype) ? tgt_ni_rsp_lane_model::OBS_TAIL : tgt_ni_rsp_lane_model::OBS_BODY;
+        m_req = -1;
+        m_beat = 0;
         if (vc < 2) fail("response on a request VC");
         if (out_cnt[vc] >= VC_DEPTH) fail($sformatf("flit on VC %0d without a credit", vc));
         out_cnt[vc]++;
@@ -1185,6 +1226,8 @@ module tgt_ni_smoke_harness
               end
               if (measure_lat && lat_b < 0) lat_b = int'(($time - Period - t_b_hs) / Period);
               b_flit_cnt++;
+              m_kind = tgt_ni_rsp_lane_model::OBS_B;
+              m_req  = int'(r.id);
               if (h.resp != r.exp_resp)
                 fail($sformatf("B resp %0d, expected %0d", h.resp, r.exp_resp));
               complete(r);
@@ -1199,7 +1242,8 @@ module tgt_ni_smoke_harness
                 if (rx_open[VC_RSP_ESCAPE]) ep_vc2_open++;
               end
               rd_heads++;
-              t_rd_evt         = cycle;
+              m_req            = int'(r.id);
+              m_beat           = h.beat_ofs;
               rx_open[vc]      = 1'b1;
               rx_req[vc]       = int'(r.id);
               rx_beat[vc]      = h.beat_ofs;
@@ -1212,31 +1256,10 @@ module tgt_ni_smoke_harness
           if (!rx_open[vc] || !reqs.exists(rx_req[vc])) begin
             fail($sformatf("data flit without an open packet on VC %0d", vc));
           end else begin
-            r = reqs[rx_req[vc]];
-            a = r.beat_addr(rx_beat[vc]);
-            if (pkt_model && rx_beat[vc] <= r.len) begin
-              beat_start_e c;
-              bit          first;
-              c     = r.start_cls[rx_beat[vc]];
-              first = (rx_pkt_beats[vc] == 0);
-              if (c == START_NONE || (first && c == START_CONT) || (!first && c == START_NEW)) begin
-                cls_errs++;
-                if (cls_errs <= 8) begin
-                  fail($sformatf(
-                       "read %0d beat %0d %s a packet on VC %0d (%0d idle R cycles %s): %s",
-                       r.id,
-                       rx_beat[vc],
-                       first ? "starts" : "continues",
-                       vc,
-                       r.pre_gap[rx_beat[vc]],
-                       "before it), the lane rules",
-                       c.name()
-                       ));
-                end else begin
-                  errors++;
-                end
-              end
-            end
+            r      = reqs[rx_req[vc]];
+            a      = r.beat_addr(rx_beat[vc]);
+            m_req  = int'(r.id);
+            m_beat = rx_beat[vc];
             if (rx_beat[vc] > r.len) fail("read beat beyond the burst");
             else if (r.beats_seen[rx_beat[vc]]) fail("read beat returned twice");
             if (rsp_link.data != FLIT_W'(beat_pattern(a))) begin
@@ -1257,13 +1280,13 @@ module tgt_ni_smoke_harness
                 if (cycle - ep_start > ep_max) ep_max = cycle - ep_start;
               end
               rd_pkts++;
-              t_rd_evt = cycle;
               if (measure_rsp_bw) check_one_packet(r, vc);
               if (r.beats_seen == 16'((32'h1 << (r.len + 1)) - 1)) complete(r);
             end
           end
         end
       end
+      if (rsp_link.valid && pkt_model && vc >= 2) lane_mdl.link(cycle, vc, m_kind, m_req, m_beat);
       if (rsp_link.valid) begin
         int unsigned n_open;
         n_open = 0;
@@ -1287,6 +1310,27 @@ module tgt_ni_smoke_harness
       end else begin
         rsp_link.crd_valid <= 1'b0;
       end
+    end
+  end
+
+  int unsigned mdl_msgs;  // findings of the lane model (the first eight printed)
+  initial mdl_msgs = 0;
+
+  // Lane model: at the falling edge every input of the cycle before the last edge has been given
+  // (the flit on net_out in that cycle went out of the NI one cycle earlier), so the model runs
+  // the NI cycle two before the edge's count. Its findings are the checker's errors.
+  always @(negedge clk) begin
+    if (!rst && pkt_model) begin
+      lane_mdl.step(cycle - 2);
+      while (lane_mdl.msgs.size() != 0) begin
+        mdl_msgs++;
+        if (mdl_msgs <= 8) fail(lane_mdl.msgs.pop_front());
+        else begin
+          void'(lane_mdl.msgs.pop_front());
+          errors++;
+        end
+      end
+      while (lane_mdl.notes.size() != 0) $display("%s %s", NAME, lane_mdl.notes.pop_front());
     end
   end
 
@@ -1423,11 +1467,16 @@ module tgt_ni_smoke_harness
       if (r_id_changes * 2 < r_hs_beats) fail("the subordinate did not interleave the reads");
     end
     if (pkt_model) begin
-      $display("MEASURE %s %s: lane model %0d beats, %0d start a packet, %0d either, %s", NAME,
-               test, lane_mdl.n_beats, lane_mdl.n_new, lane_mdl.n_either,
-               $sformatf(
-                   "%0d closings for a third ARID or a B (%0d by a B); %0d beats off the model",
-                   lane_mdl.n_close3, lane_mdl.n_close3_b, cls_errs));
+      $display(
+          "MEASURE %s %s: lane model %0d beats, %0d start a packet, %0d continue one, %s", NAME,
+          test, lane_mdl.n_beats, lane_mdl.n_new, lane_mdl.n_cont,
+          $sformatf(
+              "%0d undecided; closings: %0d RLAST, %0d hold time, %0d for a third ARID or a B %s",
+              lane_mdl.n_either, lane_mdl.n_close_last, lane_mdl.n_close_hold, lane_mdl.n_close3,
+              $sformatf("(%0d by a B)", lane_mdl.n_close3_b)));
+      $display("MEASURE %s %s: lane model %0d flits against the lane rules, %0d %s", NAME, test,
+               lane_mdl.n_err, lane_mdl.n_arb_checked,
+               "cycles with both lanes able to send ranked by QoS");
       if (rd_pkts < lane_mdl.n_new || rd_pkts > lane_mdl.n_new + lane_mdl.n_either) begin
         fail($sformatf(
              "%0d read response packets, the lane rules give %0d to %0d",

@@ -24,13 +24,6 @@ package tgt_ni_smoke_pkg;
     return {w ^ 32'h9e37_79b9, ~w, w + 32'h0101_0101, {w[15:0], w[31:16]}};
   endfunction
 
-  typedef enum logic [1:0] {
-    START_NONE,
-    START_CONT,
-    START_NEW,
-    START_EITHER
-  } beat_start_e;
-
   class tgt_ni_req;
     int unsigned         id;
     bit                  is_write;
@@ -53,11 +46,6 @@ package tgt_ni_smoke_pkg;
     bit          [ 15:0] beats_seen;
     longint              t_hdr;  // time of the deciding header flit on the link
     longint              t_w0;  // time of the first W beat flit on the link
-    // Expected response packet boundaries (tests with a packet model): per beat, whether it
-    // must start a response packet (START_NEW), must continue the packet of the beat before it
-    // (START_CONT), or may do either (START_EITHER); START_NONE until the beat's handshake.
-    beat_start_e         start_cls                                              [MAX_PKT_BEATS];
-    int                  pre_gap                                                [MAX_PKT_BEATS];
 
     // Draws the transaction. The address is unique per request (id in bits [31:12]), the
     // burst stays within its 4 KB page, and bits [33:32] pick the response window. AxLEN is
@@ -93,7 +81,6 @@ package tgt_ni_smoke_pkg;
       end
       exp_resp   = window_resp(addr);
       beats_seen = '0;
-      foreach (start_cls[b]) start_cls[b] = START_NONE;
       for (int b = 0; b < MAX_PKT_BEATS; b++) begin
         wdata[b] = {$urandom, $urandom, $urandom, $urandom};
         wstrb[b] = 16'($urandom);
