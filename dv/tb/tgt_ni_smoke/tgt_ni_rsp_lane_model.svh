@@ -75,7 +75,16 @@ class tgt_ni_rsp_lane_model;
   string close_why[2];
   int last_vc;  // lane of the last new packet
   bit last_vc_known;
-  bit tentative;  // lanes opened while last_vc was unknown, not yet seen on the link
+  // A lane opened with both lanes idle, its header not yet on the link (unconf): the design's
+  // VC for it is seen with its header. free: last_vc was unknown, so either VC is right.
+  bit unconf[2];
+  bit free_vc[2];
+  string open_note[2];  // the rule's inputs when it opened
+  string wc_pend;  // a work-conservation finding held until the unconfirmed VCs are seen
+  longint t_open_last[2];  // the lane's last packet: cycle opened, header sent, its read
+  longint t_hdr_last[2];
+  int req_last[2];
+  bit last_is_lane;  // the last new packet was a lane opening (not a B)
   int unsigned crd[2];
   bit breg;  // B register full
   // QoS ranking checks
@@ -102,7 +111,9 @@ class tgt_ni_rsp_lane_model;
   int unsigned n_close3_b;  // of them for a B
   int unsigned n_err;
   int unsigned n_arb_checked;  // cycles in which both lanes could send and an R flit went
-  string msgs[$];  // flits against the rules
+  int unsigned n_vc_order;  // choices between two idle lanes after headers left out of order
+  int unsigned n_vc_err;  // new packets on another VC than the rules give
+  string msgs[$];  // findings
   string notes[$];
 
   function new(int unsigned hold_max, int unsigned lane_beats, int unsigned vc_depth,
@@ -124,6 +135,8 @@ class tgt_ni_rsp_lane_model;
     n_close3_b      = 0;
     n_err           = 0;
     n_arb_checked   = 0;
+    n_vc_order      = 0;
+    n_vc_err        = 0;
     reset();
   endfunction
 
@@ -142,8 +155,16 @@ class tgt_ni_rsp_lane_model;
     end
     skid.delete();
     b_hs_t.delete();
-    breg      = 1'b0;
-    tentative = 1'b0;
+    breg = 1'b0;
+    for (int l = 0; l < 2; l++) begin
+      unconf[l]      = 1'b0;
+      free_vc[l]     = 1'b0;
+      t_open_last[l] = -1;
+      t_hdr_last[l]  = -1;
+      req_last[l]    = -1;
+    end
+    wc_pend      = "";
+    last_is_lane = 1'b0;
   endfunction
 
   // Reset of the NI: lanes idle, last_vc = VC 2, credits VC_DEPTH.
@@ -217,7 +238,7 @@ class tgt_ni_rsp_lane_model;
   // max_hold, and every beat waiting at the skid one of the open lanes' non-RLAST beats: a B
   // handed over now finds the same state when it reaches the B register.
   function bit b_window_ok(int unsigned max_hold);
-    if (lost || tentative || breg || b_hs_t.size() != 0) return 1'b0;
+    if (lost || unconf[0] || unconf[1] || breg || b_hs_t.size() != 0) return 1'b0;
     for (int l = 0; l < 2; l++) begin
       if (st[l] != L_OPEN || !hdr_sent[l] || close_nx[l] || hold[l] > max_hold) return 1'b0;
     end
@@ -271,40 +292,58 @@ class tgt_ni_rsp_lane_model;
     longint      t;
     string       w;
     beat_t       q [$];
-    s            = st[0];
-    st[0]        = st[1];
-    st[1]        = s;
-    i            = id[0];
-    id[0]        = id[1];
-    id[1]        = i;
-    i            = req[0];
-    req[0]       = req[1];
-    req[1]       = i;
-    u            = qos[0];
-    qos[0]       = qos[1];
-    qos[1]       = u;
-    b            = hdr_sent[0];
-    hdr_sent[0]  = hdr_sent[1];
-    hdr_sent[1]  = b;
-    u            = ofs[0];
-    ofs[0]       = ofs[1];
-    ofs[1]       = u;
-    q            = buff[0];
-    buff[0]      = buff[1];
-    buff[1]      = q;
-    u            = hold[0];
-    hold[0]      = hold[1];
-    hold[1]      = u;
-    t            = t_open[0];
-    t_open[0]    = t_open[1];
-    t_open[1]    = t;
-    b            = close_nx[0];
-    close_nx[0]  = close_nx[1];
-    close_nx[1]  = b;
-    w            = close_why[0];
-    close_why[0] = close_why[1];
-    close_why[1] = w;
-    last_vc      = 1 - last_vc;
+    s              = st[0];
+    st[0]          = st[1];
+    st[1]          = s;
+    i              = id[0];
+    id[0]          = id[1];
+    id[1]          = i;
+    i              = req[0];
+    req[0]         = req[1];
+    req[1]         = i;
+    u              = qos[0];
+    qos[0]         = qos[1];
+    qos[1]         = u;
+    b              = hdr_sent[0];
+    hdr_sent[0]    = hdr_sent[1];
+    hdr_sent[1]    = b;
+    u              = ofs[0];
+    ofs[0]         = ofs[1];
+    ofs[1]         = u;
+    q              = buff[0];
+    buff[0]        = buff[1];
+    buff[1]        = q;
+    u              = hold[0];
+    hold[0]        = hold[1];
+    hold[1]        = u;
+    t              = t_open[0];
+    t_open[0]      = t_open[1];
+    t_open[1]      = t;
+    b              = close_nx[0];
+    close_nx[0]    = close_nx[1];
+    close_nx[1]    = b;
+    w              = close_why[0];
+    close_why[0]   = close_why[1];
+    close_why[1]   = w;
+    b              = unconf[0];
+    unconf[0]      = unconf[1];
+    unconf[1]      = b;
+    b              = free_vc[0];
+    free_vc[0]     = free_vc[1];
+    free_vc[1]     = b;
+    w              = open_note[0];
+    open_note[0]   = open_note[1];
+    open_note[1]   = w;
+    t              = t_open_last[0];
+    t_open_last[0] = t_open_last[1];
+    t_open_last[1] = t;
+    t              = t_hdr_last[0];
+    t_hdr_last[0]  = t_hdr_last[1];
+    t_hdr_last[1]  = t;
+    i              = req_last[0];
+    req_last[0]    = req_last[1];
+    req_last[1]    = i;
+    last_vc        = 1 - last_vc;
   endfunction
 
   // NI cycle x: every input of cycles up to x + 1 must have been given.
@@ -379,19 +418,47 @@ class tgt_ni_rsp_lane_model;
           n_close3++;
         end
         if (l >= 0) begin
-          if (!last_vc_known && st[1-l] == L_IDLE) tentative = 1'b1;
-          st[l]         = L_OPEN;
-          id[l]         = b.arid;
-          req[l]        = b.req;
-          qos[l]        = b.qos;
-          hdr_sent[l]   = 1'b0;
-          hdr0[l]       = 1'b0;
-          ofs[l]        = b.k;
-          hold[l]       = 0;
-          t_open[l]     = x;
-          close_why[l]  = "";
-          last_vc       = l;
-          last_vc_known = 1'b1;
+          if (st[1-l] == L_IDLE) begin
+            unconf[l] = 1'b1;
+            free_vc[l] = !last_vc_known;
+            open_note[l] = $sformatf(
+                "both lanes idle in NI cycle %0d, last_vc VC %0d (%s)",
+                x,
+                last_vc + 2,
+                last_is_lane ? $sformatf(
+                    "last lane opened: lane %0d, read %0d, NI cycle %0d, header sent %0d; %s",
+                    last_vc,
+                    req_last[last_vc],
+                    t_open_last[last_vc],
+                    t_hdr_last[last_vc],
+                    $sformatf(
+                        "lane %0d: read %0d opened %0d, header sent %0d",
+                        1 - last_vc,
+                        req_last[1-last_vc],
+                        t_open_last[1-last_vc],
+                        t_hdr_last[1-last_vc]
+                    )
+                ) : "the last new packet was a B"
+            );
+            if (last_vc_known && last_is_lane && t_open_last[1-last_vc] < t_open_last[last_vc] &&
+                t_hdr_last[1-last_vc] > t_hdr_last[last_vc])
+              n_vc_order++;
+          end
+          t_open_last[l] = x;
+          req_last[l]    = b.req;
+          last_is_lane   = 1'b1;
+          st[l]          = L_OPEN;
+          id[l]          = b.arid;
+          req[l]         = b.req;
+          qos[l]         = b.qos;
+          hdr_sent[l]    = 1'b0;
+          hdr0[l]        = 1'b0;
+          ofs[l]         = b.k;
+          hold[l]        = 0;
+          t_open[l]      = x;
+          close_why[l]   = "";
+          last_vc        = l;
+          last_vc_known  = 1'b1;
           pkt_n[l]++;
           opened = 1'b1;
           n_new++;
@@ -404,7 +471,7 @@ class tgt_ni_rsp_lane_model;
         buff[l].push_back(b);
         enter[l] = 1'b1;
         if (!opened) n_cont++;
-        if (tentative) n_either++;
+        if (unconf[l] && free_vc[l]) n_either++;
         if (dbg && x >= dbg_from && x <= dbg_to)
           $display(
               "lane model %0d: read %0d beat %0d (ARID %0d) %s lane %0d",
@@ -434,31 +501,51 @@ class tgt_ni_rsp_lane_model;
       go[j]   = fl[j] != F_NONE && can_crd[j];
       elig[j] = can_crd[j] && (st[j] == L_IDLE || !hdr0[j]);
     end
-    // A lane opened while last_vc was unknown: its first flit on the link binds its VC.
-    if (tentative && have_o && o.kind != OBS_B && fl[o.lane] == F_NONE && fl[1-o.lane] != F_NONE)
-    begin
-      bit          tb;
-      int unsigned tu;
-      flit_e       tf;
-      swap_lanes();
-      tb       = enter[0];
-      enter[0] = enter[1];
-      enter[1] = tb;
-      tb       = hdr0[0];
-      hdr0[0]  = hdr0[1];
-      hdr0[1]  = tb;
-      tu       = occ[0];
-      occ[0]   = occ[1];
-      occ[1]   = tu;
-      tf       = fl[0];
-      fl[0]    = fl[1];
-      fl[1]    = tf;
-      for (int j = 0; j < 2; j++) begin
-        go[j]   = fl[j] != F_NONE && can_crd[j];
-        elig[j] = can_crd[j] && (st[j] == L_IDLE || !hdr0[j]);
+    // A header on the VC of the other lane, both lanes' VCs not yet confirmed (or the other
+    // idle): the design put the packets on the other VCs. Reported unless last_vc was unknown;
+    // the model follows the design's VCs.
+    if (have_o && o.kind == OBS_HEAD) begin
+      int v;
+      int w;
+      v = o.lane;
+      w = 1 - v;
+      if (!(fl[v] == F_HEAD && req[v] == o.req && ofs[v] == o.beat) && unconf[w] && !hdr0[w] &&
+          req[w] == o.req && ofs[w] == o.beat && (st[v] == L_IDLE || (unconf[v] && !hdr0[v])))
+      begin
+        bit          tb;
+        int unsigned tu;
+        flit_e       tf;
+        if (!free_vc[w]) begin
+          err(x, $sformatf(
+              "read %0d beat %0d opened its packet on VC %0d, the lane rules give VC %0d: %s",
+              o.req,
+              o.beat,
+              v + 2,
+              w + 2,
+              open_note[w]
+              ), 1'b0);
+          n_vc_err++;
+        end
+        wc_pend = "";
+        swap_lanes();
+        tb       = enter[0];
+        enter[0] = enter[1];
+        enter[1] = tb;
+        tb       = hdr0[0];
+        hdr0[0]  = hdr0[1];
+        hdr0[1]  = tb;
+        tu       = occ[0];
+        occ[0]   = occ[1];
+        occ[1]   = tu;
+        tf       = fl[0];
+        fl[0]    = fl[1];
+        fl[1]    = tf;
+        for (int j = 0; j < 2; j++) begin
+          go[j]   = fl[j] != F_NONE && can_crd[j];
+          elig[j] = can_crd[j] && (st[j] == L_IDLE || !hdr0[j]);
+        end
       end
     end
-    if (have_o && o.kind != OBS_B) tentative = 1'b0;
     if (dbg && x >= dbg_from && x <= dbg_to) begin
       $display("lane model %0d: may send %s/%s go %0d%0d crd %0d%0d B %0d, sent %s; %s; %s", x,
                fl[0].name(), fl[1].name(), go[0], go[1], crd[0], crd[1], breg0, have_o ? $sformatf
@@ -473,13 +560,17 @@ class tgt_ni_rsp_lane_model;
         err(x, $sformatf(
             "B flit on VC %0d, which carries a read packet: %s", o.lane + 2, lane_str(o.lane)),
             1'b0);
-      end else if (!tentative && last_vc_known0 && o.lane == last_vc0 && elig[1-last_vc0]) begin
+      end else if (!unconf[0] && !unconf[1] && last_vc_known0 && o.lane == last_vc0 &&
+                   elig[1-last_vc0]) begin
         err(x, $sformatf(
             "B flit on last_vc (VC %0d) while VC %0d could take it", o.lane + 2, 3 - o.lane), 1'b0);
       end
       breg = 1'b0;
       if (opened && last_vc != o.lane) last_vc_known = 1'b0;
-      else last_vc = o.lane;
+      else begin
+        last_vc      = o.lane;
+        last_is_lane = 1'b0;
+      end
     end else if (have_o) begin
       l      = o.lane;
       sent_l = l;
@@ -497,7 +588,11 @@ class tgt_ni_rsp_lane_model;
                 )
                 ));
           end
-          hdr_sent[l] = 1'b1;
+          hdr_sent[l]   = 1'b1;
+          t_hdr_last[l] = x;
+          if (unconf[l] && wc_pend != "") err(x, wc_pend, 1'b0);
+          unconf[l] = 1'b0;
+          wc_pend   = "";
         end
         F_BODY, F_TAIL: begin
           obs_e k;
@@ -539,7 +634,8 @@ class tgt_ni_rsp_lane_model;
         end
       endcase
     end else if (go[0] || go[1] || (breg0 && (elig[0] || elig[1]))) begin
-      err(x, $sformatf(
+      string m;
+      m = $sformatf(
           "no flit sent while one could go: %s; %s; B register %0s",
           lane_str(
               0
@@ -548,7 +644,14 @@ class tgt_ni_rsp_lane_model;
               1
           ),
           breg0 ? "full" : "empty"
-          ), 1'b0);
+      );
+      // Only a header whose VC is not yet confirmed could go: held until its VC is seen (on
+      // another VC the VC choice is the finding).
+      if ((!go[0] || unconf[0]) && (!go[1] || unconf[1]) && !(breg0 && (elig[0] || elig[1]))) begin
+        if (wc_pend == "") wc_pend = $sformatf("NI cycle %0d: %s", x, m);
+      end else begin
+        err(x, m, 1'b0);
+      end
     end
     if (lost) return;
     // QoS ranking between the lanes (output arbitration, stage 1), checked where the document

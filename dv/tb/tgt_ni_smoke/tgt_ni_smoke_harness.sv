@@ -356,17 +356,20 @@ module tgt_ni_smoke_harness
         // Two reads interleaved, an R beat every other cycle, so both lanes stay open; B
         // returned between R beats: a B that waits while both lanes are open closes the lane
         // that opened first.
-        num_reqs  = 160;
-        rd_pct    = 60;
-        min_len   = 15;
-        max_len   = 15;
-        err_pct   = 0;
-        max_out   = 32;
-        grp_min   = 2;
-        grp_max   = 2;
-        b_clean   = 1'b1;
-        pkt_model = 1'b1;
-        rsp_loop  = 5;
+        num_reqs      = 160;
+        rd_pct        = 60;
+        min_len       = 15;
+        max_len       = 15;
+        err_pct       = 0;
+        max_out       = 32;
+        grp_min       = 2;
+        grp_max       = 2;
+        b_clean       = 1'b1;
+        pkt_model     = 1'b1;
+        rsp_loop      = 5;
+        // Credits 0 to 2 cycles late: headers of the two lanes at times leave in the other order
+        // than the lanes opened (last_vc follows the openings).
+        crd_delay_max = 2;
       end
       default: begin
         $display("%s: unknown test %s", NAME, test);
@@ -1474,9 +1477,10 @@ module tgt_ni_smoke_harness
               "%0d undecided; closings: %0d RLAST, %0d hold time, %0d for a third ARID or a B %s",
               lane_mdl.n_either, lane_mdl.n_close_last, lane_mdl.n_close_hold, lane_mdl.n_close3,
               $sformatf("(%0d by a B)", lane_mdl.n_close3_b)));
-      $display("MEASURE %s %s: lane model %0d flits against the lane rules, %0d %s", NAME, test,
-               lane_mdl.n_err, lane_mdl.n_arb_checked,
-               "cycles with both lanes able to send ranked by QoS");
+      $display("MEASURE %s %s: lane model %0d findings (%0d %s), %0d %s, %0d %s", NAME, test,
+               lane_mdl.n_err, lane_mdl.n_vc_err, "new packets on the other VC",
+               lane_mdl.n_arb_checked, "cycles with both lanes able to send ranked by QoS",
+               lane_mdl.n_vc_order, "choices between idle lanes after headers left out of order");
       if (rd_pkts < lane_mdl.n_new || rd_pkts > lane_mdl.n_new + lane_mdl.n_either) begin
         fail($sformatf(
              "%0d read response packets, the lane rules give %0d to %0d",
