@@ -222,7 +222,11 @@ module bsn_tgt_ni_chk
           end
         end
         if (flit_is_head(in_ftype) && in_vc <= VC_REQ_HIGH) begin
-          req_qos[qos_key(in_rt.src_x, in_rt.src_y, in_txn.tag, in_txn.gen)] = in_rt.qos;
+          // A head of bad routing parity is dropped (HDR_TGT) and answered by nothing; its source
+          // may be corrupted, so it must not replace the level of another node's request.
+          if (bsn_ras_pkg::hdr_routing_ok(in_data[ROUTE_HDR_W-1:0])) begin
+            req_qos[qos_key(in_rt.src_x, in_rt.src_y, in_txn.tag, in_txn.gen)] = in_rt.qos;
+          end
           if (in_rt.pkt_type == PKT_ATOMIC_REQ && in_vc <= VC_REQ_HIGH) begin
             if (FLIT_W >= ReqHdrW) begin
               note_rtag(ReqHdrW'(in_data));
