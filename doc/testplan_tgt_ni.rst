@@ -65,11 +65,11 @@ Tests
    * - ``rsp_hold_close``
      - one read at a time, 60 reads of 16 beats; before every beat a gap drawn from 3, 4, 5, 6,
        7, 8, 9, 11 and 16 idle R cycles; credits returned in the next cycle
-     - every flit against the lane model; so a packet ends before a beat that follows a gap of
-       at least ``RSP_HOLD_MAX`` = 8 idle cycles (the specification: a gap ``g`` below ``RSP_HOLD_MAX``
-       delays the held beat by ``g``, a longer one sends it as the tail after
-       ``RSP_HOLD_MAX`` + 1 cycles) and only there; the next packet's ``beat_ofs``; at least 20
-       gaps on each side of the bound
+     - every flit against the lane model: a beat continues its packet unless its lane has held
+       only that beat, with its header sent, for ``RSP_HOLD_MAX`` = 8 cycles before it enters
+       (a gap of at least 8 idle cycles closes the packet when the header went out as the lane
+       opened; a header one cycle late, behind the previous packet's tail, makes the bound 9);
+       the next packet's ``beat_ofs``; at least 20 gaps on each side of the bound
    * - ``rsp_third_id``
      - 96 reads in groups of three, each beat's ARID drawn among the group as above; credits on
        the 5-cycle loop

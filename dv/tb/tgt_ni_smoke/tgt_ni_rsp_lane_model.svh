@@ -501,28 +501,37 @@ class tgt_ni_rsp_lane_model;
       go[j]   = fl[j] != F_NONE && can_crd[j];
       elig[j] = can_crd[j] && (st[j] == L_IDLE || !hdr0[j]);
     end
-    // A header on the VC of the other lane, both lanes' VCs not yet confirmed (or the other
-    // idle): the design put the packets on the other VCs. Reported unless last_vc was unknown;
-    // the model follows the design's VCs.
+    // A header on the VC of the other lane while neither lane has sent anything since a lane
+    // opened with both lanes idle (unconf): the design put that packet, and a packet opened after
+    // it in the other lane, on the other VCs. Reported unless last_vc was unknown; the model
+    // then follows the design's VCs.
     if (have_o && o.kind == OBS_HEAD) begin
       int v;
       int w;
+      int c;
+      bit cand;
       v = o.lane;
       w = 1 - v;
-      if (!(fl[v] == F_HEAD && req[v] == o.req && ofs[v] == o.beat) && unconf[w] && !hdr0[w] &&
-          req[w] == o.req && ofs[w] == o.beat && (st[v] == L_IDLE || (unconf[v] && !hdr0[v])))
-      begin
+      cand = !(fl[v] == F_HEAD && req[v] == o.req && ofs[v] == o.beat) && st[w] != L_IDLE &&
+          !hdr0[w] && req[w] == o.req && ofs[w] == o.beat;
+      if (st[v] == L_IDLE) cand = cand && unconf[w];
+      else cand = cand && !hdr0[v] && (unconf[v] || unconf[w]);
+      c = unconf[w] ? w : v;
+      if (cand) begin
         bit          tb;
         int unsigned tu;
         flit_e       tf;
-        if (!free_vc[w]) begin
+        if (!free_vc[c]) begin
           err(x, $sformatf(
-              "read %0d beat %0d opened its packet on VC %0d, the lane rules give VC %0d: %s",
-              o.req,
-              o.beat,
-              v + 2,
-              w + 2,
-              open_note[w]
+              "new packet of read %0d (beat_ofs %0d) on VC %0d, the lane rules give VC %0d: %s%s",
+              req[c],
+              ofs[c],
+              3 - c,
+              c + 2,
+              open_note[c],
+              $sformatf(
+                  "; seen: the header of read %0d on VC %0d", o.req, v + 2
+              )
               ), 1'b0);
           n_vc_err++;
         end
@@ -590,8 +599,10 @@ class tgt_ni_rsp_lane_model;
           end
           hdr_sent[l]   = 1'b1;
           t_hdr_last[l] = x;
-          if (unconf[l] && wc_pend != "") err(x, wc_pend, 1'b0);
-          unconf[l] = 1'b0;
+          // The VCs are confirmed (the lanes opened after a choice are tied to it).
+          if (wc_pend != "") err(x, wc_pend, 1'b0);
+          unconf[0] = 1'b0;
+          unconf[1] = 1'b0;
           wc_pend   = "";
         end
         F_BODY, F_TAIL: begin
@@ -645,10 +656,11 @@ class tgt_ni_rsp_lane_model;
           ),
           breg0 ? "full" : "empty"
       );
-      // Only a header whose VC is not yet confirmed could go: held until its VC is seen (on
-      // another VC the VC choice is the finding).
-      if ((!go[0] || unconf[0]) && (!go[1] || unconf[1]) && !(breg0 && (elig[0] || elig[1]))) begin
-        if (wc_pend == "") wc_pend = $sformatf("NI cycle %0d: %s", x, m);
+      // Only headers could go, one of them on a VC not yet confirmed: held until the VCs are
+      // seen (on the other VCs the VC choice is the finding).
+      if ((unconf[0] || unconf[1]) && (!go[0] || !hdr0[0]) && (!go[1] || !hdr0[1]) &&
+          !(breg0 && (elig[0] || elig[1]))) begin
+        if (wc_pend == "") wc_pend = $sformatf("%s (from NI cycle %0d)", m, x);
       end else begin
         err(x, m, 1'b0);
       end

@@ -12,10 +12,11 @@
 // window after warm-up, and every read answered by exactly one response packet (header, beats
 // from offset 0, tail), checked against the specification, not against the design.
 // Response lane tests (rsp_shared_vc, rsp_hold_close, rsp_third_id, rsp_b_open): the subordinate
-// interleaves two or three ARIDs, leaves gaps before beats or returns B between R beats; the
-// packet boundaries are checked per beat against the specification's lane rules
-// (tgt_ni_rsp_lane_model); in rsp_shared_vc the network side holds the escape VC's credits while
-// an adaptive read packet is open, and every read must complete within the watchdog.
+// interleaves two or three ARIDs, leaves gaps before beats or returns B between R beats; every
+// response flit (VC, head, body or tail, read and beat) is checked against the specification's
+// lane rules (tgt_ni_rsp_lane_model, a cycle model); in rsp_shared_vc the network side holds the
+// escape VC's credits while an adaptive read packet is open, and every read must complete within
+// the watchdog.
 module tgt_ni_smoke_harness
   import bsn_pkg::*;
   import tgt_ni_smoke_pkg::*;
@@ -328,7 +329,8 @@ module tgt_ni_smoke_harness
       end
       "rsp_hold_close": begin
         // One read at a time; before every beat but the first a gap of 3 to 16 idle cycles:
-        // a packet ends where a gap of RSP_HOLD_MAX or more cycles comes, and only there.
+        // a packet ends where its lane has held only its last beat, header sent, for
+        // RSP_HOLD_MAX cycles (a gap of RSP_HOLD_MAX or more), and only there.
         num_reqs  = 60;
         rd_pct    = 100;
         min_len   = 15;
@@ -353,9 +355,9 @@ module tgt_ni_smoke_harness
         rsp_loop  = 5;
       end
       "rsp_b_open": begin
-        // Two reads interleaved, an R beat every other cycle, so both lanes stay open; B
-        // returned between R beats: a B that waits while both lanes are open closes the lane
-        // that opened first.
+        // Two reads interleaved, an R beat every other cycle, so both lanes stay open; each B
+        // handed over in a window with both lanes open (b_clean): a B that waits while both
+        // lanes are open closes the lane that opened first and takes its VC.
         num_reqs      = 160;
         rd_pct        = 60;
         min_len       = 15;
