@@ -89,36 +89,31 @@ Tests
 Results
 -------
 
-Run directly (``build/tgt_ni_smoke/sim +test=<t> +verilator+seed+1 +verilator+rand+reset+2``, as
-``make test LIST=tgt_ni_smoke`` runs them), seed 1, both configurations in each test.
+Run directly (``build/nocov/tgt_ni_smoke/sim +test=<t> +verilator+seed+1
++verilator+rand+reset+2``, as ``make test LIST=tgt_ni_smoke`` runs them), seed 1, both
+configurations in each test (server-mesh / edge-pair), on this tree's RTL:
 
-On the RTL with one response packet open at a time (main): all four fail, as they must there:
-``rsp_shared_vc`` never has read packets on both VCs (0 of at least 10 episodes);
-``rsp_hold_close`` keeps packets open over every gap; ``rsp_third_id`` and ``rsp_b_open`` end a
-packet at every change of ARID.
+* ``rsp_shared_vc`` passes (every read completes; at least 10 hold episodes with a VC 2 read
+  packet open).
+* ``rsp_hold_close`` passes: every flit as the lane model gives (960 beats each, 449 / 445
+  packets, 389 / 385 hold-time closings, 0 undecided). A gap of exactly 8 idle R cycles keeps the
+  packet open in 7 / 2 reads, all of them packets whose header went out one cycle after the lane
+  opened, behind the previous packet's tail: the hold time counts only cycles with the header
+  sent (closing rule 2; deadlock freedom: "within ``RSP_HOLD_MAX`` cycles of the lane having
+  nothing else to send"), so those lanes close only after 9. The earlier sequence model ignored
+  the header and reported these beats as the RTL's.
+* ``rsp_third_id`` passes: 1,536 beats each, 749 / 701 packets, 653 / 601 closings for a third
+  ARID, 0 undecided, 0 findings; 151 / 322 cycles with both lanes able to send checked against
+  the QoS ranking. Seeds 2 to 6 pass as well.
+* ``rsp_b_open`` fails at edge-pair (known issue): read 107's first packet takes VC 3 where
+  ``last_vc`` gives VC 2, after the headers of the two packets before it left in the other order
+  than their lanes opened; the model reports it and follows the RTL's VCs. Every other flit as
+  the model gives; 62 / 56 closings by a B (at least 10), 0 undecided. Server-mesh passes. Seeds 2
+  to 6 (credits without the jitter) show the same case at edge-pair.
+* Planted fault, on a copy of the tree only: ``RSP_HOLD_MAX`` = 9 in the RTL fails
+  ``rsp_hold_close`` and ``rsp_third_id`` (a held beat sent as a body flit where the hold time of
+  8 cycles had closed the lane).
 
-On the target NI branch's RTL (commit "Target NI response path: two response lanes (VC 2, VC 3)
-with 8-beat buffers ...", merged here with the router branch's RTL):
-
-* ``rsp_shared_vc`` passes: every read completes; 352 and 395 hold episodes (280 and 314 with a
-  VC 2 read packet open), the longest 31 and 32 cycles (server-mesh, edge-pair); 439 and 505
-  packets for 64 reads.
-* ``rsp_hold_close`` fails: every beat after a gap of 3 to 7 idle R cycles continues its packet
-  and every beat after 9 or more starts one, as specified, but after exactly 8 idle cycles
-  (``RSP_HOLD_MAX``) the RTL continues the packet in 4 of 60 reads at server-mesh and 5 at
-  edge-pair, where the specification closes it: a one-cycle difference between the document and
-  the RTL (known issue). Tried and withdrawn: a lane that counts its hold time from its last
-  beat entering (while it has room) passed every test of ``make test LIST=tgt_ni_smoke``,
-  ``rsp_hold_close`` included, and met ``bash syn/synth.sh tgt_ni`` at +290.1 ps, but
-  ``top_edge rand_rw`` seeds 1 and 4 then failed (BRESP of exclusive writes; at seed 1 two read
-  data bytes) where they pass without it; not analysed.
-* ``rsp_third_id``: server-mesh as the model gives on every beat (1,536 beats, 721 packets, 625
-  closings for a third ARID, the model unsure on 5); edge-pair fails on the bench's own limit
-  (model unsure on 422 beats) and one beat off the model (known issue).
-* ``rsp_b_open`` fails on the bench's stimulus limits (model unsure on most beats, 1 and 2
-  closings by a B); no beat differs from the model (known issue).
-
-The four earlier response bandwidth tests and the ten ``smoke_*`` tests pass on the same build
-and RTL: ``rsp_stream`` RREADY 0.942 / 0.940, ``rsp_interleave`` 0.941 / 0.941,
-``rsp_stream_loop6`` 0.903 / 0.727 (edge-pair has no floor on that loop),
-``rsp_interleave_loop6`` 0.941 / 0.753 (server-mesh / edge-pair).
+The ten ``smoke_*`` tests, ``sink_bad`` and the other response bandwidth tests pass on the same
+build; ``rsp_stream_loop6`` misses its floor at server-mesh on this bench's random sequence
+(0.899, known issue).

@@ -13,8 +13,9 @@
 // one more (B handshake to its flit on net_out: 3 cycles), a flit on net_out was selected in the
 // cycle before. Where the document leaves the order open (a B sent and a lane opened in the same
 // cycle set last_vc) the next choice between two idle lanes is bound by the first flit of the
-// opened lane. After a flit against the rules the model reports it, stops deciding (the beats
-// until then count as unsure) and starts again once nothing is in flight.
+// opened lane. A new packet on the other VC than the rules give is reported and then followed;
+// after any other flit against the rules the model stops deciding (the beats in flight count as
+// undecided) and starts again once nothing is in flight.
 class tgt_ni_rsp_lane_model;
   typedef struct {
     int          arid;
