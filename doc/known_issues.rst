@@ -35,9 +35,10 @@ Failing tests and missed targets
   VC is not ``last_vc``. Read 104 opened lane 0 (VC 2) in NI cycle 1976 and read 106 lane 1 (VC 3)
   in 1978, so ``last_vc`` is VC 3; their headers left in the other order (106 in 1978, 104 in
   1980). With both lanes idle, read 107's first beat (NI cycle 2040) must open VC 2; the RTL opens
-  VC 3, as if ``last_vc`` followed the order of the headers on the link. Seeds 2 to 6 show the
-  same case in the first third of the run (``make test LIST=tgt_ni_smoke``; test plan of the
-  target NI). Both VCs are legal for the packet; only the document's choice differs.
+  VC 3, as if ``last_vc`` followed the order of the headers on the link. Seeds 4 and 5 show the
+  same case, each after two headers left out of their lanes' opening order (``make test
+  LIST=tgt_ni_smoke``; test plan of the target NI). Both VCs are legal for the packet; only the
+  document's choice differs.
 * ``tgt_ni_smoke rsp_stream_loop6`` (server-mesh): ``RREADY`` high on 0.899 of 2,279 cycles
   against the floor of 0.90 (the header bounds it at 16/17); seed-dependent: the bench before its
   lane model was rewritten draws another sequence from seed 1 and passed (0.903), and fails the

@@ -108,8 +108,9 @@ configurations in each test (server-mesh / edge-pair), on this tree's RTL:
 * ``rsp_b_open`` fails at edge-pair (known issue): read 107's first packet takes VC 3 where
   ``last_vc`` gives VC 2, after the headers of the two packets before it left in the other order
   than their lanes opened; the model reports it and follows the RTL's VCs. Every other flit as
-  the model gives; 62 / 56 closings by a B (at least 10), 0 undecided. Server-mesh passes. Seeds 2
-  to 6 (credits without the jitter) show the same case at edge-pair.
+  the model gives; 60 / 59 closings by a B (at least 10), 0 undecided. Server-mesh passes. Of
+  seeds 2 to 6, seeds 4 and 5 show the same case at edge-pair, each time after two headers left
+  out of their lanes' opening order; 2, 3 and 6 pass (51 to 79 closings by a B, 0 undecided).
 * Planted fault, on a copy of the tree only: ``RSP_HOLD_MAX`` = 9 in the RTL fails
   ``rsp_hold_close`` and ``rsp_third_id`` (a held beat sent as a body flit where the hold time of
   8 cycles had closed the lane).
