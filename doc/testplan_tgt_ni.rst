@@ -15,18 +15,30 @@ credit, no head inside an open packet, and the cycle watchdog of 200,000 cycles.
 Lane model (``tgt_ni_rsp_lane_model``)
 --------------------------------------
 
-A sequence model of the specification's lane rules, fed with the subordinate's R and B
-handshakes. Two lanes; a beat of an ARID that has an open lane continues its packet; any other
-beat starts one and, with both lanes open, closes the lane opened first (closing 3); an RLAST
-beat closes its lane (closing 1); a B that waits while both lanes carry an open packet on the
-link closes the lane opened first (closing 3). The hold time (closing 2) runs while a lane holds
-only its held beat and no beat enters it, which the AXI port does not show: a lane whose ARID has
-had no beat for ``RSP_HOLD_MAX`` = 8 idle R cycles may have closed. With ``hold_exact`` (a
-stimulus in which the lane has sent everything but its held beat before every gap) such a gap
-closes the lane; otherwise the beat is marked either way and the model is unsure until the reads
-it follows have ended. Per beat the model writes START_NEW, START_CONT or START_EITHER into the
-request; the response checker compares every beat flit with it (first beat of a packet or not),
-and the packet count with the model's range.
+A cycle model of the target NI page's response path (``dv/tb/tgt_ni_smoke/``), fed with the
+subordinate's R and B handshakes, the flits on ``net_out`` and the credits returned to it. In
+every NI cycle it applies the page's rules in order: closings decided in the cycle before take
+effect; the beat at the R skid output enters the open lane of its ARID if that lane holds fewer
+than ``RSP_LANE_BEATS`` = 8 beats, else an idle lane (the one whose VC is not ``last_vc`` first),
+else it waits, and with both lanes open it closes the older lane (closing 3); an RLAST beat moves
+its lane to closing as it enters (closing 1); each lane may send its header, else its oldest beat
+when it is not the held one (two beats, or one and the next entering), else in closing its last
+beat as the tail; a B in the B register waiting while both lanes are open with their headers sent
+closes the older lane (closing 3); ``RSP_HOLD_MAX`` = 8 cycles in a row open, header sent, only
+the held beat and no beat entering close a lane (closing 2); the B takes a VC with a credit and no
+read packet on the link, the one that is not ``last_vc`` first. So every beat has one lane (VC) and
+one packet, and the model checks every response flit against it: its VC, head, body or tail, read
+and beat, the header's ``beat_ofs``, and that a flit goes whenever one could. Timing from the
+documents: the R and B skid buffers add a cycle (common cells, ``bsn_skid_buf``), the B register
+one more (B handshake to B flit: 3 cycles), a flit on ``net_out`` was selected a cycle earlier;
+which flit the output arbitration sends is taken from the link and checked against the QoS
+ranking of the lanes where the page leaves no choice (a higher level first when the lower could
+not go in the cycle before, at most ``HI_BURST`` = 4 higher-level flits passing a lower one, equal
+levels alternating). One choice the page leaves open: a B sent and a lane opened in one cycle
+both set ``last_vc``; the model then leaves the next choice between two idle lanes open and binds
+it by that lane's first flit (a beat so placed counts as undecided). After a flit against the
+rules the model reports it with the lane's state and the closing rule that applied, does not
+decide the beats in flight, and starts again once every beat taken is on the link.
 
 Tests
 -----
@@ -53,57 +65,56 @@ Tests
    * - ``rsp_hold_close``
      - one read at a time, 60 reads of 16 beats; before every beat a gap drawn from 3, 4, 5, 6,
        7, 8, 9, 11 and 16 idle R cycles; credits returned in the next cycle
-     - exact (``hold_exact``): a packet ends before a beat that follows a gap of at least
-       ``RSP_HOLD_MAX`` = 8 idle cycles (the specification: a gap ``g`` below ``RSP_HOLD_MAX``
-       delays the held beat by ``g``, a longer one sends it as the tail after
-       ``RSP_HOLD_MAX`` + 1 cycles) and only there; the next packet's ``beat_ofs``; at least 20
-       gaps on each side of the bound
+     - every flit against the lane model: a beat continues its packet unless its lane has held
+       only that beat, with its header sent, for ``RSP_HOLD_MAX`` = 8 cycles before it enters
+       (a gap of at least 8 idle cycles closes the packet when the header went out as the lane
+       opened; a header one cycle late, behind the previous packet's tail, makes the bound 9);
+       the next packet's ``beat_ofs``; at least 20 gaps on each side of the bound
    * - ``rsp_third_id``
      - 96 reads in groups of three, each beat's ARID drawn among the group as above; credits on
        the 5-cycle loop
-     - every beat against the lane model; at least 50 closings for a third ARID; the model sure
-       on at least 90 percent of the beats
+     - every flit against the lane model; at least 50 closings for a third ARID; the model
+       decides at least 90 percent of the beats
    * - ``rsp_b_open``
      - 160 requests, 60 percent reads of 16 beats in pairs interleaved, an R beat every other
-       cycle (both lanes stay open), writes of 16 beats; a B is handed over only with no R
-       handshake within two cycles and every head and tail that the model predicts already on
-       the link; credits on the 5-cycle loop
-     - every beat against the lane model (the B closes the lane opened first); at least 10
-       closings by a B; the model sure on at least 90 percent of the beats
+       cycle (both lanes stay open), writes of 16 beats; one B on its way at a time: a B that is
+       ready arms the subordinate, which then sends only non-RLAST beats of the two open lanes'
+       ARIDs, and hands the B over once the lane model shows both lanes open with their headers
+       sent and both hold counts at most 2 (from 3 cycles after arming; an arming without such a
+       window for 16 cycles is dropped for 8; a B ready for 64 cycles goes anyway); until the B
+       is on the link no beat of the ARID whose lane it closes; credits on the 5-cycle loop
+     - every flit against the lane model (the B closes the lane opened first and takes its VC);
+       at least 10 closings by a B; the model decides at least 90 percent of the beats
 
 Results
 -------
 
-Run directly (``build/tgt_ni_smoke/sim +test=<t> +verilator+seed+1 +verilator+rand+reset+2``, as
-``make test LIST=tgt_ni_smoke`` runs them), seed 1, both configurations in each test.
+Run directly (``build/nocov/tgt_ni_smoke/sim +test=<t> +verilator+seed+1
++verilator+rand+reset+2``, as ``make test LIST=tgt_ni_smoke`` runs them), seed 1, both
+configurations in each test (server-mesh / edge-pair), on this tree's RTL:
 
-On the RTL with one response packet open at a time (main): all four fail, as they must there:
-``rsp_shared_vc`` never has read packets on both VCs (0 of at least 10 episodes);
-``rsp_hold_close`` keeps packets open over every gap; ``rsp_third_id`` and ``rsp_b_open`` end a
-packet at every change of ARID.
+* ``rsp_shared_vc`` passes (every read completes; at least 10 hold episodes with a VC 2 read
+  packet open).
+* ``rsp_hold_close`` passes: every flit as the lane model gives (960 beats each, 449 / 445
+  packets, 389 / 385 hold-time closings, 0 undecided). A gap of exactly 8 idle R cycles keeps the
+  packet open in 7 / 2 reads, all of them packets whose header went out one cycle after the lane
+  opened, behind the previous packet's tail: the hold time counts only cycles with the header
+  sent (closing rule 2; deadlock freedom: "within ``RSP_HOLD_MAX`` cycles of the lane having
+  nothing else to send"), so those lanes close only after 9. The earlier sequence model ignored
+  the header and reported these beats as the RTL's.
+* ``rsp_third_id`` passes: 1,536 beats each, 749 / 701 packets, 653 / 601 closings for a third
+  ARID, 0 undecided, 0 findings; 151 / 322 cycles with both lanes able to send checked against
+  the QoS ranking. Seeds 2 to 6 pass as well.
+* ``rsp_b_open`` fails at edge-pair (known issue): read 107's first packet takes VC 3 where
+  ``last_vc`` gives VC 2, after the headers of the two packets before it left in the other order
+  than their lanes opened; the model reports it and follows the RTL's VCs. Every other flit as
+  the model gives; 60 / 59 closings by a B (at least 10), 0 undecided. Server-mesh passes. Of
+  seeds 2 to 6, seeds 4 and 5 show the same case at edge-pair, each time after two headers left
+  out of their lanes' opening order; 2, 3 and 6 pass (51 to 79 closings by a B, 0 undecided).
+* Planted fault, on a copy of the tree only: ``RSP_HOLD_MAX`` = 9 in the RTL fails
+  ``rsp_hold_close`` and ``rsp_third_id`` (a held beat sent as a body flit where the hold time of
+  8 cycles had closed the lane).
 
-On the target NI branch's RTL (commit "Target NI response path: two response lanes (VC 2, VC 3)
-with 8-beat buffers ...", merged here with the router branch's RTL):
-
-* ``rsp_shared_vc`` passes: every read completes; 352 and 395 hold episodes (280 and 314 with a
-  VC 2 read packet open), the longest 31 and 32 cycles (server-mesh, edge-pair); 439 and 505
-  packets for 64 reads.
-* ``rsp_hold_close`` fails: every beat after a gap of 3 to 7 idle R cycles continues its packet
-  and every beat after 9 or more starts one, as specified, but after exactly 8 idle cycles
-  (``RSP_HOLD_MAX``) the RTL continues the packet in 4 of 60 reads at server-mesh and 5 at
-  edge-pair, where the specification closes it: a one-cycle difference between the document and
-  the RTL (known issue). Tried and withdrawn: a lane that counts its hold time from its last
-  beat entering (while it has room) passed every test of ``make test LIST=tgt_ni_smoke``,
-  ``rsp_hold_close`` included, and met ``bash syn/synth.sh tgt_ni`` at +290.1 ps, but
-  ``top_edge rand_rw`` seeds 1 and 4 then failed (BRESP of exclusive writes; at seed 1 two read
-  data bytes) where they pass without it; not analysed.
-* ``rsp_third_id``: server-mesh as the model gives on every beat (1,536 beats, 721 packets, 625
-  closings for a third ARID, the model unsure on 5); edge-pair fails on the bench's own limit
-  (model unsure on 422 beats) and one beat off the model (known issue).
-* ``rsp_b_open`` fails on the bench's stimulus limits (model unsure on most beats, 1 and 2
-  closings by a B); no beat differs from the model (known issue).
-
-The four earlier response bandwidth tests and the ten ``smoke_*`` tests pass on the same build
-and RTL: ``rsp_stream`` RREADY 0.942 / 0.940, ``rsp_interleave`` 0.941 / 0.941,
-``rsp_stream_loop6`` 0.903 / 0.727 (edge-pair has no floor on that loop),
-``rsp_interleave_loop6`` 0.941 / 0.753 (server-mesh / edge-pair).
+The ten ``smoke_*`` tests, ``sink_bad`` and the other response bandwidth tests pass on the same
+build; ``rsp_stream_loop6`` misses its floor at server-mesh on this bench's random sequence
+(0.899, known issue).
