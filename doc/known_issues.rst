@@ -276,12 +276,8 @@ Weaknesses found by tests, probes or review
   list; it is bound into every tile link multiplexer of the top-level builds (held in reset in
   the wires form without an invalidation NI). In the top-level runs so far no invalidation
   traffic has passed it beyond the first multicast packets that stop the tests.
-* Target NI: counting the lanes' hold time from the last beat (the document's rule) made
-  ``top_edge rand_rw`` seeds 1 and 4 fail on exclusive BRESPs and two read-data bytes; with the
-  integrated hold time they pass; the cause is not found (test plan of the target NI).
-* Target NI lanes: ``rsp_stream_loop6`` at server-mesh passes at 0.903 against 0.90 (the QoS
-  ranking between the lanes costs streaming bandwidth); a B that arrives while both lanes are
-  open splits a read into two packets; the hold time of 8 cycles is a choice, not derived.
+* Target NI lanes: a B that arrives while both lanes are open splits a read into two packets;
+  the hold time of 8 cycles is a choice, not derived.
 * ``top_edge rob_adaptive``: its write condition (a split write on two paths arriving reversed)
   is met by 1 of 576 split writes at seed 1 with the read-write mix stimulus (0 at seed 6).
 * ``mesh_edge credit_loop`` passes at 0.403 and ``mesh_server credit_loop`` at 0.802 against
@@ -319,11 +315,10 @@ Weaknesses found by tests, probes or review
 * Driver: run against the RTL by ``sw_driver`` at edge-pair only; AxQOS override, urgency
   escalation and a poll time-out are not called.
 * Reorder buffer at edge-pair: the 128 x 66-bit data RAM maps onto two 128 x 64 macros.
-* Q-Channel reset released in Q_STOPPED (QREQn low): an AXI request presented in the first cycle
-  after reset can still be taken (the initiator NIs' AxREADY registers reset high, the quiesce
-  hold acts from the second cycle), so the fabric is not drained while QACCEPTn is already low;
-  not simulated (every test releases the reset with QREQn high; integration guide, fabric
-  quiesce).
+* Q-Channel reset released in Q_STOPPED (QREQn low) is not simulated: every test releases the
+  reset with QREQn high. By the RTL the initiator NIs' AxREADY registers reset low and the
+  quiesce hold keeps them low from the first cycle after reset (integration guide, fabric
+  quiesce); no run shows it.
 * Mesh bench clock-gating coverage: a flit arriving in REQ after some, not all,
   acknowledgements is not reachable as the bench first counted it (REQ only): a flit committed
   before the transmitter's hold either arrives before the other acknowledgements (two cycles
