@@ -907,7 +907,10 @@ dv/scripts/run_tests.sh`` on a temporary list of those 24 lines), on the build w
 hold-time change: 16 passed, ``rob_adaptive`` among them; 8 failed: ``amo_rand`` (adapter
 checker, NI W burst end), ``amo_unique_id`` (scoreboard order and adapter RLAST), ``amo_decerr``
 and ``amo_ooo`` (target NI checker: response header for no request), ``rand_rw`` seeds 1 and 4
-(BRESP of exclusive writes, and at seed 1 two read data bytes), seeds 2 and 3 (the exclusive
+(BRESP of exclusive writes, and at seed 1 two read data bytes: that tree's reference model
+expected EXOKAY where the thread's next exclusive read had reached the target first and moved
+its reservation, a case the model now waits for; a rebuild of that tree passed both seeds with
+only that model rule added), seeds 2 and 3 (the exclusive
 checker at reset, as above). The 8 failed lines rerun on the integrated RTL (the committed
 state): ``rand_rw`` seeds 1 and 4 passed, the other 6 failed as before. The other 16 lines were
 not rerun on the committed RTL; ``rob_adaptive`` seeds 1, 4 and 5 were, by hand, as above.
