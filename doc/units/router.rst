@@ -1082,9 +1082,14 @@ on the ungated ``noc_clk`` in ``bsn_fault_regs`` (written once per change, while
 quiesced), so every router, bypass multiplexer, clock enable and NI sees a new map in the same
 cycle. The router also takes ``byp_in[p]``: its input port p is a bypass port (the
 neighbour behind p is failed and this router is its bypass neighbour), from ``bsn_mesh``.
-The lookahead route with the map applied, ``R(C + route, D, M)``, is computed in the
-buffer-write cycle beside the first-release lookahead and selected by ``on``, so no cycle is
-added per hop.
+The same ``fault_cfg`` feeds the route filter of every input (``bsn_hdr_check``), so a filtered
+head's route is ``R(C, D, M)``. The lookahead route with the map applied, ``R(C + route, D, M)``,
+is computed in the buffer-write cycle beside the first-release lookahead and selected by ``on``,
+so no cycle is added per hop. For a head from the link, ``R`` is computed at the neighbour behind
+every built port in parallel (their coordinates are the straps one step away) and the filtered
+route selects one of them (one-hot AND-OR), so the filter's route function and the lookahead's
+are not in series; a queued head in its ``ROUTING`` cycle computes ``R`` behind its stored route,
+which the filter has already written.
 
 Checker (``bsn_mesh_byp_chk``, bound into ``bsn_mesh`` on its ungated clock): while ``M[n]``
 is set, no flit and no credit reaches any input or output of router n (so no flit enters a

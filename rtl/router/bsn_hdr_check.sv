@@ -30,7 +30,7 @@ module bsn_hdr_check
     // Header check enable (RAS_CTRL.HPAR_EN, noc_clk)
     input  logic                         hpar_en,
     // Applied fault configuration (node bypass; noc_clk, changes only while drained)
-    input  byp_cfg_t                     fault_cfg = '0,
+    input  byp_cfg_t                     fault_cfg,
     // Flit on the input link: valid, type, VC and its low ROUTE_HDR_W data bits
     input  logic                         in_valid,
     input  flit_type_e                   in_ftype,

@@ -137,6 +137,7 @@ module bsn_router_input
       .tile_x   (tile_x),
       .tile_y   (tile_y),
       .hpar_en  (hpar_en),
+      .fault_cfg(fault_cfg),
       .in_valid (in_link.valid),
       .in_ftype (in_link.ftype),
       .in_vc    (in_link.vc),
@@ -153,12 +154,33 @@ module bsn_router_input
                              link_hdr.src_x, link_hdr.vnet, link_hdr.pkt_type};
 
   // Lookahead routes from the link, for a head that becomes the front packet at buffer write.
+  // With a map applied: R at the neighbour behind every built port, computed in parallel with
+  // the route filter (the neighbours' coordinates are the straps one step away) and selected by
+  // the filtered route, so that the filter's route function and R are not in series.
   port_e link_la_x;
   port_e link_la_y;
   port_e link_la_f;
-  assign link_la_f = lookahead_fault(
-      tile_x, tile_y, link_route, link_hdr.dst_x, link_hdr.dst_y, fault_cfg
-  );
+  port_e link_la_nb[NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_la_nb
+    if (PORTS_BUILT[p]) begin : g_built
+      assign link_la_nb[p] = lookahead_fault(
+          tile_x, tile_y, port_e'(p), link_hdr.dst_x, link_hdr.dst_y, fault_cfg
+      );
+    end else begin : g_absent
+      assign link_la_nb[p] = PORT_L;
+    end
+  end
+
+  // One-hot AND-OR select: the filtered route names exactly one built port.
+  always_comb begin
+    link_la_f = port_e'('0);
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (link_route == port_e'(p)) begin
+        link_la_f = port_e'(link_la_f | link_la_nb[p]);
+      end
+    end
+  end
   assign link_la_x = fault_cfg.on ? link_la_f : lookahead_x(
       tile_x, tile_y, link_hdr.dst_x, link_hdr.dst_y
   );
