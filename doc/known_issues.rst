@@ -127,21 +127,10 @@ Features not yet built
   ``byp_throughput`` (``mesh.list``) and the top-level tests ``byp_single``, ``byp_ini``,
   ``byp_tgt``, ``byp_regs``, ``byp_smoke`` and ``byp_cg`` (``top.list``). Results as run are in
   the test plan (Node bypass); the failing ones are listed here.
-* Node bypass, route filter: the header check's route filter (``bsn_hdr_check``) replaces a
-  route field that names no built port by the route computation's route, ``R(C, D, M)`` while a
-  map is applied, through its fault configuration input; the input unit does not connect that
-  input yet (it defaults to the empty map), so the filter still gives the XY port under a map,
-  which can point into the failed router. ``router fault_filter`` and ``router_edge
-  fault_filter`` (``make test LIST=router``) are known failures: the input checker
-  (``a_xy_only``) sees the first filtered head request the XY port where ``R`` differs (the
-  checker takes the filter's replacement as the expected port; before, it compared with the
-  route field as it arrived, so it stopped every filtered head). Synthesized with the
-  input connected (a copy, ``bash syn/synth.sh router``): router +8.5 ps at the slow corner
-  (99,655 cells), against +66.3 ps without it and the +80 ps floor; the worst path runs from the
-  link's route and destination bits through the filter into the fault-aware lookahead of the
-  next router (``la_y_q``), the two route functions in series. Computing the link lookahead
-  for each neighbour in parallel (its coordinates are constants) and selecting by the filtered
-  route would take the filter off that path; both are in the input unit.
+* Node bypass, route filter: under a fault map a route field that names no built port is
+  replaced by ``R(C, D, M)`` (router document, Node bypass, Fault configuration inputs); tested
+  at the router only (``router fault_filter``, ``router_edge fault_filter``); no mesh or
+  top-level test sends such a head while a map is applied.
 * Node bypass, weaknesses of the checks: the checkers take a written map on the first head,
   flit or credit that only the new map explains, so they do not see the cycle the fabric applies
   it in and do not themselves check that the fabric was drained then (the designer's

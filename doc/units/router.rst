@@ -1336,6 +1336,16 @@ included), 2026-12-20: 105,146 cells, 14,020.8 um2, worst setup slack +117.0 ps 
 bypass-port input ``byp_in[1]`` to the state register of input L, VC 3, 25 cells deep): the +80
 ps floor is met. Replication alone had given +97.6 ps (104,816 cells, worst path to the route
 register of input N, VC 1, whose next-branch input is new with replication).
+With the route filter fed by the fault configuration and the link lookahead selected from ``R``
+at every neighbour (Node bypass, Fault configuration inputs; the RTL of this page), ``bash
+syn/synth.sh router`` with the constraints of ``syn/router/bsn_router.sdc`` as they are now
+(driving cell, load, minimum delays), 2026-12-21: 106,793 cells, 14,181.5 um2, worst setup slack
++138.7 ps (from ``byp_in[1]`` to the multicast last-branch register of input L, VC 0, 25 cells
+deep); the worst path into a lookahead register (``la_x_q``) has +155.6 ps, from ``fault_cfg``
+(OpenSTA on the same netlist). The tree before, with the filter on the empty map and the same
+constraints: 105,146 cells, 14,020.8 um2, +108.8 ps (from ``byp_in[1]`` to the state register of
+input W, VC 3), +210.3 ps into a lookahead register. The change costs 1,647 cells (1.6 percent)
+and 160.7 um2 (1.1 percent); the floor is met (+80 ps above; +50 ps in ``syn/router/config.mk``).
 What this is not: timing before placement with ideal clocks and no wire parasitics (pin loads
 only), so neither clock skew nor wires nor the buffering that placement adds are in it; the slow
 corner only (no fast corner, no hold check); no placement, clock tree or routing. The edge-pair
