@@ -1142,11 +1142,15 @@ failed router's gating hold:
   ``pm_phases``, ``pm_wake2`` and ``pm_random`` (0.545 of router cycles gated at low load) pass;
   ``router`` and ``router_edge`` ``fault_route`` pass (server-mesh router (1, 1): 15 maps, 2,442
   packets, 130 layer changes, 34 deliveries on the bypass port).
-* With the input checker taking the route filter's replacement as a filtered head's expected
-  port: ``fault_filter`` fails at both routers on the filter's missing fault input (a filtered
-  head requests the XY port where ``R`` differs, ``a_xy_only``, cycle 26); with the input
-  connected (a run of that change before it landed) it passes at both (15 and 3 maps, 2,442 and
-  52 packets), as do ``fault_route`` and ``random_all``.
+* With the route filter fed by the fault configuration and the link lookahead selected per
+  neighbour (router document, Node bypass, Fault configuration inputs), 2026-12-21: the
+  ``router`` and ``router_edge`` lines of ``router.list`` pass (20 of 20 each; ``fault_filter``
+  15 and 3 maps, 2,442 and 52 packets, 130 and 4 layer changes, 34 and 6 deliveries on the bypass
+  port); ``router_smoke.list`` passes (4 of 4); ``mesh.list`` at ``mesh_edge`` passes (17 of 17,
+  4.00 cycles per hop at zero load; ``byp_all`` 2,066 heads under a failed router); at
+  ``top_edge`` every ``byp_*`` and ``mcast_*`` line of ``top.list`` and the four ``rand_rw``
+  seeds of ``top_random.list`` pass (``byp_single`` 11,089 heads under a failed router, 1,602
+  layer changes); ``hdr_timeout`` fails as in the known failures (kind 5 at node 1 port 0 VC 1).
 * ``mesh_server`` (on the tree before these merges): ``byp_all`` passed on the bench before its
   20-cycle pause after each drain (16 positions, 56,868 heads checked under a failed router, 940
   deliveries on a bypass port, 2,431 layer changes, 34,295 failed-router cycles watched);
