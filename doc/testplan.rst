@@ -1147,7 +1147,9 @@ failed router's gating hold:
   ``router`` and ``router_edge`` lines of ``router.list`` pass (20 of 20 each; ``fault_filter``
   15 and 3 maps, 2,442 and 52 packets, 130 and 4 layer changes, 34 and 6 deliveries on the bypass
   port); ``router_smoke.list`` passes (4 of 4); ``mesh.list`` at ``mesh_edge`` passes (17 of 17,
-  4.00 cycles per hop at zero load; ``byp_all`` 2,066 heads under a failed router); at
+  4.00 cycles per hop at zero load; ``byp_all`` 2,066 heads under a failed router) and at
+  ``mesh_server`` (21 of 21, ``byp_throughput`` among them; ``byp_all`` 16 positions, 56,868
+  heads under a failed router; ``throughput`` 0.571 flits per node and cycle); at
   ``top_edge`` every ``byp_*`` and ``mcast_*`` line of ``top.list`` and the four ``rand_rw``
   seeds of ``top_random.list`` pass (``byp_single`` 11,089 heads under a failed router, 1,602
   layer changes); ``hdr_timeout`` fails as in the known failures (kind 5 at node 1 port 0 VC 1).
