@@ -300,7 +300,10 @@ Latency of the converter (``agent_clk`` cycles, zero load):
 ==============  ==========  ==========================================================
 Channel         Upsizer     Downsizer
 ==============  ==========  ==========================================================
-AW, AR          1           1 (part 0; later parts one per cycle)
+AW, AR          1 (2: an    1 (part 0; later parts one per cycle; 2: an atomic that
+                atomic      returns R)
+                that
+                returns R)
 W               1           2 (first NI beat of an agent beat)
 R               2           2 (after the NI beat that completes the agent beat)
 B               0           2 (after the B of the last part)
@@ -453,21 +456,27 @@ information from the AW:
 
 * Equal widths: wires.
 * Upsizer: an atomic is issued unchanged (same ``len``, ``size``, ``burst``), its W beats one NI
-  beat each on the lanes of their addresses (as for any burst that is not packed). At its AW
-  handshake an atomic that returns R also allocates an R tracker entry as an unpacked read of
-  ``len_r + 1`` beats at the AW's address and size (``len_r`` = ``len`` for Load and Swap,
-  ``len >> 1`` for Compare), so its R beats are unpacked like a read's. The R tracker takes one
-  allocation per cycle: when an atomic AW and an AR would both allocate in one cycle, the AW is
-  taken and the AR waits one cycle. A full R tracker stalls such an AW as it stalls AR.
+  beat each on the lanes of their addresses (as for any burst that is not packed). An atomic
+  that returns R also allocates an R tracker entry as an unpacked read of ``len_r + 1`` beats at
+  the AW's address and size (``len_r`` = ``len`` for Load and Swap, ``len >> 1`` for Compare),
+  so its R beats are unpacked like a read's. It is taken at its AW handshake into an atomic
+  register, and from there allocates its entry and enters the AW register (and writes its W
+  conversion information) in one cycle, the first with a free entry: the cycle after its
+  handshake when the tracker is not full, so such an atomic takes two cycles to the NI and its
+  W beats wait for it. While it is held no AW or AR is accepted, so its allocation never meets
+  an AR's (the R tracker takes one allocation per cycle), and AWREADY and ARREADY depend on
+  registers only, never on the same cycle's AWVALID or AWATOP.
 * Downsizer: an atomic is a burst of at most two agent transfers, so it never exceeds 256 NI beats
   and is always one part: it passes like any burst of its size. Of ``size`` at most ``log2(N)``
   (every Store, Load and Swap, and Compare of up to ``N`` outbound bytes) it is a narrow burst,
   unchanged; of larger size (at the shipped edge-pair 128-bit port, AtomicCompare of 16 or 32
   outbound bytes) its beats are split into NI beats as for any wide burst, which is still one
   AXI5 atomic of the same outbound data at the NI width (Compare outbound data of two or four
-  NI transfers). Its R tracker entry is allocated at the AW handshake as in the upsizer, for an
-  R burst of ``len_r + 1`` transfers of ``size_r`` (Compare with ``len`` = 0: ``size - 1``,
-  otherwise ``size``), merged from NI beats when ``size_r`` exceeds ``log2(N)``. The limit of
+  NI transfers). Its R tracker entry is allocated from the atomic register as in the upsizer,
+  for an R burst of ``len_r + 1`` transfers of ``size_r`` (Compare with ``len`` = 0: ``size - 1``,
+  otherwise ``size``), merged from NI beats when ``size_r`` exceeds ``log2(N)``; the atomic waits
+  in the atomic register as in the upsizer, and enters the part generator (with its W
+  conversion information and its B tracker entry) when it allocates. The limit of
   the downsizer is therefore the initiator NI's: the value at most the agent port width. No
   atomic is answered by the downsizer itself. A one-transfer Compare wider than the NI whose
   address is aligned to half its size only carries data on every lane of its size window (the
@@ -478,7 +487,7 @@ information from the AW:
   beat ends when the wrapping lane is back at its first). Its R burst is half its size, at most
   ``N``, and passes narrow.
 * Both converters take an AR into their output register or part generator only in the cycle of
-  its agent handshake (an AR offered beside an atomic AW that allocates the R tracker waits).
+  its agent handshake (an AR waits while an atomic that returns R is held).
 
 The response trackers key R and B by ID; an atomic's ID is unique among outstanding transactions
 (AXI), so its R and B match no other entry.

@@ -251,10 +251,15 @@ select. ``full_q`` records that the clamp was taken (``tok_q = depth``); the buc
 
 Token compare (``tok_ge_req``), in the cycle of the request, for the request at ``up``:
 
-1. Whole tokens less the request in flight, from registers only: ``k = floor(tok_q) - s``, a
-   19-bit signed subtraction of the integer part of ``tok_q`` and the registered handshake
-   bytes (the fractional bits do not take part: ``s`` and the request's bytes are whole bytes,
-   so ``K >= bytes`` exactly when ``floor(K) >= bytes``, and ``floor(K) = k``).
+1. Whole tokens less the request in flight, a register: ``k = floor(tok_q) - s``, held in
+   ``tok_net_q`` (19 bits, signed) and loaded one cycle ahead with the next cycle's value: the
+   next ``tok_q`` rounded down, less the bytes of this cycle's handshake (which the next
+   ``tok_q`` still holds, charged one cycle later). The fractional bits do not take part: ``s``
+   and the request's bytes are whole bytes, so ``K >= bytes`` exactly when ``floor(K) >=
+   bytes``, and ``floor(K) = k``. No handshake takes place in an apply cycle (``pending`` admits
+   nothing and no request is raised), so the charge is taken under the one ``bucket_en`` that
+   holds on both sides of it; after reset and after an apply ``k`` is the whole tokens of
+   ``tok_q`` with nothing in flight.
 2. Against ``bytes = (AxLEN + 1) << AxSIZE`` without forming ``bytes``: for an integer
    ``k >= 0``, ``k >= (AxLEN + 1) * 2**z`` exactly when ``(k >> z) > AxLEN``. For each of the
    eight sizes ``z`` the bucket compares ``k[z+7:z]`` with AxLEN (8 bits) and ORs the bits of
@@ -267,13 +272,19 @@ depth passes only with ``tok_full``). The admitted bytes obey the specification'
 over ``T`` cycles at most ``depth + rate * T`` bytes, plus ``B - depth`` when a request of
 ``B > depth`` bytes was charged.
 
-Timing of the compare: step 1 starts at flops and ends before AxLEN is needed; AxLEN and AxSIZE
-enter at step 2 (an 8-bit compare, an 8:1 select, then ``open``), so the longest path from
-``up`` is AxLEN through the compare and the gate to ``dn.AxVALID`` or ``up.AxREADY``, and the
-longest internal path is ``tok_q`` through the subtraction, the compare and ``open`` into the
-raised flag and the urgency and stall state. With a bucket enabled, ``dn.AxVALID`` and
-``up.AxREADY`` therefore depend combinationally on ``up`` AxLEN and AxSIZE (AXI allows both: a
-VALID does not depend on its READY, and a READY may depend on the payload).
+Timing of the compare: ``k`` is a register, so the admission has no adder: from ``tok_net_q``
+and from AxLEN and AxSIZE on ``up`` an 8-bit compare, an 8:1 select, then ``open`` and the
+gates to ``dn.AxVALID`` and ``up.AxREADY``; the subtractions (``tok_q`` update, then the whole
+bytes less the handshake's) end in registers. The longest path from ``up`` is AxLEN through the
+compare and the gate to ``dn.AxVALID`` or ``up.AxREADY``. The compare is a tree (per bit
+greater and equal, then three levels merging neighbouring groups) and the select a tree of 2:1
+stages on AxSIZE, every level a net kept as built (synthesis attribute ``keep``): the gate
+mapping knows no port delays, and left free it maps the smaller ripple compare, whose depth the
+AxVALID budget (layout document, Constraints) does not allow. For the same reason the
+outstanding count forms its increment and decrement from the register as kept nets, and the
+handshakes only select among them. With a bucket enabled, ``dn.AxVALID``
+and ``up.AxREADY`` therefore depend combinationally on ``up`` AxLEN and AxSIZE (AXI allows
+both: a VALID does not depend on its READY, and a READY may depend on the payload).
 
 Outstanding count and urgency timer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -331,10 +342,10 @@ Sizes
 ~~~~~
 
 Agent domain: applied set 112, pending set 112, command destination word 114, snapshot source
-word 148, counters 4 x 32 + 4 flags, tokens 2 x 26 + 2 full flags, handshake
-bytes 2 x 16, outstanding counts 2 x 10, atomic ID flags ``2**ID_W``, wait counts 2 x 16,
-write-burst count 10, epochs and event count 16, plus single control flops and the synchronizer
-flops. apb_clk domain: command source word 114, snapshot destination word 148.
+word 148, counters 4 x 32 + 4 flags, tokens 2 x 26 + 2 full flags, whole tokens less the charge
+in flight 2 x 19, handshake bytes 2 x 16, outstanding counts 2 x 10, atomic ID flags
+``2**ID_W``, wait counts 2 x 16, write-burst count 10, epochs and event count 16, plus single
+control flops and the synchronizer flops. apb_clk domain: command source word 114, snapshot destination word 148.
 
 Elaboration checks
 ~~~~~~~~~~~~~~~~~~

@@ -1,25 +1,23 @@
 // AXI downsizer: wide agent port (AGENT_W) to a narrower NI port (NI_W), one clock domain.
-//
 // Function: a burst of size up to the NI width passes unchanged, each beat taking the NI lanes
 // of its address. A wider burst is issued as NI-size parts (bsn_axi_burst_split): each agent W
 // beat is split into the NI beats of its windows, with WLAST at every part end; the NI R beats
 // are merged back into agent beats (RRESP merged per agent beat, one RLAST per burst); the B
 // responses of the parts merge into one B (bsn_pkg::resp_merge). IDs pass unchanged.
-// Latency: AW and AR 1 cycle (part 0); W, R and B 2 cycles (input and output register).
-// Handshakes: valid/ready; every ready and valid toward either side depends on registers only,
-// except that arready falls while an atomic AW that returns R (it takes an R tracker entry) is
-// offered. Atomics (AWATOP) pass like any burst of their size, never as two transactions; a
-// single-beat AtomicCompare aligned to half its size only is one NI WRAP burst over the lanes
-// of its whole size window, from its address (bsn_axi_burst_split).
-// W takes its burst's conversion information from a FIFO written at the AW handshake, so W waits
-// for its AW; AW and AR never wait for W or responses, except that a full response tracker or
-// W information FIFO stalls them. No B waits for or blocks W: when the NI answers a part with
-// DECERR, the remaining W beats are still issued and the merged B is DECERR.
-// Ordering: responses of different IDs may come in any order and R beats may interleave; the
-// response trackers keep each outstanding request's progress and match responses by ID.
-// Poison (one bit per 64 data bits): an NI W beat takes the poison of the agent granule its
-// lanes lie in; an agent R granule is poisoned when an NI beat merged into it was; a granule
-// without active lanes on the beat carries no poison.
+// Latency: AW and AR 1 cycle (part 0; an atomic that returns R 2 cycles at best: it waits in
+// the atomic register, no AW or AR accepted, until it takes an R tracker entry); W, R and B 2.
+// Handshakes: valid/ready; every ready and valid toward either side depends on registers only.
+// Atomics (AWATOP) pass like any burst of their size, never as two transactions; a single-beat
+// AtomicCompare aligned to half its size only is one NI WRAP burst over the lanes of its whole
+// size window, from its address (bsn_axi_burst_split). W takes its burst's conversion
+// information from a FIFO written as its AW enters the part generator, so W waits for its AW;
+// AW and AR never wait for W or responses, except that a full response tracker or W information
+// FIFO stalls them. No B waits for or blocks W: when the NI answers a part with DECERR, the
+// remaining W beats are still issued and the merged B is DECERR.
+// Ordering: responses of different IDs may come in any order, R beats interleaved; the response
+// trackers keep each outstanding request's progress and match responses by ID.
+// Poison (one bit per 64 data bits): an NI W beat takes the poison of its lanes' agent granule;
+// an agent R granule is the OR of the NI beats merged into it; one without active lanes has none.
 module bsn_axi_downsizer #(
     parameter int unsigned AGENT_W     = 128,
     parameter int unsigned NI_W        = 64,
@@ -54,6 +52,20 @@ module bsn_axi_downsizer #(
 
   typedef logic [AgentLog-1:0] lane_t;
   typedef logic [SlotW-1:0] slot_t;
+
+  // One AW request as the agent offers it.
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    addr_t           addr;
+    logic [7:0]      len;
+    logic [2:0]      size;
+    logic [1:0]      burst;
+    logic            lock;
+    logic [3:0]      cache;
+    logic [2:0]      prot;
+    logic [3:0]      qos;
+    logic [5:0]      atop;
+  } aw_req_t;
 
   // Conversion information of one burst, for its W or R beats.
   typedef struct packed {
@@ -152,49 +164,93 @@ module bsn_axi_downsizer #(
   // ---------------------------------------------------------------------------------------------
   // AW and AR: part generators
   // ---------------------------------------------------------------------------------------------
-  logic              aw_split_ready;
-  logic              aw_ok;
-  logic              aw_fire;
-  logic              aw_wide;
-  logic              aw_whole;
-  logic   [     7:0] aw_parts_m1;
-  logic   [     7:0] aw_first_len_m1;
-  logic   [     7:0] aw_next_len_m1;
-  logic              ar_split_ready;
-  logic              ar_fire;
-  logic              ar_wide;
-  logic              winfo_full;
-  logic              winfo_empty;
-  winfo_t            winfo;
-  logic              btrk_ready;
-  logic              rtrk_ready;
-  logic   [     7:0] unused_ar_parts_m1;
-  logic   [     7:0] unused_ar_first_len_m1;
-  logic   [     7:0] unused_ar_next_len_m1;
-  logic   [     5:0] unused_ar_atop;
-  logic              unused_ar_whole;
-  logic              aw_amo_r;
-  logic              aw_amo_r_fire;
-  logic              aw_amo_cmp;
-  logic   [     7:0] aw_amo_rlen;
-  logic   [     2:0] aw_amo_rsize;
-  logic   [ID_W-1:0] rtrk_id;
-  conv_t             rtrk_info;
-  lane_t             rtrk_lane;
+  logic               aw_split_ready;
+  logic               aw_ok;
+  logic               aw_fire;
+  logic               aw_wide;
+  logic               aw_whole;
+  logic    [     7:0] aw_parts_m1;
+  logic    [     7:0] aw_first_len_m1;
+  logic    [     7:0] aw_next_len_m1;
+  logic               ar_split_ready;
+  logic               ar_fire;
+  logic               ar_wide;
+  logic               winfo_full;
+  logic               winfo_empty;
+  winfo_t             winfo;
+  logic               btrk_ready;
+  logic               rtrk_ready;
+  logic    [     7:0] unused_ar_parts_m1;
+  logic    [     7:0] unused_ar_first_len_m1;
+  logic    [     7:0] unused_ar_next_len_m1;
+  logic    [     5:0] unused_ar_atop;
+  logic               unused_ar_whole;
+  aw_req_t            aw_in;
+  aw_req_t            aw_src;
+  aw_req_t            amo_q;
+  logic               amo_hold_q;
+  logic               amo_load;
+  logic               amo_push;
+  logic               aw_src_valid;
+  logic               aw_src_fire;
+  logic               aw_amo_cmp;
+  logic    [     7:0] aw_amo_rlen;
+  logic    [     2:0] aw_amo_rsize;
+  logic    [ID_W-1:0] rtrk_id;
+  conv_t              rtrk_info;
+  lane_t              rtrk_lane;
 
-  // An atomic that returns R (AtomicLoad, Swap, Compare: AWATOP[5] set) allocates its R tracker
-  // entry at its AW handshake; an AR offered in that cycle waits. Its R burst: Load and Swap as
-  // the AW; Compare half as many transfers, or one transfer of half the size when AWLEN is 0.
-  assign aw_amo_r      = agent.awvalid && agent.awatop[5];
-  assign aw_ok         = !winfo_full && btrk_ready && (!agent.awatop[5] || rtrk_ready);
-  assign agent.awready = aw_split_ready && aw_ok;
-  assign aw_fire       = agent.awvalid && agent.awready;
-  assign aw_amo_r_fire = aw_fire && agent.awatop[5];
-  assign agent.arready = ar_split_ready && rtrk_ready && !aw_amo_r;
-  assign ar_fire       = agent.arvalid && agent.arready;
-  assign aw_amo_cmp    = (agent.awatop == ATOP_COMPARE);
-  assign aw_amo_rlen   = aw_amo_cmp ? (agent.awlen >> 1) : agent.awlen;
-  assign aw_amo_rsize  = (aw_amo_cmp && agent.awlen == 8'd0) ? agent.awsize - 3'd1 : agent.awsize;
+  assign aw_in = '{
+          id: agent.awid,
+          addr: agent.awaddr,
+          len: agent.awlen,
+          size: agent.awsize,
+          burst: agent.awburst,
+          lock: agent.awlock,
+          cache: agent.awcache,
+          prot: agent.awprot,
+          qos: agent.awqos,
+          atop: agent.awatop
+      };
+
+  // An atomic that returns R (AtomicLoad, Swap, Compare: AWATOP[5] set) is taken at its AW
+  // handshake into the atomic register (amo_q); from there it allocates its R tracker entry and
+  // enters the part generator in one cycle, the first with a free entry. Meanwhile no AW or AR
+  // is accepted, so that allocation never meets an AR's. The agent's AWREADY and ARREADY
+  // therefore depend on registers only: no path from AWVALID or AWATOP to a READY in the same
+  // cycle. Its R burst: Load and Swap as the AW; Compare half as many transfers, or one transfer
+  // of half the size when AWLEN is 0.
+  assign aw_ok = !winfo_full && btrk_ready;
+  assign agent.awready = aw_split_ready && aw_ok && !amo_hold_q;
+  assign aw_fire = agent.awvalid && agent.awready;
+  assign amo_load = aw_fire && agent.awatop[5];
+  // Request toward the part generator, the W information and the B tracker: the agent's, or
+  // the held atomic.
+  assign aw_src = amo_hold_q ? amo_q : aw_in;
+  assign aw_src_valid = amo_hold_q ? rtrk_ready : (agent.awvalid && !agent.awatop[5]);
+  assign aw_src_fire = aw_src_valid && aw_ok && aw_split_ready;
+  assign amo_push = amo_hold_q && aw_src_fire;
+  assign agent.arready = ar_split_ready && rtrk_ready && !amo_hold_q;
+  assign ar_fire = agent.arvalid && agent.arready;
+  assign aw_amo_cmp = (amo_q.atop == ATOP_COMPARE);
+  assign aw_amo_rlen = aw_amo_cmp ? (amo_q.len >> 1) : amo_q.len;
+  assign aw_amo_rsize = (aw_amo_cmp && amo_q.len == 8'd0) ? amo_q.size - 3'd1 : amo_q.size;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      amo_hold_q <= 1'b0;
+    end else if (amo_load) begin
+      amo_hold_q <= 1'b1;
+    end else if (amo_push) begin
+      amo_hold_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (amo_load) begin
+      amo_q <= aw_in;
+    end
+  end
 
   bsn_axi_burst_split #(
       .AGENT_W(AGENT_W),
@@ -203,18 +259,18 @@ module bsn_axi_downsizer #(
   ) u_aw_split (
       .clk              (clk),
       .rst              (rst),
-      .in_valid         (agent.awvalid && aw_ok),
+      .in_valid         (aw_src_valid && aw_ok),
       .in_ready         (aw_split_ready),
-      .in_id            (agent.awid),
-      .in_addr          (agent.awaddr),
-      .in_len           (agent.awlen),
-      .in_size          (agent.awsize),
-      .in_burst         (agent.awburst),
-      .in_lock          (agent.awlock),
-      .in_cache         (agent.awcache),
-      .in_prot          (agent.awprot),
-      .in_qos           (agent.awqos),
-      .in_atop          (agent.awatop),
+      .in_id            (aw_src.id),
+      .in_addr          (aw_src.addr),
+      .in_len           (aw_src.len),
+      .in_size          (aw_src.size),
+      .in_burst         (aw_src.burst),
+      .in_lock          (aw_src.lock),
+      .in_cache         (aw_src.cache),
+      .in_prot          (aw_src.prot),
+      .in_qos           (aw_src.qos),
+      .in_atop          (aw_src.atop),
       .plan_wide        (aw_wide),
       .plan_whole       (aw_whole),
       .plan_parts_m1    (aw_parts_m1),
@@ -241,7 +297,7 @@ module bsn_axi_downsizer #(
   ) u_ar_split (
       .clk              (clk),
       .rst              (rst),
-      .in_valid         (agent.arvalid && rtrk_ready && !aw_amo_r),
+      .in_valid         (agent.arvalid && rtrk_ready && !amo_hold_q),
       .in_ready         (ar_split_ready),
       .in_id            (agent.arid),
       .in_addr          (agent.araddr),
@@ -302,7 +358,7 @@ module bsn_axi_downsizer #(
   ) u_winfo (
       .clk(clk),
       .rst(rst),
-      .push(aw_fire),
+      .push(aw_src_fire),
       .push_data(winfo_t
 '{
           conv:
@@ -312,11 +368,11 @@ module bsn_axi_downsizer #(
               aw_whole,
               axi_burst_e
               '(
-              agent.awburst
+              aw_src.burst
               ),
-              agent.awlen,
-              agent.awsize,
-              agent.awaddr[AgentLog-1:0]
+              aw_src.len,
+              aw_src.size,
+              aw_src.addr[AgentLog-1:0]
           ),
           first_len_m1: aw_first_len_m1,
           next_len_m1: aw_next_len_m1
@@ -467,10 +523,11 @@ module bsn_axi_downsizer #(
       .out_data(r_in)
   );
 
-  // Allocation: the AR, or the R burst of an atomic at its AW handshake (never both).
-  assign rtrk_id = aw_amo_r_fire ? agent.awid : agent.arid;
-  assign rtrk_lane = aw_amo_r_fire ? agent.awaddr[AgentLog-1:0] : agent.araddr[AgentLog-1:0];
-  assign rtrk_info = aw_amo_r_fire ? conv_info(
+  // Allocation: the AR, or the R burst of the held atomic (never both: no AR is accepted while
+  // an atomic is held, so the select is the hold register).
+  assign rtrk_id = amo_hold_q ? amo_q.id : agent.arid;
+  assign rtrk_lane = amo_hold_q ? amo_q.addr[AgentLog-1:0] : agent.araddr[AgentLog-1:0];
+  assign rtrk_info = amo_hold_q ? conv_info(
       aw_amo_rsize > 3'(NiLog), 1'b0, BURST_INCR, aw_amo_rlen, aw_amo_rsize, rtrk_lane
   ) : conv_info(
       ar_wide, 1'b0, axi_burst_e'(agent.arburst), agent.arlen, agent.arsize, rtrk_lane
@@ -489,7 +546,7 @@ module bsn_axi_downsizer #(
   ) u_rtrk (
       .clk        (clk),
       .rst        (rst),
-      .alloc_valid(ar_fire || aw_amo_r_fire),
+      .alloc_valid(ar_fire || amo_push),
       .alloc_ready(rtrk_ready),
       .alloc_id   (rtrk_id),
       .alloc_info (rtrk_info),
@@ -655,9 +712,9 @@ module bsn_axi_downsizer #(
   ) u_btrk (
       .clk        (clk),
       .rst        (rst),
-      .alloc_valid(aw_fire),
+      .alloc_valid(aw_src_fire),
       .alloc_ready(btrk_ready),
-      .alloc_id   (agent.awid),
+      .alloc_id   (aw_src.id),
       .alloc_info (aw_parts_m1),
       .alloc_state(wr_state_t'{cnt: 8'd0, resp: RespNeutral}),
       .lkp_id     (b_in.id),

@@ -1,21 +1,21 @@
 // AXI upsizer: narrow agent port (AGENT_W) to a wider NI port (NI_W), one clock domain.
-//
 // Function: a modifiable INCR burst (AxCACHE[1] = 1, not exclusive) is packed to full NI width:
 // same address, size log2(NI_W/8), length recomputed from the NI_W/8-byte windows its bytes
 // touch; its W beats are merged per window by strobe and its R beats unpacked per window. Every
 // other burst passes with the same length and size as narrow transfers, each beat on the lanes
 // of its address. B passes as wires. IDs pass unchanged.
-// Latency: AW and AR 1 cycle; a W beat 1 cycle after the agent beat that completes it; R 2
-// cycles (input and output register); B none.
+// Latency: AW and AR 1 cycle (an atomic that returns R 2 cycles, below); a W beat 1 cycle after
+// the agent beat that completes it; R 2 cycles (input and output register); B none.
 // Handshakes: valid/ready on every channel. awready, wready, arready and rvalid/bvalid toward
 // the agent, and awvalid, wvalid, arvalid, rready toward the NI, come from registers (the B
-// channel excepted; arready also falls while an atomic AW that returns R is offered). W takes
-// the conversion information of its burst from a FIFO written at the AW handshake, so W waits
-// for its AW; AR and AW never wait for W or responses, except on a full response tracker.
+// channel excepted), so no agent input reaches an agent READY in the same cycle. W takes
+// the conversion information of its burst from a FIFO written as its AW enters the AW
+// register, so W waits for its AW; AR and AW never wait for W or responses, except on a full
+// response tracker.
 // Ordering: R beats of different IDs may arrive in any order; the response tracker keeps each
 // outstanding read's beat address and count and matches beats by ID to the oldest read.
-// Atomics (AWATOP non-zero) are never packed; one that returns R also takes a response tracker
-// entry at its AW handshake, and an AR waits in that cycle (arready low).
+// Atomics are never packed; one that returns R waits in the atomic register (no AW or AR
+// accepted) until it takes a response tracker entry, the cycle after its AW handshake at best.
 // Poison (one bit per 64 data bits): a wide W beat's granule is poisoned when any agent beat
 // merged into it was; an agent R beat takes the poison of the NI granule its lanes lie in.
 module bsn_axi_upsizer #(
@@ -160,10 +160,15 @@ module bsn_axi_upsizer #(
 
 
   req_t                                 aw_in;
-  logic                                 aw_amo;
-  logic                                 aw_amo_r;
-  logic                                 aw_amo_r_fire;
-  logic      [                     7:0] aw_amo_rlen;
+  req_t                                 aw_src;
+  req_t                                 amo_q;
+  logic                                 amo_hold_q;
+  logic                                 amo_load;
+  logic                                 amo_push;
+  logic                                 aw_src_valid;
+  logic                                 aw_src_fire;
+  logic                                 aw_src_amo;
+  logic      [                     7:0] amo_rlen;
   logic      [                ID_W-1:0] rtrk_id;
   conv_t                                rtrk_info;
   rd_state_t                            rtrk_state;
@@ -209,26 +214,49 @@ module bsn_axi_upsizer #(
           atop: '0
       };
 
-  // An atomic that returns R (AtomicLoad, Swap, Compare: AWATOP[5] set) allocates its R tracker
-  // entry at its AW handshake; an AR offered in that cycle waits.
-  assign aw_amo = (agent.awatop != '0);
-  assign aw_amo_r = agent.awvalid && agent.awatop[5];
-  assign agent.awready = aw_skid_ready && !winfo_full && (!agent.awatop[5] || rtrk_ready);
+  // An atomic that returns R (AtomicLoad, Swap, Compare: AWATOP[5] set) is taken at its AW
+  // handshake into the atomic register (amo_q); from there it allocates its R tracker entry and
+  // enters the AW register in one cycle, the first with a free entry. Meanwhile no AW or AR is
+  // accepted, so that allocation never meets an AR's. The agent's AWREADY and ARREADY therefore
+  // depend on registers only: no path from AWVALID or AWATOP to a READY in the same cycle.
+  assign agent.awready = aw_skid_ready && !winfo_full && !amo_hold_q;
   assign aw_fire = agent.awvalid && agent.awready;
-  assign aw_amo_r_fire = aw_fire && agent.awatop[5];
-  assign agent.arready = ar_skid_ready && rtrk_ready && !aw_amo_r;
+  assign amo_load = aw_fire && agent.awatop[5];
+  // Request toward the AW register and the W information: the agent's, or the held atomic.
+  assign aw_src = amo_hold_q ? amo_q : aw_in;
+  assign aw_src_valid = amo_hold_q ? rtrk_ready : (agent.awvalid && !agent.awatop[5]);
+  assign aw_src_fire = aw_src_valid && !winfo_full && aw_skid_ready;
+  assign aw_src_amo = (aw_src.atop != '0);
+  assign amo_push = amo_hold_q && aw_src_fire;
+  assign agent.arready = ar_skid_ready && rtrk_ready && !amo_hold_q;
   assign ar_fire = agent.arvalid && agent.arready;
   // R burst of an atomic: Load and Swap as many transfers as the AW, Compare half as many.
-  assign aw_amo_rlen = (agent.awatop == ATOP_COMPARE) ? (agent.awlen >> 1) : agent.awlen;
+  assign amo_rlen = (amo_q.atop == ATOP_COMPARE) ? (amo_q.len >> 1) : amo_q.len;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      amo_hold_q <= 1'b0;
+    end else if (amo_load) begin
+      amo_hold_q <= 1'b1;
+    end else if (amo_push) begin
+      amo_hold_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (amo_load) begin
+      amo_q <= aw_in;
+    end
+  end
 
   bsn_skid_buf #(
       .WIDTH($bits(req_t))
   ) u_aw_reg (
       .clk      (clk),
       .rst      (rst),
-      .in_valid (agent.awvalid && !winfo_full && (!agent.awatop[5] || rtrk_ready)),
+      .in_valid (aw_src_valid && !winfo_full),
       .in_ready (aw_skid_ready),
-      .in_data  (convert_req(aw_in)),
+      .in_data  (convert_req(aw_src)),
       .out_valid(ni.awvalid),
       .out_ready(ni.awready),
       .out_data (aw_out)
@@ -239,7 +267,7 @@ module bsn_axi_upsizer #(
   ) u_ar_reg (
       .clk      (clk),
       .rst      (rst),
-      .in_valid (agent.arvalid && rtrk_ready && !aw_amo_r),
+      .in_valid (agent.arvalid && rtrk_ready && !amo_hold_q),
       .in_ready (ar_skid_ready),
       .in_data  (convert_req(ar_in)),
       .out_valid(ni.arvalid),
@@ -295,15 +323,15 @@ module bsn_axi_upsizer #(
   ) u_winfo (
       .clk(clk),
       .rst(rst),
-      .push(aw_fire),
+      .push(aw_src_fire),
       .push_data(winfo_t
 '{
           conv:
           conv_info
           (
-              aw_in.burst, aw_in.cache[1] && !aw_amo, aw_in.lock, aw_in.len, aw_in.size
+              aw_src.burst, aw_src.cache[1] && !aw_src_amo, aw_src.lock, aw_src.len, aw_src.size
           ),
-          lane: agent.awaddr[NiLog-1:0]
+          lane: aw_src.addr[NiLog-1:0]
       }
       ),
       .full(winfo_full),
@@ -436,7 +464,7 @@ module bsn_axi_upsizer #(
   ) u_rtrk (
       .clk        (clk),
       .rst        (rst),
-      .alloc_valid(ar_fire || aw_amo_r_fire),
+      .alloc_valid(ar_fire || amo_push),
       .alloc_ready(rtrk_ready),
       .alloc_id   (rtrk_id),
       .alloc_info (rtrk_info),
@@ -462,15 +490,16 @@ module bsn_axi_upsizer #(
       .win_end  (r_win_end)
   );
 
-  // Allocation: the AR, or the R burst of an atomic at its AW handshake (never both).
-  assign rtrk_id = aw_amo_r_fire ? agent.awid : agent.arid;
-  assign rtrk_info = aw_amo_r_fire ? conv_info(
-      BURST_INCR, 1'b0, 1'b0, aw_amo_rlen, agent.awsize
+  // Allocation: the AR, or the R burst of the held atomic (never both: no AR is accepted while
+  // an atomic is held, so the select is the hold register).
+  assign rtrk_id = amo_hold_q ? amo_q.id : agent.arid;
+  assign rtrk_info = amo_hold_q ? conv_info(
+      BURST_INCR, 1'b0, 1'b0, amo_rlen, amo_q.size
   ) : conv_info(
       ar_in.burst, ar_in.cache[1], ar_in.lock, ar_in.len, ar_in.size
   );
   assign rtrk_state = '{
-          addr: aw_amo_r_fire ? agent.awaddr[NiLog-1:0] : agent.araddr[NiLog-1:0],
+          addr: amo_hold_q ? amo_q.addr[NiLog-1:0] : agent.araddr[NiLog-1:0],
           cnt: 8'd0
       };
 

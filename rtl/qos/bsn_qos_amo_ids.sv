@@ -47,12 +47,14 @@ module bsn_qos_amo_ids #(
   assign rid_amo = amo_q[rid];
   assign rd_end  = rlast_hs && !rid_amo;
 
-  // Set and clear never meet on one ID: the atomic's AW precedes its own R.
+  // Set and clear never meet on one ID: the atomic's AW precedes its own R. The clear takes the
+  // RLAST handshake alone, not the lookup: on an ID whose flag is clear it changes nothing, and
+  // the lookup's multiplexer stays off the flags' next state.
   always_comb begin
     amo_set       = '0;
     amo_clr       = '0;
     amo_set[awid] = aw_hs && awatop[ATOP_RDATA_BIT];
-    amo_clr[rid]  = rlast_hs && rid_amo;
+    amo_clr[rid]  = rlast_hs;
   end
 
   always_ff @(posedge clk) begin

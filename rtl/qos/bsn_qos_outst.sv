@@ -3,7 +3,8 @@
 // beat or the B handshake on up (dec), and compares the count with the applied limit; a limit
 // of zero admits always. The count is kept across commits.
 // Timing: outst_ok is a register-to-register compare of the count with the limit; an increment
-// and a decrement in one cycle cancel.
+// and a decrement in one cycle cancel; inc and dec only select among the count and its two
+// neighbours, formed from the register.
 // Latency: the count includes a handshake from the next cycle on. Handshakes: none.
 module bsn_qos_outst
   import bsn_qos_pkg::*;
@@ -28,15 +29,21 @@ module bsn_qos_outst
   end
 
   logic [CNT_W-1:0] cnt_d;
+  (* keep *)logic [CNT_W-1:0] cnt_up;
+  (* keep *)logic [CNT_W-1:0] cnt_down;
+  logic             step_up;
+  logic             step_down;
 
-  always_comb begin
-    cnt_d = cnt_q;
-    if (inc && !dec) begin
-      cnt_d = cnt_q + CNT_W'(1);
-    end else if (dec && !inc) begin
-      cnt_d = cnt_q - CNT_W'(1);
-    end
-  end
+  // inc and dec arrive late (the address handshake, the RLAST lookup), so both neighbours of
+  // the count are formed from the register alone and the steps select among them. The two sums
+  // are kept as nets of their own (synthesis attribute keep): otherwise synthesis merges them
+  // into one adder whose operand the steps select, putting the carry chain after them.
+  assign cnt_up = cnt_q + CNT_W'(1);
+  assign cnt_down = cnt_q - CNT_W'(1);
+  assign step_up = inc && !dec;
+  assign step_down = dec && !inc;
+  assign cnt_d     = ({CNT_W{step_up}} & cnt_up) | ({CNT_W{step_down}} & cnt_down)
+                     | ({CNT_W{!step_up && !step_down}} & cnt_q);
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -227,6 +227,7 @@ module bsn_qos_regulator
         .depth      (act_dir[d].depth),
         .apply      (apply),
         .apply_depth(pend_depth[d]),
+        .hs         (dn_hs[d]),
         .hs_q       (hs_q[d]),
         .hs_bytes_q (hs_bytes_q[d]),
         .req_len    (req_len[d]),
