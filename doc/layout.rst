@@ -36,11 +36,11 @@ adapter       ``bsn_axi_adapter`` of initiator 2: 32-bit AXI on         20,250
 adapter_sync  ``bsn_axi_adapter`` of initiator 1: 128-bit AXI           11,738
               downsized to 64 bits, both sides on noc_clk (no
               crossing).
-inv_adapter   ``bsn_axi_adapter`` of the 32-bit tile's invalidation     10,265 (``make synth``
-              port: 64 to 32 bits (downsizer) on noc_clk, asynchronous  unit ``inv_adapter_32``)
+inv_adapter   ``bsn_axi_adapter`` of the 32-bit tile's invalidation     10,444 (``bash syn/synth.sh
+              port: 64 to 32 bits (downsizer) on noc_clk, asynchronous  inv_adapter_32``)
               FIFOs to the tile's agent_clk (the clocks reversed).
-inv_adapter_  ``bsn_axi_adapter`` of the 128-bit tile's invalidation    3,269 (``make synth`` unit
-sync          port: 64 to 128 bits (upsizer), synchronous, noc_clk.     ``inv_adapter_128``)
+inv_adapter_  ``bsn_axi_adapter`` of the 128-bit tile's invalidation    3,436 (``bash syn/synth.sh
+sync          port: 64 to 128 bits (upsizer), synchronous, noc_clk.     inv_adapter_128``)
 qos           ``bsn_qos_regulator`` at 128 bits on a 1.6 ns clock (the  6,289 (x 3)
               synchronous initiators' clock), apb_clk 10 ns.
 regblock      ``bsn_regblock`` at edge-pair (3 initiators, 1 target,    9,367, before every port

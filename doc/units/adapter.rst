@@ -205,8 +205,8 @@ Run for the granule rule: ``make test LIST=adapter`` 45 passed (the unit benches
 poison); ``top_edge poison_rw`` passes at seeds 1 to 8 and the other ``top_edge`` lines of
 ``top.list`` and ``top_random.list`` pass except their known failures (test plan).
 ``bash syn/synth.sh adapter_128_64`` (the edge-pair downsizer, both clocks at 1.6 ns, not a
-default unit): agent_clk slack +521.7 ps (AWATOP to the read tracker; +572.4 ps before the
-change on the same path), noc_clk +913.2 ps.
+default unit; section "Synthesis results" for the constraints): agent_clk slack +94.1 ps
+(AWVALID into the B tracker's full flag, 12 cells), noc_clk +877.5 ps.
 
 
 ID handling and ordering
@@ -402,18 +402,23 @@ Five one-line faults planted by hand in the converters and the tracker were each
 Synthesis results (make synth)
 ------------------------------
 
-Run: ``make synth`` (``syn/synth.sh``, units ``adapter_128`` and ``adapter_64``), with the
-response trackers sized from the round trip (19 entries in the upsizer of ``adapter_64``). The two
-server-mesh forms of ``bsn_axi_adapter``, both asynchronous (``SYNC`` = 0), NI side 128 bits,
-``ID_W`` 8 (``AXI_ID_W``), ``FIFO_DEPTH`` 8: the agent side at 128 bits (no width conversion) and
-at 64 bits (upsizer on ``agent_clk``), in one flat-port wrapper
+Run: ``make synth`` (``bash syn/synth.sh adapter_128`` and ``bash syn/synth.sh adapter_64``),
+with the response trackers sized from the round trip (19 entries in the upsizer of
+``adapter_64``). The two server-mesh forms of ``bsn_axi_adapter``, both asynchronous (``SYNC`` =
+0), NI side 128 bits, ``ID_W`` 8 (``AXI_ID_W``), ``FIFO_DEPTH`` 8: the agent side at 128 bits
+(no width conversion) and at 64 bits (upsizer on ``agent_clk``), in one flat-port wrapper
 ``syn/adapter/bsn_adapter_synth_top.sv`` whose ``AGENT_W`` each unit's ``config.mk`` sets. The
 OpenROAD flow's synthesis step for ASAP7 (Yosys, slang front end, mapping to the RVT cells with a
 delay target of 1.6 ns), then OpenSTA at the slow corner (SS liberty, 0.63 V, 100 C) with
 ``syn/adapter/bsn_adapter.sdc``: ``agent_clk`` 2.5 ns (400 MHz) on the agent-side ports,
-``noc_clk`` 1.6 ns (625 MHz) on the NI-side ports, input and output delays of 20 percent of the
-period of each port's clock, both reset inputs excluded (before placement each is one unbuffered
-net). The two clocks are asynchronous clock groups in the SDC: every path between them runs
+``noc_clk`` 1.6 ns (625 MHz) on the NI-side ports. The agent side faces the QoS regulator, whose
+AxVALID, AxREADY and W, B and R paths are combinational, so its budgets compose with the
+regulator's (layout document, Constraints): AWVALID and ARVALID 60 percent input delay, the
+other inputs 50 percent, every output 50 percent output delay; the NI side 20 percent in and
+out; minimum delays, a driving cell and a load on every port; both reset inputs excluded
+(before placement each is one unbuffered net). Under these budgets no agent input may reach an
+agent output in the same cycle, which the converters meet: every READY depends on registers
+only. The two clocks are asynchronous clock groups in the SDC: every path between them runs
 through the gray-pointer FIFOs of ``bsn_axi_cdc`` (gray pointers into two-flop synchronizers, the
 FIFO array into the read side's output register), where a setup check between unrelated edges
 means nothing. ``syn/sta.tcl`` then times those crossing paths on their own against a maximum
@@ -422,20 +427,20 @@ delay of one ``noc_clk`` period (1.6 ns), the bound that ``bsn_async_fifo`` asks
 ==================================  ==========================  ==========================
 Figure                              128 to 128 (adapter_128)    64 to 128 (adapter_64)
 ==================================  ==========================  ==========================
-cells                               20,521                      29,625
-cell area (um2)                     2,911.8, 52 percent flops   4,375.4, 52 percent flops
-worst setup slack, ``noc_clk``      +997.9 ps, 6 cells: from    +912.8 ps, 7 cells: from
-                                    input ``ni_rvalid`` to the  input ``ni_rvalid`` to the
-                                    R FIFO's write gray         R FIFO's full flag
+cells                               20,876                      31,058
+cell area (um2)                     2,980.4                     4,573.7
+worst setup slack, ``noc_clk``      +984.2 ps, 6 cells: from    +902.2 ps, 9 cells: from
+                                    input ``ni_rvalid`` to the  input ``ni_arready`` to the
+                                    R FIFO's write gray         AR FIFO's empty flag
                                     pointer
-worst setup slack, ``agent_clk``    +1707.0 ps, 7 cells: from   +1455.3 ps, 13 cells: from
-                                    input ``agent_rready`` to   input ``agent_arid`` to the
-                                    the R FIFO's output         R tracker's head flags
-                                    register                    (ID compare with the tails)
-crossing ``agent_clk`` to           +1322.9 ps, 5 cells: AR     +1289.1 ps, 6 cells: AW
+worst setup slack, ``agent_clk``    +680.6 ps, 7 cells: from    +543.1 ps, 10 cells: from
+                                    input ``agent_arvalid`` to  input ``agent_arvalid`` to
+                                    the AR FIFO's write         the R tracker's full flag
+                                    pointer
+crossing ``agent_clk`` to           +1288.1 ps, 6 cells: AW     +1287.9 ps, 6 cells: AW
 ``noc_clk``, against 1.6 ns         FIFO array to its output    FIFO array to its output
                                     register                    register
-crossing ``noc_clk`` to             +1322.8 ps, 5 cells: B      +1289.0 ps, 6 cells: R
+crossing ``noc_clk`` to             +1288.1 ps, 6 cells: B      +1289.0 ps, 6 cells: R
 ``agent_clk``, against 1.6 ns       FIFO array to its output    FIFO array to its output
                                     register                    register
 ==================================  ==========================  ==========================
@@ -444,7 +449,9 @@ Both forms meet both clocks, and every crossing path is within one ``noc_clk`` p
 this is not: timing before placement with ideal clocks and no wire parasitics (pin loads only);
 the slow corner only (no fast corner, no hold check); no placement, clock tree or routing; no
 CDC structure check beyond these timing reports. The synchronous forms and the edge-pair forms
-(32 to 64 asynchronous, 128 to 64 and 64 to 64 synchronous) are not in ``make synth``.
+(32 to 64 asynchronous, 128 to 64 and 64 to 64 synchronous) are not in ``make synth``'s default
+units; ``adapter_128_64``, ``inv_adapter_32`` and ``inv_adapter_128`` are units of
+``syn/synth.sh`` run by name (README, Measured results).
 
 AXI5 atomics (AWATOP)
 ---------------------
@@ -492,10 +499,7 @@ information from the AW:
 The response trackers key R and B by ID; an atomic's ID is unique among outstanding transactions
 (AXI), so its R and B match no other entry.
 
-Run with the AWATOP carriage: ``make test LIST=adapter_smoke`` (3 of 3 pass; no atomics in its
-traffic) and ``bash syn/synth.sh adapter_64`` (the 64-bit asynchronous upsizer: 29,815 cells,
-4,435.8 um2, worst setup slack +940.4 ps on ``noc_clk`` and +1,282.1 ps on ``agent_clk``, the
-latter from ``agent_awatop[5]`` into the R tracker, the atomic's allocation). Not run: the
-adapter unit lists (``make test LIST=adapter``), ``adapter_128`` synthesis, synthesis after the
-AR handshake change. Atomics through the converters run only in the edge-pair top tests
-(``top_edge`` ``amo_*``).
+Run with the atomic register: ``make test LIST=adapter`` (45 passed) and ``LIST=adapter_smoke``
+(3 passed), neither with atomics in its traffic; the edge-pair top tests ``amo_rand``,
+``amo_unique_id``, ``amo_decerr``, ``amo_ooo``, ``qos_atomic_rdmax``, ``excl_adapters`` and
+``rand_rw`` (seeds 1 to 4) pass, the only runs of atomics through the converters.

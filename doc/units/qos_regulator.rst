@@ -278,9 +278,10 @@ gates to ``dn.AxVALID`` and ``up.AxREADY``; the subtractions (``tok_q`` update, 
 bytes less the handshake's) end in registers. The longest path from ``up`` is AxLEN through the
 compare and the gate to ``dn.AxVALID`` or ``up.AxREADY``. The compare is a tree (per bit
 greater and equal, then three levels merging neighbouring groups) and the select a tree of 2:1
-stages on AxSIZE, every level a net kept as built (synthesis attribute ``keep``): the gate
-mapping knows no port delays, and left free it maps the smaller ripple compare, whose depth the
-AxVALID budget (layout document, Constraints) does not allow. For the same reason the
+stages on AxSIZE, every level a kept net (synthesis attribute ``keep``): the gate mapping knows
+no port delays, and left free it maps the smaller ripple compare, whose depth the AxVALID budget
+(layout document, Constraints) does not allow; with the nets kept it still maps part of the
+compare as a ripple (Synthesis results). For the same reason the
 outstanding count forms its increment and decrement from the register as kept nets, and the
 handshakes only select among them. With a bucket enabled, ``dn.AxVALID``
 and ``up.AxREADY`` therefore depend combinationally on ``up`` AxLEN and AxSIZE (AXI allows
@@ -433,10 +434,13 @@ Run: ``make test LIST=qos_smoke``: 6 passed, 0 failed (seed 1); the six tests al
 hand on seeds 2 and 3. Measured (``make test``, ``qos_smoke``): ``qos_rate`` read 8.098 bytes per
 cycle at rate 8.000 and write 4.023 at rate 4.000 (over a window that starts with a full
 bucket, so the depth adds to the bytes); ``qos_latency`` 0 added cycles disabled, 0 with a full
-bucket, 0 with the bucket below full. With the token compare against the request at ``up``:
-``make test LIST="qos qos_smoke"``, 29 passed, 0 failed (seed 1), the existing tests unchanged;
-the unit model's bucket bound held in every test. A test of one admission per cycle with the
-bucket below full is not in these lists yet.
+bucket, 0 with the bucket below full. With the registered whole-token count and the compare
+and select trees: the lists ``qos`` (27) and ``qos_smoke`` (6) from their binaries, 33 passed,
+0 failed (seed 1); the unit model's bucket bound held in every test. A test of one admission
+per cycle with the bucket below full is not in these lists yet. A SymbiYosys k-induction proof
+(run by hand, not part of ``make formal``) of the bucket before against after the registered
+count, under the regulator's environment (no handshake in an apply cycle, settings that change
+only after an apply), shows equal ``tok_full``, ``tok_ge_req`` and ``tok_q`` in every cycle.
 
 Fourteen faults planted one at a time on a copy of the RTL (never in the product) and run
 against the six tests; each was caught (first test and report). They were run on the admission
@@ -471,39 +475,42 @@ tests (``qos_reprogram``, ``hotspot``, ``sw_driver``), not in this unit bench.
 Synthesis results (make synth)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Run: ``make synth`` unit ``qos`` (``syn/synth.sh qos``): ``bsn_qos_regulator`` with ``DATA_W``
-128, ``ID_W`` 8, ``ADDR_W`` 40, in the flat-port wrapper ``syn/qos/bsn_qos_synth_top.sv``. The
-OpenROAD flow's synthesis step for ASAP7 (Yosys, slang front end, RVT cells, delay target
-1.6 ns), then OpenSTA at the slow corner with ``syn/qos/bsn_qos.sdc``: the agent clock at 1.6 ns
-(the worst case, a synchronous port at ``noc_clk``) on every AXI port, ``apb_clk`` 10 ns on the
-configuration port, input and output delays of 20 percent of each port's clock period, both
-resets excluded before placement, the two clocks asynchronous groups whose crossing paths
-``syn/sta.tcl`` times against one agent-clock period.
+Run: ``make synth`` unit ``qos`` (``bash syn/synth.sh qos``): ``bsn_qos_regulator`` with
+``DATA_W`` 128, ``ID_W`` 8, ``ADDR_W`` 40, in the flat-port wrapper
+``syn/qos/bsn_qos_synth_top.sv``. The OpenROAD flow's synthesis step for ASAP7 (Yosys, slang
+front end, RVT cells, delay target 1.6 ns), then OpenSTA at the slow corner with
+``syn/qos/bsn_qos.sdc``: the agent clock at 1.6 ns (the worst case, a synchronous port at
+``noc_clk``) on every AXI port, ``apb_clk`` 10 ns on the configuration port; the budgets that
+compose with the regulator's neighbours (layout document, Constraints): 20 percent in and out
+on ``up``, 40 percent output delay on ``dn_awvalid`` and ``dn_arvalid``, 50 percent on the other
+``dn`` outputs and input delay on the ``dn`` inputs; minimum delays, a driving cell and a load
+on every port; both resets excluded before placement; the two clocks asynchronous groups whose
+crossing paths ``syn/sta.tcl`` times against one agent-clock period.
 
 ==================================  ===============================================================
 Figure                              Result
 ==================================  ===============================================================
-cells                               8608
-area                                1174.6 um2
-agent_clk worst setup slack         +338.7 ps, depth 17: from the read gate's handshake byte
-                                    register (``hs_bytes_q``) to ``dn_arvalid`` (output, 320 ps
-                                    output delay); with the 256 atomic ID flags of ``ID_W`` 8
-apb_clk worst setup slack           +7796.5 ps (``clear_valid`` into the command source word)
+cells                               9063 (1365 flip-flops)
+area                                1227.9 um2 (497.5 um2 in flip-flops)
+agent_clk worst setup slack         +9.0 ps, depth 16: from ``up_arlen`` through the token compare
+                                    and the gate to ``dn_arvalid``, the 640 ps that the port
+                                    budgets leave between ``up`` and ``dn``; ``up_awlen`` to
+                                    ``dn_awvalid`` +14.9 ps
+apb_clk worst setup slack           +7779.8 ps (``commit_valid`` into the command source word)
 agent_clk to apb_clk crossing       +1422.0 ps (snapshot word into its destination register)
 apb_clk to agent_clk crossing       +1422.0 ps (command word into its destination register)
 ==================================  ===============================================================
 
-Before the token compare took the request at ``up`` (candidate register design): 6305 cells
-(1105 flip-flops), 894.3 um2, +588.3 ps on the write bucket's token register. The flip-flop
-count and the other paths below were not read again from the new netlist.
+Other paths of the same netlist (OpenSTA, same constraints): from a register to ``dn_arvalid``
++279.1 ps (from ``tok_net_q``); ``up_arsize`` to ``dn_arvalid`` +225.4 ps; ``up_arvalid`` to
+``dn_arvalid`` +580.8 ps; ``dn_arready`` to ``up_arready`` +428.5 ps; ``dn_rid`` through the
+atomic-ID lookup into the read outstanding count +88.1 ps; the applied set into the whole-token
+register +136.0 ps. The AxLEN path misses the +80 ps floor (known issues): the gate mapping,
+which sees no port delays, maps the AxLEN compare as a ripple of majority cells although the
+RTL builds it as a tree. Nothing was placed or routed.
 
-Other paths read from the same netlist with OpenSTA (by hand, same constraints): ``up.arvalid``
-to ``dn.arvalid`` 397.2 ps of the 1280 ps left by the output delay (+882.8 ps);
-``dn.arready`` to ``up.arready`` +936.6 ps; ``up.arlen`` into the handshake byte register
-+862.9 ps. Nothing was placed or routed.
-
-Resource cost: per regulator about 6300 cells and 0.9 thousand um2 before placement, about
-45 percent of it in flip-flops. The setting and snapshot words take 748 of the 1105
+Resource cost: per regulator about 9,100 cells and 1.2 thousand um2 before placement, about
+40 percent of it in flip-flops. The setting and snapshot words take 748 of the 1365
 flip-flops: applied and pending set (2 x 112), the command word at both ends of its crossing
 (2 x 114) and the snapshot word at both ends of its own (2 x 148); the four 32-bit counters
-take 128.
+take 128 and the atomic-ID flags 256.

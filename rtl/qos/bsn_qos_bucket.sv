@@ -10,7 +10,7 @@
 // Timing: one three-operand add and one four-operand compare (sign of the sum less the depth)
 // side by side, then a 2:1 multiplexer, then the whole-byte subtraction into tok_net_q. Compare:
 // from tok_net_q, per size an 8-bit compare with req_len and a select on req_size, both
-// trees kept as built (no carry chain); no adder between a register or a port and admission.
+// trees of kept nets (no carry chain); no adder between a register or a port and admission.
 // Latency: tokens follow the set one cycle after apply (full at the new depth).
 // Handshakes: none. tok_full is 1 with the bucket disabled.
 module bsn_qos_bucket
@@ -77,7 +77,7 @@ module bsn_qos_bucket
   logic signed [TOK_INT_W-1:0] tok_net_q;
   logic        [    SIZES-1:0] len_lt_thr;
   logic        [    SIZES-1:0] ge_size;
-  // Select tree on req_size, kept as built (see the compare below)
+  // Select tree on req_size, kept nets (see the compare below)
   (* keep *)logic        [  SIZES/2-1:0] ge_sel_1;
   (* keep *)logic        [  SIZES/4-1:0] ge_sel_2;
   (* keep *)logic                        ge_sel_3;
@@ -142,8 +142,8 @@ module bsn_qos_bucket
   // the result reaches dn AxVALID, so the compare is a tree: per bit (greater, equal), then
   // three levels that merge neighbouring groups, high over low; the select is a tree of 2:1
   // stages on req_size. Every level is kept as a net of its own (synthesis attribute keep): the
-  // gate mapping sees no port delays and would otherwise trade the trees for the smaller ripple
-  // chains, which are too slow for the port budgets.
+  // gate mapping sees no port delays and, left free, trades the trees for the smaller ripple
+  // chains, too slow for the port budgets; with the nets kept it still ripples part of a level.
   for (genvar z = 0; z < SIZES; z++) begin : g_size
     logic [  QOS_AXLEN_W-1:0] thr;
     (* keep *)logic [  QOS_AXLEN_W-1:0] gt_0;
