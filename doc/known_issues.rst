@@ -60,15 +60,6 @@ Failing tests and missed targets
   syn/synth.sh ini_ni``). The fault configuration changes only at a drained fabric, so a
   register at the NI's input would take it off every path; not done here. The target NI's known
   worst path starts at the same input.
-* QoS regulator AxVALID path (thin): +9.0 ps at agent_clk before placement with the composed
-  port budgets (9,063 cells; ``bash syn/synth.sh qos``), on the path from ``up_arlen`` through
-  the token compare and the gate to ``dn_arvalid``: the 640 ps that the budgets leave from port
-  to port (``up`` 20 percent in, ``dn`` AxVALID 40 percent out), which the documented zero added
-  latency needs (the request's own AxLEN and AxSIZE decide its admission in its first cycle).
-  From the regulator's registers the path has +279.1 ps (the whole-token count is a register).
-  Positive, under +80 ps: the RTL builds the compare and the AxSIZE select as trees of kept
-  nets, and the gate mapping, which sees no port delays, still maps part of the compare as a
-  ripple of majority cells.
 * ``make pnr`` (edge-pair, unit by unit): adapter_sync (setup +376.3 ps, hold +50.5 ps at
   worst, DRC 0, 71 minutes) and qos (setup +83.7 ps, hold +47.6 ps, DRC 0, 25 minutes) pass on
   the RTL before header protection, the response timeout and node bypass; the adapter's run

@@ -1,6 +1,7 @@
 -f rtl/bsn_pkg.f
 -f rtl/bsn_common.f
 rtl/qos/bsn_qos_gate.sv
+rtl/qos/bsn_qos_tok_cmp.sv
 rtl/qos/bsn_qos_bucket.sv
 rtl/qos/bsn_qos_outst.sv
 rtl/qos/bsn_qos_amo_ids.sv

@@ -181,8 +181,9 @@ Module                   Count     Function
 ``bsn_qos_regulator``    1         top: wiring, W/B/R pass-through, AR/AW payload pass-through
 ``bsn_qos_gate``         2         admission gate of AR and of AW, AxQOS rewrite,
                                    raised-request flag, registered handshake bytes
-``bsn_qos_bucket``       2         token bucket of a direction and its compare against the
-                                   request at ``up``
+``bsn_qos_bucket``       2         token bucket of a direction, its whole-token count
+``bsn_qos_tok_cmp``      2         compare of the whole-token count against the request at
+                                   ``up``
 ``bsn_qos_outst``        2         outstanding-transaction count of a direction and its limit
 ``bsn_qos_amo_ids``      1         one flag per AXI ID of an outstanding atomic that returns R:
                                    tells its R burst from a read's
@@ -278,14 +279,16 @@ gates to ``dn.AxVALID`` and ``up.AxREADY``; the subtractions (``tok_q`` update, 
 bytes less the handshake's) end in registers. The longest path from ``up`` is AxLEN through the
 compare and the gate to ``dn.AxVALID`` or ``up.AxREADY``. The compare is a tree (per bit
 greater and equal, then three levels merging neighbouring groups) and the select a tree of 2:1
-stages on AxSIZE, every level a kept net (synthesis attribute ``keep``): the gate mapping knows
-no port delays, and left free it maps the smaller ripple compare, whose depth the AxVALID budget
-(layout document, Constraints) does not allow; with the nets kept it still maps part of the
-compare as a ripple (Synthesis results). For the same reason the
-outstanding count forms its increment and decrement from the register as kept nets, and the
-handshakes only select among them. With a bucket enabled, ``dn.AxVALID``
-and ``up.AxREADY`` therefore depend combinationally on ``up`` AxLEN and AxSIZE (AXI allows
-both: a VALID does not depend on its READY, and a READY may depend on the payload).
+stages on AxSIZE, in ``bsn_qos_tok_cmp``, which like ``bsn_qos_bucket`` is a level of hierarchy
+of its own (synthesis attribute ``keep_hierarchy``): the gate mapping knows no port delays, and
+in the flattened regulator it maps the smaller ripple compare and deepens the bucket's
+arithmetic into the whole-token register, beyond the AxVALID budget (layout document,
+Constraints) and the cycle; mapped alone, each unit's trees are its own critical paths and
+stay trees. For the same reason the outstanding count forms its increment and decrement from
+the register as kept nets (attribute ``keep``), and the handshakes only select among them.
+With a bucket enabled, ``dn.AxVALID`` and ``up.AxREADY`` therefore depend combinationally on
+``up`` AxLEN and AxSIZE (AXI allows both: a VALID does not depend on its READY, and a READY may
+depend on the payload).
 
 Outstanding count and urgency timer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -490,26 +493,26 @@ crossing paths ``syn/sta.tcl`` times against one agent-clock period.
 ==================================  ===============================================================
 Figure                              Result
 ==================================  ===============================================================
-cells                               9063 (1365 flip-flops)
-area                                1227.9 um2 (497.5 um2 in flip-flops)
-agent_clk worst setup slack         +9.0 ps, depth 16: from ``up_arlen`` through the token compare
-                                    and the gate to ``dn_arvalid``, the 640 ps that the port
-                                    budgets leave between ``up`` and ``dn``; ``up_awlen`` to
-                                    ``dn_awvalid`` +14.9 ps
+cells                               9316 (1365 flip-flops)
+area                                1260.4 um2 (497.5 um2 in flip-flops)
+agent_clk worst setup slack         +158.2 ps, depth 10: from ``up_awlen`` through the token
+                                    compare and the gate to ``dn_awvalid``, within the 640 ps that
+                                    the port budgets leave between ``up`` and ``dn``;
+                                    ``up_arlen`` to ``dn_arvalid`` +158.9 ps
 apb_clk worst setup slack           +7779.8 ps (``commit_valid`` into the command source word)
 agent_clk to apb_clk crossing       +1422.0 ps (snapshot word into its destination register)
 apb_clk to agent_clk crossing       +1422.0 ps (command word into its destination register)
 ==================================  ===============================================================
 
-Other paths of the same netlist (OpenSTA, same constraints): from a register to ``dn_arvalid``
-+279.1 ps (from ``tok_net_q``); ``up_arsize`` to ``dn_arvalid`` +225.4 ps; ``up_arvalid`` to
-``dn_arvalid`` +580.8 ps; ``dn_arready`` to ``up_arready`` +428.5 ps; ``dn_rid`` through the
-atomic-ID lookup into the read outstanding count +88.1 ps; the applied set into the whole-token
-register +136.0 ps. The AxLEN path misses the +80 ps floor (known issues): the gate mapping,
-which sees no port delays, maps the AxLEN compare as a ripple of majority cells although the
-RTL builds it as a tree. Nothing was placed or routed.
+Other paths of the same netlist (OpenSTA, same constraints): the applied set into the
+whole-token register +177.0 ps; ``dn_rid`` through the atomic-ID lookup into the read
+outstanding count +228.5 ps; ``up_arsize`` to ``dn_arvalid`` +222.3 ps; from a register to
+``dn_arvalid`` +434.0 ps (from ``tok_net_q``); ``up_arvalid`` to ``dn_arvalid`` +561.4 ps;
+``dn_arready`` to ``up_arready`` +401.8 ps. The +80 ps floor is met. The netlist keeps
+``bsn_qos_bucket`` and ``bsn_qos_tok_cmp`` as modules of their own (``keep_hierarchy``).
+Nothing was placed or routed.
 
-Resource cost: per regulator about 9,100 cells and 1.2 thousand um2 before placement, about
+Resource cost: per regulator about 9,300 cells and 1.3 thousand um2 before placement, about
 40 percent of it in flip-flops. The setting and snapshot words take 748 of the 1365
 flip-flops: applied and pending set (2 x 112), the command word at both ends of its crossing
 (2 x 114) and the snapshot word at both ends of its own (2 x 148); the four 32-bit counters

@@ -8,11 +8,13 @@
 // handshake bytes), and the admission compares it with the bytes of the request at up,
 // (req_len + 1) << req_size, in the request's own cycle.
 // Timing: one three-operand add and one four-operand compare (sign of the sum less the depth)
-// side by side, then a 2:1 multiplexer, then the whole-byte subtraction into tok_net_q. Compare:
-// from tok_net_q, per size an 8-bit compare with req_len and a select on req_size, both
-// trees of kept nets (no carry chain); no adder between a register or a port and admission.
+// side by side, then a 2:1 multiplexer, then the whole-byte subtraction into tok_net_q. The
+// compare (bsn_qos_tok_cmp) starts at tok_net_q: no adder between a register or a port and
+// the admission.
 // Latency: tokens follow the set one cycle after apply (full at the new depth).
-// Handshakes: none. tok_full is 1 with the bucket disabled.
+// Handshakes: none. tok_full is 1 with the bucket disabled. Kept as a level of hierarchy
+// (synthesis attribute keep_hierarchy), so that gate mapping times its arithmetic by itself.
+(* keep_hierarchy *)
 module bsn_qos_bucket
   import bsn_qos_pkg::*;
 #(
@@ -75,12 +77,6 @@ module bsn_qos_bucket
   logic signed [TOK_INT_W-1:0] chg_int_d;
   logic signed [TOK_INT_W-1:0] tok_net_d;
   logic signed [TOK_INT_W-1:0] tok_net_q;
-  logic        [    SIZES-1:0] len_lt_thr;
-  logic        [    SIZES-1:0] ge_size;
-  // Select tree on req_size, kept nets (see the compare below)
-  (* keep *)logic        [  SIZES/2-1:0] ge_sel_1;
-  (* keep *)logic        [  SIZES/4-1:0] ge_sel_2;
-  (* keep *)logic                        ge_sel_3;
 
   // Operands in the token format (bytes << QOS_RATE_FRAC_W), all non-negative.
   assign rate_s  = TOK_W'({1'b0, rate});
@@ -136,51 +132,15 @@ module bsn_qos_bucket
     end
   end
 
-  // tok_net >= (req_len + 1) << z  <=>  (tok_net >> z) > req_len, for tok_net >= 0: per size z
-  // the 8 bits of tok_net at z (thr) against req_len, the bits above them meaning >= 256, then
-  // req_size selects. req_len and req_size arrive from the port in the cycle of the compare and
-  // the result reaches dn AxVALID, so the compare is a tree: per bit (greater, equal), then
-  // three levels that merge neighbouring groups, high over low; the select is a tree of 2:1
-  // stages on req_size. Every level is kept as a net of its own (synthesis attribute keep): the
-  // gate mapping sees no port delays and, left free, trades the trees for the smaller ripple
-  // chains, too slow for the port budgets; with the nets kept it still ripples part of a level.
-  for (genvar z = 0; z < SIZES; z++) begin : g_size
-    logic [  QOS_AXLEN_W-1:0] thr;
-    (* keep *)logic [  QOS_AXLEN_W-1:0] gt_0;
-    (* keep *)logic [  QOS_AXLEN_W-1:0] eq_0;
-    (* keep *)logic [QOS_AXLEN_W/2-1:0] gt_1;
-    (* keep *)logic [QOS_AXLEN_W/2-1:0] eq_1;
-    (* keep *)logic [QOS_AXLEN_W/4-1:0] gt_2;
-    (* keep *)logic                     eq_2_hi;
-    (* keep *)logic                     gt_3;
-    logic                     unused_eq;
-
-    assign thr  = tok_net_q[z+QOS_AXLEN_W-1:z];
-    assign gt_0 = thr & ~req_len;
-    assign eq_0 = thr ~^ req_len;
-    for (genvar i = 0; i < QOS_AXLEN_W / 2; i++) begin : g_lvl_1
-      assign gt_1[i] = gt_0[2*i+1] || (eq_0[2*i+1] && gt_0[2*i]);
-      assign eq_1[i] = eq_0[2*i+1] && eq_0[2*i];
-    end
-    for (genvar i = 0; i < QOS_AXLEN_W / 4; i++) begin : g_lvl_2
-      assign gt_2[i] = gt_1[2*i+1] || (eq_1[2*i+1] && gt_1[2*i]);
-    end
-    assign eq_2_hi       = eq_1[3] && eq_1[2];
-    assign gt_3          = gt_2[1] || (eq_2_hi && gt_2[0]);
-    // The equal flags of the lowest group of each level take part in no merge.
-    assign unused_eq     = ^{eq_0[0], eq_1[0]};
-    assign len_lt_thr[z] = gt_3;
-    assign ge_size[z]    = (|tok_net_q[TOK_INT_W-2:z+QOS_AXLEN_W]) || len_lt_thr[z];
-  end
-
-  for (genvar i = 0; i < SIZES / 2; i++) begin : g_sel_1
-    assign ge_sel_1[i] = req_size[0] ? ge_size[2*i+1] : ge_size[2*i];
-  end
-  for (genvar i = 0; i < SIZES / 4; i++) begin : g_sel_2
-    assign ge_sel_2[i] = req_size[1] ? ge_sel_1[2*i+1] : ge_sel_1[2*i];
-  end
-  assign ge_sel_3   = req_size[2] ? ge_sel_2[1] : ge_sel_2[0];
-
-  assign tok_ge_req = !tok_net_q[TOK_INT_W-1] && ge_sel_3;
+  // tok_net_q >= (req_len + 1) << req_size, for the request at up (its own hierarchy level).
+  (* keep_hierarchy *)
+  bsn_qos_tok_cmp #(
+      .TOK_INT_W(TOK_INT_W)
+  ) u_tok_cmp (
+      .tok_net_q (tok_net_q),
+      .req_len   (req_len),
+      .req_size  (req_size),
+      .tok_ge_req(tok_ge_req)
+  );
 
 endmodule

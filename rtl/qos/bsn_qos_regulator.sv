@@ -11,8 +11,9 @@
 // admits every request.
 // Handshakes: AXI4 valid/ready on up and dn; on dn a raised AxVALID stays high with a stable
 // payload until AxREADY. The cfg port follows bsn_qos_cfg_if (apb_clk).
-// Structure: bsn_qos_gate (x2, AR and AW), bsn_qos_bucket (x2), bsn_qos_outst (x2),
-// bsn_qos_amo_ids, bsn_qos_urg (x2), bsn_qos_counters, bsn_qos_commit, bsn_qos_cdc.
+// Structure: bsn_qos_gate (x2, AR and AW), bsn_qos_bucket (x2, with bsn_qos_tok_cmp),
+// bsn_qos_outst (x2), bsn_qos_amo_ids, bsn_qos_urg (x2), bsn_qos_counters, bsn_qos_commit,
+// bsn_qos_cdc.
 module bsn_qos_regulator
   import bsn_qos_pkg::*;
 #(
@@ -217,6 +218,7 @@ module bsn_qos_regulator
   // Per direction: token bucket, outstanding counter, urgency timer
   // ---------------------------------------------------------------------------------------------
   for (genvar d = 0; d < 2; d++) begin : g_dir
+    (* keep_hierarchy *)
     bsn_qos_bucket #(
         .TOK_W(TOK_W)
     ) u_bucket (

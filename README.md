@@ -363,7 +363,7 @@ Server-mesh unless stated; each figure names the make target and test that measu
 | a 17-flit packet stream on one credit-limited VC | 17 x 5 / VC_DEPTH cycles per packet | 21.24 (server-mesh), 42.43 (edge-pair) | `make test`, router `pkt17_stream` |
 | zero-load multicast to all ten core-cluster tiles, AW accepted to B (server-mesh) | <= farthest single-destination write + 8 = 104 cycles | 96 cycles (farthest alone 96) | `make test`, top test mcast_perf |
 | one initiator issuing multicasts to all ten back to back, zero-wait subordinates (server-mesh) | <= 16 noc_clk cycles per multicast | 11.33 cycles | `make test`, top test mcast_perf |
-| slow-corner setup slack at 1.6 ns, before placement | > 0 every unit; >= +80 ps router and initiator NI with reorder buffer | With the port budgets that compose, minimum delays, driving cell and load (layout document, Constraints), on this tree (2026-12-21), every port with a delay: QoS regulator +9.0 ps (agent_clk; `up_arlen` through the token compare to `dn_arvalid`, 640 ps from port to port; +279.1 ps from its registers; thin, under +80 ps, known issues); initiator NI with reorder buffer +59.7 ps, below the +80 ps floor (known issues; worst path from the fault configuration input); register block +321.7 ps (noc_clk; 49,361 cells); adapters: `adapter_128` +680.6 ps (agent_clk; noc_clk +984.2 ps), `adapter_64` +543.1 ps (agent_clk; noc_clk +902.2 ps), edge-pair downsizer `adapter_128_64` +94.1 ps (agent_clk, AWVALID into the B tracker; noc_clk +877.5 ps); invalidation-port adapters: server-mesh 128-bit `inv_adapter` +986.0 ps at noc_clk (tile clock +1704.0 ps), edge-pair `inv_adapter_32` +660.2 ps (noc_clk), `inv_adapter_128` +785.6 ps. Not rerun with these constraints: router +117.0 ps (multicast replication on the registered allocation requests, the header checks' common error-event cell), target NI +53.2 ps (worst path from the fault configuration input into the tracker), invalidation NI with its tile link multiplexer +384.7 ps, all three on this release's merged RTL (2026-12-20) with the earlier constraints (20 percent port delays, no driving cell or load) | `make synth` (`bash syn/synth.sh <unit>`) |
+| slow-corner setup slack at 1.6 ns, before placement | > 0 every unit; >= +80 ps router and initiator NI with reorder buffer | With the port budgets that compose, minimum delays, driving cell and load (layout document, Constraints), on this tree (2026-12-21), every port with a delay: QoS regulator +158.2 ps (agent_clk; `up_awlen` through the token compare to `dn_awvalid`, within the 640 ps from port to port; 9,316 cells); initiator NI with reorder buffer +59.7 ps, below the +80 ps floor (known issues; worst path from the fault configuration input); register block +321.7 ps (noc_clk; 49,361 cells); adapters: `adapter_128` +680.6 ps (agent_clk; noc_clk +984.2 ps), `adapter_64` +543.1 ps (agent_clk; noc_clk +902.2 ps), edge-pair downsizer `adapter_128_64` +94.1 ps (agent_clk, AWVALID into the B tracker; noc_clk +877.5 ps); invalidation-port adapters: server-mesh 128-bit `inv_adapter` +986.0 ps at noc_clk (tile clock +1704.0 ps), edge-pair `inv_adapter_32` +660.2 ps (noc_clk), `inv_adapter_128` +785.6 ps. Not rerun with these constraints: router +117.0 ps (multicast replication on the registered allocation requests, the header checks' common error-event cell), target NI +53.2 ps (worst path from the fault configuration input into the tracker), invalidation NI with its tile link multiplexer +384.7 ps, all three on this release's merged RTL (2026-12-20) with the earlier constraints (20 percent port delays, no driving cell or load) | `make synth` (`bash syn/synth.sh <unit>`) |
 
 `doc/known_issues.rst` lists every failing test, missed target, feature not yet built and weakness
 found.
