@@ -54,12 +54,6 @@ Failing tests and missed targets
   makes and the checker did not allow. With the checker corrected both pass (``top_edge``: 13 of
   13 multicast and bypass lines; ``top_server``: ``mcast_bypass``, ``byp_single``, ``rand_rw``
   seed 1; ``make test LIST=top``). Found by the test, a weakness of the checker, not of the RTL.
-* QoS regulator AxVALID path (thin): with the composed port budgets, the path from the
-  regulator's applied-settings register (``u_commit.act_cfg``) through the token compare to
-  ``dn_awvalid`` leaves +5.5 ps at agent_clk on this tree (8,608 cells; ``bash syn/synth.sh
-  qos``), and -28.3 ps on the regulator before its atomic-ID flags: positive but thin. The
-  compare computed a cycle early from registered state, or a register slice on the regulator's
-  dn side, would end the combinational path; not done here.
 * ``make pnr`` (edge-pair, unit by unit): adapter_sync (setup +376.3 ps, hold +50.5 ps at
   worst, DRC 0, 71 minutes) and qos (setup +83.7 ps, hold +47.6 ps, DRC 0, 25 minutes) pass on
   the RTL before header protection, the response timeout and node bypass; the adapter's run

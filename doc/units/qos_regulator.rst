@@ -181,8 +181,9 @@ Module                   Count     Function
 ``bsn_qos_regulator``    1         top: wiring, W/B/R pass-through, AR/AW payload pass-through
 ``bsn_qos_gate``         2         admission gate of AR and of AW, AxQOS rewrite,
                                    raised-request flag, registered handshake bytes
-``bsn_qos_bucket``       2         token bucket of a direction and its compare against the
-                                   request at ``up``
+``bsn_qos_bucket``       2         token bucket of a direction, its whole-token count
+``bsn_qos_tok_cmp``      2         compare of the whole-token count against the request at
+                                   ``up``
 ``bsn_qos_outst``        2         outstanding-transaction count of a direction and its limit
 ``bsn_qos_amo_ids``      1         one flag per AXI ID of an outstanding atomic that returns R:
                                    tells its R burst from a read's
@@ -251,10 +252,15 @@ select. ``full_q`` records that the clamp was taken (``tok_q = depth``); the buc
 
 Token compare (``tok_ge_req``), in the cycle of the request, for the request at ``up``:
 
-1. Whole tokens less the request in flight, from registers only: ``k = floor(tok_q) - s``, a
-   19-bit signed subtraction of the integer part of ``tok_q`` and the registered handshake
-   bytes (the fractional bits do not take part: ``s`` and the request's bytes are whole bytes,
-   so ``K >= bytes`` exactly when ``floor(K) >= bytes``, and ``floor(K) = k``).
+1. Whole tokens less the request in flight, a register: ``k = floor(tok_q) - s``, held in
+   ``tok_net_q`` (19 bits, signed) and loaded one cycle ahead with the next cycle's value: the
+   next ``tok_q`` rounded down, less the bytes of this cycle's handshake (which the next
+   ``tok_q`` still holds, charged one cycle later). The fractional bits do not take part: ``s``
+   and the request's bytes are whole bytes, so ``K >= bytes`` exactly when ``floor(K) >=
+   bytes``, and ``floor(K) = k``. No handshake takes place in an apply cycle (``pending`` admits
+   nothing and no request is raised), so the charge is taken under the one ``bucket_en`` that
+   holds on both sides of it; after reset and after an apply ``k`` is the whole tokens of
+   ``tok_q`` with nothing in flight.
 2. Against ``bytes = (AxLEN + 1) << AxSIZE`` without forming ``bytes``: for an integer
    ``k >= 0``, ``k >= (AxLEN + 1) * 2**z`` exactly when ``(k >> z) > AxLEN``. For each of the
    eight sizes ``z`` the bucket compares ``k[z+7:z]`` with AxLEN (8 bits) and ORs the bits of
@@ -267,13 +273,22 @@ depth passes only with ``tok_full``). The admitted bytes obey the specification'
 over ``T`` cycles at most ``depth + rate * T`` bytes, plus ``B - depth`` when a request of
 ``B > depth`` bytes was charged.
 
-Timing of the compare: step 1 starts at flops and ends before AxLEN is needed; AxLEN and AxSIZE
-enter at step 2 (an 8-bit compare, an 8:1 select, then ``open``), so the longest path from
-``up`` is AxLEN through the compare and the gate to ``dn.AxVALID`` or ``up.AxREADY``, and the
-longest internal path is ``tok_q`` through the subtraction, the compare and ``open`` into the
-raised flag and the urgency and stall state. With a bucket enabled, ``dn.AxVALID`` and
-``up.AxREADY`` therefore depend combinationally on ``up`` AxLEN and AxSIZE (AXI allows both: a
-VALID does not depend on its READY, and a READY may depend on the payload).
+Timing of the compare: ``k`` is a register, so the admission has no adder: from ``tok_net_q``
+and from AxLEN and AxSIZE on ``up`` an 8-bit compare, an 8:1 select, then ``open`` and the
+gates to ``dn.AxVALID`` and ``up.AxREADY``; the subtractions (``tok_q`` update, then the whole
+bytes less the handshake's) end in registers. The longest path from ``up`` is AxLEN through the
+compare and the gate to ``dn.AxVALID`` or ``up.AxREADY``. The compare is a tree (per bit
+greater and equal, then three levels merging neighbouring groups) and the select a tree of 2:1
+stages on AxSIZE, in ``bsn_qos_tok_cmp``, which like ``bsn_qos_bucket`` is a level of hierarchy
+of its own (synthesis attribute ``keep_hierarchy``): the gate mapping knows no port delays, and
+in the flattened regulator it maps the smaller ripple compare and deepens the bucket's
+arithmetic into the whole-token register, beyond the AxVALID budget (layout document,
+Constraints) and the cycle; mapped alone, each unit's trees are its own critical paths and
+stay trees. For the same reason the outstanding count forms its increment and decrement from
+the register as kept nets (attribute ``keep``), and the handshakes only select among them.
+With a bucket enabled, ``dn.AxVALID`` and ``up.AxREADY`` therefore depend combinationally on
+``up`` AxLEN and AxSIZE (AXI allows both: a VALID does not depend on its READY, and a READY may
+depend on the payload).
 
 Outstanding count and urgency timer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -331,10 +346,10 @@ Sizes
 ~~~~~
 
 Agent domain: applied set 112, pending set 112, command destination word 114, snapshot source
-word 148, counters 4 x 32 + 4 flags, tokens 2 x 26 + 2 full flags, handshake
-bytes 2 x 16, outstanding counts 2 x 10, atomic ID flags ``2**ID_W``, wait counts 2 x 16,
-write-burst count 10, epochs and event count 16, plus single control flops and the synchronizer
-flops. apb_clk domain: command source word 114, snapshot destination word 148.
+word 148, counters 4 x 32 + 4 flags, tokens 2 x 26 + 2 full flags, whole tokens less the charge
+in flight 2 x 19, handshake bytes 2 x 16, outstanding counts 2 x 10, atomic ID flags
+``2**ID_W``, wait counts 2 x 16, write-burst count 10, epochs and event count 16, plus single
+control flops and the synchronizer flops. apb_clk domain: command source word 114, snapshot destination word 148.
 
 Elaboration checks
 ~~~~~~~~~~~~~~~~~~
@@ -422,10 +437,13 @@ Run: ``make test LIST=qos_smoke``: 6 passed, 0 failed (seed 1); the six tests al
 hand on seeds 2 and 3. Measured (``make test``, ``qos_smoke``): ``qos_rate`` read 8.098 bytes per
 cycle at rate 8.000 and write 4.023 at rate 4.000 (over a window that starts with a full
 bucket, so the depth adds to the bytes); ``qos_latency`` 0 added cycles disabled, 0 with a full
-bucket, 0 with the bucket below full. With the token compare against the request at ``up``:
-``make test LIST="qos qos_smoke"``, 29 passed, 0 failed (seed 1), the existing tests unchanged;
-the unit model's bucket bound held in every test. A test of one admission per cycle with the
-bucket below full is not in these lists yet.
+bucket, 0 with the bucket below full. With the registered whole-token count and the compare
+and select trees: the lists ``qos`` (27) and ``qos_smoke`` (6) from their binaries, 33 passed,
+0 failed (seed 1); the unit model's bucket bound held in every test. A test of one admission
+per cycle with the bucket below full is not in these lists yet. A SymbiYosys k-induction proof
+(run by hand, not part of ``make formal``) of the bucket before against after the registered
+count, under the regulator's environment (no handshake in an apply cycle, settings that change
+only after an apply), shows equal ``tok_full``, ``tok_ge_req`` and ``tok_q`` in every cycle.
 
 Fourteen faults planted one at a time on a copy of the RTL (never in the product) and run
 against the six tests; each was caught (first test and report). They were run on the admission
@@ -460,39 +478,42 @@ tests (``qos_reprogram``, ``hotspot``, ``sw_driver``), not in this unit bench.
 Synthesis results (make synth)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Run: ``make synth`` unit ``qos`` (``syn/synth.sh qos``): ``bsn_qos_regulator`` with ``DATA_W``
-128, ``ID_W`` 8, ``ADDR_W`` 40, in the flat-port wrapper ``syn/qos/bsn_qos_synth_top.sv``. The
-OpenROAD flow's synthesis step for ASAP7 (Yosys, slang front end, RVT cells, delay target
-1.6 ns), then OpenSTA at the slow corner with ``syn/qos/bsn_qos.sdc``: the agent clock at 1.6 ns
-(the worst case, a synchronous port at ``noc_clk``) on every AXI port, ``apb_clk`` 10 ns on the
-configuration port, input and output delays of 20 percent of each port's clock period, both
-resets excluded before placement, the two clocks asynchronous groups whose crossing paths
-``syn/sta.tcl`` times against one agent-clock period.
+Run: ``make synth`` unit ``qos`` (``bash syn/synth.sh qos``): ``bsn_qos_regulator`` with
+``DATA_W`` 128, ``ID_W`` 8, ``ADDR_W`` 40, in the flat-port wrapper
+``syn/qos/bsn_qos_synth_top.sv``. The OpenROAD flow's synthesis step for ASAP7 (Yosys, slang
+front end, RVT cells, delay target 1.6 ns), then OpenSTA at the slow corner with
+``syn/qos/bsn_qos.sdc``: the agent clock at 1.6 ns (the worst case, a synchronous port at
+``noc_clk``) on every AXI port, ``apb_clk`` 10 ns on the configuration port; the budgets that
+compose with the regulator's neighbours (layout document, Constraints): 20 percent in and out
+on ``up``, 40 percent output delay on ``dn_awvalid`` and ``dn_arvalid``, 50 percent on the other
+``dn`` outputs and input delay on the ``dn`` inputs; minimum delays, a driving cell and a load
+on every port; both resets excluded before placement; the two clocks asynchronous groups whose
+crossing paths ``syn/sta.tcl`` times against one agent-clock period.
 
 ==================================  ===============================================================
 Figure                              Result
 ==================================  ===============================================================
-cells                               8608
-area                                1174.6 um2
-agent_clk worst setup slack         +338.7 ps, depth 17: from the read gate's handshake byte
-                                    register (``hs_bytes_q``) to ``dn_arvalid`` (output, 320 ps
-                                    output delay); with the 256 atomic ID flags of ``ID_W`` 8
-apb_clk worst setup slack           +7796.5 ps (``clear_valid`` into the command source word)
+cells                               9316 (1365 flip-flops)
+area                                1260.4 um2 (497.5 um2 in flip-flops)
+agent_clk worst setup slack         +158.2 ps, depth 10: from ``up_awlen`` through the token
+                                    compare and the gate to ``dn_awvalid``, within the 640 ps that
+                                    the port budgets leave between ``up`` and ``dn``;
+                                    ``up_arlen`` to ``dn_arvalid`` +158.9 ps
+apb_clk worst setup slack           +7779.8 ps (``commit_valid`` into the command source word)
 agent_clk to apb_clk crossing       +1422.0 ps (snapshot word into its destination register)
 apb_clk to agent_clk crossing       +1422.0 ps (command word into its destination register)
 ==================================  ===============================================================
 
-Before the token compare took the request at ``up`` (candidate register design): 6305 cells
-(1105 flip-flops), 894.3 um2, +588.3 ps on the write bucket's token register. The flip-flop
-count and the other paths below were not read again from the new netlist.
+Other paths of the same netlist (OpenSTA, same constraints): the applied set into the
+whole-token register +177.0 ps; ``dn_rid`` through the atomic-ID lookup into the read
+outstanding count +228.5 ps; ``up_arsize`` to ``dn_arvalid`` +222.3 ps; from a register to
+``dn_arvalid`` +434.0 ps (from ``tok_net_q``); ``up_arvalid`` to ``dn_arvalid`` +561.4 ps;
+``dn_arready`` to ``up_arready`` +401.8 ps. The +80 ps floor is met. The netlist keeps
+``bsn_qos_bucket`` and ``bsn_qos_tok_cmp`` as modules of their own (``keep_hierarchy``).
+Nothing was placed or routed.
 
-Other paths read from the same netlist with OpenSTA (by hand, same constraints): ``up.arvalid``
-to ``dn.arvalid`` 397.2 ps of the 1280 ps left by the output delay (+882.8 ps);
-``dn.arready`` to ``up.arready`` +936.6 ps; ``up.arlen`` into the handshake byte register
-+862.9 ps. Nothing was placed or routed.
-
-Resource cost: per regulator about 6300 cells and 0.9 thousand um2 before placement, about
-45 percent of it in flip-flops. The setting and snapshot words take 748 of the 1105
+Resource cost: per regulator about 9,300 cells and 1.3 thousand um2 before placement, about
+40 percent of it in flip-flops. The setting and snapshot words take 748 of the 1365
 flip-flops: applied and pending set (2 x 112), the command word at both ends of its crossing
 (2 x 114) and the snapshot word at both ends of its own (2 x 148); the four 32-bit counters
-take 128.
+take 128 and the atomic-ID flags 256.
