@@ -223,7 +223,7 @@ its log and count checks did not run. The unit benches run the NIs' header check
 headers carry generated ``hpar`` and ``tpar``) and inject nothing. Not run: the server-mesh tops,
 the mesh lists, a directed test of the route filter and of the NI sinks (no test drives a header
 with a corrupted route or destination). ``bash syn/synth.sh router tgt_ni ini_ni``: see the
-known-issues document (the router misses its +80 ps floor).
+README (results: every unit above its floor on this tree).
 
 Response timeout, on the tree that adds it (2026-12-20): ``make lint-verilator lint-slang
 format-check`` and ``make elab`` clean on both tops; ``bash syn/synth.sh ini_ni`` +143.7 ps

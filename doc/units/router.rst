@@ -1346,7 +1346,7 @@ deep); the worst path into a lookahead register (``la_x_q``) has +155.6 ps, from
 (OpenSTA on the same netlist). The tree before, with the filter on the empty map and the same
 constraints: 105,146 cells, 14,020.8 um2, +108.8 ps (from ``byp_in[1]`` to the state register of
 input W, VC 3), +210.3 ps into a lookahead register. The change costs 1,647 cells (1.6 percent)
-and 160.7 um2 (1.1 percent); the floor is met (+80 ps above; +50 ps in ``syn/router/config.mk``).
+and 160.7 um2 (1.1 percent); the +80 ps floor is met.
 What this is not: timing before placement with ideal clocks and no wire parasitics (pin loads
 only), so neither clock skew nor wires nor the buffering that placement adds are in it; the slow
 corner only (no fast corner, no hold check); no placement, clock tree or routing. The edge-pair
