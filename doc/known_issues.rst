@@ -8,11 +8,6 @@ analyses behind these lines are in the test plans and unit documents.
 Failing tests and missed targets
 --------------------------------
 
-* ``top_server hdr_timeout`` part 1: one case on this tree (seed 1): the request hpar error on
-  a read of initiator 0 to target 3 completes SLVERR 314 cycles after its address handshake,
-  outside the test's window of 192 to 284 (the expiry window plus 60 cycles of port slack);
-  parts 2 and 3 pass; it passed on the tree before this release's reset-release, timeout and
-  test-agent changes; not analysed (``make test LIST=top``).
 * Checkers on an asynchronous reset assertion: the initiator NI checker (``a_aw_stable``) and the
   adapter checker (``a_agent_aw_hold``) are disabled by the synchronized reset, which rises two
   edges after the reset input falls, so they can judge a port whose reset input is already low;
@@ -42,11 +37,6 @@ Failing tests and missed targets
   flags, 27 cells), down from +96.7 ps before the invalidation ports and +258.8 ps before header
   protection: positive as the requirement asks, but thin for placement (``bash syn/synth.sh
   tgt_ni``); not restructured in this release.
-* ``top_edge hdr_timeout``: one of its 18 cases fails on this tree (seed 1): the response hpar
-  error on a write of initiator 1 to target 0 is logged as kind 5 at node 1, port 0, VC 1, where
-  the test expects HDR_RTR at node 3, port 0; the tree before the router's multicast replication
-  passed, and the previous tree failed a read case of initiator 2 instead; not analysed
-  (``make test LIST=top``).
 * Multicast under node bypass: ``mcast_bypass`` passed the model's checks but failed the hop
   checker at both tops in the clean-clone CI run of this tree: a bypassed NI's copy to its own
   tile comes in and leaves on the bypass port, a turn the router document's bypass routing

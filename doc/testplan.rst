@@ -427,10 +427,13 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        logged and counted once; nothing at the subordinate), response ``hpar`` armed at the
        target NI (the subordinate served the access, a write's bytes land; first log
        ``HDR_RTR`` at the target node, ``HDR_RTR`` = routers on the minimal path, ``HDR_INI`` =
-       1). Each completes with SLVERR at the initiator between 192 and 224 cycles after the
+       1; the log keeps the first error, so the target's subordinate answers without READY
+       stalls or latency during each case and the response leaves the target before the slot
+       expires). Each completes with SLVERR at the initiator between 192 and 224 cycles after the
        address handshake (plus 60 for the port's crossing; the port takes the response without
        READY stalls and sends its W beats without long VALID stalls, which the window does not
-       include; the ARM and the timeout settings are
+       include, and a stall already under way when the case starts ends with it; the ARM and
+       the timeout settings are
        given 200 cycles to cross, two settings bundles), ``TIMEOUT`` = 1, ``IRQ_STATUS``
        HPAR and TIMEOUT, DONE; then random traffic from every initiator completes against the
        model (the fabric keeps running). At server-mesh the cases run on every fifth

@@ -11,7 +11,10 @@
 // - hpar of the response header (armed at the target NI): the subordinate has served the
 //   request (a write's bytes are written); the first router on the way back logs HDR_RTR at
 //   the target node, port L, every router on the minimal path counts it, the initiator NI
-//   counts it (HDR_INI) and drops the response.
+//   counts it (HDR_INI) and drops the response. The log keeps the first error, so HDR_RTR is
+//   first only if the response leaves the target before the slot expires: the target's port
+//   answers at once (zero-wait) in every case, as a READY stall or latency of the subordinate
+//   past BOUND x (PRESCALE + 1) cycles would make the TIMEOUT the first error.
 // In every case the transaction completes at the initiator with SLVERR by the timeout, between
 // BOUND x (PRESCALE + 1) and (BOUND + 1) x (PRESCALE + 1) noc_clk cycles after its reservation
 // (plus the port's crossing; the initiator's port takes its response without READY stalls and
@@ -43,6 +46,30 @@ class bsn_test_hdr_timeout extends bsn_test_ras_base;
     endcase
   endfunction
 
+  // The subordinate of target tgt answers without READY stalls, gaps or latency during a
+  // timed case (a stall or gap under way ends at once); restore gives back its timing and
+  // latency.
+  bsn_axi_timing saved_tgt_tim;
+  int unsigned   saved_tgt_lat_min;
+  int unsigned   saved_tgt_lat_max;
+
+  function void tgt_zero_wait_on(int unsigned tgt);
+    saved_tgt_tim          = env.tgt[tgt].knobs.tim;
+    saved_tgt_lat_min      = env.tgt[tgt].knobs.lat_min;
+    saved_tgt_lat_max      = env.tgt[tgt].knobs.lat_max;
+    env.tgt[tgt].knobs.tim = new();
+    env.tgt[tgt].knobs.tim.set_zero_wait();
+    env.tgt[tgt].knobs.lat_min = 0;
+    env.tgt[tgt].knobs.lat_max = 0;
+    env.tgt[tgt].drv.end_stalls();
+  endfunction
+
+  function void tgt_zero_wait_restore(int unsigned tgt);
+    env.tgt[tgt].knobs.tim     = saved_tgt_tim;
+    env.tgt[tgt].knobs.lat_min = saved_tgt_lat_min;
+    env.tgt[tgt].knobs.lat_max = saved_tgt_lat_max;
+  endfunction
+
   task one_case(int unsigned ini, int unsigned tgt, bit is_write, int unsigned mode);
     bsn_top_traffic_seq s;
     bsn_axi_txn t;
@@ -57,10 +84,14 @@ class bsn_test_hdr_timeout extends bsn_test_ras_base;
     int unsigned hi = (BOUND + 1) * (PRESCALE + 1) + PORT_SLACK;
     bit at_sub = (mode == RSP_HPAR);
     string what = $sformatf("%s, initiator %0d, target %0d", case_name(mode, is_write), ini, tgt);
+    tgt_zero_wait_on(tgt);
     ras_clear();
     set_timeout(1'b1, PRESCALE, BOUND);
     make_one(ini, tgt, is_write ? AXI_WR : AXI_RD, 8'($urandom_range(3)), s, t, ok);
-    if (!ok) return;
+    if (!ok) begin
+      tgt_zero_wait_restore(tgt);
+      return;
+    end
     // A request error: nothing reaches the subordinate; a response error: the subordinate has
     // done the access (a write's bytes land), only the response is lost.
     if (at_sub) t.exp_resp = RESP_SLVERR_C;
@@ -70,6 +101,7 @@ class bsn_test_hdr_timeout extends bsn_test_ras_base;
     send_wait(s, t, cyc);
     env.wait_idle(400000, 20);
     port_ready_restore(ini);
+    tgt_zero_wait_restore(tgt);
     inj_check_done(what);
     if (t.t_done == 0)
       bsn_tb_log::error(name, $sformatf("%s: %s never completed", what, t.sprint()));

@@ -264,8 +264,9 @@ virtual class bsn_test_ras_base extends bsn_top_test;
 
   // Timed cases: the initiator's port takes every R beat and B at once (no READY stalls) and
   // sends its W beats without the long VALID stalls of its timing, so that the measured
-  // completion is the NI's and not the agent's (a write's local B follows its last W beat);
-  // restore gives back the settings.
+  // completion is the NI's and not the agent's (a write's local B follows its last W beat); a
+  // stall or gap already under way ends at once (one drawn in the idle cycles before would hold
+  // READY low for up to stall_max agent cycles); restore gives back the settings.
   int unsigned saved_ready_pct;
   int unsigned saved_ready_stall_pml;
   int unsigned saved_valid_stall_pml;
@@ -277,6 +278,7 @@ virtual class bsn_test_ras_base extends bsn_top_test;
     env.ini[ini].tim.ready_pct       = 100;
     env.ini[ini].tim.ready_stall_pml = 0;
     env.ini[ini].tim.valid_stall_pml = 0;
+    env.ini[ini].drv.end_stalls();
   endfunction
 
   function void port_ready_restore(int unsigned ini);

@@ -56,6 +56,16 @@ class bsn_axi_mgr_driver;
     n_sent++;
   endfunction
 
+  // Ends the READY stalls and VALID gaps under way, so that timing a test has just set takes
+  // effect at the next edge (a long stall drawn before would last up to stall_max cycles).
+  function void end_stalls();
+    aw_gap  = 0;
+    w_gap   = 0;
+    ar_gap  = 0;
+    r_stall = 0;
+    b_stall = 0;
+  endfunction
+
   // Transactions queued or on the bus that have not completed their address and data phases.
   function int unsigned pending();
     return aw_q.size() + ar_q.size() + w_q.size() + (cur_aw != null) + (cur_ar != null) +

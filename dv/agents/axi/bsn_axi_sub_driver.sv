@@ -61,6 +61,16 @@ class bsn_axi_sub_driver;
     this.bus_bytes = bus_bytes;
   endfunction
 
+  // Ends the READY stalls and response gaps under way, so that timing a test has just set takes
+  // effect at the next edge (a long stall drawn before would last up to stall_max cycles).
+  function void end_stalls();
+    ar_stall = 0;
+    aw_stall = 0;
+    w_stall  = 0;
+    r_gap    = 0;
+    b_gap    = 0;
+  endfunction
+
   function int unsigned pending();
     return rd_list.size() + aw_list.size() + b_list.size() + early_data.size();
   endfunction
