@@ -29,16 +29,6 @@ Failing tests and missed targets
   mean read latency 144.5 ns against 219.3 ns, batch switch-allocation wait 2 cycles against 36
   (``make test``, top test ``hotspot``). Phase 2's batch share: 99.8 percent of the 4.298 B/ns
   that the target's beats carried for the batch initiators (floor 95 percent).
-* ``tgt_ni_smoke rsp_b_open`` (edge-pair, seed 1): a new read packet takes the VC that
-  ``last_vc`` does not give. Target NI page, response packetization: ``last_vc`` holds the VC of
-  the last new packet, a lane that opened or a B sent, and a new packet takes the idle lane whose
-  VC is not ``last_vc``. Read 104 opened lane 0 (VC 2) in NI cycle 1976 and read 106 lane 1 (VC 3)
-  in 1978, so ``last_vc`` is VC 3; their headers left in the other order (106 in 1978, 104 in
-  1980). With both lanes idle, read 107's first beat (NI cycle 2040) must open VC 2; the RTL opens
-  VC 3, as if ``last_vc`` followed the order of the headers on the link. Seeds 4 and 5 show the
-  same case, each after two headers left out of their lanes' opening order (``make test
-  LIST=tgt_ni_smoke``; test plan of the target NI). Both VCs are legal for the packet; only the
-  document's choice differs.
 * ``tgt_ni_smoke rsp_stream_loop6`` (server-mesh): ``RREADY`` high on 0.899 of 2,279 cycles
   against the floor of 0.90 (the header bounds it at 16/17); seed-dependent: the bench before its
   lane model was rewritten draws another sequence from seed 1 and passed (0.903), and fails the

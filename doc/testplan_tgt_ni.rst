@@ -105,12 +105,10 @@ configurations in each test (server-mesh / edge-pair), on this tree's RTL:
 * ``rsp_third_id`` passes: 1,536 beats each, 749 / 701 packets, 653 / 601 closings for a third
   ARID, 0 undecided, 0 findings; 151 / 322 cycles with both lanes able to send checked against
   the QoS ranking. Seeds 2 to 6 pass as well.
-* ``rsp_b_open`` fails at edge-pair (known issue): read 107's first packet takes VC 3 where
-  ``last_vc`` gives VC 2, after the headers of the two packets before it left in the other order
-  than their lanes opened; the model reports it and follows the RTL's VCs. Every other flit as
-  the model gives; 60 / 59 closings by a B (at least 10), 0 undecided. Server-mesh passes. Of
-  seeds 2 to 6, seeds 4 and 5 show the same case at edge-pair, each time after two headers left
-  out of their lanes' opening order; 2, 3 and 6 pass (51 to 79 closings by a B, 0 undecided).
+* ``rsp_b_open`` passes on seeds 1 to 6 at both configurations: every flit as the lane model
+  gives (0 findings, 0 undecided), 51 to 79 closings by a B per run; the choice between two idle
+  lanes after two headers left out of their lanes' opening order occurs at edge-pair on seeds 1,
+  5 (once each) and 4 (twice), and follows ``last_vc`` as the lanes opened.
 * Planted fault, on a copy of the tree only: ``RSP_HOLD_MAX`` = 9 in the RTL fails
   ``rsp_hold_close`` and ``rsp_third_id`` (a held beat sent as a body flit where the hold time of
   8 cycles had closed the lane).

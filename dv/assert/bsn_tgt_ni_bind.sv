@@ -75,6 +75,7 @@ bind bsn_tgt_ni bsn_tgt_ni_chk #(
     .rsp_gnt_r    (u_rsp.gnt_r),
     .rsp_gnt_b    (u_rsp.gnt_b),
     .rsp_lane_open(u_rsp.lane_is_open),
+    .rsp_lane_new (u_rsp.lane_open),
     .rsp_lane_id0 (u_rsp.lane_id[0]),
     .rsp_lane_id1 (u_rsp.lane_id[1]),
     .rsp_lane_cnt0(5'(u_rsp.g_lane[0].u_lane.count_q)),

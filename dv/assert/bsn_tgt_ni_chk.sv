@@ -9,13 +9,14 @@
 // sinks); node ids that fit the AWID, no flit beyond VC_DEPTH uncredited on any VC (upstream),
 // and never more credits returned on a VC than flits received on it (one credit per flit). Response link: flits only on VC 2
 // and 3, never more than VC_DEPTH uncredited (no flit without credit; a credit usable in its
-// arrival cycle), packets contiguous per VC, a B on the VC other than the previous new packet's
-// whenever that VC was free (a credit, no open packet) in the cycle of the decision, an open
-// packet never idle on its VC for more than OpenWaitMax cycles in a row while the NI holds a
-// credit of it (no open packet waits on the subordinate), and every response header's qos equal
-// to its request's (matched by source node and tag). Response lanes: at most RSP_LANE_BEATS
-// beats each, never the same ID in both open lanes. Output arbitration: when R and B both can go
-// at different QoS levels, the higher goes unless it went in the last HI_BURST such cycles.
+// arrival cycle), packets contiguous per VC, a B on the VC other than the last new packet's (a
+// lane that opened or a B sent) whenever that VC was free (a credit, no open packet) in the
+// cycle of the decision, an open packet never idle on its VC for more than OpenWaitMax cycles
+// in a row while the NI holds a credit of it (no open packet waits on the subordinate), and
+// every response header's qos equal to its request's (matched by source node and tag). Response
+// lanes: at most RSP_LANE_BEATS beats each, never the same ID in both open lanes. Output
+// arbitration: when R and B both can go at different QoS levels, the higher goes unless it went
+// in the last HI_BURST such cycles.
 // Tracker (reference model from the acceptance and free events): no allocation of an entry in
 // use, no R or B for an entry that expects none (an atomic expects B and, Load, Swap, Compare,
 // R; it frees with both), low-class entries at most TRK_ENTRIES - HI_RESERVED, and a
@@ -106,6 +107,7 @@ module bsn_tgt_ni_chk
     input logic                                 rsp_gnt_b,
     // Response lanes: open flags, IDs and beats held
     input logic       [                    1:0] rsp_lane_open,
+    input logic       [                    1:0] rsp_lane_new,   // a lane opens (one-hot)
     input logic       [           TGT_ID_W-1:0] rsp_lane_id0,
     input logic       [           TGT_ID_W-1:0] rsp_lane_id1,
     input logic       [                    4:0] rsp_lane_cnt0,
@@ -127,6 +129,8 @@ module bsn_tgt_ni_chk
   bit                       out_open    [          4];
   int unsigned              open_idle   [          4];
   vc_t                      last_new_vc;
+  // Lane opened in the cycle before (it counts for last_vc from the cycle after its own)
+  logic        [       1:0] lane_new_q;
   int unsigned              rank_run;
   // QoS level of the last request seen per {source node, tag}
   logic        [       1:0] req_qos     [int];
@@ -189,6 +193,7 @@ module bsn_tgt_ni_chk
       out_open    = '{default: 0};
       open_idle   = '{default: 0};
       last_new_vc = VC_RSP_ESCAPE;
+      lane_new_q  = '0;
       rank_run    = 0;
       req_qos.delete();
       aw_done  = 0;
@@ -269,8 +274,8 @@ module bsn_tgt_ni_chk
                          out_held[other] < VC_DEPTH) begin
               err($sformatf("B on VC %0d while VC %0d was free", out_vc, other));
             end
-            last_new_vc = out_vc;
-            key         = qos_key(out_rt.dst_x, out_rt.dst_y, out_txn.tag, out_txn.gen);
+            if (out_ftype == FLIT_HEAD_TAIL) last_new_vc = out_vc;
+            key = qos_key(out_rt.dst_x, out_rt.dst_y, out_txn.tag, out_txn.gen);
             if (!req_qos.exists(key)) err("response header for no request");
             else if (req_qos[key] != out_rt.qos) begin
               err($sformatf("response qos %0d, its request's %0d", out_rt.qos, req_qos[key]));
@@ -280,6 +285,11 @@ module bsn_tgt_ni_chk
           out_open[out_vc] = !flit_is_tail(out_ftype);
         end
       end
+      // last_vc after the B of the cycle before (on the link now): a lane that opened in that
+      // cycle sets it, and the lane opening in this cycle counts from the next.
+      if (lane_new_q[0]) last_new_vc = VC_RSP_ESCAPE;
+      else if (lane_new_q[1]) last_new_vc = VC_RSP_ADAPTIVE;
+      lane_new_q = rsp_lane_new;
       if (out_crd_valid) begin
         if (out_held[out_crd_vc] == 0) err("response credit for no flit");
         else out_held[out_crd_vc]--;

@@ -174,7 +174,6 @@ module bsn_tgt_rsp
   logic                         prio_b_d;
   // Output register
   logic                         send;
-  logic                         send_new;
   vc_t                          send_vc;
   flit_type_e                   send_ftype;
   logic       [     FLIT_W-1:0] send_data;
@@ -476,17 +475,18 @@ module bsn_tgt_rsp
     end
   end
 
-  // last_vc: the VC of the last new packet sent (a read header or a B).
-  assign send_new = gnt_b || (gnt_r && lane_ftype[r_sel] == FLIT_HEAD);
-
+  // last_vc: the VC of the last new packet, a lane that opened or a B sent (the order of the
+  // headers on the link does not matter); a lane that opens in the cycle a B is sent sets it.
   always_ff @(posedge clk) begin
     if (rst) begin
       prio_b_q  <= 1'b0;
       last_vc_q <= VC_RSP_ESCAPE;
     end else begin
       prio_b_q <= prio_b_d;
-      if (send_new) begin
-        last_vc_q <= send_vc;
+      if (lane_open != '0) begin
+        last_vc_q <= lane_vc(32'(open_lane));
+      end else if (gnt_b) begin
+        last_vc_q <= b_vc;
       end
     end
   end
