@@ -29,10 +29,19 @@ Failing tests and missed targets
   mean read latency 144.5 ns against 219.3 ns, batch switch-allocation wait 2 cycles against 36
   (``make test``, top test ``hotspot``). Phase 2's batch share: 99.8 percent of the 4.298 B/ns
   that the target's beats carried for the batch initiators (floor 95 percent).
-* ``tgt_ni_smoke rsp_stream_loop6`` (server-mesh): ``RREADY`` high on 0.899 of 2,279 cycles
-  against the floor of 0.90 (the header bounds it at 16/17); seed-dependent: the bench before its
-  lane model was rewritten draws another sequence from seed 1 and passed (0.903), and fails the
-  same way at seed 2 (0.899); not analysed (``make test LIST=tgt_ni_smoke``).
+* ``tgt_ni_smoke rsp_stream_loop6`` (server-mesh): ``RREADY`` high on 0.899 of 2,279 cycles against
+  the floor of 0.90 on seeds 1 and 5 (0.901 to 0.909 on seeds 2, 3, 4 and 6; the header bounds it at
+  16/17 = 0.941). Cause: the target NI page's stage-1 output arbitration ranks the two lanes by QoS
+  level, and the bench gives each read a random level. A higher-level lane that receives a burst
+  sends ahead of the lower-level lane, which is still draining the previous read when the next
+  read's first beat arrives; that beat waits for an idle lane, and afterwards one lane sends alone
+  on its VC's credit loop. Seed 1, window of 2,279 cycles: ``RREADY`` low on 231, of which 195 with
+  both lanes closing at different levels and the next read waiting for a lane, 36 with its own lane
+  full (at 16/17 only these, one per read: 128); the link idle on 102, each with one lane busy, out
+  of credits, and the other idle. With stage 1 alternating whatever the levels (on a copy of the
+  RTL) seeds 1 to 6 give 0.941, but the bench's lane model, which follows the page, then reports the
+  ranking in ``rsp_b_open`` and ``rsp_third_id``: the page's ranking rule and the model have to
+  change together, which has not been done (``make test LIST=tgt_ni_smoke``).
 * ``top_edge hdr_timeout``: one of its 18 cases fails on this tree (seed 1): the response hpar
   error on a write of initiator 1 to target 0 is logged as kind 5 at node 1, port 0, VC 1, where
   the test expects HDR_RTR at node 3, port 0; the tree before the router's multicast replication

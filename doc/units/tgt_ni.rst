@@ -804,14 +804,19 @@ Synthesis results (make synth)
 ------------------------------
 
 Current figure (``bash syn/synth.sh tgt_ni``, 2026-12-21, with the port budgets, minimum delays,
-driving cell and load of the layout document's Constraints section and the fault configuration
-registered at the input): 64,324 cells, 9,154.1 um2, worst setup slack +187.9 ps at the slow
-corner, through the write data buffer's write-address select (``u_wdb.g_ram.u_ram.wr_addr``)
-into its beat-valid flags (``u_wdb.beat_vld_q``), 26 cells, from a register whose name synthesis
-lost: the +80 ps floor is met. The worst path through the fault configuration copy (OpenSTA on
-the same netlist, by hand) has +318.8 ps (into the tracker's head flags, ``u_trk.ent_head_q``);
-with the input unregistered that path was the unit's worst (+53.2 ps with the earlier
-constraints). The rest of this section gives earlier runs.
+driving cell and load of the layout document's Constraints section, the fault configuration
+registered at the input and ``last_vc`` set by the lane openings): 64,391 cells, 9,150.4 um2, worst
+setup slack +102.7 ps at the slow corner, from the VC 1 ejection FIFO's read pointer (name lost in
+synthesis) through its read data, the acceptance and the first-hop route into the tracker's
+allocation record (``u_trk.rec_q``), 28 cells: the +80 ps floor is met. That path does not pass
+through the response path; on the netlist of the tree before the ``last_vc`` change it has +233.5 ps
+(OpenSTA by hand), where the worst path, +187.9 ps (64,324 cells), went through the write data
+buffer's write-address select into its beat-valid flags (``u_wdb.beat_vld_q``; now +197.2 ps): the
+flow's ABC mapping of unchanged tracker logic differs between the two netlists. The worst path from
+the fault configuration copy (OpenSTA by hand) has +174.3 ps on this netlist and had +318.8 ps on
+the one before (both into the tracker's head flags, ``u_trk.ent_head_q``); with the input
+unregistered that path was the unit's worst (+53.2 ps with the earlier constraints). The rest of
+this section gives earlier runs.
 
 With the drain flag and the sleep handshake (section "Drain flag and sleep handshake"; the
 wrapper brings ``idle`` and the handshake out as ports), ``bash syn/synth.sh tgt_ni`` on
