@@ -311,8 +311,9 @@ input into the reorder buffer's R order list, as with multicast alone at +209.0 
 +80 ps floor. The target NI was not synthesized again on this tree (+83.4 ps on the tree of the
 invalidation ports alone, worst path from the fault configuration into the tracker). With the
 fault configuration registered at each NI's input and the composed port budgets (``bash
-syn/synth.sh inv_ni``, 2026-12-21): the invalidation NI with its tile link multiplexer +303.9 ps
-(25,864 cells, 3,657.5 um2, worst path into its tracker entries, 26 cells).
+syn/synth.sh inv_ni``, 2026-12-21, with the response path's ``last_vc`` set by lane openings and
+B flits): the invalidation NI with its tile link multiplexer +315.6 ps (25,920 cells, 3,661.4 um2,
+worst path into its tracker entries, 25 cells).
 
 Router (``bsn_router_input``, ``bsn_router_mcast``, ``bsn_router_vc_buf``; router document,
 section Multicast replication): replication along the XY tree as specified above is built in

@@ -363,7 +363,7 @@ Server-mesh unless stated; each figure names the make target and test that measu
 | a 17-flit packet stream on one credit-limited VC | 17 x 5 / VC_DEPTH cycles per packet | 21.24 (server-mesh), 42.43 (edge-pair) | `make test`, router `pkt17_stream` |
 | zero-load multicast to all ten core-cluster tiles, AW accepted to B (server-mesh) | <= farthest single-destination write + 8 = 104 cycles | 96 cycles (farthest alone 96) | `make test`, top test mcast_perf |
 | one initiator issuing multicasts to all ten back to back, zero-wait subordinates (server-mesh) | <= 16 noc_clk cycles per multicast | 11.33 cycles | `make test`, top test mcast_perf |
-| slow-corner setup slack at 1.6 ns, before placement | > 0 every unit; >= +80 ps router and initiator NI with reorder buffer | router +117.0 ps (multicast replication on the registered allocation requests, the header checks' common error-event cell), register block +251.6 ps (noc_clk; multicast and error-injection registers), both on this release's merged RTL (2026-12-20), adapter_64 +927.5 ps, adapter_128 +978.6 ps, adapter_128_64 +913.2 ps (the last three on the RTL before this release's error-protection and bypass changes, which do not touch them); all these with the earlier constraints (20 percent port delays, no driving cell or load). With the port budgets that compose, minimum delays, driving cell and load (layout document, Constraints; 2026-12-21), on this tree, with the fault configuration registered at each NI's input: initiator NI with reorder buffer +275.1 ps (85,152 cells; worst path inside the reorder buffer, from a slot-ready flag to a bypass-ready flag of its beat store, 25 cells), target NI +102.7 ps (64,391 cells; from an ejection FIFO's read pointer through the acceptance and first-hop route into the tracker's allocation record, 28 cells), invalidation NI with its tile link multiplexer +303.9 ps (25,864 cells; into its tracker entries, 26 cells); QoS regulator +5.5 ps (agent_clk; AxVALID path); register block +321.7 ps (noc_clk; every port carried, 49,361 cells); invalidation-port adapters: server-mesh 128-bit `inv_adapter` +964.7 ps at noc_clk, edge-pair `inv_adapter_32` +646.5 ps, `inv_adapter_128` +774.4 ps; every port of these nine with a delay. Not rerun with them: router, the other adapters | `make synth` (`bash syn/synth.sh <unit>`) |
+| slow-corner setup slack at 1.6 ns, before placement | > 0 every unit; >= +80 ps router and initiator NI with reorder buffer | router +117.0 ps (multicast replication on the registered allocation requests, the header checks' common error-event cell), register block +251.6 ps (noc_clk; multicast and error-injection registers), both on this release's merged RTL (2026-12-20), adapter_64 +927.5 ps, adapter_128 +978.6 ps, adapter_128_64 +913.2 ps (the last three on the RTL before this release's error-protection and bypass changes, which do not touch them); all these with the earlier constraints (20 percent port delays, no driving cell or load). With the port budgets that compose, minimum delays, driving cell and load (layout document, Constraints; 2026-12-21), on this tree, with the fault configuration registered at each NI's input: initiator NI with reorder buffer +275.1 ps (85,152 cells; worst path inside the reorder buffer, from a slot-ready flag to a bypass-ready flag of its beat store, 25 cells), target NI +102.7 ps (64,391 cells; from an ejection FIFO's read pointer through the acceptance and first-hop route into the tracker's allocation record, 28 cells), invalidation NI with its tile link multiplexer +315.6 ps (25,920 cells; into its tracker entries, 25 cells); QoS regulator +5.5 ps (agent_clk; AxVALID path); register block +321.7 ps (noc_clk; every port carried, 49,361 cells); invalidation-port adapters: server-mesh 128-bit `inv_adapter` +964.7 ps at noc_clk, edge-pair `inv_adapter_32` +646.5 ps, `inv_adapter_128` +774.4 ps; every port of these nine with a delay. Not rerun with them: router, the other adapters | `make synth` (`bash syn/synth.sh <unit>`) |
 
 `doc/known_issues.rst` lists every failing test, missed target, feature not yet built and weakness
 found.
