@@ -319,21 +319,25 @@ loop, 4 beats give 16/19 = 0.842 and 6 beats 16/18 = 0.889 on the same stream (a
 rules above, not a make target; the measured figures are under Verification status).
 
 Output arbitration. Three sources may have a flit that can go in a cycle: lane 0, lane 1 and the
-B register. Stage 1 ranks the two lanes by the QoS level of their packets: the higher level
-goes; equal levels alternate (a register that changes whenever both can go and R is sent); the
-lower level goes after ``HI_BURST`` = 4 R flits of the higher level in a row sent while it could
-go (``bsn_arb_2class``, ``RUN`` = ``HI_BURST``, ``LO_IDLE_CLEARS`` = 1; a unit ends when the
-R flit is sent). Stage 2 ranks the winning lane (its packet's level) against the B register as
-before: the higher level goes, equal levels alternate, the lower after ``HI_BURST`` higher-level
-flits in a row (``bsn_arb_2class``, ``LO_IDLE_CLEARS`` = 1, a unit is one cycle; at equal
-levels it sees no request and the alternation register decides). A flit that can go keeps that
-state until it is sent, unless its VC runs out of credits. So a B flit waits at most
-``HI_BURST`` R flits, a lane's flit at most ``HI_BURST`` flits of the other lane and, before
-each R flit, at most ``HI_BURST`` B flits: at most (``HI_BURST`` + 1)^2 - 1 = 24 flits.
+B register. Stage 1 alternates between the two lanes whatever the QoS levels of their packets (a
+register that changes whenever both can go and R is sent), so that a lane that is closing its
+packet never holds the other back: the target's R channel keeps both response VCs in use
+(architecture, Target NI: response bandwidth), which ranking the lanes by level did not (a
+higher-level lane sending ahead left the lower-level one still draining when the next read's
+first beat needed a lane, and then one lane sent alone on its VC's credit loop). QoS ranks the
+requests where the architecture places it: the request VC class, switch allocation in every
+router, and the target NI's issue order. Stage 2 ranks the winning lane (its packet's level)
+against the B register: the higher level goes, equal levels alternate, the lower after
+``HI_BURST`` = 4 higher-level flits in a row (``bsn_arb_2class``, ``LO_IDLE_CLEARS`` = 1, a unit
+is one cycle; at equal levels it sees no request and the alternation register decides). A flit
+that can go keeps that state until it is sent, unless its VC runs out of credits. So a B flit
+waits at most ``HI_BURST`` R flits, a lane's flit at most one flit of the other lane and, before
+each R flit, at most ``HI_BURST`` B flits: at most 2 x (``HI_BURST`` + 1) - 1 = 9 flits.
 
 The lanes take the R beats in the subordinate's order and a high-class read never waits behind
 a low-class read except behind the beat order the subordinate chose (the subordinate sees the
-AR issue order above, and ``AxQOS``), or behind a full lane of its own ID.
+AR issue order above, and ``AxQOS``), behind a full lane of its own ID, or for one flit of the
+other lane at a time in stage 1.
 
 Node bypass
 -----------
@@ -632,14 +636,14 @@ Assertions
   packet whenever that VC was free for a B (a credit and no packet open on it) in the cycle of
   the decision, else the same VC;
 - no open packet waits for the subordinate: on a VC with an open packet, while the NI holds a
-  credit of that VC, a flit of that VC follows within ``RSP_HOLD_MAX`` + 2 + (``HI_BURST`` +
-  1)^2 = 35 cycles (the hold time, the close, and the arbitration bound above);
+  credit of that VC, a flit of that VC follows within ``RSP_HOLD_MAX`` + 2 + 2 x (``HI_BURST``
+  + 1) = 20 cycles (the hold time, the close, and the arbitration bound above);
 - the response lanes: an open lane's buffer holds at most ``RSP_LANE_BEATS`` beats, and the two
   open lanes never have the same ID;
 - the ``qos`` of every response header equals the ``qos`` of its request's route header (matched
   by the request's source node and tag);
-- output arbitration: a lower-level response flit that can go is passed by at most
-  ``HI_BURST`` = 4 higher-level flits in a row;
+- output arbitration: a lane's flit that can go is passed by at most one flit of the other lane,
+  and an R or B flit that can go by at most ``HI_BURST`` = 4 flits of the other kind in a row;
 - one credit per ejected flit: per request VC, credits returned never exceed flits received, and
   flits held never exceed ``VC_DEPTH`` (plus the 64-bit header register);
 - request flits only on VC 0 and 1, and only read and write request packet types;
