@@ -1,9 +1,12 @@
 Known issues
 ============
 
-One line each: what, why, the best figure and the make target that measured it. Tests listed in
-``dv/tests/known_failures.list`` run in ``make test`` and are reported, but do not fail it. The
-analyses behind these lines are in the test plans and unit documents.
+One line each: what, why, the best figure and the make target that measured it. An entry of
+``dv/tests/known_failures.list`` names one whole list line and one expected failure message (a
+line may have several): that line runs in ``make test`` and does not fail it while it fails with
+those messages only; any other failure of the line (another message, an assertion, a watchdog, a
+crash, a time-out, a build error) fails ``make test``. The analyses behind these lines are in the
+test plans and unit documents.
 
 Failing tests and missed targets
 --------------------------------
@@ -23,12 +26,15 @@ Failing tests and missed targets
   slot and generation, but the stream checker ``a_vc_pinned`` then stops the run ("stream 2
   (write 0) moved from VC 1 to VC 0"); the checker is not yet corrected for a stream whose
   expired slot is reused (seed 1, ``make test LIST=top``).
-* ``top_server hotspot`` (missed): the target's R channel is busy 0.769 and 0.719 of the cycles
-  in phases 1 and 2 against the test's floor of 0.80 (was 0.643), R waiting for the target NI
-  0.115; the customer's figures pass in the same run: 100.1 percent of the 25 percent share,
-  mean read latency 144.5 ns against 219.3 ns, batch switch-allocation wait 2 cycles against 36
-  (``make test``, top test ``hotspot``). Phase 2's batch share: 99.8 percent of the 4.298 B/ns
-  that the target's beats carried for the batch initiators (floor 95 percent).
+* ``top_server hotspot`` (missed, and failing): the target's R channel is busy 0.768 and 0.748 of
+  the cycles in phases 1 and 2 against the test's own floor of 0.80, R waiting for the target NI
+  0.150 and 0.101; only that floor's message is listed. The customer's figures pass in the same
+  run: 100.3 and 100.1 percent of the 25 percent share, mean read latency 142.6 ns against
+  220.0 ns, batch switch-allocation wait at most 2 cycles against 36; phase 2's batch rest 98.0
+  percent of the 4.610 B/ns that the target's beats carried for them (floor 95 percent). The
+  same run also reports "router probes followed 17031 flits, 32775 unmatched": the probes that
+  give the wait figure follow a third of the flits, so that figure is not fully measured; not
+  analysed and not listed, so the line fails ``make test`` (seed 1, ``make test LIST=top``).
 * ``tgt_ni_smoke rsp_hold_close``: after a gap of exactly ``RSP_HOLD_MAX`` = 8 idle R cycles the
   response lane keeps its packet open (4 and 5 of 60 reads) where the target NI document closes
   it; a one-line RTL fix passed the unit tests but made ``top_edge rand_rw`` seeds 1 and 4 fail

@@ -216,7 +216,13 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
 ``dv/tests/lists/top.list`` (builds ``top_server``, ``top_edge``, ``top_server_sync``), except
 ``rand_rw``, which runs from ``dv/tests/lists/top_random.list`` on seeds 1 to 4 of each top
 (random volume, below). Every test prints one final ``TEST PASSED`` or ``TEST FAILED``.
-``+txns=<n>`` scales the transactions per initiator.
+``+txns=<n>`` scales the transactions per initiator. ``make test`` passes a line on exactly one
+``TEST PASSED`` and no ``TEST FAILED``, ``%Error``, ``%Fatal`` or ``Assertion failed``. A known
+failure (``dv/tests/known_failures.list``, format in its header) is keyed by its whole list line
+and its expected messages, one entry each: its run is reported ``KNOWN`` only when it ended by
+itself (its ``TEST FAILED`` verdict or Verilator's stop on an assertion), every failure line of
+its log (``ERROR``, ``%Error``, ``%Fatal``, ``Assertion failed``, a watchdog's line) holds one of
+those messages and each message is found; any other failure of the line fails ``make test``.
 
 .. list-table::
    :header-rows: 1

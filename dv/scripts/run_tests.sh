@@ -1,8 +1,15 @@
 #!/usr/bin/env bash
 # Build every simulation build named in the selected test lists once, run every listed test, and
-# print one line per test in list order and a closing count. A test listed in
-# dv/tests/known_failures.list runs and is reported, but does not fail the run. A build that fails
-# fails every test of that build; a missing list or an unparsed line fails the run.
+# print one line per test in list order and a closing count. A build that fails fails every test
+# of that build; a missing list or an unparsed line fails the run.
+# Known failures (dv/tests/known_failures.list, format in its header): an entry names one whole
+# list line and one expected failure message; a line may have several entries. A failing run of
+# that line is KNOWN, and does not fail the run, only when it ended by itself (its TEST FAILED
+# verdict, or Verilator's stop on an assertion or $fatal; no time-out, no other signal), every
+# failure line of its log holds the message of one of the line's entries and every entry's
+# message is in some failure line (known_verdict below). Any other failure of a listed line is a
+# FAIL. A malformed entry, or one whose line is in no list under dv/tests/lists/, fails the run
+# before anything is built. A listed line that passes is a PASS.
 # Builds run in parallel, as many as memory and cores allow, each with a parallel C++ compile;
 # the tests of a build start, in parallel, as soon as that build is done.
 # A list line may give its own seed as +verilator+seed+<n>; otherwise the seed is 1. A test's
@@ -62,6 +69,55 @@ fi
 for f in "${lists[@]}"; do
   [ -f "$f" ] || { echo "missing test list: $f"; exit 2; }
 done
+# Known-failure entries: <list line> | <message>  # <reason>. Each is checked here, against every
+# list, so that an entry that can never apply fails every run; the valid ones go to known.txt as
+# <list line, blanks collapsed> TAB <message>.
+kf=dv/tests/known_failures.list
+[ -f "$kf" ] || { echo "missing known-failures file: $kf"; exit 2; }
+all_lines=$(sed -e 's/#.*//' dv/tests/lists/*.list | awk 'NF {$1 = $1; print}')
+kf_err=$(mktemp) || exit 2
+known_tab=$(awk '
+  function trim(s) { gsub(/^[[:space:]]+|[[:space:]]+$/, "", s); return s }
+  { sub(/\r$/, "") }
+  /^[[:space:]]*(#|$)/ { next }
+  {
+    line = $0
+    h = index(line, "#")
+    why = (h > 0) ? trim(substr(line, h + 1)) : ""
+    body = (h > 0) ? substr(line, 1, h - 1) : line
+    p = index(body, "|")
+    msg = (p > 0) ? trim(substr(body, p + 1)) : ""
+    n = split((p > 0) ? substr(body, 1, p - 1) : body, f, " ")
+    key = f[1]
+    for (i = 2; i <= n; i++) key = key " " f[i]
+    bad = ""
+    if (p == 0) bad = "no \"|\" after the list line"
+    else if (n < 2) bad = "no build and test before \"|\""
+    else if (msg == "") bad = "no message after \"|\""
+    else if (index(msg, "\t")) bad = "a tab in the message"
+    else if (why == "") bad = "no reason after \"#\""
+    else if ((key SUBSEP msg) in seen) bad = "the entry of line " seen[key SUBSEP msg] " again"
+    # An extended regular expression that does not compile stops awk here, and so the run; one
+    # that matches an empty line would match every failure line.
+    else if (msg ~ /^\/.+\/$/ && "" ~ substr(msg, 2, length(msg) - 2))
+      bad = "a regular expression that matches any line"
+    if (bad != "") { printf "BAD\t%d: %s: %s\n", NR, bad, line; next }
+    seen[key SUBSEP msg] = NR
+    printf "%s\t%s\n", key, msg
+  }' "$kf" 2> "$kf_err")
+kf_rc=$?
+kf_bad=$(echo "$known_tab" | awk '/^BAD\t/ {sub(/^BAD\t/, "  line "); print}')
+[ $kf_rc -eq 0 ] || kf_bad+=$'\n'"  not parsed (awk exit $kf_rc): $(cat "$kf_err")"
+rm -f "$kf_err"
+while IFS=$'\t' read -r key _; do
+  [ -n "$key" ] && [ "$key" != BAD ] || continue
+  echo "$all_lines" | grep -qxF "$key" || kf_bad+=$'\n'"  no list line: $key"
+done <<< "$(echo "$known_tab" | awk -F'\t' '!seen[$1]++')"
+if [ -n "$kf_bad" ]; then
+  echo "run_tests: invalid entries in $kf (format: <build> <test> [plusargs] | <message>  # <reason>):"
+  echo "$kf_bad" | sed '/^$/d'
+  exit 2
+fi
 cov=${COV:-0}
 sim_root=build
 if [ "$cov" != 1 ]; then cov=; sim_root=build/nocov; fi
@@ -70,6 +126,7 @@ mkdir -p "$logs"
 # This run's test table and results, apart from any other run in the same tree.
 run=$(mktemp -d "$logs/run.XXXXXX") || exit 2
 trap 'rm -rf "$run"' EXIT
+echo "$known_tab" | sed '/^$/d' > "$run/known.txt"
 # One numbered line per test: <n> <build> <test> [plusargs]
 sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "${lists[@]}" | awk '{print NR, $0}' > "$run/tests.txt"
 [ -s "$run/tests.txt" ] || { echo "no tests selected"; exit 2; }
@@ -116,7 +173,7 @@ build_group() {
 
 # Run test number $1 and record ok or fail.
 run_one() {
-  local n=$1 b t args seed tseed part log tag
+  local n=$1 b t args seed tseed part log tag rc
   read -r _ b t args < <(awk -v n="$n" '$1 == n' "$run/tests.txt")
   seed=$(echo "$args" | sed -n 's/.*+verilator+seed+\([0-9]*\).*/\1/p')
   tseed=$(echo "$args" | sed -n 's/.*+seed=\([0-9]*\).*/\1/p')
@@ -138,12 +195,64 @@ run_one() {
   [ -n "$t" ] && [ "$(cat "$run/build_$b" 2>/dev/null)" = ok ] || return 0
   # shellcheck disable=SC2086
   timeout "$timeout_s" "$sim_root/$b/sim" +test="$t" +verilator+rand+reset+2 $args > "$log" 2>&1
-  if [ $? -eq 0 ] && [ "$(grep -c '^TEST PASSED' "$log")" -eq 1 ] \
+  rc=$?
+  echo "$rc" > "$run/rc_$n"
+  if [ $rc -eq 0 ] && [ "$(grep -c '^TEST PASSED' "$log")" -eq 1 ] \
     && ! grep -q -e '^TEST FAILED' -e '%Error' -e '%Fatal' -e 'Assertion failed' "$log"; then
     echo ok > "$run/test_$n"
   fi
 }
-export -f wait_mem build_group run_one
+# Verdict on the failing run of test number $1 under its known-failure messages (file $2, one a
+# line): prints nothing and succeeds when the failure is the listed one, else prints why not.
+# The run must have ended by itself: with its one TEST FAILED verdict, or by Verilator's own stop
+# (an assertion's $stop or a $fatal: "Aborting..." last, SIGABRT), never by a time-out, another
+# signal or an exit without its verdict. Failure lines: ERROR, %Error, %Fatal, "Assertion
+# failed", a watchdog's line (any case), a TEST FAILED line with more text; not failure lines:
+# the bare TEST FAILED verdict and the "Verilog $stop" line right after an assertion's line.
+known_verdict() {
+  local n=$1 msgs=$2 rc log vstop=0 nfailed npassed
+  rc=$(cat "$run/rc_$n" 2>/dev/null)
+  log=$(cat "$run/log_$n" 2>/dev/null)
+  if [ -z "$rc" ] || [ ! -f "$log" ]; then echo "not run"; return 1; fi
+  if [ "$rc" -eq 124 ]; then echo "timed out after $timeout_s s"; return 1; fi
+  if [ "$rc" -ge 125 ] && [ "$rc" -le 127 ]; then echo "not started (exit $rc)"; return 1; fi
+  [ "$(awk 'NF {l = $0} END {print l}' "$log")" = "Aborting..." ] \
+    && grep -q -e '%Error: .*: Verilog \$stop' -e '%Fatal' "$log" && vstop=1
+  if [ "$rc" -ge 128 ] && ! { [ "$rc" -eq 134 ] && [ $vstop -eq 1 ]; }; then
+    echo "ended by signal $((rc - 128))"
+    return 1
+  fi
+  nfailed=$(grep -c '^TEST FAILED' "$log")
+  npassed=$(grep -c '^TEST PASSED' "$log")
+  if [ "$npassed" -ne 0 ] || { [ $vstop -eq 0 ] && [ "$nfailed" -ne 1 ]; }; then
+    echo "did not end with its verdict ($nfailed TEST FAILED, $npassed TEST PASSED lines, exit $rc)"
+    return 1
+  fi
+  awk -v msgs="$msgs" '
+    BEGIN { while ((getline m < msgs) > 0) msg[++nm] = m }
+    /^TEST FAILED[[:space:]]*$/ { prev = $0; next }
+    /%Error: .*: Verilog \$stop/ && prev ~ /Assertion failed/ { prev = $0; next }
+    /ERROR|%Error|%Fatal|Assertion failed|^TEST FAILED/ || tolower($0) ~ /watchdog/ {
+      nf++
+      hit = 0
+      for (i = 1; i <= nm; i++) {
+        m = msg[i]
+        if (m ~ /^\/.+\/$/) ok = ($0 ~ substr(m, 2, length(m) - 2))
+        else ok = (index($0, m) > 0)
+        if (ok) { seen[i] = 1; hit = 1 }
+      }
+      if (!hit && ++bad <= 3) print "other failure: " $0
+    }
+    { prev = $0 }
+    END {
+      if (nm == 0) { print "no expected message"; exit 1 }
+      if (nf == 0) { print "no failure line in the log"; exit 1 }
+      for (i = 1; i <= nm; i++)
+        if (!(i in seen)) { print "expected message missing: " msg[i]; bad++ }
+      exit (bad > 0)
+    }' "$log"
+}
+export -f wait_mem build_group run_one known_verdict
 
 # Build order, longest first, so that no long build and its tests start late and hold the end of
 # the run: the builds of long_first in that order (the 16-router builds, then the edge-pair top
@@ -163,27 +272,36 @@ large=$(echo "$builds" | grep -E "$large_re")
 } | xargs -P "$build_par" -L 1 bash -c 'build_group "$@"' _ \
   | xargs -P "$test_par" -L 1 bash -c 'run_one "$1"' _
 
-known=$(sed -e 's/#.*//' dv/tests/known_failures.list 2>/dev/null | awk 'NF>=2 {print $1" "$2}')
 pass=0; fail=0; kfail=0; kpass=0
 while read -r n b t args; do
-  key="$b $t"
+  key=$(echo "$b $t $args" | awk '{$1 = $1; print}')
   seed=$(echo "$args" | sed -n 's/.*+verilator+seed+\([0-9]*\).*/\1/p')
   tseed=$(echo "$args" | sed -n 's/.*+seed=\([0-9]*\).*/\1/p')
   part=$(echo "$args" | sed -n 's/.*+part=\([0-9]*\).*/\1/p')
-  shown="$key${seed:+ (seed $seed)}${tseed:+ (+seed=$tseed)}${part:+ (part $part)}"
+  shown="$b $t${seed:+ (seed $seed)}${tseed:+ (+seed=$tseed)}${part:+ (part $part)}"
   log=$(cat "$run/log_$n" 2>/dev/null)
-  [ "$(cat "$run/build_$b" 2>/dev/null)" = ok ] || log="$logs/build_$b.log"
+  built=1
+  [ "$(cat "$run/build_$b" 2>/dev/null)" = ok ] || { built=0; log="$logs/build_$b.log"; }
   [ -n "$t" ] || log="unparsed line in the test lists"
+  # The messages of this line's entries, if it is listed.
+  awk -F'\t' -v k="$key" '$1 == k {print $2}' "$run/known.txt" > "$run/kmsg_$n"
   isknown=0
-  if echo "$known" | grep -qxF "$key"; then isknown=1; fi
+  [ -s "$run/kmsg_$n" ] && isknown=1
+  why=
   if [ "$(cat "$run/test_$n" 2>/dev/null)" = ok ]; then
     pass=$((pass + 1))
     if [ $isknown -eq 1 ]; then kpass=$((kpass + 1)); echo "PASS  $shown (listed as known failure)";
     else echo "PASS  $shown"; fi
-  elif [ $isknown -eq 1 ]; then
-    kfail=$((kfail + 1)); echo "KNOWN $shown (known failure, see dv/tests/known_failures.list)"
+  elif [ $isknown -eq 1 ] && [ $built -eq 1 ] && why=$(known_verdict "$n" "$run/kmsg_$n"); then
+    kfail=$((kfail + 1))
+    echo "KNOWN $shown (the listed failure, see dv/tests/known_failures.list)"
   else
     fail=$((fail + 1)); echo "FAIL  $shown (log: $log)"
+    if [ $isknown -eq 1 ]; then
+      echo "      listed as known failure, but not the listed one:"
+      [ $built -eq 1 ] || why="build failed"
+      echo "$why" | sed 's/^/      /'
+    fi
     grep -m 5 -e 'TEST FAILED' -e '%Error' -e '%Fatal' -e 'ERROR' -e 'Assertion' "$log" 2>/dev/null \
       | head -n 5
   fi
@@ -194,6 +312,6 @@ if [ -n "$cov" ]; then
     echo "$b ${t:-unparsed} $(cat "$run/dat_$n" 2>/dev/null || echo none)"
   done < "$run/tests.txt" > "$logs/coverage_files.list"
 fi
-echo "known failures run: $kfail failed, $kpass passed"
+echo "known failures run: $kfail failed as listed, $kpass passed"
 echo "$pass passed, $fail failed"
 [ $fail -eq 0 ]

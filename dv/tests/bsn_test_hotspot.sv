@@ -12,10 +12,10 @@
 // least 90 percent of it; the batch initiators take the rest of the saturated R channel: their
 // ports receive at least 95 percent of the bytes that the target's R beats of the window carried
 // for them (bsn_tgt_rd_bytes; a packed beat of a 64-bit initiator carries fewer than 16). The
-// target R channel must be busy on at least 0.80 of the cycles; the cycles in which R waits for
-// the target NI are printed. +hs_throttle=<i> holds batch initiator i's READY high on only
-// +hs_throttle_pct= percent (default 0) of its cycles during phase 2's window. Every phase
-// prints the HP reads' latency per unit (bsn_lat_trace).
+// target R channel must be busy on at least 0.80 of the cycles (the test's saturation floor, a
+// message of its own); R waiting for the target NI is printed. +hs_throttle=<i> holds batch
+// initiator i's READY high on +hs_throttle_pct= percent (default 0) of its cycles during phase
+// 2's window. Every phase prints the HP reads' latency per unit (bsn_lat_trace).
 // The model checks every admission against the programmed bucket, and that every transaction of
 // every batch initiator completes. With regulate = 0 (hotspot_unreg) the regulator stays off,
 // the initiator offers twice its share in phase 1 and must take more than it (no phase 2).
@@ -27,6 +27,9 @@ class bsn_test_hotspot extends bsn_top_test;
   localparam real BW_MIN = 0.90;  // of the share
   localparam real LAT_MAX = 2.0;  // times zero-load
   localparam real REST_MIN = 0.95;  // of the bytes the target's beats carried for the batch
+  // The test's own floor on the target's R beats per cycle (not a customer figure): it reports
+  // its miss with a message of its own, apart from the customer's share, latency and wait.
+  localparam real SAT_FLOOR = 0.80;
   localparam int unsigned ZL_READS = 16;
   int unsigned lo_cap;  // TGT_LO_CAP: low-class requests at the subordinate
   int unsigned wr_pct;  // batch writes, percent
@@ -452,10 +455,14 @@ class bsn_test_hotspot extends bsn_top_test;
     // The target's R channel stays saturated, and what the HP initiator leaves goes to the
     // batch initiators.
     for (int ph = 1; ph <= 2; ph++)
-    if (tgt_busy[ph] < 0.80)
-      bsn_tb_log::error(
-          name, $sformatf(
-          "phase %0d: target R busy %0.3f beats per cycle: not saturated", ph, tgt_busy[ph]));
+    if (tgt_busy[ph] < SAT_FLOOR)
+      bsn_tb_log::error(name, $sformatf(
+                        "phase %0d: target R busy %0.3f beats per cycle, %s %0.2f",
+                        ph,
+                        tgt_busy[ph],
+                        "below the test's saturation floor",
+                        SAT_FLOOR
+                        ));
     // The rest: the bytes that the target's R beats of the window carried for the batch
     // initiators (each beat's active lanes inside its initiator read), at least 95 percent of
     // which their ports must receive in the same window.

@@ -124,7 +124,12 @@ make lint test elab formal mutants
   `lint/`), Verible format check, generated-register check, driver compile (the driver itself
   runs against the RTL in the edge-pair top-level test `sw_driver`).
 - `make test`: every self-checking test of `dv/tests/lists/*.list` on fixed seeds, from random
-  initial state; prints `N passed, N failed`. `make test LIST=<name>` runs one list.
+  initial state; prints `N passed, N failed`. `make test LIST=<name>` runs one list. An entry of
+  `dv/tests/known_failures.list` (`<list line> | <message>  # <reason>`, one per expected
+  message) names one whole list line: that line is reported `KNOWN` and does not fail the run
+  only while it fails with its listed messages alone; another message, an assertion, a watchdog,
+  a crash, a time-out or a build error fails it, and so does an entry that is malformed or names
+  no list line.
 - `make elab`: Yosys (`read_slang`) elaborates each shipped top and fails on any latch,
   combinational loop, undriven or multiply driven net.
 - `make formal`: SymbiYosys full proofs (abc pdr or k-induction, no bounded-only task) of the
