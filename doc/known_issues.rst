@@ -36,13 +36,19 @@ Failing tests and missed targets
   give the wait figure follow a third of the flits, so that figure is not fully measured; not
   analysed and not listed, so the line fails ``make test`` (seed 1, ``make test LIST=top``).
 * ``tgt_ni_smoke rsp_hold_close``: after a gap of exactly ``RSP_HOLD_MAX`` = 8 idle R cycles the
-  response lane keeps its packet open (4 and 5 of 60 reads) where the target NI document closes
-  it; a one-line RTL fix passed the unit tests but made ``top_edge rand_rw`` seeds 1 and 4 fail
-  (exclusive BRESP and two read-data bytes), so it was withdrawn (``make test
-  LIST=tgt_ni_smoke``; test plan of the target NI).
-* ``tgt_ni_smoke rsp_third_id`` (edge-pair) and ``rsp_b_open``: the bench's lane model is unsure
-  on more than its limit of 10 percent of the beats (422 of 1,536; 619 of 1,600): weaknesses of
-  the bench's model, not beats that differ from the lane rules (``make test LIST=tgt_ni_smoke``).
+  response lane keeps its packet open (7 beats at server-mesh, 2 at edge-pair, of 60 reads each)
+  where the target NI document closes it, so the packet counts fall short (449 against 456, 445
+  against 447); a one-line RTL fix passed the unit tests but made ``top_edge rand_rw`` seeds 1
+  and 4 fail (exclusive BRESP and two read-data bytes), so it was withdrawn (``make test
+  LIST=tgt_ni_smoke``, seed 1; test plan of the target NI).
+* ``tgt_ni_smoke rsp_third_id`` (edge-pair; server-mesh passes): two beats against the lane
+  rules (reads 11 and 91, beat 1, start a packet where the rules continue it; not analysed), and
+  the bench's lane model is unsure on 445 of 1,536 beats against its limit of 10 percent, a
+  weakness of the bench's model; each is its own entry (``make test LIST=tgt_ni_smoke``, seed 1).
+* ``tgt_ni_smoke rsp_b_open``: weaknesses of the bench, no beat against the lane rules: the lane
+  model is unsure on 574 of 1,424 beats at server-mesh and 709 of 1,600 at edge-pair (limit 10
+  percent), and one B closing happens at each against the test's 10 (``make test
+  LIST=tgt_ni_smoke``, seed 1).
 * Target NI synthesis margin: +53.2 ps at server-mesh before placement on this release's merged
   RTL (64,114 cells; worst path from the fault configuration input into the tracker's head
   flags, 27 cells), down from +96.7 ps before the invalidation ports and +258.8 ps before header

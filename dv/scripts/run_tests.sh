@@ -205,8 +205,8 @@ run_one() {
 # Verdict on the failing run of test number $1 under its known-failure messages (file $2, one a
 # line): prints nothing and succeeds when the failure is the listed one, else prints why not.
 # The run must have ended by itself: with its one TEST FAILED verdict, or by Verilator's own stop
-# (an assertion's $stop or a $fatal: "Aborting..." last, SIGABRT), never by a time-out, another
-# signal or an exit without its verdict. Failure lines: ERROR, %Error, %Fatal, "Assertion
+# (an assertion's $stop or a $fatal: "Aborting..." last, exit 1), never by a time-out, a signal
+# or an exit without its verdict. Failure lines: ERROR, %Error, %Fatal, "Assertion
 # failed", a watchdog's line (any case), a TEST FAILED line with more text; not failure lines:
 # the bare TEST FAILED verdict and the "Verilog $stop" line right after an assertion's line.
 known_verdict() {
@@ -218,10 +218,7 @@ known_verdict() {
   if [ "$rc" -ge 125 ] && [ "$rc" -le 127 ]; then echo "not started (exit $rc)"; return 1; fi
   [ "$(awk 'NF {l = $0} END {print l}' "$log")" = "Aborting..." ] \
     && grep -q -e '%Error: .*: Verilog \$stop' -e '%Fatal' "$log" && vstop=1
-  if [ "$rc" -ge 128 ] && ! { [ "$rc" -eq 134 ] && [ $vstop -eq 1 ]; }; then
-    echo "ended by signal $((rc - 128))"
-    return 1
-  fi
+  if [ "$rc" -ge 128 ]; then echo "ended by signal $((rc - 128))"; return 1; fi
   nfailed=$(grep -c '^TEST FAILED' "$log")
   npassed=$(grep -c '^TEST PASSED' "$log")
   if [ "$npassed" -ne 0 ] || { [ $vstop -eq 0 ] && [ "$nfailed" -ne 1 ]; }; then
