@@ -34,7 +34,8 @@ Failing tests and missed targets
   percent of the 4.610 B/ns that the target's beats carried for them (floor 95 percent). The
   same run also reports "router probes followed 17031 flits, 32775 unmatched": the probes that
   give the wait figure follow a third of the flits, so that figure is not fully measured; not
-  analysed and not listed, so the line fails ``make test`` (seed 1, ``make test LIST=top``).
+  analysed and not listed, so the line fails ``make test`` (its ``make test LIST=top`` line, run
+  from the binary on seed 1).
 * ``tgt_ni_smoke rsp_hold_close``: after a gap of exactly ``RSP_HOLD_MAX`` = 8 idle R cycles the
   response lane keeps its packet open (7 beats at server-mesh, 2 at edge-pair, of 60 reads each)
   where the target NI document closes it, so the packet counts fall short (449 against 456, 445
