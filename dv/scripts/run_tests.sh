@@ -114,7 +114,8 @@ while IFS=$'\t' read -r key _; do
   echo "$all_lines" | grep -qxF "$key" || kf_bad+=$'\n'"  no list line: $key"
 done <<< "$(echo "$known_tab" | awk -F'\t' '!seen[$1]++')"
 if [ -n "$kf_bad" ]; then
-  echo "run_tests: invalid entries in $kf (format: <build> <test> [plusargs] | <message>  # <reason>):"
+  echo "run_tests: invalid entries in $kf" \
+    "(format: <build> <test> [plusargs] | <message>  # <reason>):"
   echo "$kf_bad" | sed '/^$/d'
   exit 2
 fi
