@@ -621,11 +621,16 @@ Each test is a class in ``dv/tests/`` (one per file), selected with ``+test=<nam
        (``+apb_half=1600``: apb_clk at half noc_clk; 100 MHz at another phase)
      - offsets and outcomes per clear (printed)
    * - ``reset_assert_async``
-     - Random traffic, mostly writes, the subordinates' READYs held 300 to 600 cycles so that an
-       AW waits for AWREADY; all resets asserted at a random point between ``noc_clk`` edges
-       (the managers drop VALID at their first edge in reset): no checker fires, clean traffic
+     - Random traffic, mostly writes, the subordinates' READYs held 300 to 600 cycles at a time
+       until an AW waits for AWREADY at initiator 0 and, when that one is synchronous, at the
+       first asynchronous initiator (edge-pair: 0 and 2, server-mesh: 0); all resets asserted
+       together at a random point between ``noc_clk`` edges, while those AWs wait; every
+       manager drops its VALIDs and READYs at the assertion of its reset input itself, before
+       the next edge: no checker fires (the initiator NI, adapter and QoS regulator checkers,
+       and the port monitors, make no port check while the port's reset input is low), a
+       reset that finds no AW waiting at an observed initiator is an error, clean traffic
        afterwards completes against the model; three rounds
-     - resets with an AW waiting (printed)
+     - resets with an AW waiting at every observed initiator (printed)
    * - ``rsp_timeout_backlog``
      - Initiator 0, prescaler 3, bound 3: the subordinate's READYs held 40 to 340 cycles at a time
        over 300 cycles while 24 single-beat reads (``+backlog_rw=1``: reads and writes

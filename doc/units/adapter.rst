@@ -357,11 +357,19 @@ two asynchronous server-mesh forms are measured by ``make synth`` (section "Synt
 Verification
 ------------
 
-The bound checker ``bsn_axi_adapter_chk`` (``dv/assert``, bound by ``bsn_adapter_bind``)
-checks, on both sides: valid held and payload stable until ready on all five channels; agent
-``WLAST`` on beat ``len``; NI W beats per agent burst equal to the count this page gives (one NI
-``WLAST`` at its end); exactly one agent ``RLAST`` per AR, on beat ``len`` of that ID's oldest
-outstanding read; one agent B per AW, never a B or R of an ID without an outstanding request.
+The bound checker ``bsn_axi_adapter_chk`` (``dv/assert``, bound by ``bsn_adapter_bind`` in the
+unit benches) checks, on both sides: valid held and payload stable until ready on all five
+channels; agent ``WLAST`` on beat ``len``; NI W beats per agent burst equal to the count this
+page gives (one NI ``WLAST`` at its end); exactly one agent ``RLAST`` per AR, on beat ``len`` of
+that ID's oldest outstanding read; one agent B per AW, never a B or R of an ID without an
+outstanding request. The checks of a side are off while that side's reset is high and also
+while the reset input of its clock domain is low, from its fall between clock edges until the
+synchronized reset follows. In a build of a shipped top (``BSN_NOC_BINDS``) the checker is
+instantiated for every adapter by ``bsn_noc_adapter_chk``, bound into ``bsn_noc``, which
+connects each side to the reset input of its domain (``noc_rst_n``, or ``agent_rst_n`` of the
+tile's agent clock); a bind into the adapter cannot tell an initiator tile's adapter from an
+invalidation port's. The unit benches drive the synchronized resets directly and tie the reset
+inputs high.
 
 What was run is recorded in the section below; the unit testbench is written separately from
 this page.

@@ -393,8 +393,11 @@ count above a lowered limit never grows; with the all-zero set and no commit pen
 VALID and AxQOS pass unchanged in the same cycle; counters never decrease without a clear and
 are zero after one; an apply only while pending, with no write burst in progress (the checker
 counts AW handshakes on ``dn`` and ``WLAST`` handshakes on ``up`` itself) and no address
-handshake; true tokens within ``[min(0, depth - 4096), depth]`` with the bucket enabled. The two
-``bsn_hs_sync`` carry their own checker (``bsn_common_chk.f``).
+handshake; true tokens within ``[min(0, depth - 4096), depth]`` with the bucket enabled. The
+handshake and 4 KB checks are also off while the reset input of the regulator's clock domain is
+low (a shipped top: the initiator's ``noc_rst_n`` or ``agent_rst_n``, from ``bsn_noc_rst_in``
+bound into ``bsn_noc``; tied high in the unit benches), from its fall between clock edges until
+``agent_rst`` follows. The two ``bsn_hs_sync`` carry their own checker (``bsn_common_chk.f``).
 
 The unit testbench is written separately from this page (``dv/tb/qos``). A bring-up test of the
 designer's, ``dv/tb/qos_smoke`` (build ``qos_smoke``, list ``qos_smoke``), puts the regulator

@@ -11,7 +11,10 @@
 // len + 1 beats (AtomicCompare: (len >> 1) + 1, the inbound data is half the outbound); an atomic
 // is never packed by the upsizer. Agent B: one per AW, never of an ID without an outstanding
 // write.
-// Checks start after the first reset and are off while the reset of their domain is high.
+// Checks start after the first reset and are off while the reset of their domain is high, and
+// from the fall of that domain's reset input on (agent_rst_in_n, noc_rst_in_n: it may fall
+// between clock edges, when a manager drops its VALIDs with it, while the synchronized reset
+// follows only two edges later).
 module bsn_axi_adapter_chk #(
     parameter int unsigned AGENT_W = 128,
     parameter int unsigned NI_W    = 128,
@@ -20,6 +23,8 @@ module bsn_axi_adapter_chk #(
     // Agent port (agent_clk)
     input logic                 agent_clk,
     input logic                 agent_rst,
+    // Reset input of the agent port's domain, active low, before its synchronizer
+    input logic                 agent_rst_in_n,
     input logic [     ID_W-1:0] a_awid,
     input logic [         39:0] a_awaddr,
     input logic [          7:0] a_awlen,
@@ -61,6 +66,8 @@ module bsn_axi_adapter_chk #(
     // NI port (noc_clk)
     input logic                 noc_clk,
     input logic                 noc_rst,
+    // Reset input of the NI port's domain, active low, before its synchronizer
+    input logic                 noc_rst_in_n,
     input logic [     ID_W-1:0] n_awid,
     input logic [         39:0] n_awaddr,
     input logic [          7:0] n_awlen,
@@ -123,8 +130,8 @@ module bsn_axi_adapter_chk #(
     if (noc_rst) noc_rst_seen <= 1'b1;
   end
 
-  assign agent_off = agent_rst || !agent_rst_seen;
-  assign noc_off   = noc_rst || !noc_rst_seen;
+  assign agent_off = agent_rst || !agent_rst_seen || !agent_rst_in_n;
+  assign noc_off   = noc_rst || !noc_rst_seen || !noc_rst_in_n;
 
   // ---------------------------------------------------------------------------------------------
   // Handshake stability
@@ -291,7 +298,7 @@ module bsn_axi_adapter_chk #(
       end
       while ((aw_len_q.size() > 0) && (w_burst_q.size() > 0)) begin
         a_agent_wlast :
-        assert (w_burst_q[0] == aw_len_q[0] + 1)
+        assert (!agent_rst_in_n || w_burst_q[0] == aw_len_q[0] + 1)
         else
           $error(
               "bsn_axi_adapter_chk: agent W burst of %0d beats for AWLEN %0d",
@@ -307,11 +314,13 @@ module bsn_axi_adapter_chk #(
       end
       if (a_rvalid && a_rready) begin
         a_agent_r_outstanding :
-        assert (rd_len_q.exists(int'(a_rid)) && (rd_len_q[int'(a_rid)].size() > 0))
+        assert (!agent_rst_in_n || (rd_len_q.exists(
+            int'(a_rid)
+        ) && (rd_len_q[int'(a_rid)].size() > 0)))
         else $error("bsn_axi_adapter_chk: agent R of ID %0h without an outstanding read", a_rid);
         if (rd_len_q.exists(int'(a_rid)) && (rd_len_q[int'(a_rid)].size() > 0)) begin
           a_agent_rlast :
-          assert (a_rlast == (rd_beat[int'(a_rid)] == rd_len_q[int'(a_rid)][0]))
+          assert (!agent_rst_in_n || a_rlast == (rd_beat[int'(a_rid)] == rd_len_q[int'(a_rid)][0]))
           else
             $error(
                 "bsn_axi_adapter_chk: agent RLAST %0b on beat %0d of ARLEN %0d, ID %0h",
@@ -330,7 +339,7 @@ module bsn_axi_adapter_chk #(
       end
       if (a_bvalid && a_bready) begin
         a_agent_b_outstanding :
-        assert (wr_out.exists(int'(a_bid)) && (wr_out[int'(a_bid)] > 0))
+        assert (!agent_rst_in_n || (wr_out.exists(int'(a_bid)) && (wr_out[int'(a_bid)] > 0)))
         else $error("bsn_axi_adapter_chk: agent B of ID %0h without an outstanding write", a_bid);
         if (wr_out.exists(int'(a_bid)) && (wr_out[int'(a_bid)] > 0)) wr_out[int'(a_bid)]--;
       end
@@ -365,14 +374,14 @@ module bsn_axi_adapter_chk #(
         n_acc++;
         if (ni_exp_q.size() > 0) begin
           a_ni_w_count :
-          assert (n_acc <= ni_exp_q[0])
+          assert (!noc_rst_in_n || n_acc <= ni_exp_q[0])
           else
             $error(
                 "bsn_axi_adapter_chk: %0d NI W beats for an agent burst of %0d", n_acc, ni_exp_q[0]
             );
           if (n_acc >= ni_exp_q[0]) begin
             a_ni_w_end :
-            assert (n_wlast)
+            assert (!noc_rst_in_n || n_wlast)
             else
               $error(
                   "bsn_axi_adapter_chk: agent burst of %0d NI W beats ends without WLAST",
@@ -385,7 +394,7 @@ module bsn_axi_adapter_chk #(
       end
       while ((n_aw_len_q.size() > 0) && (n_w_burst_q.size() > 0)) begin
         a_ni_wlast :
-        assert (n_w_burst_q[0] == n_aw_len_q[0] + 1)
+        assert (!noc_rst_in_n || n_w_burst_q[0] == n_aw_len_q[0] + 1)
         else
           $error(
               "bsn_axi_adapter_chk: NI W burst of %0d beats for AWLEN %0d",

@@ -1,5 +1,8 @@
 // Binds the initiator-NI checker into every bsn_ini_ni. Included in a build through
-// dv/assert/bsn_ini_ni_chk.f.
+// dv/assert/bsn_ini_ni_chk.f. The checker's rst_in_n is the reset input of the NI's domain
+// (noc_clk) before its synchronizer: in a build of a shipped top (BSN_NOC_BINDS) bsn_noc's
+// noc_rst_n, reached upward by the module name; in a unit bench, which drives the NI's
+// synchronous rst directly, tied to 1, so that the checks follow rst alone.
 bind bsn_ini_ni bsn_ini_ni_chk #(
     .FLIT_W        (FLIT_W),
     .VC_DEPTH      (VC_DEPTH),
@@ -10,6 +13,11 @@ bind bsn_ini_ni bsn_ini_ni_chk #(
 ) u_ini_ni_chk (
     .clk            (clk),
     .rst            (rst),
+`ifdef BSN_NOC_BINDS
+    .rst_in_n       (bsn_noc.noc_rst_n),
+`else
+    .rst_in_n       (1'b1),
+`endif
     .fault_on       (fault_cfg.on),
     .arvalid        (axi.arvalid),
     .arready        (axi.arready),

@@ -22,7 +22,9 @@
 // length, a non-empty destination set and the port set of that set at its source; an unrolled
 // multicast part (alloc_heads copies) sends that many unicast heads with the one tag, each with
 // the slot offset as its address; the tag stays pending until the last.
-// Checks start after the first reset and are off while rst is high.
+// Checks start after the first reset and are off while rst is high; the AXI port checks are also
+// off while the NI's reset input rst_in_n is low (it may fall between clock edges, when a manager
+// drops its VALIDs with it, while rst follows only two edges later).
 module bsn_ini_ni_chk
   import bsn_pkg::*;
 #(
@@ -35,6 +37,8 @@ module bsn_ini_ni_chk
 ) (
     input logic                                    clk,
     input logic                                    rst,
+    // Reset input of the NI's clock domain (noc_clk), active low, before its synchronizer
+    input logic                                    rst_in_n,
     // Node bypass: a fault map is applied (every new ID takes VC 0)
     input logic                                    fault_on,
     // AXI AR
@@ -173,6 +177,10 @@ module bsn_ini_ni_chk
 
   initial reset_seen = 1'b0;
 
+  // AXI port checks: off during reset, and from the fall of the reset input on.
+  logic port_off;
+  assign port_off = rst || !reset_seen || !rst_in_n;
+
   assign head_tag = out_data[ROUTE_HDR_W+:TAG_W];
   assign head_rt  = out_data[ROUTE_HDR_W-1:0];
   assign head_txn = out_data[ROUTE_HDR_W+:TXN_HDR_W];
@@ -287,11 +295,11 @@ module bsn_ini_ni_chk
       // ---- W never before its AW: counts of earlier cycles only
       if (wvalid && wready) begin
         a_w_after_aw :
-        assert (aw_hs_cnt > wlast_hs_cnt)
+        assert (!rst_in_n || aw_hs_cnt > wlast_hs_cnt)
         else $error("bsn_ini_ni_chk: W beat accepted before its AW");
         if (aw_len_q.size() != 0) begin
           a_wlast :
-          assert (wlast == (w_beat == aw_len_q[0]))
+          assert (!rst_in_n || wlast == (w_beat == aw_len_q[0]))
           else
             $error(
                 "bsn_ini_ni_chk: WLAST %0d on beat %0d of a %0d-beat write",
@@ -311,7 +319,7 @@ module bsn_ini_ni_chk
       // ---- Address requests
       if (arvalid && arready) begin
         a_ar_legal :
-        assert (ax_legal(araddr, arlen, arsize, arburst, arlock))
+        assert (!rst_in_n || ax_legal(araddr, arlen, arsize, arburst, arlock))
         else
           $error(
               "bsn_ini_ni_chk: AR outside the port assumptions (addr %h len %0d size %0d)",
@@ -325,7 +333,7 @@ module bsn_ini_ni_chk
       end
       if (awvalid && awready) begin
         a_aw_legal :
-        assert (ax_legal(awaddr, awlen, awsize, awburst, awlock))
+        assert (!rst_in_n || ax_legal(awaddr, awlen, awsize, awburst, awlock))
         else
           $error(
               "bsn_ini_ni_chk: AW outside the port assumptions (addr %h len %0d size %0d)",
@@ -623,40 +631,33 @@ module bsn_ini_ni_chk
     end
   end
 
-  // ---- Handshake stability
+  // ---- Handshake stability (AXI port)
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      arvalid && !arready |=> arvalid &&
-      $stable(
+  assert property (@(posedge clk) disable iff (port_off) arvalid && !arready |=> arvalid && $stable(
       {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos}
   ))
   else $error("bsn_ini_ni_chk: AR dropped or changed before arready");
 
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      awvalid && !awready |=> awvalid &&
-      $stable(
+  assert property (@(posedge clk) disable iff (port_off) awvalid && !awready |=> awvalid && $stable(
       {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos}
   ))
   else $error("bsn_ini_ni_chk: AW dropped or changed before awready");
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      wvalid && !wready |=> wvalid && $stable(
+  assert property (@(posedge clk) disable iff (port_off) wvalid && !wready |=> wvalid && $stable(
       {wdata, wstrb, wlast}
   ))
   else $error("bsn_ini_ni_chk: W dropped or changed before wready");
 
   a_r_stable :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      rvalid && !rready |=> rvalid && $stable(
+  assert property (@(posedge clk) disable iff (port_off) rvalid && !rready |=> rvalid && $stable(
       {rid, rdata, rresp, rlast}
   ))
   else $error("bsn_ini_ni_chk: R dropped or changed before rready");
 
   a_b_stable :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      bvalid && !bready |=> bvalid && $stable(
+  assert property (@(posedge clk) disable iff (port_off) bvalid && !bready |=> bvalid && $stable(
       {bid, bresp}
   ))
   else $error("bsn_ini_ni_chk: B dropped or changed before bready");

@@ -8,7 +8,10 @@
 // apply only with no write burst in progress (every AW handshaked on dn has had its WLAST on up,
 // counted here independently) and no address handshake on dn. Tokens (the true count) stay
 // within [min(0, depth - 4096), depth] with the bucket enabled.
-// Checks start after the first agent reset and are off while it is high.
+// Checks start after the first agent reset and are off while it is high; the AXI port checks
+// (handshake stability, 4 KB) are also off while the agent domain's reset input agent_rst_in_n
+// is low (it may fall between clock edges, when a manager drops its VALIDs with it, while
+// agent_rst follows only two edges later).
 module bsn_qos_chk
   import bsn_qos_pkg::*;
 #(
@@ -19,6 +22,8 @@ module bsn_qos_chk
 ) (
     input logic                              agent_clk,
     input logic                              agent_rst,
+    // Reset input of the agent domain, active low, before its synchronizer
+    input logic                              agent_rst_in_n,
     // Up read and write address channels
     input logic                              u_arvalid,
     input logic                              u_arready,
@@ -98,6 +103,7 @@ module bsn_qos_chk
   logic signed [TOK_W-1:0] rd_tok_hi;
   logic signed [TOK_W-1:0] wr_tok_hi;
   logic                    chk_off;
+  logic                    port_off;
 
   initial reset_seen = 1'b0;
 
@@ -107,12 +113,13 @@ module bsn_qos_chk
     end
   end
 
-  assign chk_off = agent_rst || !reset_seen;
+  assign chk_off  = agent_rst || !reset_seen;
+  assign port_off = chk_off || !agent_rst_in_n;
 
-  assign u_ar    = '{u_arid, u_araddr, u_arlen, u_arsize, u_arburst, u_arqos};
-  assign u_aw    = '{u_awid, u_awaddr, u_awlen, u_awsize, u_awburst, u_awqos};
-  assign d_ar    = '{d_arid, d_araddr, d_arlen, d_arsize, d_arburst, d_arqos};
-  assign d_aw    = '{d_awid, d_awaddr, d_awlen, d_awsize, d_awburst, d_awqos};
+  assign u_ar     = '{u_arid, u_araddr, u_arlen, u_arsize, u_arburst, u_arqos};
+  assign u_aw     = '{u_awid, u_awaddr, u_awlen, u_awsize, u_awburst, u_awqos};
+  assign d_ar     = '{d_arid, d_araddr, d_arlen, d_arsize, d_arburst, d_arqos};
+  assign d_aw     = '{d_awid, d_awaddr, d_awlen, d_awsize, d_awburst, d_awqos};
 
   // Write bursts handshaked on dn without their WLAST on up (negative while W leads AW).
   always @(posedge agent_clk) begin
@@ -146,41 +153,41 @@ module bsn_qos_chk
   // AXI handshake stability
   // ------------------------------------------------------------------------------------------
   a_up_ar_stable :
-  assert property (@(posedge agent_clk) disable iff (chk_off)
+  assert property (@(posedge agent_clk) disable iff (port_off)
       u_arvalid && !u_arready |=> u_arvalid && (u_ar == $past(
       u_ar
   )))
   else $error("bsn_qos_chk: up AR withdrawn or changed before its handshake");
 
   a_up_aw_stable :
-  assert property (@(posedge agent_clk) disable iff (chk_off)
+  assert property (@(posedge agent_clk) disable iff (port_off)
       u_awvalid && !u_awready |=> u_awvalid && (u_aw == $past(
       u_aw
   )))
   else $error("bsn_qos_chk: up AW withdrawn or changed before its handshake");
 
   a_dn_ar_stable :
-  assert property (@(posedge agent_clk) disable iff (chk_off)
+  assert property (@(posedge agent_clk) disable iff (port_off)
       d_arvalid && !d_arready |=> d_arvalid && (d_ar == $past(
       d_ar
   )))
   else $error("bsn_qos_chk: dn AR withdrawn or changed before its handshake");
 
   a_dn_aw_stable :
-  assert property (@(posedge agent_clk) disable iff (chk_off)
+  assert property (@(posedge agent_clk) disable iff (port_off)
       d_awvalid && !d_awready |=> d_awvalid && (d_aw == $past(
       d_aw
   )))
   else $error("bsn_qos_chk: dn AW withdrawn or changed before its handshake");
 
   a_up_ar_4k :
-  assert property (@(posedge agent_clk) disable iff (chk_off) u_arvalid |-> axi_req_bytes(
+  assert property (@(posedge agent_clk) disable iff (port_off) u_arvalid |-> axi_req_bytes(
       u_arlen, u_arsize
   ) <= MAX_BURST_BYTES)
   else $error("bsn_qos_chk: up AR larger than 4 KB");
 
   a_up_aw_4k :
-  assert property (@(posedge agent_clk) disable iff (chk_off) u_awvalid |-> axi_req_bytes(
+  assert property (@(posedge agent_clk) disable iff (port_off) u_awvalid |-> axi_req_bytes(
       u_awlen, u_awsize
   ) <= MAX_BURST_BYTES)
   else $error("bsn_qos_chk: up AW larger than 4 KB");

@@ -2,10 +2,12 @@ dv/builds/no_inline.vlt
 --timescale 1ps/1ps
 --coverage-user
 --no-sched-zero-delay
++define+BSN_NOC_BINDS
 +define+BSN_SW_DRIVER
 -f rtl/bsn_edge_pair.f
 -f dv/assert/bsn_common_chk.f
 -f dv/assert/bsn_adapter_chk.f
+-f dv/assert/bsn_noc_chk.f
 -f dv/assert/bsn_ini_ni_chk.f
 -f dv/assert/bsn_ni_ras_chk.f
 -f dv/assert/bsn_rob_chk.f

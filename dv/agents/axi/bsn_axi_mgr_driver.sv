@@ -10,7 +10,11 @@
 // acts at the release of the port's reset input instead (AMBA AXI, reset: a manager may assert
 // VALID from the first rising edge after the release): queued transactions are kept through the
 // reset (for a port that is idle when the reset comes) and the first is driven at the
-// (release_start + 1)-th rising edge at which the reset input (cif.rst_in) is low.
+// (release_start + 1)-th rising edge at which the reset input (cif.rst_in) is low. With
+// valid_low_at_rst_in it drives every VALID and READY low at the assertion of the reset input
+// itself (AMBA AXI, reset: a manager drives VALID low during reset; a manager reset by an
+// asynchronous assertion drops its outputs at once, between clock edges) and keeps them low
+// while the reset input or rst is high.
 class bsn_axi_mgr_driver;
   string name;
   bsn_axi_vif_t vif;
@@ -22,6 +26,7 @@ class bsn_axi_mgr_driver;
   int unsigned bus_bytes;
   bit w_before_aw = 1'b0;
   int release_start = -1;
+  bit valid_low_at_rst_in = 1'b0;
 
   protected bsn_axi_txn aw_q[$];
   protected bsn_axi_txn w_q[$];
@@ -84,6 +89,12 @@ class bsn_axi_mgr_driver;
 
   task run();
     idle();
+    fork
+      forever begin
+        @(posedge cif.rst_in);
+        if (valid_low_at_rst_in) idle();
+      end
+    join_none
     forever begin
       @(posedge cif.clk);
       step();
@@ -129,10 +140,13 @@ class bsn_axi_mgr_driver;
     vif.arvalid <= 1'b1;
   endtask
 
-  // The port is held in reset at this edge: the agent's synchronous view of the reset, or with
-  // release_start the reset input and the first release_start edges after its release.
+  // The port is held in reset at this edge: the agent's synchronous view of the reset (with
+  // valid_low_at_rst_in also the reset input), or with release_start the reset input and the
+  // first release_start edges after its release.
   protected function bit in_reset();
-    if (release_start < 0) return cif.rst === 1'b1;
+    if (release_start < 0) begin
+      return (cif.rst === 1'b1) || (valid_low_at_rst_in && (cif.rst_in === 1'b1));
+    end
     if (cif.rst_in !== 1'b0) begin
       rel_edges = 0;
       return 1'b1;

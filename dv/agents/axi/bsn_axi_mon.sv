@@ -5,7 +5,8 @@
 // keeps each W beat's WPOISON in the write (wpois) and each R beat's RPOISON in r_poison. It
 // checks the handshake rules of the AMBA AXI4 specification, section "Basic read and write
 // transactions" (poison is part of the payload): once VALID is
-// high it stays high with a stable payload until READY; no X on VALID after reset; WLAST on the
+// high it stays high with a stable payload until READY (not checked while the port's reset
+// input is asserted); no X on VALID after reset; WLAST on the
 // last beat only. It also reports, per channel, how long each VALID waited for READY.
 class bsn_axi_mon;
   string name;
@@ -170,6 +171,16 @@ class bsn_axi_mon;
   endfunction
 
   protected function void check_stable();
+    // No check while the port's reset input is asserted (before the synchronous rst follows it):
+    // a manager may drop its VALIDs with the reset input.
+    if (cif.rst_in === 1'b1) begin
+      aw_wait = 1'b0;
+      w_wait  = 1'b0;
+      ar_wait = 1'b0;
+      r_wait  = 1'b0;
+      b_wait  = 1'b0;
+      return;
+    end
     if (aw_wait && (!vif.awvalid || aw_payload() != aw_prev))
       err("AW changed or dropped before AWREADY");
     if (w_wait && (!vif.wvalid || w_payload() != w_prev)) err("W changed or dropped before WREADY");

@@ -1,0 +1,3 @@
+dv/assert/bsn_noc_rst_in.sv
+dv/assert/bsn_noc_adapter_chk.sv
+dv/assert/bsn_noc_chk_bind.sv
