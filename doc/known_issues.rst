@@ -13,11 +13,6 @@ Failing tests and missed targets
   outside the test's window of 192 to 284 (the expiry window plus 60 cycles of port slack);
   parts 2 and 3 pass; it passed on the tree before this release's reset-release, timeout and
   test-agent changes; not analysed (``make test LIST=top``).
-* Checkers on an asynchronous reset assertion: the initiator NI checker (``a_aw_stable``) and the
-  adapter checker (``a_agent_aw_hold``) are disabled by the synchronized reset, which rises two
-  edges after the reset input falls, so they can judge a port whose reset input is already low;
-  not yet corrected (the checkers see no reset input in the unit builds). ``top_edge
-  reset_assert_async`` passes on seed 1 without reaching that case.
 * ``top_edge rsp_timeout_backlog`` (both lines): a slot reserved again after its expiry while its
   old packet still waits in the NI: ``a_alloc_once`` and the expected-header checks now key by
   slot and generation, but the stream checker ``a_vc_pinned`` then stops the run ("stream 2
