@@ -13,11 +13,6 @@ Failing tests and missed targets
   outside the test's window of 192 to 284 (the expiry window plus 60 cycles of port slack);
   parts 2 and 3 pass; it passed on the tree before this release's reset-release, timeout and
   test-agent changes; not analysed (``make test LIST=top``).
-* ``top_edge rsp_timeout_backlog`` (both lines): a slot reserved again after its expiry while its
-  old packet still waits in the NI: ``a_alloc_once`` and the expected-header checks now key by
-  slot and generation, but the stream checker ``a_vc_pinned`` then stops the run ("stream 2
-  (write 0) moved from VC 1 to VC 0"); the checker is not yet corrected for a stream whose
-  expired slot is reused (seed 1, ``make test LIST=top``).
 * ``top_server hotspot`` (missed): the target's R channel is busy 0.769 and 0.719 of the cycles
   in phases 1 and 2 against the test's floor of 0.80 (was 0.643), R waiting for the target NI
   0.115; the customer's figures pass in the same run: 100.1 percent of the 25 percent share,

@@ -225,6 +225,17 @@ Because all outstanding packets of one ID use one VC and one XY path, same-ID re
 target arrive there in order. A request of an ID that is outstanding takes the pinned VC even
 when its own QoS class differs; its header still carries its own QoS level.
 
+A slot that expires (response timeout) retires like any other once its SLVERR is released in
+its ID order, so it no longer counts, even while its request packet still waits in the NI (its
+slot may even be reserved again; the generation tells the two apart). When the count reaches
+zero the entry is free, and the next request of that ID (or of another ID that takes the
+entry) takes the VC of its own class: the waiting packet still leaves on its old VC, and a
+request on the other VC may pass it and reach the target first. This is allowed: the expired
+transaction has completed at the AXI port before the entry was freed, so AXI orders no later
+request of its ID behind it; whether and when an expired request still takes effect at the
+target is not defined, as for a request that is still in the network at its expiry, and its
+response is dropped as late (error-protection document, response timeout).
+
 Slot allocation and stalls
 --------------------------
 
@@ -623,15 +634,19 @@ packet contiguity per VC; one slot allocation per packet (every head flit carrie
 allocated and not yet injected, every mapped allocation is injected once, ``lerr_valid`` only once
 for each unmapped write slot, no more parts allocated than the accepted requests contain, an
 allocation only while ``free_valid``); retirement only of a stream that has slots; VC pinning
-(while an ID's tracker entry is counted, all its packets use one VC, the VC of the class of the
-entry's first request); a decode-error event only in the cycle after an unmapped allocation.
+(the packets allocated while an ID's tracker entry is counted all use one VC, the VC of the
+class of the entry's first request, also a packet that leaves after its expired slot retired);
+a decode-error event only in the cycle after an unmapped allocation.
 Class ordering: the first part of a read is allocated only when no earlier accepted read of the
 same AXI ID has parts still to be allocated, its address is that of the oldest such read of its
-ID, and the mapped parts of one read stream (ID tracker entry) leave on the link in the order of
-their allocation (same-ID requests leave in order on their pinned VC); writes are allocated in
-AW order; on the link, when both VCs request, VC 1 is sent unless it was sent in the last 4
-such cycles, and a requesting VC 0 is never passed by more than ``LINK_HI_RUN`` = 4 flits of
-VC 1 in a row.
+ID, and the mapped parts allocated while one stream (ID tracker entry) is counted leave on the
+link in the order of their allocation (same-ID requests leave in order on their pinned VC); a
+packet of the stream's next count passes a waiting packet of an earlier one only from the other
+VC; writes are allocated in AW order; on the link, when both VCs request, VC 1 is sent unless
+it was sent in the last 4 such cycles, and a requesting VC 0 is never passed by more than
+``LINK_HI_RUN`` = 4 flits of VC 1 in a row. The AXI port checks are off while the NI's reset
+input (``noc_rst_n`` of ``bsn_noc``, before its synchronizer; tied high in the unit benches) is
+low, from its fall between clock edges until the synchronized ``rst`` follows.
 
 Verification status
 -------------------

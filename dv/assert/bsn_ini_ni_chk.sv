@@ -11,13 +11,23 @@
 // while its old packet waits) is injected exactly once, and every head flit carries a pending
 // slot and generation; lerr_valid only for a pending unmapped write;
 // retirement only of a stream with allocated slots; a decode-error event only in the cycle after
-// the allocation of an unmapped part. VC pinning: while a stream (ID tracker entry) of a direction
-// has allocated slots, all its packets use one VC, and the first packet of the stream takes the
-// VC of its QoS class (level 2 and 3: VC 1). Class ordering: each allocated part belongs to the
-// oldest accepted request of its AXI ID with parts left (writes: the oldest write), with that
-// part's length, last flag and address in its header; the mapped parts of one stream leave on
-// the link in allocation order; the link sends VC 1 when both VCs request unless VC 1 went in
-// the last LINK_HI_RUN such cycles, so a requesting VC 0 waits at most LINK_HI_RUN cycles.
+// the allocation of an unmapped part. VC pinning: a pinning of a stream (ID tracker entry) of a
+// direction runs from the allocation that finds the stream's count (parts, counted as the ID
+// tracker counts them) at zero until the count is zero again; all packets allocated in one
+// pinning use one VC, and its first packet takes the VC of the QoS class of the pinning's first
+// request (level 2 and 3: VC 1). An expired slot retires like any other, so a pinning can end
+// while a packet of it still waits in the NI (its slot even reserved again): that packet still
+// leaves on its own pinning's VC, and the next pinning of the stream may take the other VC and
+// pass it. This is correct: the expired transaction was completed at the AXI port (SLVERR, in
+// its ID order) before the count reached zero, so no later request of its ID is ordered behind
+// it; its request may still reach the target after later ones, as a timed-out request still in
+// the network may, and its response is dropped as late. Class ordering: each allocated part
+// belongs to the oldest accepted request of its AXI ID with parts left (writes: the oldest
+// write), with that part's length, last flag and address in its header; the mapped parts of one
+// pinning leave on the link in allocation order, and a part passes a pending part of an earlier
+// pinning of its stream only from the other VC; the link sends VC 1 when both VCs request unless
+// VC 1 went in the last LINK_HI_RUN such cycles, so a requesting VC 0 waits at most LINK_HI_RUN
+// cycles.
 // Multicast: a multicast head is one flit at every width, with its part's slot offset and
 // length, a non-empty destination set and the port set of that set at its source; an unrolled
 // multicast part (alloc_heads copies) sends that many unicast heads with the one tag, each with
@@ -162,12 +172,23 @@ module bsn_ini_ni_chk
   int unsigned head_key;  // slot and generation of the head flit (stream order key)
   route_hdr_t head_rt;
   txn_hdr_t head_txn;
-  bit pin_valid[2][ID_TRK_ENTRIES];
-  vc_t pin_vc[2][ID_TRK_ENTRIES];
-  bit epoch_cls[2][ID_TRK_ENTRIES];  // class of a stream's first request
+  // A mapped part pending on the link: its slot and generation (stream order key) and pinning.
+  typedef struct {
+    int unsigned key;
+    int unsigned pinning;
+  } tag_rec_t;
+
   int unsigned stream_outs[2][ID_TRK_ENTRIES];  // parts counted as the ID tracker does
+  // Pinnings, numbered from 1 in the order they start: each stream's current one, the class of
+  // each pinning's first request, the VC of each pinning from its first packet on, and the
+  // pinning of each mapped allocation (slot and generation).
+  int unsigned cur_pin[2][ID_TRK_ENTRIES];
+  int unsigned n_pins;
+  bit pin_cls[int unsigned];
+  vc_t pin_vc[int unsigned];
+  int unsigned tag_pin[ROB_ENTRIES][NumGens];
   ax_rec_t ax_q[2][$];  // accepted requests with parts left, in AXI order
-  int unsigned stream_tags[2][ID_TRK_ENTRIES][$];  // mapped slots of a stream, allocation order
+  tag_rec_t stream_tags[2][ID_TRK_ENTRIES][$];  // mapped parts of a stream, allocation order
   addr_t exp_addr[ROB_ENTRIES][NumGens];  // header address of the part in a slot (generation)
   logic [PKT_LEN_W-1:0] exp_len[ROB_ENTRIES][NumGens];
   logic [FLIT_W-1:0] hdr_lo[NumReqVcs];  // 64-bit flits: head flit waiting for its second flit
@@ -176,6 +197,7 @@ module bsn_ini_ni_chk
   int unsigned lo_wait;  // cycles a requesting VC 0 was not sent
 
   initial reset_seen = 1'b0;
+  initial n_pins = 0;
 
   // AXI port checks: off during reset, and from the fall of the reset input on.
   logic port_off;
@@ -203,6 +225,13 @@ module bsn_ini_ni_chk
     // An exclusive above 16 beats breaks the AXI4 exclusive rules but is within the port's
     // behaviour: the NI refuses it with SLVERR.
     return ok;
+  endfunction
+
+  // The VC of a pinning: that of its first packet once sent, else that of its first request's
+  // class (every class starts on VC 0 while a fault map is applied).
+  function automatic vc_t pin_vc_of(int unsigned pn);
+    if (pin_vc.exists(pn)) return pin_vc[pn];
+    return (pin_cls[pn] && !fault_on) ? VC_REQ_HIGH : VC_REQ_NORMAL;
   endfunction
 
   // Multicast head: slot offset and length of its part, destination set and port set.
@@ -273,7 +302,6 @@ module bsn_ini_ni_chk
           stream_slots[d][s] = 0;
           stream_id[d][s]    = '0;
           stream_outs[d][s]  = 0;
-          pin_valid[d][s]    = 1'b0;
         end
       end
       aw_hs_cnt    = 0;
@@ -286,6 +314,8 @@ module bsn_ini_ni_chk
       for (int d = 0; d < 2; d++) begin
         for (int s = 0; s < ID_TRK_ENTRIES; s++) stream_tags[d][s].delete();
       end
+      pin_cls.delete();
+      pin_vc.delete();
       for (int v = 0; v < NumReqVcs; v++) hdr_wait[v] = 1'b0;
       hi_run  = 0;
       lo_wait = 0;
@@ -382,9 +412,18 @@ module bsn_ini_ni_chk
               d  = (head_rt.pkt_type == PKT_WR_REQ || head_rt.pkt_type == PKT_ATOMIC_REQ ||
                     head_rt.pkt_type == PKT_MCAST_INV) ? 1 : 0;
               st = int'(head_txn.stream);
-              if (st < ID_TRK_ENTRIES) begin
+              if (st < ID_TRK_ENTRIES && int'(head_tag) < ROB_ENTRIES) begin
+                int unsigned pn;
+                int          idx;
+                pn  = tag_pin[head_tag][head_gen];
+                idx = -1;
+                // The oldest pending part of the head's pinning; pending parts of earlier
+                // pinnings before it are passed, which only the other VC may do.
+                for (int i = 0; i < stream_tags[d][st].size(); i++) begin
+                  if (idx < 0 && stream_tags[d][st][i].pinning == pn) idx = i;
+                end
                 a_stream_order :
-                assert (stream_tags[d][st].size() != 0 && stream_tags[d][st][0] == head_key)
+                assert (idx >= 0 && stream_tags[d][st][idx].key == head_key)
                 else
                   $error(
                       "bsn_ini_ni_chk: stream %0d (write %0d) sent slot %0d gen %0d out of order",
@@ -393,32 +432,43 @@ module bsn_ini_ni_chk
                       head_tag,
                       head_gen
                   );
-                if (stream_tags[d][st].size() != 0 && !inj_pending[head_tag][head_gen]) begin
-                  void'(stream_tags[d][st].pop_front());
+                for (int i = 0; i < idx; i++) begin
+                  a_pin_pass :
+                  assert (pin_vc_of(stream_tags[d][st][i].pinning) != out_vc)
+                  else
+                    $error(
+                        "bsn_ini_ni_chk: stream %0d (write %0d) passed an older part on VC %0d",
+                        st,
+                        d,
+                        out_vc
+                    );
                 end
-                if (pin_valid[d][st]) begin
+                if (idx >= 0 && stream_tags[d][st][idx].key == head_key &&
+                    !inj_pending[head_tag][head_gen]) begin
+                  stream_tags[d][st].delete(idx);
+                end
+                if (pin_vc.exists(pn)) begin
                   a_vc_pinned :
-                  assert (out_vc == pin_vc[d][st])
+                  assert (out_vc == pin_vc[pn])
                   else
                     $error(
                         "bsn_ini_ni_chk: stream %0d (write %0d) moved from VC %0d to VC %0d",
                         st,
                         d,
-                        pin_vc[d][st],
+                        pin_vc[pn],
                         out_vc
                     );
                 end else begin
                   a_vc_class :
-                  assert (out_vc == ((epoch_cls[d][st] && !fault_on) ? VC_REQ_HIGH : VC_REQ_NORMAL))
+                  assert (out_vc == pin_vc_of(pn))
                   else
                     $error(
                         "bsn_ini_ni_chk: stream %0d on VC %0d, its first request's class %0d",
                         st,
                         out_vc,
-                        epoch_cls[d][st]
+                        pin_cls[pn]
                     );
-                  pin_valid[d][st] = 1'b1;
-                  pin_vc[d][st]    = out_vc;
+                  pin_vc[pn] = out_vc;
                 end
               end
             end
@@ -577,23 +627,33 @@ module bsn_ini_ni_chk
             end
             exp_addr[free_slot][free_gen] = addr_exp;
             exp_len[free_slot][free_gen]  = len_exp;
-            if (!alloc_decerr && !alloc_rslot)
-              stream_tags[d][alloc_stream].push_back(
-                  int'(free_gen) * ROB_ENTRIES + int'(free_slot));
             if (amo) begin
               // Each part of an atomic counts one slot in its own direction's tracker.
               int unsigned dd;
               dd = alloc_rslot ? 0 : 1;
-              if (stream_outs[dd][alloc_stream] == 0) epoch_cls[dd][alloc_stream] = ax_q[d][k].cls;
+              if (stream_outs[dd][alloc_stream] == 0) begin
+                n_pins++;
+                cur_pin[dd][alloc_stream] = n_pins;
+                pin_cls[n_pins]           = ax_q[d][k].cls;
+              end
               stream_outs[dd][alloc_stream] += 1;
               ax_q[d][k].started = 1'b1;
             end else if (!ax_q[d][k].started) begin
               // The ID tracker counts every part of a request from its first part on.
               if (stream_outs[d][alloc_stream] == 0) begin
-                epoch_cls[d][alloc_stream] = ax_q[d][k].cls;
+                n_pins++;
+                cur_pin[d][alloc_stream] = n_pins;
+                pin_cls[n_pins]          = ax_q[d][k].cls;
               end
               stream_outs[d][alloc_stream] += ax_q[d][k].parts;
               ax_q[d][k].started = 1'b1;
+            end
+            if (!alloc_decerr && !alloc_rslot) begin
+              tag_rec_t tr;
+              tr.key                       = int'(free_gen) * ROB_ENTRIES + int'(free_slot);
+              tr.pinning                   = cur_pin[d][alloc_stream];
+              tag_pin[free_slot][free_gen] = cur_pin[d][alloc_stream];
+              stream_tags[d][alloc_stream].push_back(tr);
             end
             ax_q[d][k].parts--;
             ax_q[d][k].part++;
@@ -614,7 +674,6 @@ module bsn_ini_ni_chk
           id_slots[0][stream_id[0][retire_r_stream]]--;
         end
         if (stream_outs[0][retire_r_stream] != 0) stream_outs[0][retire_r_stream]--;
-        if (stream_outs[0][retire_r_stream] == 0) pin_valid[0][retire_r_stream] = 1'b0;
       end
       if (retire_b_valid) begin
         a_retire_b :
@@ -626,7 +685,6 @@ module bsn_ini_ni_chk
           id_slots[1][stream_id[1][retire_b_stream]]--;
         end
         if (stream_outs[1][retire_b_stream] != 0) stream_outs[1][retire_b_stream]--;
-        if (stream_outs[1][retire_b_stream] == 0) pin_valid[1][retire_b_stream] = 1'b0;
       end
     end
   end
