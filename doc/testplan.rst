@@ -1009,6 +1009,36 @@ not run (no 16-router build).
 * The other ``top_edge`` lines of ``top.list`` and ``top_random.list`` on the same build pass,
   but ``amo_rand`` (known failure).
 
+Port checks at a reset assertion; VC pinning after an expiry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run from the binaries (``build/nocov/<build>/sim +test=<t> +verilator+rand+reset+2``, the
+list's arguments, seed 1 unless given, two at a time; pass rule of ``dv/scripts/run_tests.sh``)
+on the tree where the initiator NI, adapter and QoS regulator checkers take the reset inputs and
+the initiator NI checker pins VCs per count of the ID tracker entry (no RTL change).
+
+* ``reset_assert_async``, ``top_edge``: on a build with the checkers as they were before, it
+  stops in round 0 at the first reset (``bsn_qos_chk`` ``a_dn_aw_stable``, initiator 2); with
+  ``+verilator+error+limit+1000`` the same run shows ``a_aw_stable`` and ``a_w_stable`` of the
+  initiator NI checker (initiator 0), ``a_agent_aw_hold`` and ``a_agent_w_hold`` of the adapter
+  checker (initiators 0, 1 and 2; ``a_ni_aw_hold`` too at the synchronous initiator 0) and
+  ``a_up_aw_stable`` and ``a_dn_aw_stable`` of the regulator checker, at all three resets, each
+  with an AW waiting at initiators 0 and 2. With the mended checkers it passes: 3 of 3 resets
+  with an AW waiting at initiators 0 and 2. ``top_server`` (``+txns=2``): passes, 3 of 3 at
+  initiator 0.
+* ``rsp_timeout_backlog``, both lines: before, ``a_vc_pinned`` ("stream 2 (write 0) moved from
+  VC 1 to VC 0"; with ``+backlog_rw=1`` "stream 1 (write 0) moved from VC 0 to VC 1"); now both
+  pass, 144 of 144 transactions SLVERR each.
+* Every ``top_edge`` line of ``top.list`` and ``top_random.list`` (64): 63 pass; ``hdr_timeout``
+  fails as its known-failures entry says (kind 5 at node 1 port 0 VC 1 where HDR_RTR at node 3
+  is expected).
+* ``top_server``: ``rand_rw`` seed 1, ``mcast_mixed``, ``mcast_narrow``, ``reset_release``,
+  ``qch_reset``, ``rsp_timeout`` part 1, ``reset_traffic`` and ``rsp_timeout_wlast`` pass; the
+  other server-mesh lines were not run.
+* Unit lists of the builds that bind the changed checkers: ``ini_ni_smoke`` (3 lines on two
+  builds), ``adapter_smoke`` (3), ``adapter`` (45 on five builds), ``qos_smoke`` (6), ``qos``
+  (27 on two builds): all pass.
+
 Node bypass
 ~~~~~~~~~~~
 
