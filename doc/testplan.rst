@@ -1024,8 +1024,11 @@ the initiator NI checker pins VCs per count of the ID tracker entry (no RTL chan
   checker (initiators 0, 1 and 2; ``a_ni_aw_hold`` too at the synchronous initiator 0) and
   ``a_up_aw_stable`` and ``a_dn_aw_stable`` of the regulator checker, at all three resets, each
   with an AW waiting at initiators 0 and 2. With the mended checkers it passes: 3 of 3 resets
-  with an AW waiting at initiators 0 and 2. ``top_server`` (``+txns=2``): passes, 3 of 3 at
-  initiator 0.
+  with an AW waiting at initiators 0 and 2. ``top_server`` (``+txns=2``), with the checkers as
+  they were before (error limit 1000): ``a_agent_aw_hold`` of initiator 0's adapter at all three
+  resets (and of initiators 1, 3, 9 and 10 at one each), ``a_agent_w_hold`` and the regulator's
+  ``a_up_aw_stable`` and ``a_dn_aw_stable``, 3 of 3 resets with an AW waiting at initiator 0;
+  with the mended checkers it passes, 3 of 3 at initiator 0.
 * ``rsp_timeout_backlog``, both lines: before, ``a_vc_pinned`` ("stream 2 (write 0) moved from
   VC 1 to VC 0"; with ``+backlog_rw=1`` "stream 1 (write 0) moved from VC 0 to VC 1"); now both
   pass, 144 of 144 transactions SLVERR each.
