@@ -1041,6 +1041,10 @@ the initiator NI checker pins VCs per count of the ID tracker entry (no RTL chan
 * Unit lists of the builds that bind the changed checkers: ``ini_ni_smoke`` (3 lines on two
   builds), ``adapter_smoke`` (3), ``adapter`` (45 on five builds), ``qos_smoke`` (6), ``qos``
   (27 on two builds): all pass.
+* A fault planted in a copy of the ID tracker (a hit returns the request's own class, not the
+  pinned VC), on a ``top_edge`` build of that copy: the mended checker stops ``rand_rw``
+  (``+txns=200``) at ``a_stream_order`` and ``rsp_timeout_backlog`` part 1 at ``a_vc_pinned``
+  ("stream 0 (write 0) moved from VC 1 to VC 0").
 
 Node bypass
 ~~~~~~~~~~~
