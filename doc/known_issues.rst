@@ -11,16 +11,6 @@ test plans and unit documents.
 Failing tests and missed targets
 --------------------------------
 
-* Checkers on an asynchronous reset assertion: the initiator NI checker (``a_aw_stable``) and the
-  adapter checker (``a_agent_aw_hold``) are disabled by the synchronized reset, which rises two
-  edges after the reset input falls, so they can judge a port whose reset input is already low;
-  not yet corrected (the checkers see no reset input in the unit builds). ``top_edge
-  reset_assert_async`` passes on seed 1 without reaching that case.
-* ``top_edge rsp_timeout_backlog`` (both lines): a slot reserved again after its expiry while its
-  old packet still waits in the NI: ``a_alloc_once`` and the expected-header checks now key by
-  slot and generation, but the stream checker ``a_vc_pinned`` then stops the run ("stream 2
-  (write 0) moved from VC 1 to VC 0"); the checker is not yet corrected for a stream whose
-  expired slot is reused (seed 1, ``make test LIST=top``).
 * ``top_server hotspot`` (missed, and failing): the target's R channel is busy 0.768 and 0.748 of
   the cycles in phases 1 and 2 against the test's own floor of 0.80, R waiting for the target NI
   0.150 and 0.101; only that floor's message is listed. The customer's figures pass in the same
