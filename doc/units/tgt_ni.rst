@@ -809,11 +809,14 @@ Synthesis results (make synth)
 
 Current figure (``bash syn/synth.sh tgt_ni``, 2026-12-21, with the port budgets, minimum delays,
 driving cell and load of the layout document's Constraints section, the fault configuration
-registered at the input and ``last_vc`` set by the lane openings): 64,391 cells, 9,150.4 um2, worst
-setup slack +102.7 ps at the slow corner, from the VC 1 ejection FIFO's read pointer (name lost in
-synthesis) through its read data, the acceptance and the first-hop route into the tracker's
-allocation record (``u_trk.rec_q``), 28 cells: the +80 ps floor is met. That path does not pass
-through the response path; on the netlist of the tree before the ``last_vc`` change it has +233.5 ps
+registered at the input, ``last_vc`` set by the lane openings and stage 1 of the output
+arbitration alternating between the lanes): 64,490 cells, 9,156.6 um2, worst setup slack +195.3 ps
+at the slow corner, from a register whose name synthesis lost into the write data buffer's
+beat-valid flags (``u_wdb.beat_vld_q``), 24 cells: the +80 ps floor is met. With the lanes ranked by
+level in stage 1 the figure was 64,391 cells, 9,150.4 um2, +102.7 ps, from the VC 1 ejection FIFO's
+read pointer (name lost in synthesis) through its read data, the acceptance and the first-hop route
+into the tracker's allocation record (``u_trk.rec_q``), 28 cells. That path does not pass through
+the response path; on the netlist of the tree before the ``last_vc`` change it has +233.5 ps
 (OpenSTA by hand), where the worst path, +187.9 ps (64,324 cells), went through the write data
 buffer's write-address select into its beat-valid flags (``u_wdb.beat_vld_q``; now +197.2 ps): the
 flow's ABC mapping of unchanged tracker logic differs between the two netlists. The worst path from

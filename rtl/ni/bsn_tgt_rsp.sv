@@ -6,9 +6,9 @@
 // from the tracker). With both lanes open, a beat of a third ARID, or a B waiting while both VCs
 // carry an open packet, closes the lane that opened first. B: looked up by BID in the tracker
 // into a one-flit response register; it takes a VC with no open packet on the link (the one
-// other than last_vc first). Output: stage 1 ranks the two lanes, stage 2 the winner against B,
-// each by QoS level (equal levels alternate), the lower after HI_BURST losses in a row
-// (bsn_arb_2class). Credits per response VC (bsn_tgt_rsp_crd), usable in their arrival cycle.
+// other than last_vc first). Output: stage 1 alternates between the lanes whatever their levels;
+// stage 2 ranks the winner against B by QoS level (equal levels alternate), the lower after
+// HI_BURST losses in a row (bsn_arb_2class). Credits per VC (bsn_tgt_rsp_crd), usable on arrival.
 // Latency: R handshake in cycle t, header in the output register at the end of t+1, on net_out
 // in t+2; each beat leaves one cycle after the next beat of its ARID arrives (or at once as the
 // tail). B handshake in t, B response register in t+1, on net_out in t+2 at the earliest.
@@ -131,14 +131,6 @@ module bsn_tgt_rsp
   logic       [      ProtW-1:0] lane_prot       [Lanes];
   logic       [      Lanes-1:0] lane_gnt;
   // Stage 1: lane against lane
-  logic                         l1_higher;
-  logic                         l0_higher;
-  logic                         l_differ;
-  logic                         l_req_hi;
-  logic                         l_req_lo;
-  logic                         l_gnt_hi;
-  logic                         unused_l_gnt_lo;
-  logic                         unused_l_turn;
   logic                         r_sel;
   logic                         lane_rr_q;
   logic                         r_can;
@@ -363,49 +355,19 @@ module bsn_tgt_rsp
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 1: lane against lane. The higher QoS level goes; equal levels alternate; the lower
-  // goes after HI_BURST R flits of the higher one sent in a row while it could go (a unit ends
-  // only when the R flit is sent, so a cycle in which B wins stage 2 counts for neither).
+  // Stage 1: lane against lane, whatever the QoS levels of their packets: with both able to
+  // go the lane not sent last goes, so a lane closing its packet never holds the other back and
+  // both response VCs stay in use. The register changes only when both can go and R is sent.
   // ---------------------------------------------------------------------------------------------
-  assign l1_higher = (lane_qos[1] > lane_qos[0]);
-  assign l0_higher = (lane_qos[0] > lane_qos[1]);
-  assign l_differ  = l1_higher || l0_higher;
-  assign l_req_hi  = l_differ && (l1_higher ? lane_can[1] : lane_can[0]);
-  assign l_req_lo  = l_differ && (l1_higher ? lane_can[0] : lane_can[1]);
-
-  bsn_arb_2class #(
-      .RUN           (HI_BURST),
-      .LO_IDLE_CLEARS(1'b1)
-  ) u_lane_arb (
-      .clk    (clk),
-      .rst    (rst),
-      .req_lo (l_req_lo),
-      .req_hi (l_req_hi),
-      .lo_end (gnt_r),
-      .hi_end (gnt_r),
-      .gnt_lo (unused_l_gnt_lo),
-      .gnt_hi (l_gnt_hi),
-      .lo_turn(unused_l_turn)
-  );
-
-  always_comb begin
-    if (l_differ) begin
-      r_sel = l_gnt_hi ? l1_higher : !l1_higher;
-    end else if (lane_can == '1) begin
-      r_sel = lane_rr_q;
-    end else begin
-      r_sel = lane_can[1];
-    end
-  end
+  assign r_sel = (lane_can == '1) ? lane_rr_q : lane_can[1];
 
   assign r_can = (lane_can != '0);
   assign r_qos = lane_qos[r_sel];
 
-  // Equal levels: the lane not sent last goes next.
   always_ff @(posedge clk) begin
     if (rst) begin
       lane_rr_q <= 1'b0;
-    end else if (gnt_r && lane_can == '1 && !l_differ) begin
+    end else if (gnt_r && lane_can == '1) begin
       lane_rr_q <= !r_sel;
     end
   end
