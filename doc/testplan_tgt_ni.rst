@@ -31,10 +31,10 @@ one packet, and the model checks every response flit against it: its VC, head, b
 and beat, the header's ``beat_ofs``, and that a flit goes whenever one could. Timing from the
 documents: the R and B skid buffers add a cycle (common cells, ``bsn_skid_buf``), the B register
 one more (B handshake to B flit: 3 cycles), a flit on ``net_out`` was selected a cycle earlier;
-which flit the output arbitration sends is taken from the link and checked against the QoS
-ranking of the lanes where the page leaves no choice (a higher level first when the lower could
-not go in the cycle before, at most ``HI_BURST`` = 4 higher-level flits passing a lower one, equal
-levels alternating). One choice the page leaves open: a B sent and a lane opened in one cycle
+which flit the output arbitration sends is taken from the link and checked against stage 1 of
+the page's output arbitration, whatever the QoS levels: in two cycles in a row in which both lanes
+can go and an R flit is sent, the other lane goes, and a lane's flit that can go is passed by at
+most one flit of the other lane. One choice the page leaves open: a B sent and a lane opened in one cycle
 both set ``last_vc``; the model then leaves the next choice between two idle lanes open and binds
 it by that lane's first flit (a beat so placed counts as undecided). After a flit against the
 rules the model reports it with the lane's state and the closing rule that applied, does not

@@ -79,5 +79,9 @@ bind bsn_tgt_ni bsn_tgt_ni_chk #(
     .rsp_lane_id0 (u_rsp.lane_id[0]),
     .rsp_lane_id1 (u_rsp.lane_id[1]),
     .rsp_lane_cnt0(5'(u_rsp.g_lane[0].u_lane.count_q)),
-    .rsp_lane_cnt1(5'(u_rsp.g_lane[1].u_lane.count_q))
+    .rsp_lane_cnt1(5'(u_rsp.g_lane[1].u_lane.count_q)),
+    .rsp_lane_can ({u_rsp.g_lane[1].u_lane.can, u_rsp.g_lane[0].u_lane.can}),
+    .rsp_lane_qos0(u_rsp.g_lane[0].u_lane.qos),
+    .rsp_lane_qos1(u_rsp.g_lane[1].u_lane.qos),
+    .rsp_lane_gnt ({u_rsp.g_lane[1].u_lane.gnt, u_rsp.g_lane[0].u_lane.gnt})
 );

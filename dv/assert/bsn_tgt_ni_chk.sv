@@ -15,8 +15,9 @@
 // in a row while the NI holds a credit of it (no open packet waits on the subordinate), and
 // every response header's qos equal to its request's (matched by source node and tag). Response
 // lanes: at most RSP_LANE_BEATS beats each, never the same ID in both open lanes. Output
-// arbitration: when R and B both can go at different QoS levels, the higher goes unless it went
-// in the last HI_BURST such cycles.
+// arbitration: a lane's flit that can go is passed by at most one flit of the other lane; an R or
+// B flit that can go by at most HI_BURST flits of the other kind in a row; when R and B both can
+// go at different QoS levels, the higher goes unless it went in the last HI_BURST such cycles.
 // Tracker (reference model from the acceptance and free events): no allocation of an entry in
 // use, no R or B for an entry that expects none (an atomic expects B and, Load, Swap, Compare,
 // R; it frees with both), low-class entries at most TRK_ENTRIES - HI_RESERVED, and a
@@ -111,16 +112,21 @@ module bsn_tgt_ni_chk
     input logic       [           TGT_ID_W-1:0] rsp_lane_id0,
     input logic       [           TGT_ID_W-1:0] rsp_lane_id1,
     input logic       [                    4:0] rsp_lane_cnt0,
-    input logic       [                    4:0] rsp_lane_cnt1
+    input logic       [                    4:0] rsp_lane_cnt1,
+    // Response lanes: a flit that can go (with a credit of the lane's VC), its QoS level, grant
+    input logic       [                    1:0] rsp_lane_can,
+    input logic       [        QOS_LEVEL_W-1:0] rsp_lane_qos0,
+    input logic       [        QOS_LEVEL_W-1:0] rsp_lane_qos1,
+    input logic       [                    1:0] rsp_lane_gnt
 );
 
   localparam int unsigned SrcIdW = TGT_ID_W - 1 - STREAM_W;  // top ID bit: exclusive range
   localparam int unsigned NumIds = 1 << TGT_ID_W;
   // Longest run of cycles an open response packet may send nothing while the NI holds a credit
-  // of its VC: the hold time, the close and the send, and (HI_BURST + 1)^2 - 1 flits of the
-  // two-stage output arbitration.
+  // of its VC: the hold time, the close and the send, and 2 x (HI_BURST + 1) - 1 flits of the
+  // two-stage output arbitration (one flit of the other lane, HI_BURST B flits before each R).
   localparam int unsigned OpenWaitMax = bsn_tgt_rsp_pkg::RSP_HOLD_MAX + 2 +
-      (bsn_tgt_pkg::HI_BURST + 1) * (bsn_tgt_pkg::HI_BURST + 1);
+      2 * (bsn_tgt_pkg::HI_BURST + 1);
 
   bit                       reset_seen;
   // Link credit models
@@ -132,6 +138,11 @@ module bsn_tgt_ni_chk
   // Lane opened in the cycle before (it counts for last_vc from the cycle after its own)
   logic        [       1:0] lane_new_q;
   int unsigned              rank_run;
+  // Flits passing a flit that can go, in a row: of the other lane (per lane), of the other kind
+  // (R, B)
+  int unsigned              lane_pass   [          2];
+  int unsigned              r_pass;
+  int unsigned              b_pass;
   // QoS level of the last request seen per {source node, tag}
   logic        [       1:0] req_qos     [int];
   route_hdr_t               out_rt;
@@ -195,6 +206,9 @@ module bsn_tgt_ni_chk
       last_new_vc = VC_RSP_ESCAPE;
       lane_new_q  = '0;
       rank_run    = 0;
+      lane_pass   = '{default: 0};
+      r_pass      = 0;
+      b_pass      = 0;
       req_qos.delete();
       aw_done  = 0;
       w_bursts = 0;
@@ -330,7 +344,41 @@ module bsn_tgt_ni_chk
       end else begin
         rank_run = 0;
       end
-      if (rank_run > bsn_tgt_pkg::HI_BURST) err("lower-level response flit passed too often");
+      // Passes: a flit that can go keeps that state until it is sent, unless its VC runs out of
+      // credits; stage 1 alternates the lanes, stage 2 ranks R against B.
+      for (int l = 0; l < 2; l++) begin
+        if (!rsp_lane_can[l] || rsp_lane_gnt[l]) begin
+          lane_pass[l] = 0;
+        end else if (rsp_lane_gnt[1-l]) begin
+          lane_pass[l]++;
+          if (lane_pass[l] > 1) begin
+            err($sformatf(
+                "response lane %0d (QoS %0d) passed by %0d flits of lane %0d (QoS %0d) in a row",
+                l,
+                (l == 0) ? rsp_lane_qos0 : rsp_lane_qos1,
+                lane_pass[l],
+                1 - l,
+                (l == 0) ? rsp_lane_qos1 : rsp_lane_qos0
+                ));
+          end
+        end
+      end
+      if (!rsp_r_can || rsp_gnt_r) begin
+        r_pass = 0;
+      end else if (rsp_gnt_b) begin
+        r_pass++;
+        if (r_pass > bsn_tgt_pkg::HI_BURST) begin
+          err($sformatf("R flit passed by %0d B flits in a row", r_pass));
+        end
+      end
+      if (!rsp_b_can || rsp_gnt_b) begin
+        b_pass = 0;
+      end else if (rsp_gnt_r) begin
+        b_pass++;
+        if (b_pass > bsn_tgt_pkg::HI_BURST) begin
+          err($sformatf("B flit passed by %0d R flits in a row", b_pass));
+        end
+      end
       // W after its AW (handshaken in an earlier cycle), WLAST after AWLEN + 1 beats.
       if (wvalid && wready) begin
         if (aw_done <= w_bursts) begin

@@ -7,15 +7,15 @@
 // body beat that is not the held one, the tail when closing), the B's VC (no read packet on the
 // link, with a credit, not last_vc first) and last_vc. So it decides for every beat its lane
 // (VC) and whether it starts a packet, and checks every response flit: VC, kind, read and beat,
-// beat offset. The link's timing is an input (which flit went in which cycle), the output
-// arbitration is checked against the document's QoS ranking bounds. Timing taken from the
-// document: the R and B skid buffers add one cycle (common cells, bsn_skid_buf), the B register
-// one more (B handshake to its flit on net_out: 3 cycles), a flit on net_out was selected in the
-// cycle before. Where the document leaves the order open (a B sent and a lane opened in the same
-// cycle set last_vc) the next choice between two idle lanes is bound by the first flit of the
-// opened lane. A new packet on the other VC than the rules give is reported and then followed;
-// after any other flit against the rules the model stops deciding (the beats in flight count as
-// undecided) and starts again once nothing is in flight.
+// beat offset. The link's timing is an input (which flit went in which cycle); the output
+// arbitration's stage 1 is checked against the document (the lanes alternate). Timing taken from
+// the document: the R and B skid buffers add one cycle (common cells, bsn_skid_buf), the B
+// register one more (B handshake to its flit on net_out: 3 cycles), a flit on net_out was
+// selected in the cycle before. Where the document leaves the order open (a B sent and a lane
+// opened in the same cycle set last_vc) the next choice between two idle lanes is bound by the
+// first flit of the opened lane. A new packet on the other VC than the rules give is reported
+// and then followed; after any other flit against the rules the model stops deciding (the beats
+// in flight count as undecided) and starts again once nothing is in flight.
 class tgt_ni_rsp_lane_model;
   typedef struct {
     int          arid;
@@ -88,12 +88,12 @@ class tgt_ni_rsp_lane_model;
   bit last_is_lane;  // the last new packet was a lane opening (not a B)
   int unsigned crd[2];
   bit breg;  // B register full
-  // QoS ranking checks
-  bit go_q[2];
-  int unsigned pkt_q[2];
-  int unsigned pkt_n[2];
-  int unsigned wait_hi[2];
-  int unsigned wait_eq[2];
+  // Output arbitration, stage 1: flits of the other lane sent while the lane's flit could go
+  // (in a row), and the lane sent in the last cycle both lanes could go (alt_known: since the
+  // model last started).
+  int unsigned wait_lane[2];
+  int alt_last;
+  bit alt_known;
   // Resynchronisation after a flit against the rules
   bit lost;
   int unsigned obs_open[2];
@@ -143,15 +143,13 @@ class tgt_ni_rsp_lane_model;
 
   protected function void idle_lanes();
     for (int l = 0; l < 2; l++) begin
-      st[l]       = L_IDLE;
-      id[l]       = -1;
-      req[l]      = -1;
-      hdr_sent[l] = 1'b0;
-      hold[l]     = 0;
-      close_nx[l] = 1'b0;
-      go_q[l]     = 1'b0;
-      wait_hi[l]  = 0;
-      wait_eq[l]  = 0;
+      st[l]        = L_IDLE;
+      id[l]        = -1;
+      req[l]       = -1;
+      hdr_sent[l]  = 1'b0;
+      hold[l]      = 0;
+      close_nx[l]  = 1'b0;
+      wait_lane[l] = 0;
       buff[l].delete();
     end
     skid.delete();
@@ -166,6 +164,8 @@ class tgt_ni_rsp_lane_model;
     end
     wc_pend      = "";
     last_is_lane = 1'b0;
+    alt_last     = 0;
+    alt_known    = 1'b0;
   endfunction
 
   // Reset of the NI: lanes idle, last_vc = VC 2, credits VC_DEPTH.
@@ -183,8 +183,6 @@ class tgt_ni_rsp_lane_model;
     for (int l = 0; l < 2; l++) begin
       crd[l]      = vc_depth;
       obs_open[l] = 0;
-      pkt_n[l]    = 0;
-      pkt_q[l]    = 0;
     end
   endfunction
 
@@ -460,8 +458,7 @@ class tgt_ni_rsp_lane_model;
           close_why[l]   = "";
           last_vc        = l;
           last_vc_known  = 1'b1;
-          pkt_n[l]++;
-          opened = 1'b1;
+          opened         = 1'b1;
           n_new++;
         end else begin
           l = -1;
@@ -667,55 +664,41 @@ class tgt_ni_rsp_lane_model;
       end
     end
     if (lost) return;
-    // QoS ranking between the lanes (output arbitration, stage 1), checked where the document
-    // leaves no choice: a higher level goes first; the lower level goes after at most HI_BURST
-    // higher-level flits sent while it could go; equal levels alternate.
+    // Output arbitration, stage 1: the lanes alternate whatever the QoS levels of their packets.
+    // The alternation register changes whenever both lanes can go and an R flit is sent, so in
+    // two such cycles in a row the other lane goes; a lane's flit that can go is passed by at
+    // most one flit of the other lane (a flit that can go keeps that state until it is sent,
+    // unless its VC runs out of credits).
     for (int j = 0; j < 2; j++) begin
-      if (!go[j] || sent_l == j || pkt_n[j] != pkt_q[j] || pkt_n[1-j] != pkt_q[1-j]) begin
-        wait_hi[j] = 0;
-        wait_eq[j] = 0;
-      end
+      if (!go[j] || sent_l == j) wait_lane[j] = 0;
     end
     if (sent_l >= 0 && go[0] && go[1]) begin
       int w;
       w = 1 - sent_l;
       n_arb_checked++;
-      if (qos[sent_l] < qos[w] && !go_q[sent_l] && pkt_n[0] == pkt_q[0] && pkt_n[1] == pkt_q[1])
-      begin
+      wait_lane[w]++;
+      if (wait_lane[w] > 1) begin
         err(x, $sformatf(
-            "lane %0d (QoS %0d) sent before lane %0d (QoS %0d), %s",
+            "lane %0d (QoS %0d) passed %0d times in a row by lane %0d (QoS %0d)%s",
+            w,
+            qos[w],
+            wait_lane[w],
+            sent_l,
+            qos[sent_l],
+            " while it could go: stage 1 lets at most one flit of the other lane pass"
+            ), 1'b0);
+      end else if (alt_known && sent_l == alt_last) begin
+        err(x, $sformatf(
+            "lane %0d (QoS %0d) sent again with lane %0d (QoS %0d) able to go, %s",
             sent_l,
             qos[sent_l],
             w,
             qos[w],
-            "which could go: the higher level goes first"
+            "as in the last cycle both lanes could go: stage 1 alternates"
             ), 1'b0);
-      end else if (qos[sent_l] > qos[w]) begin
-        wait_eq[w] = 0;
-        wait_hi[w]++;
-        if (wait_hi[w] > hi_burst) begin
-          err(x, $sformatf(
-              "lane %0d (QoS %0d) passed %0d times in a row by lane %0d (QoS %0d)",
-              w,
-              qos[w],
-              wait_hi[w],
-              sent_l,
-              qos[sent_l]
-              ), 1'b0);
-        end
-      end else if (qos[sent_l] == qos[w]) begin
-        wait_hi[w] = 0;
-        wait_eq[w]++;
-        if (wait_eq[w] > 1) begin
-          err(x, $sformatf(
-              "lane %0d passed twice in a row by lane %0d at equal QoS %0d", w, sent_l, qos[w]),
-              1'b0);
-        end
       end
-    end
-    for (int j = 0; j < 2; j++) begin
-      go_q[j]  = go[j];
-      pkt_q[j] = pkt_n[j];
+      alt_last  = sent_l;
+      alt_known = 1'b1;
     end
     if (lost) return;
     // 4. A B waiting while both lanes are open with their headers on the link closes the older.

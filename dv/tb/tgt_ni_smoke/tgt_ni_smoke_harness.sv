@@ -1481,7 +1481,7 @@ module tgt_ni_smoke_harness
               $sformatf("(%0d by a B)", lane_mdl.n_close3_b)));
       $display("MEASURE %s %s: lane model %0d findings (%0d %s), %0d %s, %0d %s", NAME, test,
                lane_mdl.n_err, lane_mdl.n_vc_err, "new packets on the other VC",
-               lane_mdl.n_arb_checked, "cycles with both lanes able to send ranked by QoS",
+               lane_mdl.n_arb_checked, "cycles with both lanes able to send, checked to alternate",
                lane_mdl.n_vc_order, "choices between idle lanes after headers left out of order");
       if (rd_pkts < lane_mdl.n_new || rd_pkts > lane_mdl.n_new + lane_mdl.n_either) begin
         fail($sformatf(
