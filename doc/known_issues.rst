@@ -21,19 +21,6 @@ Failing tests and missed targets
   give the wait figure follow a third of the flits, so that figure is not fully measured; not
   analysed and not listed, so the line fails ``make test`` (its ``make test LIST=top`` line, run
   from the binary on seed 1).
-* ``tgt_ni_smoke rsp_stream_loop6`` (server-mesh): ``RREADY`` high on 0.899 of 2,279 cycles against
-  the floor of 0.90 on seeds 1 and 5 (0.901 to 0.909 on seeds 2, 3, 4 and 6; the header bounds it at
-  16/17 = 0.941). Cause: the target NI page's stage-1 output arbitration ranks the two lanes by QoS
-  level, and the bench gives each read a random level. A higher-level lane that receives a burst
-  sends ahead of the lower-level lane, which is still draining the previous read when the next
-  read's first beat arrives; that beat waits for an idle lane, and afterwards one lane sends alone
-  on its VC's credit loop. Seed 1, window of 2,279 cycles: ``RREADY`` low on 231, of which 195 with
-  both lanes closing at different levels and the next read waiting for a lane, 36 with its own lane
-  full (at 16/17 only these, one per read: 128); the link idle on 102, each with one lane busy, out
-  of credits, and the other idle. With stage 1 alternating whatever the levels (on a copy of the
-  RTL) seeds 1 to 6 give 0.941, but the bench's lane model, which follows the page, then reports the
-  ranking in ``rsp_b_open`` and ``rsp_third_id``: the page's ranking rule and the model have to
-  change together, which has not been done (``make test LIST=tgt_ni_smoke``).
 * Multicast under node bypass: ``mcast_bypass`` passed the model's checks but failed the hop
   checker at both tops in the clean-clone CI run of this tree: a bypassed NI's copy to its own
   tile comes in and leaves on the bypass port, a turn the router document's bypass routing

@@ -104,7 +104,7 @@ configurations in each test (server-mesh / edge-pair), on this tree's RTL:
   the header and reported these beats as the RTL's.
 * ``rsp_third_id`` passes: 1,536 beats each, 749 / 701 packets, 653 / 601 closings for a third
   ARID, 0 undecided, 0 findings; 151 / 322 cycles with both lanes able to send checked against
-  the QoS ranking. Seeds 2 to 6 pass as well.
+  the stage-1 rule of the time (the QoS ranking). Seeds 2 to 6 pass as well.
 * ``rsp_b_open`` passes on seeds 1 to 6 at both configurations: every flit as the lane model
   gives (0 findings, 0 undecided), 51 to 79 closings by a B per run; the choice between two idle
   lanes after two headers left out of their lanes' opening order occurs at edge-pair on seeds 1,

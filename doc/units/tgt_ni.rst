@@ -305,7 +305,7 @@ one VC carries ``VC_DEPTH`` / 5 flits per cycle, less than the one beat per cycl
 subordinate. With 16-beat reads streamed back to back, reads alternate between the lanes; a lane
 receives its burst of 17 flits (header and 16 beats) in 17 cycles (16 beats, and the cycle the
 header costs on the link), while the other lane still drains the backlog of the previous read. While
-both lanes have flits they alternate on the link (equal QoS levels), so a lane with backlog ``b``
+both lanes have flits they alternate on the link (stage 1 of the output arbitration), so a lane with backlog ``b``
 drains in ``2b`` cycles while the receiving lane gains ``b`` flits of backlog; after that the
 receiving lane has the link but its VC carries less than a flit per cycle, so its backlog still
 grows until its burst ends. The backlog at the end of a burst, ``b'``, is ``b`` plus that growth,
@@ -763,18 +763,15 @@ every read in exactly one packet (160 packets for 160 reads, at most 2 open at o
 ======================  ==================  ==================
 rsp_stream              0.942               0.940
 rsp_interleave          0.941               0.941
-rsp_stream_loop6        0.903               0.727 (no floor)
+rsp_stream_loop6        0.941               0.727 (no floor)
 rsp_interleave_loop6    0.941               0.753 (no floor)
 ======================  ==================  ==================
 
-``rsp_stream_loop6`` at server-mesh is held below 16/17 by the QoS ranking of the two lanes, not
-by the buffers: the bench gives successive reads random levels, so the higher-level lane takes
-up to ``HI_BURST`` flits of every ``HI_BURST`` + 1 while the lower-level lane still drains the
-previous read, which then is not idle when the read after next arrives. With equal levels the
-same stream is at 16/17 (the cycle count behind the buffer size gives 0.941 with alternation,
-0.891 with the ranking and random levels; a larger buffer does not change the ranked figure).
-Edge-pair's 2-flit VCs on the 5-cycle loop carry 2/5 flits per cycle each, 0.8 together, which
-bounds R there at 0.8 x 16/17.
+``rsp_stream_loop6`` at server-mesh was held below 16/17 (0.899 on seeds 1 and 5) while stage 1
+of the output arbitration ranked the two lanes by level: the bench gives successive reads random
+levels, so a higher-level lane sent ahead while the lower-level one still drained the previous
+read, which then was not idle when the read after next arrived. With the lanes alternating
+whatever the levels it is at 16/17 (0.941 on seeds 1 to 6, ``make test LIST=tgt_ni_smoke``).
 
 Also run by hand, not by a make target: Verilator line coverage (``--coverage-line``) over the
 ten tests hits every line of ``bsn_tgt_eject``, ``bsn_tgt_trk``, ``bsn_tgt_wdb`` and
