@@ -15,7 +15,11 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO    = 2 2
 export ADDER_MAP_FILE      =
 
-# Floorplan: core sized from the synthesized area at 50 percent, which leaves room for the
-# buffers of timing repair and for routing.
-export CORE_UTILIZATION    = 50
+# Floorplan: core sized from the synthesized area at 35 percent, which leaves room for the
+# buffers of timing repair (about 3,500 hold buffers on its input registers) and for routing.
+export CORE_UTILIZATION    = 35
 export PLACE_DENSITY       = 0.60
+
+# Timing repair's buffer limit (syn/pnr/repair_limit.tcl).
+export PRE_CTS_TCL         = $(REPO)/syn/pnr/repair_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(REPO)/syn/pnr/repair_limit.tcl
