@@ -264,8 +264,9 @@ Per VC:
 Lookahead: for each head, two candidate outputs are evaluated: the productive x port (E or W)
 and the productive y port (N or S), each giving the XY route at the neighbour behind it
 (``xy_route_next``); a head whose route is L keeps ``PORT_L``. When a head leaves, its ``route``
-field is replaced by the lookahead route of the port it leaves on; every other bit of the flit
-(payload, sideband, type) passes unchanged, and body and tail flits pass entirely unchanged. The
+field is replaced by the lookahead route of the port it leaves on and its ``hpar`` corrected for
+the new route (see hpar below); every other bit of the flit (payload, sideband, type) passes
+unchanged, and body and tail flits pass entirely unchanged. The
 computation sits in the buffer-write cycle (from the link) or, for a queued head, in its
 ``ROUTING`` cycle (from the entry behind the FIFO front); in switch traversal the registered
 grant only selects the prepared value.

@@ -67,12 +67,13 @@ module bsn_tb_router_probe
       if (!rst && reset_seen) begin
         if (in_link[p].valid)
           bsn_tb_router_rec::get().on_in(pos_y * int'(MESH_X) + pos_x, p, int'(in_link[p].vc),
-                                         flit_is_head(in_link[p].ftype), in_link[p].data[39:0],
-                                         cycle);
+                                         flit_is_head(in_link[p].ftype),
+                                         in_link[p].data[bsn_tb_router_rec::KEY_W-1:0], cycle);
         if (out_link[p].valid)
           bsn_tb_router_rec::get().on_out(pos_x, pos_y, p, int'(out_link[p].vc), flit_is_head(
                                           out_link[p].ftype), flit_is_tail(out_link[p].ftype),
-                                          out_link[p].data[39:0], cycle, SA_AGE_BOUND);
+                                          out_link[p].data[bsn_tb_router_rec::KEY_W-1:0], cycle,
+                                          SA_AGE_BOUND);
         if (out_link[p].crd_valid)
           bsn_tb_router_rec::get().on_crd(pos_y * int'(MESH_X) + pos_x, p, int'(out_link[p].crd_vc),
                                           cycle);

@@ -2,8 +2,8 @@
 // port; one instance for the whole simulation (get()). Off until a test enables it.
 // Function: per router it follows every flit from its input link to its output link: the input
 // VC queues hold the arrival cycles in order; a head leaving on an output VC is matched to the
-// input VC whose oldest flit is the same head (route field masked), and the packet's later
-// flits leave from that input VC. Switch-allocation wait of a flit, as the router document
+// input VC whose oldest flit is the same head (route field and hpar masked), and the packet's
+// later flits leave from that input VC. Switch-allocation wait of a flit, as the router document
 // defines it (cycles in which its request is present and not granted): its output cycle less
 // the earliest cycle it could have left, which is the latest of: its arrival plus the router's
 // zero-load pipeline, the previous flit of its input VC plus one, the credit it uses plus the
@@ -14,6 +14,10 @@
 // transaction tag, finished when the head leaves on a local port.
 class bsn_tb_router_rec;
   localparam int unsigned MAX_PIPE = 4;
+  // Flit bits the probe keys a head by: the first 64 bits (the smallest flit) hold the routing
+  // and transaction fields and, of a response, its first beat, of a request its packet's address,
+  // so that the packets of one split transaction are told apart.
+  localparam int unsigned KEY_W = 64;
   // A flit leaves on an output VC no earlier than CRD_USE cycles after the credit it uses
   // appeared on the link (architecture, credit loop: usable 4 cycles after the flit, on the
   // output register 2 cycles later).
@@ -26,10 +30,10 @@ class bsn_tb_router_rec;
   int unsigned mesh_y = 4;
   int unsigned vc_depth = 4;
   bit track_node[int];  // flits from (request) or to (response) these
-  // Per input VC (key ikey): arrival cycles and, for heads, the masked header.
+  // Per input VC (key ikey): arrival cycles and, for heads, the masked header key.
   longint arr[int][$];
   bsn_pkg::route_hdr_t arr_hdr[int][$];
-  logic [39:0] arr_head[int][$];
+  logic [KEY_W-1:0] arr_head[int][$];
   bit arr_cls[int][$];
   bit in_cls[int];  // class of the open packet on an input VC
   longint in_last[int];  // last departure from an input VC
@@ -106,9 +110,15 @@ class bsn_tb_router_rec;
     return (h.vnet == 1'b0) ? track_node.exists(src) : track_node.exists(dst);
   endfunction
 
-  function logic [39:0] masked(logic [39:0] d);
-    logic [39:0] m = d;
-    m[9:7] = 3'b000;
+  // A head as the probe keys it: the router rewrites the route field (lookahead) of every head
+  // it sends and corrects hpar by the parity of the old and the new route (router document,
+  // input unit), so both are masked; every other bit leaves as it arrived.
+  function logic [KEY_W-1:0] masked(logic [KEY_W-1:0] d);
+    logic                [KEY_W-1:0] m = d;
+    bsn_pkg::route_hdr_t             h = bsn_pkg::route_hdr_t'(d[bsn_pkg::ROUTE_HDR_W-1:0]);
+    h.route                     = bsn_pkg::PORT_L;
+    h.hpar                      = 1'b0;
+    m[bsn_pkg::ROUTE_HDR_W-1:0] = h;
     return m;
   endfunction
 
@@ -130,14 +140,14 @@ class bsn_tb_router_rec;
     end
   endfunction
 
-  function void on_in(int node, int port, int vc, bit head, logic [39:0] d, longint cyc);
+  function void on_in(int node, int port, int vc, bit head, logic [KEY_W-1:0] d, longint cyc);
     int                  k = vkey(node, port, vc);
     bsn_pkg::route_hdr_t h = bsn_pkg::route_hdr_t'(d[23:0]);
     if (!enabled) return;
     if (head) in_cls[k] = cls_of(h);
     arr[k].push_back(cyc);
     arr_hdr[k].push_back(h);
-    arr_head[k].push_back(head ? masked(d) : 40'h0);
+    arr_head[k].push_back(head ? masked(d) : '0);
     arr_cls[k].push_back(in_cls.exists(k) ? in_cls[k] : 1'b0);
   endfunction
 
@@ -147,7 +157,7 @@ class bsn_tb_router_rec;
     crd_q[k].push_back(cyc + CRD_USE);
   endfunction
 
-  function void on_out(int x, int y, int port, int vc, bit head, bit tail, logic [39:0] d,
+  function void on_out(int x, int y, int port, int vc, bit head, bit tail, logic [KEY_W-1:0] d,
                        longint cyc, int unsigned age_bound);
     int     node = y * int'(mesh_x) + x;
     int     ok = vkey(node, port, vc);
@@ -162,7 +172,7 @@ class bsn_tb_router_rec;
       for (int unsigned c = 0; c < vc_depth; c++) crd_q[ok].push_back(0);
     end
     if (head) begin
-      logic [39:0] m = masked(d);
+      logic [KEY_W-1:0] m = masked(d);
       for (int p = 0; p < bsn_pkg::NUM_PORTS && ik < 0; p++)
       for (int v = 0; v < bsn_pkg::NUM_VCS && ik < 0; v++) begin
         int k = vkey(node, p, v);
@@ -200,7 +210,7 @@ class bsn_tb_router_rec;
     end
   endfunction
 
-  protected function void record_path(int x, int y, int port, logic [39:0] d);
+  protected function void record_path(int x, int y, int port, logic [KEY_W-1:0] d);
     bsn_pkg::route_hdr_t h = bsn_pkg::route_hdr_t'(d[23:0]);
     int                  dst = int'(h.dst_y) * int'(mesh_x) + int'(h.dst_x);
     int                  k = dst * 64 + int'(d[29:24]);
