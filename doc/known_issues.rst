@@ -21,16 +21,14 @@ Failing tests and missed targets
   slot and generation, but the stream checker ``a_vc_pinned`` then stops the run ("stream 2
   (write 0) moved from VC 1 to VC 0"); the checker is not yet corrected for a stream whose
   expired slot is reused (seed 1, ``make test LIST=top``).
-* ``top_server hotspot`` (missed, and failing): the target's R channel is busy 0.768 and 0.748 of
+* ``top_server hotspot`` (missed, and failing): the target's R channel is busy 0.764 and 0.769 of
   the cycles in phases 1 and 2 against the test's own floor of 0.80, R waiting for the target NI
-  0.150 and 0.101; only that floor's message is listed. The customer's figures pass in the same
-  run: 100.3 and 100.1 percent of the 25 percent share, mean read latency 142.6 ns against
-  220.0 ns, batch switch-allocation wait at most 2 cycles against 36; phase 2's batch rest 98.0
-  percent of the 4.610 B/ns that the target's beats carried for them (floor 95 percent). The
-  same run also reports "router probes followed 17031 flits, 32775 unmatched": the probes that
-  give the wait figure follow a third of the flits, so that figure is not fully measured; not
-  analysed and not listed, so the line fails ``make test`` (its ``make test LIST=top`` line, run
-  from the binary on seed 1).
+  0.134 and 0.133; only that floor's message is listed. The customer's figures pass in the same
+  run: 99.5 percent of the 25 percent share in both phases, mean read latency 148.15 ns against
+  219.95 ns, batch switch-allocation wait at most 2 cycles against 36 with the router probes
+  following every flit (48,246 followed, none unmatched); phase 2's batch rest 100.2 percent of
+  the 4.873 B/ns that the target's beats carried for them (floor 95 percent). Run from the binary
+  on seed 1 (its ``make test LIST=top`` line).
 * ``tgt_ni_smoke rsp_stream_loop6`` (server-mesh): ``RREADY`` high on 0.899 of 2,279 cycles against
   the floor of 0.90 on seeds 1 and 5 (0.901 to 0.909 on seeds 2, 3, 4 and 6; the header bounds it at
   16/17 = 0.941). Cause: the target NI page's stage-1 output arbitration ranks the two lanes by QoS

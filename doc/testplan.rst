@@ -68,8 +68,9 @@ library. Every class sits in its own file; packages include them.
   probe (``bsn_tb_router_probe``, recorder ``bsn_tb_router_rec``) bound into every router sees
   every flit and credit on every router port; when a test enables it, it follows each flit from
   its input link to its output link (a head is matched to the input VC whose oldest flit is
-  that head, its packet's later flits follow it), computes the switch-allocation wait of every
-  flit and records the path of every response packet.
+  that head, compared on its first 64 bits without the route field and ``hpar``, which the
+  router rewrites; its packet's later flits follow it), computes the switch-allocation wait of
+  every flit and records the path of every response packet.
 
 Checking
 --------
