@@ -208,6 +208,10 @@ Features not yet built
 Weaknesses found by tests, probes or review
 -------------------------------------------
 
+* Router probes (``bsn_tb_router_rec``, the hotspot's switch-allocation wait): a head is matched
+  to its input VC ignoring the route field and ``hpar``, which every router rewrites; a multicast
+  branch's re-read flits and rewritten headers are not followed (no test that turns the probes on
+  sends multicast traffic).
 * Error injection with invalidation NIs (found by review; the invalidation NI is not in this
   tree): ``bsn_noc`` completes an ARM at once for a node whose node-table kind is ``NI_NONE``
   only; a node kind added for an invalidation NI without an injection unit would take an ARM
