@@ -28,3 +28,7 @@ export ADDER_MAP_FILE      =
 # the router room to route the wide link buses.
 export CORE_UTILIZATION    = 45
 export PLACE_DENSITY       = 0.60
+
+# The register-file macros have no GDS in the platform (abstracts only): the final stream-out
+# leaves them as empty cells.
+export GDS_ALLOW_EMPTY     = fakeram.*|fakeregfile.*

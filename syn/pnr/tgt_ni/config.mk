@@ -27,3 +27,7 @@ export ADDER_MAP_FILE      =
 # buffers of timing repair and for routing.
 export CORE_UTILIZATION    = 50
 export PLACE_DENSITY       = 0.60
+
+# The register-file macros have no GDS in the platform (abstracts only): the final stream-out
+# leaves them as empty cells.
+export GDS_ALLOW_EMPTY     = fakeram.*|fakeregfile.*
