@@ -297,9 +297,10 @@ those messages and each message is found; any other failure of the line fails ``
      - Regulator sets committed over APB at random times of random traffic with slow W beats
        (server-mesh initiators 0, 2, 7, each in its own agent_clk domain; every edge-pair
        initiator, including the asynchronous 32-bit one): slow and fast buckets, outstanding
-       limits, disabled; each commit applied (``QOS_COMMIT``) before the next; each commit
-       waits up to 400 cycles for an open write burst with a read outstanding, then up to 200
-       for an open write burst
+       limits, disabled; each commit applied (``QOS_COMMIT``) before the next; each commit is
+       written the cycle the test sees at the initiator's port the case not yet reached (an
+       open write burst with a read outstanding, up to 1500 noc_clk cycles, then the missing
+       one alone, up to 1500 each), once both were reached when it sees either (up to 400)
      - commits while a write burst is open and while reads are outstanding (required); the model
        finds each commit's quiet point; byte counters equal the model's
    * - ``sw_driver``

@@ -3,8 +3,9 @@
 // initiator of edge-pair (the synchronous 64- and 128-bit ports and the asynchronous 32-bit
 // one) and on three initiators of server-mesh (a 64-bit and two 128-bit ports, each in its own
 // agent_clk domain). Each initiator steps through a list of sets (slow and fast token buckets
-// per direction, outstanding limits, disabled), one commit at a random time of the traffic,
-// waiting for QOS_COMMIT to show it applied before the next. Checked: the model (bsn_qos_acct)
+// per direction, outstanding limits, disabled), each commit written when the test sees at the
+// port the case it is aimed at (a write burst open, a read outstanding; bounded waits), waiting
+// for QOS_COMMIT to show it applied before the next. Checked: the model (bsn_qos_acct)
 // finds for every commit a quiet point (no write burst open) after its write at which the old
 // set holds for every admission before and the new one for every admission after (bytes of
 // every run of admissions against depth + rate * T, outstanding limits); every beat reaches
@@ -50,7 +51,41 @@ class bsn_test_qos_reprogram extends bsn_top_test;
     return env.model.qos.outst[i][0] != 0;
   endfunction
 
-  // Commits of initiator i at random times while its traffic runs.
+  // Cycles a commit waits at most for the case it is aimed at (both cases together, then the
+  // one still missing alone), and for either case once both were reached.
+  localparam int unsigned WAIT_BOTH = 1500;
+  localparam int unsigned WAIT_ONE = 1500;
+  localparam int unsigned WAIT_ANY = 400;
+
+  // Whether the port of initiator i shows the case a commit is aimed at: a write burst open
+  // (an accepted AW with W beats still to come) when want_w is set and a read outstanding when
+  // want_r is set; either of the two when any is set.
+  function bit case_seen(int unsigned i, bit want_w, bit want_r, bit any);
+    bit w = write_open(i);
+    bit r = read_open(i);
+    if (any) return w || r;
+    return (w || !want_w) && (r || !want_r);
+  endfunction
+
+  // Waits, one noc_clk cycle at a time and at most max_cycles, until case_seen; seen is 1 when
+  // it was: the caller then writes the commit at once.
+  task wait_case(int unsigned i, bit want_w, bit want_r, bit any, int unsigned max_cycles,
+                 output bit seen);
+    seen = 1'b0;
+    for (int unsigned c = 0; c <= max_cycles && !traffic_done && !seen; c++) begin
+      seen = case_seen(i, want_w, want_r, any);
+      if (!seen) noc_cycles(1);
+    end
+  endtask
+
+  // Commits of initiator i while its traffic runs. Each commit is aimed at the cases not yet
+  // reached: it waits for a write burst open at the port together with a read outstanding,
+  // then (bounded) for the missing one alone, and is written the cycle the test sees the case,
+  // so that the commit arrives while a burst's W beats still come (the quiet point is after
+  // them) or while reads are in flight, whatever the fabric's response timing. Once both cases
+  // were reached, commits still wait a little for either. A commit whose wait ran out is still
+  // written (the accounting checks it as any other) and does not count for its case; the
+  // number of commits is bounded, and check() fails when a case was never reached.
   task reprogram(int unsigned i);
     int unsigned k = 0;
     n_open_w[i]  = 0;
@@ -59,12 +94,25 @@ class bsn_test_qos_reprogram extends bsn_top_test;
     noc_cycles($urandom_range(300, 100));
     while (!traffic_done && k < 2 * plan.size()) begin
       bit ok;
+      bit seen;
+      bit need_w;
+      bit need_r;
       env.qos.wr_shadow(i, plan[k%plan.size()]);
-      // The commit itself lands while a write burst is open and a read is outstanding when
-      // they are: poll a little for both, then a little for the write burst alone. The race
-      // depends on the traffic's timing, which a change anywhere in the fabric moves.
-      for (int unsigned w = 0; w < 400 && !(write_open(i) && read_open(i)); w++) noc_cycles(1);
-      for (int unsigned w = 0; w < 200 && !write_open(i); w++) noc_cycles(1);
+      need_w = n_open_w[i] == 0;
+      need_r = n_open_r[i] == 0;
+      if (need_w || need_r) begin
+        wait_case(i, 1'b1, 1'b1, 1'b0, WAIT_BOTH, seen);
+        if (!seen) wait_case(i, need_w, need_r && !need_w, 1'b0, WAIT_ONE, seen);
+        if (!seen && need_w && need_r) wait_case(i, 1'b0, 1'b1, 1'b0, WAIT_ONE, seen);
+        if (!seen)
+          bsn_tb_log::info(name, $sformatf(
+                           "initiator %0d: commit %0d written without the case it waited for",
+                           i,
+                           n_commits[i] + 1
+                           ));
+      end else begin
+        wait_case(i, 1'b0, 1'b0, 1'b1, WAIT_ANY, seen);
+      end
       if (write_open(i)) n_open_w[i]++;
       if (read_open(i)) n_open_r[i]++;
       env.qos.commit(i, plan[k%plan.size()]);
