@@ -208,6 +208,10 @@ Features not yet built
 Weaknesses found by tests, probes or review
 -------------------------------------------
 
+* ``qos_reprogram``: each commit now waits (up to 1,500 cycles) for the port case it has yet to
+  cover, so an initiator makes 3 to 7 commits (seeds 1 to 6 at edge-pair) and on some seeds does
+  not reach the later settings of the test's list (seed 3: initiator 0 the first three); the
+  test asks for at least two commits per initiator.
 * Router probes (``bsn_tb_router_rec``, the hotspot's switch-allocation wait): a head is matched
   to its input VC ignoring the route field and ``hpar``, which every router rewrites; a multicast
   branch's re-read flits and rewritten headers are not followed (no test that turns the probes on
