@@ -39,6 +39,96 @@ for check in $checks; do
   esac
 done
 
+# ---- GATE_UNIT=<unit>: top_edge with the netlist of one unit in place of its RTL ----
+# A mixed-level build: the unit's netlist (GATE_NETLIST, default the synthesis of
+# PNR_STEP=synth syn/pnr.sh <unit> in build/pnr/<unit>) behind a shim with the unit's name,
+# parameters and ports (syn/gate_shim.py, the inverse of the unit's layout wrapper), the rest of
+# top_edge in RTL, the unit's bound checkers left out; instances of the unit at other
+# parameters than those synthesized keep the RTL. Runs GATE_TEST on GATE_SEED; work folder
+# build/gate_unit/<unit>. GATE_UNIT_STEP=build builds only (through a build slot), =run runs
+# the test on the last build.
+unit_check() {
+  local unit=$1 rtl_file wrapper cond chk net uwork line
+  case "$unit" in
+    tgt_ni) rtl_file=rtl/ni/bsn_tgt_ni.sv; wrapper=syn/pnr/tgt_ni/bsn_ep_tgt_ni_top.sv
+      cond=""; chk=dv/assert/bsn_tgt_ni_chk.f ;;
+    adapter_sync) rtl_file=rtl/adapter/bsn_axi_adapter.sv
+      wrapper=syn/pnr/adapter_sync/bsn_ep_adapter_sync_top.sv
+      cond="SYNC == 1 && AGENT_W == 128 && NI_W == 64 && ID_W == 4"
+      chk=dv/assert/bsn_adapter_chk.f ;;
+    adapter) rtl_file=rtl/adapter/bsn_axi_adapter.sv
+      wrapper=syn/adapter/bsn_adapter_synth_top.sv
+      cond="SYNC == 0 && AGENT_W == 32 && NI_W == 64 && ID_W == 4"
+      chk=dv/assert/bsn_adapter_chk.f ;;
+    ini_ni) rtl_file=rtl/ni/bsn_ini_ni.sv; wrapper=syn/pnr/ini_ni_free/bsn_ep_ini_ni_top.sv
+      cond=""; chk=dv/assert/bsn_ini_ni_chk.f ;;
+    qos) rtl_file=rtl/qos/bsn_qos_regulator.sv; wrapper=syn/qos/bsn_qos_synth_top.sv
+      cond="DATA_W == 128 && ID_W == 4"; chk=dv/assert/bsn_qos_chk.f ;;
+    regblock) rtl_file=rtl/regs/bsn_regblock.sv; wrapper=syn/pnr/regblock/bsn_ep_regblock_top.sv
+      cond=""; chk=dv/assert/bsn_regs_chk.f ;;
+    *) echo "pnr gate: GATE_UNIT $unit not known"; exit 1 ;;
+  esac
+  net=${GATE_NETLIST:-$(ls "$root"/build/pnr/"$unit"/results/asap7/*/base/1_2_yosys.v 2> /dev/null)}
+  [ -f "$net" ] || { echo "pnr gate: no netlist of $unit (PNR_STEP=synth syn/pnr.sh $unit)"; exit 1; }
+  uwork="$root/build/gate_unit/$unit"
+  if [ "${GATE_UNIT_STEP:-all}" != run ]; then
+  rm -rf "$uwork"
+  mkdir -p "$uwork"
+  python3 "$root/syn/gate_shim.py" "$root/$wrapper" "$root/$rtl_file" "$net" "$uwork/shim.sv" \
+    "$cond" || { echo "pnr gate: gate_unit $unit FAIL: shim"; exit 1; }
+  local libs="$FLOW_HOME/platforms/asap7/lib/NLDM"
+  local liberty=("$libs"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz
+                 "$libs"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib)
+  local umacros=() macro
+  for macro in $(grep -o '^ *fakeregfile_[0-9x]* ' "$net" | sort -u); do
+    umacros+=("$root/dv/tech/$macro.sv")
+  done
+  GATE_CELLS_EXTERNAL="$(grep -o '^ *fakeregfile_[0-9x]* ' "$net" | sort -u | tr '\n' ' ')" \
+    python3 "$root/syn/gate_cells.py" "$net" "$uwork/cells.v" "${liberty[@]}" \
+    > "$uwork/cells.log" 2>&1 || { echo "pnr gate: gate_unit $unit FAIL: cells"; exit 1; }
+  # top_edge's file list with the unit's RTL file and checkers replaced.
+  {
+    while read -r line; do
+      case "$line" in
+        "-f rtl/bsn_edge_pair.f") grep -v -x "$rtl_file" < <(cd "$root" && bash -c '
+            expand() { while read -r l; do case "$l" in "-f "*) expand < "${l#-f }";;
+            "") ;; *) echo "$l";; esac; done; }; expand < rtl/bsn_edge_pair.f') ;;
+        "-f $chk") ;;
+        *) echo "$line" ;;
+      esac
+    done < "$root/dv/builds/top_edge.f"
+    echo "$uwork/shim.sv"
+    echo "$net"
+    echo "$uwork/cells.v"
+    for macro in "${umacros[@]}"; do echo "$macro"; done
+  } > "$uwork/files.f"
+  start=$(date +%s)
+  if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+        --x-assign unique --x-initial unique -j "$jobs" -CFLAGS "-O1" --output-split 20000 \
+        -f "$uwork/files.f" --Mdir "$uwork" -o sim) > "$uwork/build.log" 2>&1; then
+    echo "pnr gate: gate_unit $unit FAIL: build failed ($uwork/build.log)"
+    exit 1
+  fi
+  echo "pnr gate: gate_unit $unit build $(($(date +%s) - start)) s"
+  fi
+  [ "${GATE_UNIT_STEP:-all}" != build ] || return 0
+  (cd "$root" && "$uwork/sim" +test="$test_name" +txns="$txns" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2) > "$uwork/run.log" 2>&1
+  grep -E '^(MEASURE|TEST)' "$uwork/run.log"
+  if [ "$(grep -c '^TEST PASSED' "$uwork/run.log")" = 1 ] && ! grep -q -E \
+       '^TEST FAILED|%Error|%Fatal|Assertion failed' "$uwork/run.log"; then
+    echo "pnr gate: gate_unit $unit $test_name seed $seed PASS"
+  else
+    echo "pnr gate: gate_unit $unit $test_name seed $seed FAIL ($uwork/run.log)"
+    return 1
+  fi
+}
+
+if [ -n "${GATE_UNIT:-}" ]; then
+  unit_check "$GATE_UNIT"
+  exit $?
+fi
+
 netlist="$root/build/pnr/edge_pair/results/asap7/bsn_edge_pair/base/1_2_yosys.v"
 cells="$FLOW_HOME/platforms/asap7/verilog/stdcell"
 # A netlist older than a source it was synthesized from is synthesized again.
