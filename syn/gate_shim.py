@@ -94,10 +94,17 @@ def main():
     conns = re.findall(r"\.(\w+)\s*\(((?:[^()]|\([^()]*\))*)\)", wbody[m.end():i - 1])
     rename = {}      # wrapper interface instance -> unit port
     direct = {}      # unit port -> netlist flat port
+    # Wrapper signals on the unit's side: its interface instances, and internal signals bound to
+    # a unit port (assigned to flat ports in the wrapper), both renamed to the unit's port.
+    wdecl_names = set(re.findall(r"^\s*(?:logic|[\w:]+_t)\b[^;=]*?\b(\w+)\s*(?:\[[^\]]*\])*\s*;",
+                                 wbody, flags=re.M))
     for port, expr in conns:
         expr = expr.strip()
         if expr in ifaces:
             rename[expr] = port
+        elif expr in wdecl_names and expr not in nports:
+            rename[expr] = port
+            ifaces.add(expr)
         elif expr in nports:
             direct[port] = expr
 
@@ -105,9 +112,9 @@ def main():
         return re.sub(r"\[.*$", "", ref.split(".")[0])
 
     def iface_ref(ref):
-        head, _, member = ref.partition(".")
+        head, dot, member = ref.partition(".")
         base = base_of(head)
-        return rename.get(base, base) + head[len(base):] + "." + member
+        return rename.get(base, base) + head[len(base):] + dot + member
 
     def strip_cast(expr):
         c = re.fullmatch(r"[\w:]+'\((.*)\)", expr)
@@ -117,10 +124,10 @@ def main():
         out = []
         for lhs, rhs in re.findall(r"^\s*assign\s+([\w.\[\]]+)\s*=\s*([^;]+);", text, flags=re.M):
             rhs = strip_cast(rhs.strip())
-            if "." in lhs and base_of(lhs) in ifaces and base_of(rhs) in nports:
+            if base_of(lhs) in ifaces and base_of(rhs) in nports:
                 # The wrapper drives a unit input from a flat input port: the shim drives it.
                 out.append(f"{indent}assign {rhs} = {iface_ref(lhs)};")
-            elif base_of(lhs) in nports and "." in rhs and base_of(rhs) in ifaces:
+            elif base_of(lhs) in nports and base_of(rhs) in ifaces:
                 out.append(f"{indent}assign {iface_ref(rhs)} = {lhs};")
         return out
 
@@ -156,8 +163,8 @@ def main():
     uhdr_end = header_end(uclean, uhs)
     uheader = uclean[uhs:uhdr_end]
     uports = set(re.findall(r"(\w+)\s*(?:=\s*[^,)]*)?\s*[,)]\s*(?=\n|$)", uheader))
-    # Wires take the wrapper's port types (packed arrays of structs index per element), with the
-    # wrapper's imports; a port the wrapper does not declare takes the netlist's range.
+    # Wires of a struct or enum type or of two packed dimensions take the wrapper's type (they are
+    # indexed per element), with the wrapper's imports; the others the netlist's range.
     whdr = wrapper[ws:header_end(wrapper, ws)]
     wdecl = {}
     for dm in re.finditer(r"^\s*(?:input|output)\s+(.*?)\s*\b(\w+)\s*,?\s*$", whdr, flags=re.M):
@@ -168,6 +175,8 @@ def main():
                 re.findall(r"^\s*import\s+([\w:*]+)\s*[,;]", whdr, flags=re.M)
                 if f"  import {i.strip()};" not in imports]
     imports = sorted(set(i.rstrip(";") + ";" for i in imports))
+    wdecl = {n: t for n, t in wdecl.items()
+             if not re.match(r"logic\b", t) or re.search(r"\]\s*\[", t)}
     wires = imports + [f"  {wdecl[n]} {n};" if n in wdecl else f"  logic {rng} {n};"
                        for n, (d, rng) in nports.items() if not (n in direct and direct[n] == n)]
     pnames = re.findall(r"parameter\s+(?:[\w:]+\s+)*?(?:\[[^\]]*\]\s*)?(\w+)\s*=", uheader)

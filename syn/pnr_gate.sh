@@ -12,6 +12,8 @@
 #   state (+verilator+rand+reset+2), running top test GATE_TEST (default rand_rw) with
 #   GATE_TXNS transactions per initiator (default 40) on seed GATE_SEED (default 1); work folder
 #   build/gate_top_edge. GATE_JOBS (default 2) is the compile's job count.
+# GATE_STEP=build builds gate_top_edge without running it (the build needs the large-build slot,
+# the run does not); GATE_STEP=run runs the test on the last build.
 # GATE_CHECKS (default "reset top") names the checks to run: "reset" or "top" alone runs one of
 # them (the second needs a slot for large builds, the first does not), and prints a NOT RUN line
 # for the other.
@@ -43,7 +45,8 @@ done
 # A mixed-level build: the unit's netlist (GATE_NETLIST, default the synthesis of
 # PNR_STEP=synth syn/pnr.sh <unit> in build/pnr/<unit>) behind a shim with the unit's name,
 # parameters and ports (syn/gate_shim.py, the inverse of the unit's layout wrapper), the rest of
-# top_edge in RTL, the unit's bound checkers left out; instances of the unit at other
+# top_edge in RTL, the unit's bound checkers left out (the shim's enumeration-typed interface
+# signals take the netlist's plain vectors: -Wno-ENUMVALUE); instances of the unit at other
 # parameters than those synthesized keep the RTL. Runs GATE_TEST on GATE_SEED; work folder
 # build/gate_unit/<unit>. GATE_UNIT_STEP=build builds only (through a build slot), =run runs
 # the test on the last build.
@@ -66,6 +69,9 @@ unit_check() {
       cond="DATA_W == 128 && ID_W == 4"; chk=dv/assert/bsn_qos_chk.f ;;
     regblock) rtl_file=rtl/regs/bsn_regblock.sv; wrapper=syn/pnr/regblock/bsn_ep_regblock_top.sv
       cond=""; chk=dv/assert/bsn_regs_chk.f ;;
+    router) rtl_file=rtl/router/bsn_router.sv; wrapper=syn/pnr/router_free/bsn_router_free_top.sv
+      cond="MESH_X == 2 && MESH_Y == 2 && PORTS_BUILT == 7 && FLIT_W == 64 && VC_DEPTH == 2"
+      chk="" ;;
     *) echo "pnr gate: GATE_UNIT $unit not known"; exit 1 ;;
   esac
   net=${GATE_NETLIST:-$(ls "$root"/build/pnr/"$unit"/results/asap7/*/base/1_2_yosys.v 2> /dev/null)}
@@ -104,8 +110,8 @@ unit_check() {
   } > "$uwork/files.f"
   start=$(date +%s)
   if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-        --x-assign unique --x-initial unique -j "$jobs" -CFLAGS "-O1" --output-split 20000 \
-        -f "$uwork/files.f" --Mdir "$uwork" -o sim) > "$uwork/build.log" 2>&1; then
+        -Wno-ENUMVALUE --x-assign unique --x-initial unique -j "$jobs" -CFLAGS "-O1" \
+        --output-split 20000 -f "$uwork/files.f" --Mdir "$uwork" -o sim) > "$uwork/build.log" 2>&1; then
     echo "pnr gate: gate_unit $unit FAIL: build failed ($uwork/build.log)"
     exit 1
   fi
@@ -218,6 +224,8 @@ reset_check() {
 # ---- gate_top_edge: Verilator, the top-level environment on the netlist ----
 top_check() {
   vwork="$root/build/gate_top_edge"
+  start=$(date +%s)
+  if [ "${GATE_STEP:-all}" != run ]; then
   rm -rf "$vwork"
   mkdir -p "$vwork"
   libs="$FLOW_HOME/platforms/asap7/lib/NLDM"
@@ -247,7 +255,6 @@ top_check() {
     echo "pnr gate: gate_top_edge FAIL: cell models differ from the platform's ($cells_run)"
     exit 1
   fi
-  start=$(date +%s)
   if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique -j "$jobs" -CFLAGS "-O1" --output-split 20000 \
         -f dv/builds/gate_top_edge.f "${macro_models[@]}" "$netlist" "$vwork/cells.v" \
@@ -255,12 +262,15 @@ top_check() {
     echo "pnr gate: gate_top_edge $test_name FAIL: build failed ($vwork/build.log)"
     exit 1
   fi
+  echo "pnr gate: gate_top_edge build $(($(date +%s) - start)) s"
+  fi
+  [ "${GATE_STEP:-all}" != build ] || return 0
   built=$(date +%s)
   (cd "$root" && "$vwork/sim" +test="$test_name" +txns="$txns" +verilator+seed+"$seed" \
     +verilator+rand+reset+2) > "$vwork/run.log" 2>&1
   done_t=$(date +%s)
   grep -E '^(MEASURE|TEST)' "$vwork/run.log"
-  echo "pnr gate: gate_top_edge build $((built - start)) s, $test_name run $((done_t - built)) s"
+  echo "pnr gate: gate_top_edge $test_name run $((done_t - built)) s"
   if passed "$vwork/run.log"; then
     echo "pnr gate: gate_top_edge $test_name PASS"
   else
