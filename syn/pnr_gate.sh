@@ -41,7 +41,7 @@ for check in $checks; do
   esac
 done
 
-# ---- GATE_UNIT=<unit>: top_edge with the netlist of one unit in place of its RTL ----
+# ---- GATE_UNIT="<unit> ...": top_edge with the netlists of units in place of their RTL ----
 # A mixed-level build: the unit's netlist (GATE_NETLIST, default the synthesis of
 # PNR_STEP=synth syn/pnr.sh <unit> in build/pnr/<unit>) behind a shim with the unit's name,
 # parameters and ports (syn/gate_shim.py, the inverse of the unit's layout wrapper), the rest of
@@ -50,9 +50,10 @@ done
 # parameters than those synthesized keep the RTL. Runs GATE_TEST on GATE_SEED; work folder
 # build/gate_unit/<unit>. GATE_UNIT_STEP=build builds only (through a build slot), =run runs
 # the test on the last build.
-unit_check() {
-  local unit=$1 rtl_file wrapper cond chk net uwork line
-  case "$unit" in
+# Per unit: its RTL file, layout (or synthesis) wrapper, the parameters its netlist was
+# synthesized at (empty: every instance) and its checker list.
+unit_info() {
+  case "$1" in
     tgt_ni) rtl_file=rtl/ni/bsn_tgt_ni.sv; wrapper=syn/pnr/tgt_ni/bsn_ep_tgt_ni_top.sv
       cond=""; chk=dv/assert/bsn_tgt_ni_chk.f ;;
     adapter_sync) rtl_file=rtl/adapter/bsn_axi_adapter.sv
@@ -72,39 +73,77 @@ unit_check() {
     router) rtl_file=rtl/router/bsn_router.sv; wrapper=syn/pnr/router_free/bsn_router_free_top.sv
       cond="MESH_X == 2 && MESH_Y == 2 && PORTS_BUILT == 7 && FLIT_W == 64 && VC_DEPTH == 2"
       chk="" ;;
-    *) echo "pnr gate: GATE_UNIT $unit not known"; exit 1 ;;
+    *) echo "pnr gate: GATE_UNIT $1 not known"; exit 1 ;;
   esac
-  net=${GATE_NETLIST:-$(ls "$root"/build/pnr/"$unit"/results/asap7/*/base/1_2_yosys.v 2> /dev/null)}
-  [ -f "$net" ] || { echo "pnr gate: no netlist of $unit (PNR_STEP=synth syn/pnr.sh $unit)"; exit 1; }
-  uwork="$root/build/gate_unit/$unit"
+}
+
+# unit_check "<unit> ...": one build with the netlists of all the units named (GATE_NETLIST
+# gives the netlist of a single unit; otherwise <unit>/ in the first folder of GATE_PNR_DIRS
+# (default build/pnr) that holds it, or <unit>_free/ for ini_ni and router, whose netlists come
+# from the wrapper variants syn/pnr/ini_ni_free and syn/pnr/router_free).
+unit_check() {
+  local units=($1) unit rtl_file wrapper cond chk net uwork line file macro pdir
+  local rtl_files=() chks=() nets=() shim_args
+  declare -A shim_of=()
+  uwork="$root/build/gate_unit/$(IFS=_; echo "${units[*]}")"
   if [ "${GATE_UNIT_STEP:-all}" != run ]; then
   rm -rf "$uwork"
   mkdir -p "$uwork"
-  python3 "$root/syn/gate_shim.py" "$root/$wrapper" "$root/$rtl_file" "$net" "$uwork/shim.sv" \
-    "$cond" || { echo "pnr gate: gate_unit $unit FAIL: shim"; exit 1; }
+  for unit in "${units[@]}"; do
+    unit_info "$unit"
+    local dir=$unit
+    case "$unit" in ini_ni | router) dir=${unit}_free ;; esac
+    if [ ${#units[@]} = 1 ] && [ -n "${GATE_NETLIST:-}" ]; then
+      net=$GATE_NETLIST
+    else
+      net=""
+      for pdir in ${GATE_PNR_DIRS:-$root/build/pnr}; do
+        [ -n "$net" ] || net=$(ls "$pdir/$dir"/results/asap7/*/base/1_2_yosys.v 2> /dev/null)
+      done
+    fi
+    [ -f "$net" ] || { echo "pnr gate: no netlist of $unit (PNR_STEP=synth syn/pnr.sh $dir)"; exit 1; }
+    nets+=("$net")
+    chks+=("$chk")
+    # Units of one RTL module (the adapters) share one shim, a netlist per parameter set.
+    if [ -z "${shim_of[$rtl_file]:-}" ]; then
+      rtl_files+=("$rtl_file")
+      shim_of[$rtl_file]="$root/$wrapper|$root/$rtl_file|$net|$cond"
+    else
+      shim_of[$rtl_file]+="|$root/$wrapper|$net|$cond"
+    fi
+  done
+  local k=0
+  for file in "${rtl_files[@]}"; do
+    IFS='|' read -r -a shim_args <<< "${shim_of[$file]}"
+    python3 "$root/syn/gate_shim.py" "${shim_args[0]}" "${shim_args[1]}" "${shim_args[2]}" \
+      "$uwork/shim_$k.sv" "${shim_args[@]:3}" || { echo "pnr gate: gate_unit FAIL: shim"; exit 1; }
+    k=$((k + 1))
+  done
   local libs="$FLOW_HOME/platforms/asap7/lib/NLDM"
   local liberty=("$libs"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz
                  "$libs"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib)
-  local umacros=() macro
-  for macro in $(grep -o '^ *fakeregfile_[0-9x]* ' "$net" | sort -u); do
+  local umacros=()
+  for macro in $(cat "${nets[@]}" | grep -o '^ *fakeregfile_[0-9x]* ' | sort -u); do
     umacros+=("$root/dv/tech/$macro.sv")
   done
-  GATE_CELLS_EXTERNAL="$(grep -o '^ *fakeregfile_[0-9x]* ' "$net" | sort -u | tr '\n' ' ')" \
-    python3 "$root/syn/gate_cells.py" "$net" "$uwork/cells.v" "${liberty[@]}" \
-    > "$uwork/cells.log" 2>&1 || { echo "pnr gate: gate_unit $unit FAIL: cells"; exit 1; }
-  # top_edge's file list with the unit's RTL file and checkers replaced.
+  cat "${nets[@]}" > "$uwork/netlists.v"
+  GATE_CELLS_EXTERNAL="$(grep -o '^ *fakeregfile_[0-9x]* ' "$uwork/netlists.v" | sort -u |
+    tr '\n' ' ')" python3 "$root/syn/gate_cells.py" "$uwork/netlists.v" "$uwork/cells.v" \
+    "${liberty[@]}" > "$uwork/cells.log" 2>&1 || { echo "pnr gate: gate_unit FAIL: cells"; exit 1; }
+  # top_edge's file list with the units' RTL files and checkers replaced.
   {
     while read -r line; do
-      case "$line" in
-        "-f rtl/bsn_edge_pair.f") grep -v -x "$rtl_file" < <(cd "$root" && bash -c '
+      if [ "$line" = "-f rtl/bsn_edge_pair.f" ]; then
+        (cd "$root" && bash -c '
             expand() { while read -r l; do case "$l" in "-f "*) expand < "${l#-f }";;
-            "") ;; *) echo "$l";; esac; done; }; expand < rtl/bsn_edge_pair.f') ;;
-        "-f $chk") ;;
-        *) echo "$line" ;;
-      esac
+            "") ;; *) echo "$l";; esac; done; }; expand < rtl/bsn_edge_pair.f') |
+          grep -v -x -F -f <(printf '%s\n' "${rtl_files[@]}")
+      elif ! printf '%s\n' "${chks[@]}" | grep -q -x -F -e "${line#-f }"; then
+        echo "$line"
+      fi
     done < "$root/dv/builds/top_edge.f"
-    echo "$uwork/shim.sv"
-    echo "$net"
+    ls "$uwork"/shim_*.sv
+    echo "$uwork/netlists.v"
     echo "$uwork/cells.v"
     for macro in "${umacros[@]}"; do echo "$macro"; done
   } > "$uwork/files.f"
@@ -112,10 +151,10 @@ unit_check() {
   if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         -Wno-ENUMVALUE --x-assign unique --x-initial unique -j "$jobs" -CFLAGS "-O1" \
         --output-split 20000 -f "$uwork/files.f" --Mdir "$uwork" -o sim) > "$uwork/build.log" 2>&1; then
-    echo "pnr gate: gate_unit $unit FAIL: build failed ($uwork/build.log)"
+    echo "pnr gate: gate_unit ${units[*]} FAIL: build failed ($uwork/build.log)"
     exit 1
   fi
-  echo "pnr gate: gate_unit $unit build $(($(date +%s) - start)) s"
+  echo "pnr gate: gate_unit ${units[*]} build $(($(date +%s) - start)) s"
   fi
   [ "${GATE_UNIT_STEP:-all}" != build ] || return 0
   (cd "$root" && "$uwork/sim" +test="$test_name" +txns="$txns" +verilator+seed+"$seed" \
@@ -123,9 +162,9 @@ unit_check() {
   grep -E '^(MEASURE|TEST)' "$uwork/run.log"
   if [ "$(grep -c '^TEST PASSED' "$uwork/run.log")" = 1 ] && ! grep -q -E \
        '^TEST FAILED|%Error|%Fatal|Assertion failed' "$uwork/run.log"; then
-    echo "pnr gate: gate_unit $unit $test_name seed $seed PASS"
+    echo "pnr gate: gate_unit ${units[*]} $test_name seed $seed PASS"
   else
-    echo "pnr gate: gate_unit $unit $test_name seed $seed FAIL ($uwork/run.log)"
+    echo "pnr gate: gate_unit ${units[*]} $test_name seed $seed FAIL ($uwork/run.log)"
     return 1
   fi
 }

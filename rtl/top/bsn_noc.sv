@@ -1053,7 +1053,9 @@ module bsn_noc
     assign inv_wdata[k]     = INV_DATA_W'(tile_axi.wdata);
     assign inv_wstrb[k]     = (INV_DATA_W / 8)'(tile_axi.wstrb);
     assign inv_wpoison[k]   = INV_POIS_W'(tile_axi.wpoison);
-    assign inv_wlast[k]     = tile_axi.wlast;
+    // WLAST gated with WVALID, so that it is known after reset: the adapter's W output (its
+    // output register, or the asynchronous FIFO's word) is datapath without reset.
+    assign inv_wlast[k]     = tile_axi.wlast && tile_axi.wvalid;
     assign inv_wvalid[k]    = tile_axi.wvalid;
     assign tile_axi.wready  = inv_wready[k];
     assign tile_axi.bid     = inv_bid[k];
