@@ -82,24 +82,20 @@ Failing tests and missed targets
   on this release's RTL was queued behind them and did not start (``make pnr``, the flow's
   metrics of the steps reached; no final database, so no check of ``syn/pnr_check.tcl``). The
   layout of these units is a miss of this release.
-* ``make pnr-gate``: ``gate_edge_reset`` passes on the netlist of the RTL before this release's
-  error-protection and bypass changes (RLAST and WLAST known after reset); not run on this RTL
-  (its bench now checks the Q-Channel outputs too). The flat synthesis of this RTL's whole
-  edge-pair top (``PNR_STEP=synth syn/pnr.sh edge_pair``) ends in a segmentation fault of
-  Yosys 0.69 at a stack guard page in ``OPT_CLEAN`` of the memory pass, with a 1 GB and with a 4
-  GB stack limit (peak 7.1 GB); cause not isolated. ``make pnr-gate`` synthesizes with the units'
-  hierarchy kept instead (317,246 cells, 68 percent more than flat; 28.8 minutes);
-  ``gate_edge_reset`` passes on it; ``gate_top_edge`` on that netlist (Liberty-view cell models; Verilator 50 minutes and 5.8 GB,
-  then the C++ compile alone 11.0 minutes and 3.6 GB): ``zero_load_rw``, ``decerr_read``,
-  ``cg_off`` and ``rand_rw`` seed 2 (4 transactions) pass; ``rand_rw`` seeds 1 and 3 (4 and 40
-  transactions per initiator) and ``ras_regs`` hang (address phases accepted, no responses, the
-  watchdog's 50,000-cycle verdict with 3 to 17 transactions outstanding) where the RTL top in the
-  same environment passes, also with the ASAP7 RAM wrapper and the cell models; the unit is not
-  located (no trace build), so a synthesis fault and Verilator's evaluation of the netlist are
-  both open. A release-1.0 blocker (``GATE_CHECKS=top syn/pnr_gate.sh``; layout
-  document). The netlist is of the RTL
-  before the invalidation ports (``inv_*``) reached the top; the reset bench connects and checks
-  them (AWVALID, WVALID, WLAST, BREADY) but has not been run against a netlist that has them.
+* ``make pnr-gate``: the flat synthesis of this RTL's whole edge-pair top (``PNR_STEP=synth
+  syn/pnr.sh edge_pair``) ends in a segmentation fault of Yosys 0.69 at a stack guard page in
+  ``OPT_CLEAN`` of the memory pass, with a 1 GB and with a 4 GB stack limit (peak 7.1 GB); cause
+  not isolated. ``make pnr-gate`` synthesizes with the units' hierarchy kept instead (424,686
+  cells on this RTL, 15.2 minutes); ``gate_edge_reset`` passes on it (it found WLAST of two
+  invalidation ports unknown after reset, mended). ``gate_top_edge`` has not run on a netlist of
+  this RTL: its Verilator build was stopped unfinished after 23 minutes at 7.6 GB. A release-1.0
+  blocker until it passes (``GATE_CHECKS=top syn/pnr_gate.sh``; layout document). The netlist of
+  the RTL before the invalidation ports hung in ``rand_rw`` seeds 1 and 3 and ``ras_regs``
+  (address phases accepted, no responses) where the RTL top passed; the cause was not located on
+  that netlist. On this RTL the mixed-level checks (``GATE_UNIT``: one unit's netlist in
+  ``top_edge`` beside its RTL) pass the same tests for adapter_sync, adapter, regblock, tgt_ni,
+  ini_ni and qos, the control outputs of each netlist equal to its RTL's but for the cycle
+  offsets of clock-domain crossings; the router's netlist is not yet checked so.
 * The platform's Verilog model of ``DFFASRHQNx1`` does not clock in Icarus (its output moves only
   with set and reset); the design does not use it (``syn/gate_cells.py`` comparison, layout
   document).
@@ -252,7 +248,7 @@ Features not yet built
 * Coverage in the 16-router builds is not measured: their memory (the runner plans 7 GB each)
   and compile time with ``--coverage-line`` are unknown; an earlier ``top_server`` coverage
   build held 9.8 GB before it was stopped.
-* ``make pnr-gate`` ``gate_top_edge``: see the gate-level entry above (netlist hang).
+* ``make pnr-gate`` ``gate_top_edge``: not run on this RTL (gate-level entry above).
 * Formal: no proof of the target NI's class arbiter inside ``bsn_tgt_eject`` (its cell
   ``bsn_arb_2class`` is proved), nor of the response lanes' credit counter
   ``bsn_tgt_rsp_crd``.

@@ -146,7 +146,23 @@ PNR_STEP=synth syn/pnr.sh edge_pair`` when it is missing or older than a file of
 stay modules): the flat synthesis of this release's top ends in a segmentation fault in Yosys
 (known issues). It runs two checks and prints one PASS or FAIL line for each; a synthesis or
 build failure fails. ``GATE_CHECKS=reset`` or ``GATE_CHECKS=top`` runs one of them (the second is
-a large build) and prints NOT RUN for the other.
+a large build) and prints NOT RUN for the other. ``GATE_STEP=build`` builds ``gate_top_edge``
+without running it, ``GATE_STEP=run`` runs the last build.
+
+``GATE_UNIT="<unit> ..."`` runs a mixed-level check instead: ``top_edge`` (``dv/builds/top_edge.f``,
+its checkers and probes) with the netlists of the named units in place of their RTL, the bound
+checkers of those units left out, the rest in RTL. ``syn/gate_shim.py`` writes a shim with the
+unit's name, parameters and ports (the inverse of its layout or synthesis wrapper) that drives the
+netlist and, on the same inputs, the wrapper around a copy of the unit's RTL; the outputs come
+from the netlist (``+gate_ref``: from the RTL), and at every falling clock edge out of reset the
+first three differences of each output are printed as ``GATE_DIFF`` lines. Instances at other
+parameters than the netlist's keep the RTL. Units: ``router`` (bsn_router alone at router (0, 0),
+wrapper ``syn/pnr/router_free``), ``ini_ni`` (all three initiator NIs, wrapper
+``syn/pnr/ini_ni_free`` with the node and index as inputs), ``tgt_ni``, ``regblock``, ``qos``
+(the 128-bit regulator), ``adapter`` (the 32-bit asynchronous initiator's) and ``adapter_sync``
+(the 128-bit one). Netlists: ``PNR_STEP=synth syn/pnr.sh <unit>`` (``router_free``,
+``ini_ni_free`` for those two), searched in the folders of ``GATE_PNR_DIRS`` (default
+``build/pnr``). ``GATE_UNIT_STEP=build`` builds only, ``=run`` runs ``GATE_TEST`` on the last build.
 
 ``gate_edge_reset`` (Icarus, from X, with the platform's RVT Verilog cell models and ``empty.v``
 read where they lie in ``FLOW_HOME``). ``dv/tb/gate_edge/bsn_gate_edge_tb.sv`` starts from an
@@ -178,8 +194,37 @@ platform's Verilog models (every input combination of a combinational cell; 4,09
 a sequential cell, data and clock changing apart, wherever both outputs are known) and fails on a
 difference.
 
-Results on this release's RTL (2026-12-20, shared 8-core machine, builds through the team's slot
-tool; peak memory is the sum of the resident sets of a run's processes, sampled every 2 s):
+Results on this release's RTL with the invalidation ports (2026-12-21, shared 8-core machine,
+builds through the team's slot tool; peak memory is the largest resident set of one process):
+
+* Mixed-level checks (``GATE_UNIT=<unit> GATE_CHECKS=top syn/pnr_gate.sh``, one unit each; the
+  router, ini_ni, tgt_ni and qos netlists synthesized for this, the others those of the layout
+  runs of this RTL): ``rand_rw`` seeds 1 and 3 (40 transactions per initiator) and ``ras_regs``
+  give TEST PASSED with the netlist's outputs driving the environment for adapter_sync, adapter,
+  regblock, tgt_ni, ini_ni and qos (builds 186 to 285 s). No VALID, READY, LAST or event output of
+  the netlist differs from the RTL reference's out of reset, except behind clock-domain crossings
+  (the asynchronous adapter, the QoS regulator's snapshot to apb_clk), whose synchronizers start
+  from other random states and so deliver a cycle apart; regblock's outputs are equal in every
+  cycle. The router's netlist (``syn/pnr/router_free``, 27,901 cells) is not yet checked so.
+* Hierarchical synthesis of the whole top (``SYNTH_HIERARCHICAL=1 PNR_STEP=synth syn/pnr.sh
+  edge_pair``): 425,205 cells, 59,014 um2, 24 ``fakeregfile_32x46`` macros, 166 modules, 12.8
+  minutes in the flow's steps, peak 1.4 GB. A script check of its Verilog: every port of every kept
+  module instance is connected (an unconnected input would take a seed-dependent random value in
+  Verilator).
+* ``gate_edge_reset`` (``GATE_CHECKS=reset``) on it: FAIL, WLAST of invalidation ports 1 and 2
+  unknown in all 200 cycles with WVALID low: the adapters' W output (output register, asynchronous
+  FIFO word) holds no reset. Mended in ``bsn_noc`` (the port's WLAST is WVALID and WLAST). The
+  netlist of the mended RTL: 424,686 cells, 59,009 um2, 15.2 minutes, peak 1.4 GB, every instance
+  port connected; ``gate_edge_reset`` on it: PASS, every control output known and every VALID low
+  over 200 noc_clk cycles, the Q-Channel in Q_RUN; 58 s with the Icarus compile.
+* ``gate_top_edge`` (``GATE_CHECKS=top``) on the netlist before the WLAST mend: the 75 cell
+  types' models agree with the platform's (9,198 comparisons); the Verilator build was stopped
+  after 23 minutes at 7.6 GB resident (still verilating; the earlier, 25 percent smaller netlist
+  took 50 minutes and 5.8 GB) to free the machine. Not run on this RTL.
+
+Results on the RTL before the invalidation ports (2026-12-20, shared 8-core machine, builds
+through the team's slot tool; peak memory is the sum of the resident sets of a run's processes,
+sampled every 2 s):
 
 * Flat synthesis (``PNR_STEP=synth syn/pnr.sh edge_pair``, as before): segmentation fault of
   Yosys 0.69 at a stack guard page in ``OPT_CLEAN`` of the memory pass, twice: with the script's

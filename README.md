@@ -176,12 +176,13 @@ make lint test elab formal mutants
   (`GATE_CHECKS=reset` or `top` runs one). Not part of CI. Run: qos (before the back-to-back
   admission change) and regblock (before the exclusive-access error-log field) laid out and
   passing; adapter stopped in detailed routing for lack of memory; router, tgt_ni and ini_ni not
-  laid out on this RTL. Gate level, 2026-12-20: the flat synthesis of this RTL's top ends in a
-  Yosys segmentation fault; the hierarchical synthesis gives 317,246 cells (28.8 min);
-  `gate_edge_reset` passes on it; `gate_top_edge` passes `zero_load_rw`, `decerr_read`, `cg_off`
-  and a short `rand_rw`, and hangs in `rand_rw` (seeds 1, 3) and `ras_regs` where the RTL top in
-  the same environment passes (known issues; `doc/layout.rst`). Both on the netlist of the RTL
-  before the invalidation ports.
+  laid out on this RTL. Gate level, 2026-12-21: the flat synthesis of this RTL's top ends in a
+  Yosys segmentation fault; the hierarchical synthesis gives 424,686 cells (15.2 min);
+  `gate_edge_reset` passes on it (after the mend of the invalidation ports' WLAST it found);
+  `gate_top_edge` not run on it (its build was stopped unfinished). `GATE_UNIT=<unit>` builds
+  `top_edge` with one unit's netlist beside its RTL: `rand_rw` seeds 1 and 3 and `ras_regs` pass
+  with the netlists of adapter_sync, adapter, regblock, tgt_ni, ini_ni and qos (known issues;
+  `doc/layout.rst`).
 
 How the run is spread over the machine:
 
