@@ -128,7 +128,7 @@ unit_check() {
   done
   cat "${nets[@]}" > "$uwork/netlists.v"
   GATE_CELLS_EXTERNAL="$(grep -o '^ *fakeregfile_[0-9x]* ' "$uwork/netlists.v" | sort -u |
-    tr '\n' ' ')" python3 "$root/syn/gate_cells.py" "$uwork/netlists.v" "$uwork/cells.v" \
+    tr '\n' ' ') ${GATE_CELLS_EXTRA:-}" python3 "$root/syn/gate_cells.py" "$uwork/netlists.v" "$uwork/cells.v" \
     "${liberty[@]}" > "$uwork/cells.log" 2>&1 || { echo "pnr gate: gate_unit FAIL: cells"; exit 1; }
   # top_edge's file list with the units' RTL files and checkers replaced.
   {
