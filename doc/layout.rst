@@ -157,7 +157,7 @@ netlist and, on the same inputs, the wrapper around a copy of the unit's RTL; th
 from the netlist (``+gate_ref``: from the RTL), and at every falling clock edge out of reset the
 first three differences of each output are printed as ``GATE_DIFF`` lines. Instances at other
 parameters than the netlist's keep the RTL. Units: ``router`` (bsn_router alone at router (0, 0),
-wrapper ``syn/pnr/router_free``), ``ini_ni`` (all three initiator NIs, wrapper
+wrapper ``syn/pnr/router_free``; its shim is not sound yet, see the results), ``ini_ni`` (all three initiator NIs, wrapper
 ``syn/pnr/ini_ni_free`` with the node and index as inputs), ``tgt_ni``, ``regblock``, ``qos``
 (the 128-bit regulator), ``adapter`` (the 32-bit asynchronous initiator's) and ``adapter_sync``
 (the 128-bit one). Netlists: ``PNR_STEP=synth syn/pnr.sh <unit>`` (``router_free``,
@@ -205,7 +205,11 @@ builds through the team's slot tool; peak memory is the largest resident set of 
   the netlist differs from the RTL reference's out of reset, except behind clock-domain crossings
   (the asynchronous adapter, the QoS regulator's snapshot to apb_clk), whose synchronizers start
   from other random states and so deliver a cycle apart; regblock's outputs are equal in every
-  cycle. The router's netlist (``syn/pnr/router_free``, 27,901 cells) is not yet checked so.
+  cycle. The router is not checked: with its netlist (``syn/pnr/router_free``, 27,901 cells)
+  the shimmed router (0, 0) answers the first flit two cycles after its RTL reference and the
+  reference's credit checker then fails, but the same build with the wrapper's RTL in place of
+  the netlist diverges in the same way, so the fault is in the router's shim (or Verilator's
+  evaluation of it), not in the netlist; not located.
 * Hierarchical synthesis of the whole top (``SYNTH_HIERARCHICAL=1 PNR_STEP=synth syn/pnr.sh
   edge_pair``): 425,205 cells, 59,014 um2, 24 ``fakeregfile_32x46`` macros, 166 modules, 12.8
   minutes in the flow's steps, peak 1.4 GB. A script check of its Verilog: every port of every kept
