@@ -157,8 +157,9 @@ netlist and, on the same inputs, the wrapper around a copy of the unit's RTL; th
 from the netlist (``+gate_ref``: from the RTL), and at every falling clock edge out of reset the
 first three differences of each output are printed as ``GATE_DIFF`` lines. Instances at other
 parameters than the netlist's keep the RTL. Units: ``router`` (bsn_router alone at router (0, 0),
-wrapper ``syn/pnr/router_free``; its shim is not sound yet, see the results), ``ini_ni`` (all three initiator NIs, wrapper
-``syn/pnr/ini_ni_free`` with the node and index as inputs), ``tgt_ni``, ``regblock``, ``qos``
+wrapper ``syn/pnr/router_free``; its shim is not sound yet, see the results), ``ini_ni`` (all
+three initiator NIs, wrapper ``syn/pnr/ini_ni_free`` with the node and index as inputs),
+``tgt_ni``, ``regblock``, ``qos``
 (the 128-bit regulator), ``adapter`` (the 32-bit asynchronous initiator's) and ``adapter_sync``
 (the 128-bit one). Netlists: ``PNR_STEP=synth syn/pnr.sh <unit>`` (``router_free``,
 ``ini_ni_free`` for those two), searched in the folders of ``GATE_PNR_DIRS`` (default
@@ -197,7 +198,7 @@ difference.
 Results on this release's RTL with the invalidation ports (2026-12-21, shared 8-core machine,
 builds through the team's slot tool; peak memory is the largest resident set of one process):
 
-* Mixed-level checks (``GATE_UNIT=<unit> GATE_CHECKS=top syn/pnr_gate.sh``, one unit each; the
+* Mixed-level checks (``GATE_UNIT=<unit> syn/pnr_gate.sh``, one unit each; the
   router, ini_ni, tgt_ni and qos netlists synthesized for this, the others those of the layout
   runs of this RTL): ``rand_rw`` seeds 1 and 3 (40 transactions per initiator) and ``ras_regs``
   give TEST PASSED with the netlist's outputs driving the environment for adapter_sync, adapter,
@@ -217,7 +218,8 @@ builds through the team's slot tool; peak memory is the largest resident set of 
   Verilator).
 * ``gate_edge_reset`` (``GATE_CHECKS=reset``) on it: FAIL, WLAST of invalidation ports 1 and 2
   unknown in all 200 cycles with WVALID low: the adapters' W output (output register, asynchronous
-  FIFO word) holds no reset. Mended in ``bsn_noc`` (the port's WLAST is WVALID and WLAST). The
+  FIFO word) holds no reset. Mended in ``bsn_noc`` (the port's WLAST is WVALID and WLAST; the
+  ``top_edge`` lines of ``rand_rw`` seeds 1 to 4 and the eight ``mcast_*`` lines pass on it). The
   netlist of the mended RTL: 424,686 cells, 59,009 um2, 15.2 minutes, peak 1.4 GB, every instance
   port connected; ``gate_edge_reset`` on it: PASS, every control output known and every VALID low
   over 200 noc_clk cycles, the Q-Channel in Q_RUN; 58 s with the Icarus compile.
