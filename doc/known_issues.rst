@@ -95,8 +95,9 @@ Failing tests and missed targets
   that netlist. On this RTL the mixed-level checks (``GATE_UNIT``: one unit's netlist in
   ``top_edge`` beside its RTL) pass the same tests for adapter_sync, adapter, regblock, tgt_ni,
   ini_ni and qos, the control outputs of each netlist equal to its RTL's but for the cycle
-  offsets of clock-domain crossings. The router's shim is not sound (it diverges from its RTL
-  reference also with the RTL in place of the netlist), so the router's netlist is not checked.
+  offsets of clock-domain crossings. The router's check is inconclusive: its netlist and an RTL
+  stand-in in the shim behave alike, but both diverge from the shim's RTL reference (a shim or
+  Verilator fault, not located), so ``rand_rw`` fails there for both.
 * The platform's Verilog model of ``DFFASRHQNx1`` does not clock in Icarus (its output moves only
   with set and reset); the design does not use it (``syn/gate_cells.py`` comparison, layout
   document).
