@@ -209,9 +209,9 @@ builds through the team's slot tool; peak memory is the largest resident set of 
   cycle. The router check is inconclusive: with its netlist (``syn/pnr/router_free``, 27,901
   cells) the shimmed router (0, 0) answers the first flit two cycles after its RTL reference and
   a checker of the reference then fails; the same build with the wrapper's RTL in place of the
-  netlist (with and without ``no_inline.vlt``) gives the same control outputs cycle for cycle
-  and the same failure, so the netlist behaves as its RTL there, and the divergence of two RTL
-  copies on the same inputs lies in the router's shim or in Verilator; not located.
+  netlist (with and without ``no_inline.vlt``) gives the same control-output differences at the
+  same times and the same failure, so the netlist behaves as its RTL there; the divergence of
+  two RTL copies on the same inputs lies in the router's shim or in Verilator; not located.
 * Hierarchical synthesis of the whole top (``SYNTH_HIERARCHICAL=1 PNR_STEP=synth syn/pnr.sh
   edge_pair``): 425,205 cells, 59,014 um2, 24 ``fakeregfile_32x46`` macros, 166 modules, 12.8
   minutes in the flow's steps, peak 1.4 GB. A script check of its Verilog: every port of every kept
