@@ -12,6 +12,8 @@
 #   state (+verilator+rand+reset+2), running top test GATE_TEST (default rand_rw) with
 #   GATE_TXNS transactions per initiator (default 40) on seed GATE_SEED (default 1); work folder
 #   build/gate_top_edge. GATE_JOBS (default 2) is the compile's job count.
+# GATE_STEP=build builds gate_top_edge without running it (the build needs the large-build slot,
+# the run does not); GATE_STEP=run runs the test on the last build.
 # GATE_CHECKS (default "reset top") names the checks to run: "reset" or "top" alone runs one of
 # them (the second needs a slot for large builds, the first does not), and prints a NOT RUN line
 # for the other.
@@ -38,6 +40,139 @@ for check in $checks; do
     *) echo "pnr gate: GATE_CHECKS takes reset and top, not $check"; exit 1 ;;
   esac
 done
+
+# ---- GATE_UNIT="<unit> ...": top_edge with the netlists of units in place of their RTL ----
+# A mixed-level build: the unit's netlist (GATE_NETLIST, default the synthesis of
+# PNR_STEP=synth syn/pnr.sh <unit> in build/pnr/<unit>) behind a shim with the unit's name,
+# parameters and ports (syn/gate_shim.py, the inverse of the unit's layout wrapper), the rest of
+# top_edge in RTL, the unit's bound checkers left out (the shim's enumeration-typed interface
+# signals take the netlist's plain vectors: -Wno-ENUMVALUE); instances of the unit at other
+# parameters than those synthesized keep the RTL. Runs GATE_TEST on GATE_SEED; work folder
+# build/gate_unit/<unit>. GATE_UNIT_STEP=build builds only (through a build slot), =run runs
+# the test on the last build.
+# Per unit: its RTL file, layout (or synthesis) wrapper, the parameters its netlist was
+# synthesized at (empty: every instance) and its checker list.
+unit_info() {
+  case "$1" in
+    tgt_ni) rtl_file=rtl/ni/bsn_tgt_ni.sv; wrapper=syn/pnr/tgt_ni/bsn_ep_tgt_ni_top.sv
+      cond=""; chk=dv/assert/bsn_tgt_ni_chk.f ;;
+    adapter_sync) rtl_file=rtl/adapter/bsn_axi_adapter.sv
+      wrapper=syn/pnr/adapter_sync/bsn_ep_adapter_sync_top.sv
+      cond="SYNC == 1 && AGENT_W == 128 && NI_W == 64 && ID_W == 4"
+      chk=dv/assert/bsn_adapter_chk.f ;;
+    adapter) rtl_file=rtl/adapter/bsn_axi_adapter.sv
+      wrapper=syn/adapter/bsn_adapter_synth_top.sv
+      cond="SYNC == 0 && AGENT_W == 32 && NI_W == 64 && ID_W == 4"
+      chk=dv/assert/bsn_adapter_chk.f ;;
+    ini_ni) rtl_file=rtl/ni/bsn_ini_ni.sv; wrapper=syn/pnr/ini_ni_free/bsn_ep_ini_ni_top.sv
+      cond=""; chk=dv/assert/bsn_ini_ni_chk.f ;;
+    qos) rtl_file=rtl/qos/bsn_qos_regulator.sv; wrapper=syn/qos/bsn_qos_synth_top.sv
+      cond="DATA_W == 128 && ID_W == 4"; chk=dv/assert/bsn_qos_chk.f ;;
+    regblock) rtl_file=rtl/regs/bsn_regblock.sv; wrapper=syn/pnr/regblock/bsn_ep_regblock_top.sv
+      cond=""; chk=dv/assert/bsn_regs_chk.f ;;
+    router) rtl_file=rtl/router/bsn_router.sv; wrapper=syn/pnr/router_free/bsn_router_free_top.sv
+      cond="MESH_X == 2 && MESH_Y == 2 && PORTS_BUILT == 7 && FLIT_W == 64 && VC_DEPTH == 2"
+      chk="" ;;
+    *) echo "pnr gate: GATE_UNIT $1 not known"; exit 1 ;;
+  esac
+}
+
+# unit_check "<unit> ...": one build with the netlists of all the units named (GATE_NETLIST
+# gives the netlist of a single unit; otherwise <unit>/ in the first folder of GATE_PNR_DIRS
+# (default build/pnr) that holds it, or <unit>_free/ for ini_ni and router, whose netlists come
+# from the wrapper variants syn/pnr/ini_ni_free and syn/pnr/router_free).
+unit_check() {
+  local units=($1) unit rtl_file wrapper cond chk net uwork line file macro pdir
+  local rtl_files=() chks=() nets=() shim_args
+  declare -A shim_of=()
+  uwork="$root/build/gate_unit/$(IFS=_; echo "${units[*]}")"
+  if [ "${GATE_UNIT_STEP:-all}" != run ]; then
+  rm -rf "$uwork"
+  mkdir -p "$uwork"
+  for unit in "${units[@]}"; do
+    unit_info "$unit"
+    local dir=$unit
+    case "$unit" in ini_ni | router) dir=${unit}_free ;; esac
+    if [ ${#units[@]} = 1 ] && [ -n "${GATE_NETLIST:-}" ]; then
+      net=$GATE_NETLIST
+    else
+      net=""
+      for pdir in ${GATE_PNR_DIRS:-$root/build/pnr}; do
+        [ -n "$net" ] || net=$(ls "$pdir/$dir"/results/asap7/*/base/1_2_yosys.v 2> /dev/null)
+      done
+    fi
+    [ -f "$net" ] || { echo "pnr gate: no netlist of $unit (PNR_STEP=synth syn/pnr.sh $dir)"; exit 1; }
+    nets+=("$net")
+    chks+=("$chk")
+    # Units of one RTL module (the adapters) share one shim, a netlist per parameter set.
+    if [ -z "${shim_of[$rtl_file]:-}" ]; then
+      rtl_files+=("$rtl_file")
+      shim_of[$rtl_file]="$root/$wrapper|$root/$rtl_file|$net|$cond"
+    else
+      shim_of[$rtl_file]+="|$root/$wrapper|$net|$cond"
+    fi
+  done
+  local k=0
+  for file in "${rtl_files[@]}"; do
+    IFS='|' read -r -a shim_args <<< "${shim_of[$file]}"
+    python3 "$root/syn/gate_shim.py" "${shim_args[0]}" "${shim_args[1]}" "${shim_args[2]}" \
+      "$uwork/shim_$k.sv" "${shim_args[@]:3}" || { echo "pnr gate: gate_unit FAIL: shim"; exit 1; }
+    k=$((k + 1))
+  done
+  local libs="$FLOW_HOME/platforms/asap7/lib/NLDM"
+  local liberty=("$libs"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz
+                 "$libs"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib)
+  local umacros=()
+  for macro in $(cat "${nets[@]}" | grep -o '^ *fakeregfile_[0-9x]* ' | sort -u); do
+    umacros+=("$root/dv/tech/$macro.sv")
+  done
+  cat "${nets[@]}" > "$uwork/netlists.v"
+  GATE_CELLS_EXTERNAL="$(grep -o '^ *fakeregfile_[0-9x]* ' "$uwork/netlists.v" | sort -u |
+    tr '\n' ' ') ${GATE_CELLS_EXTRA:-}" python3 "$root/syn/gate_cells.py" "$uwork/netlists.v" "$uwork/cells.v" \
+    "${liberty[@]}" > "$uwork/cells.log" 2>&1 || { echo "pnr gate: gate_unit FAIL: cells"; exit 1; }
+  # top_edge's file list with the units' RTL files and checkers replaced.
+  {
+    while read -r line; do
+      if [ "$line" = "-f rtl/bsn_edge_pair.f" ]; then
+        (cd "$root" && bash -c '
+            expand() { while read -r l; do case "$l" in "-f "*) expand < "${l#-f }";;
+            "") ;; *) echo "$l";; esac; done; }; expand < rtl/bsn_edge_pair.f') |
+          grep -v -x -F -f <(printf '%s\n' "${rtl_files[@]}")
+      elif ! printf '%s\n' "${chks[@]}" | grep -q -x -F -e "${line#-f }"; then
+        echo "$line"
+      fi
+    done < "$root/dv/builds/top_edge.f"
+    ls "$uwork"/shim_*.sv
+    echo "$uwork/netlists.v"
+    echo "$uwork/cells.v"
+    for macro in "${umacros[@]}"; do echo "$macro"; done
+  } > "$uwork/files.f"
+  start=$(date +%s)
+  if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+        -Wno-ENUMVALUE --x-assign unique --x-initial unique -j "$jobs" -CFLAGS "-O1" \
+        --output-split 20000 -f "$uwork/files.f" --Mdir "$uwork" -o sim) > "$uwork/build.log" 2>&1; then
+    echo "pnr gate: gate_unit ${units[*]} FAIL: build failed ($uwork/build.log)"
+    exit 1
+  fi
+  echo "pnr gate: gate_unit ${units[*]} build $(($(date +%s) - start)) s"
+  fi
+  [ "${GATE_UNIT_STEP:-all}" != build ] || return 0
+  (cd "$root" && "$uwork/sim" +test="$test_name" +txns="$txns" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2) > "$uwork/run.log" 2>&1
+  grep -E '^(MEASURE|TEST)' "$uwork/run.log"
+  if [ "$(grep -c '^TEST PASSED' "$uwork/run.log")" = 1 ] && ! grep -q -E \
+       '^TEST FAILED|%Error|%Fatal|Assertion failed' "$uwork/run.log"; then
+    echo "pnr gate: gate_unit ${units[*]} $test_name seed $seed PASS"
+  else
+    echo "pnr gate: gate_unit ${units[*]} $test_name seed $seed FAIL ($uwork/run.log)"
+    return 1
+  fi
+}
+
+if [ -n "${GATE_UNIT:-}" ]; then
+  unit_check "$GATE_UNIT"
+  exit $?
+fi
 
 netlist="$root/build/pnr/edge_pair/results/asap7/bsn_edge_pair/base/1_2_yosys.v"
 cells="$FLOW_HOME/platforms/asap7/verilog/stdcell"
@@ -128,6 +263,8 @@ reset_check() {
 # ---- gate_top_edge: Verilator, the top-level environment on the netlist ----
 top_check() {
   vwork="$root/build/gate_top_edge"
+  start=$(date +%s)
+  if [ "${GATE_STEP:-all}" != run ]; then
   rm -rf "$vwork"
   mkdir -p "$vwork"
   libs="$FLOW_HOME/platforms/asap7/lib/NLDM"
@@ -157,7 +294,6 @@ top_check() {
     echo "pnr gate: gate_top_edge FAIL: cell models differ from the platform's ($cells_run)"
     exit 1
   fi
-  start=$(date +%s)
   if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique -j "$jobs" -CFLAGS "-O1" --output-split 20000 \
         -f dv/builds/gate_top_edge.f "${macro_models[@]}" "$netlist" "$vwork/cells.v" \
@@ -165,12 +301,15 @@ top_check() {
     echo "pnr gate: gate_top_edge $test_name FAIL: build failed ($vwork/build.log)"
     exit 1
   fi
+  echo "pnr gate: gate_top_edge build $(($(date +%s) - start)) s"
+  fi
+  [ "${GATE_STEP:-all}" != build ] || return 0
   built=$(date +%s)
   (cd "$root" && "$vwork/sim" +test="$test_name" +txns="$txns" +verilator+seed+"$seed" \
     +verilator+rand+reset+2) > "$vwork/run.log" 2>&1
   done_t=$(date +%s)
   grep -E '^(MEASURE|TEST)' "$vwork/run.log"
-  echo "pnr gate: gate_top_edge build $((built - start)) s, $test_name run $((done_t - built)) s"
+  echo "pnr gate: gate_top_edge $test_name run $((done_t - built)) s"
   if passed "$vwork/run.log"; then
     echo "pnr gate: gate_top_edge $test_name PASS"
   else
