@@ -326,11 +326,14 @@ packet never holds the other back: the target's R channel keeps both response VC
 higher-level lane sending ahead left the lower-level one still draining when the next read's
 first beat needed a lane, and then one lane sent alone on its VC's credit loop). QoS ranks the
 requests where the architecture places it: the request VC class, switch allocation in every
-router, and the target NI's issue order. Stage 2 ranks the winning lane (its packet's level)
-against the B register: the higher level goes, equal levels alternate, the lower after
-``HI_BURST`` = 4 higher-level flits in a row (``bsn_arb_2class``, ``LO_IDLE_CLEARS`` = 1, a unit
-is one cycle; at equal levels it sees no request and the alternation register decides). A flit
-that can go keeps that state until it is sent, unless its VC runs out of credits. So a B flit
+router, and the target NI's issue order. Stage 2 ranks R (the winning lane, at its packet's
+level) against the B register. Each side keeps a pass count: the flits of the other side sent in
+a row while it could go, cleared when it is sent or cannot go. When both can go, a side whose
+pass count has reached ``HI_BURST`` = 4 goes; otherwise the higher level goes, and equal levels
+alternate (a register that changes whenever both can go). The count belongs to the side, not to
+a level: the winning lane's level changes from cycle to cycle as stage 1 alternates, and a run
+of passes continues across such a change. A flit that can go keeps that state until it is
+sent, unless its VC runs out of credits. So a B flit
 waits at most ``HI_BURST`` R flits, a lane's flit at most one flit of the other lane and, before
 each R flit, at most ``HI_BURST`` B flits: at most 2 x (``HI_BURST`` + 1) - 1 = 9 flits.
 
