@@ -329,12 +329,11 @@ requests where the architecture places it: the request VC class, switch allocati
 router, and the target NI's issue order. Stage 2 ranks R (the winning lane, at its packet's
 level) against the B register. Each side keeps a pass count: the flits of the other side sent in
 a row while it could go, cleared when it is sent or cannot go. When both can go, a side whose
-pass count has reached ``HI_BURST`` = 4 goes; otherwise the higher level goes, and equal levels
-alternate (a register that changes whenever both can go). The count belongs to the side, not to
+pass count has reached ``HI_BURST`` = 4 goes; otherwise the higher level goes, and at equal
+levels the side not sent in the last cycle in which both could go. The count belongs to the side, not to
 a level: the winning lane's level changes from cycle to cycle as stage 1 alternates, and a run
 of passes continues across such a change. A flit that can go keeps that state until it is
-sent, unless its VC runs out of credits. So a B flit
-waits at most ``HI_BURST`` R flits, a lane's flit at most one flit of the other lane and, before
+sent, unless its VC runs out of credits. So a B flit waits at most ``HI_BURST`` R flits, a lane's flit at most one flit of the other lane and, before
 each R flit, at most ``HI_BURST`` B flits: at most 2 x (``HI_BURST`` + 1) - 1 = 9 flits.
 
 The lanes take the R beats in the subordinate's order and a high-class read never waits behind
