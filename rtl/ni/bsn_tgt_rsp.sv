@@ -7,8 +7,8 @@
 // carry an open packet, closes the lane that opened first. B: looked up by BID in the tracker
 // into a one-flit response register; it takes a VC with no open packet on the link (the one
 // other than last_vc first). Output: stage 1 alternates between the lanes whatever their levels;
-// stage 2 ranks the winner against B by QoS level (equal levels alternate), the lower after
-// HI_BURST losses in a row (bsn_arb_2class). Credits per VC (bsn_tgt_rsp_crd), usable on arrival.
+// stage 2 ranks the winner against B: a side passed HI_BURST times in a row goes, else the higher
+// QoS level, else the side not sent last when both could go. Credits per VC, usable on arrival.
 // Latency: R handshake in cycle t, header in the output register at the end of t+1, on net_out
 // in t+2; each beat leaves one cycle after the next beat of its ARID arrives (or at once as the
 // tail). B handshake in t, B response register in t+1, on net_out in t+2 at the earliest.
@@ -83,6 +83,8 @@ module bsn_tgt_rsp
   localparam int unsigned CrdW = $clog2(VC_DEPTH + 1);
   localparam int unsigned ProtW = 2 * PAR_N;
   localparam int unsigned MaxGrans = bsn_ras_pkg::MAX_GRANS;
+  // Pass count of a stage-2 side: 0 to HI_BURST
+  localparam int unsigned PassW = $clog2(HI_BURST + 1);
 
   typedef struct packed {
     logic [ProtW-1:0]    prot;  // {poison, dpar}
@@ -154,12 +156,13 @@ module bsn_tgt_rsp
   logic                         both_can;
   logic                         b_higher;
   logic                         r_higher;
-  logic                         lvl_differ;
-  logic                         rank_req_lo;
-  logic                         rank_req_hi;
-  logic                         rank_gnt_lo;
-  logic                         rank_gnt_hi;
-  logic                         unused_lo_turn;
+  logic       [      PassW-1:0] pass_r_q;
+  logic       [      PassW-1:0] pass_r_d;
+  logic       [      PassW-1:0] pass_b_q;
+  logic       [      PassW-1:0] pass_b_d;
+  logic                         pass_r_max;
+  logic                         pass_b_max;
+  logic                         sel_b;
   logic                         gnt_r;
   logic                         gnt_b;
   logic                         prio_b_q;
@@ -381,53 +384,51 @@ module bsn_tgt_rsp
     end
   end
 
-  assign b_vc        = b_free[pref_lane] ? lane_vc(32'(pref_lane)) : lane_vc(32'(!pref_lane));
-  assign b_can       = b_reg_valid_q && (b_free != '0);
+  assign b_vc       = b_free[pref_lane] ? lane_vc(32'(pref_lane)) : lane_vc(32'(!pref_lane));
+  assign b_can      = b_reg_valid_q && (b_free != '0);
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 2: R against B. The higher QoS level goes; equal levels alternate. The lower level
-  // goes after HI_BURST cycles in a row in which it could go and lost: the ranking arbiter sees
-  // the two as low and high class only while their levels differ, so a cycle of equal levels,
-  // like one in which the lower cannot go, breaks the run.
+  // Stage 2: R against B. Each side's pass count is the flits of the other side sent in a row
+  // while it could go, cleared when it is sent or cannot go; it belongs to the side, so a change
+  // of the winning lane's level does not break the run. With both able to go, a side whose count
+  // reached HI_BURST goes, else the higher level, else the side not sent in the last cycle in
+  // which both could go (prio_b_q). The two counts are never nonzero together (a count grows
+  // only in a cycle that sends the other side, which clears the other's). The HI_BURST compares
+  // depend on the count flops only, so the grant adds a few gates after the level compare.
   // ---------------------------------------------------------------------------------------------
-  assign both_can    = r_can && b_can;
-  assign b_higher    = (b_qos_q > r_qos);
-  assign r_higher    = (r_qos > b_qos_q);
-  assign lvl_differ  = b_higher || r_higher;
-  assign rank_req_hi = lvl_differ && (b_higher ? b_can : r_can);
-  assign rank_req_lo = lvl_differ && (b_higher ? r_can : b_can);
+  assign both_can   = r_can && b_can;
+  assign b_higher   = (b_qos_q > r_qos);
+  assign r_higher   = (r_qos > b_qos_q);
+  assign pass_r_max = (pass_r_q == PassW'(HI_BURST));
+  assign pass_b_max = (pass_b_q == PassW'(HI_BURST));
+  assign sel_b      = pass_b_max || (!pass_r_max && (b_higher || (!r_higher && prio_b_q)));
+  assign gnt_b      = b_can && (!r_can || sel_b);
+  assign gnt_r      = r_can && !gnt_b;
 
-  bsn_arb_2class #(
-      .RUN           (HI_BURST),
-      .LO_IDLE_CLEARS(1'b1)
-  ) u_rank_arb (
-      .clk    (clk),
-      .rst    (rst),
-      .req_lo (rank_req_lo),
-      .req_hi (rank_req_hi),
-      .lo_end (1'b1),
-      .hi_end (1'b1),
-      .gnt_lo (rank_gnt_lo),
-      .gnt_hi (rank_gnt_hi),
-      .lo_turn(unused_lo_turn)
-  );
-
+  // Saturating counts; the alternation register follows the cycles in which both can go.
   always_comb begin
-    if (lvl_differ) begin
-      gnt_b = b_higher ? rank_gnt_hi : rank_gnt_lo;
-    end else begin
-      gnt_b = b_can && (!both_can || prio_b_q);
+    pass_r_d = '0;
+    if (r_can && gnt_b && !pass_r_max) begin
+      pass_r_d = pass_r_q + PassW'(1);
+    end else if (r_can && gnt_b) begin
+      pass_r_d = pass_r_q;
     end
+    pass_b_d = '0;
+    if (b_can && gnt_r && !pass_b_max) begin
+      pass_b_d = pass_b_q + PassW'(1);
+    end else if (b_can && gnt_r) begin
+      pass_b_d = pass_b_q;
+    end
+    prio_b_d = both_can ? gnt_r : prio_b_q;
   end
 
-  assign gnt_r = r_can && !gnt_b;
-
-  always_comb begin
-    prio_b_d = prio_b_q;
-    if (gnt_b) begin
-      prio_b_d = 1'b0;
-    end else if (gnt_r && b_can) begin
-      prio_b_d = 1'b1;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pass_r_q <= '0;
+      pass_b_q <= '0;
+    end else begin
+      pass_r_q <= pass_r_d;
+      pass_b_q <= pass_b_d;
     end
   end
 
