@@ -646,6 +646,8 @@ Assertions
   by the request's source node and tag);
 - output arbitration: a lane's flit that can go is passed by at most one flit of the other lane,
   and an R or B flit that can go by at most ``HI_BURST`` = 4 flits of the other kind in a row;
+  when R and B both can go, exactly one goes, the one stage 2 gives (pass counts per side, then
+  the level, then the side not sent in the last such cycle; either before the first one);
 - one credit per ejected flit: per request VC, credits returned never exceed flits received, and
   flits held never exceed ``VC_DEPTH`` (plus the 64-bit header register);
 - request flits only on VC 0 and 1, and only read and write request packet types;

@@ -17,7 +17,8 @@
 // lanes: at most RSP_LANE_BEATS beats each, never the same ID in both open lanes. Output
 // arbitration: a lane's flit that can go is passed by at most one flit of the other lane; an R or
 // B flit that can go by at most HI_BURST flits of the other kind in a row; when R and B both can
-// go at different QoS levels, the higher goes unless it went in the last HI_BURST such cycles.
+// go, one of them goes: a side passed by HI_BURST flits of the other in a row, else the higher
+// QoS level, else (equal levels) the side not sent in the last cycle in which both could go.
 // Tracker (reference model from the acceptance and free events): no allocation of an entry in
 // use, no R or B for an entry that expects none (an atomic expects B and, Load, Swap, Compare,
 // R; it frees with both), low-class entries at most TRK_ENTRIES - HI_RESERVED, and a
@@ -137,9 +138,13 @@ module bsn_tgt_ni_chk
   vc_t                      last_new_vc;
   // Lane opened in the cycle before (it counts for last_vc from the cycle after its own)
   logic        [       1:0] lane_new_q;
-  int unsigned              rank_run;
+  // Stage 2: a cycle in which R and B both could go was seen, and whether B went in the last one
+  // (for the report: its time, the levels and the rule that chose)
+  bit                       both_seen;
+  bit                       both_last_b;
+  string                    both_last;
   // Flits passing a flit that can go, in a row: of the other lane (per lane), of the other kind
-  // (R, B)
+  // (R, B: stage 2's pass counts, which belong to the side, not to a QoS level)
   int unsigned              lane_pass   [          2];
   int unsigned              r_pass;
   int unsigned              b_pass;
@@ -205,7 +210,9 @@ module bsn_tgt_ni_chk
       open_idle   = '{default: 0};
       last_new_vc = VC_RSP_ESCAPE;
       lane_new_q  = '0;
-      rank_run    = 0;
+      both_seen   = 1'b0;
+      both_last_b = 1'b0;
+      both_last   = "";
       lane_pass   = '{default: 0};
       r_pass      = 0;
       b_pass      = 0;
@@ -330,19 +337,60 @@ module bsn_tgt_ni_chk
       if (rsp_lane_open == 2'b11 && rsp_lane_id0 == rsp_lane_id1) begin
         err("both response lanes open for one ID");
       end
-      // Output arbitration: the higher QoS level first, the lower after HI_BURST in a row.
-      if (rsp_r_can && rsp_b_can && rsp_r_qos != rsp_b_qos) begin
-        bit hi_is_b;
-        bit hi_sent;
-        hi_is_b = (rsp_b_qos > rsp_r_qos);
-        hi_sent = hi_is_b ? rsp_gnt_b : rsp_gnt_r;
-        if (hi_sent != (rank_run < bsn_tgt_pkg::HI_BURST)) begin
-          err($sformatf(
-              "response arbitration: higher level sent %0d after %0d in a row", hi_sent, rank_run));
+      // Output arbitration, stage 2: R (the winning lane, at its packet's level) against the B
+      // register. When both can go, exactly one goes: a side whose pass count (before this
+      // cycle) has reached HI_BURST, otherwise the higher QoS level, and at equal levels the side
+      // not sent in the last cycle in which both could go (either one before the first such
+      // cycle after reset, which the document leaves open). The pass counts belong to the sides:
+      // the lane's level changing between cycles (stage 1 alternates) does not clear them.
+      if (rsp_r_can && rsp_b_can) begin
+        bit    exp_known;
+        bit    exp_b;
+        string why;
+        string sent_s;
+        string exp_s;
+        exp_known = 1'b1;
+        exp_b     = 1'b0;
+        if (r_pass >= bsn_tgt_pkg::HI_BURST) begin
+          exp_b = 1'b0;
+          why   = "R passed by HI_BURST B flits in a row";
+        end else if (b_pass >= bsn_tgt_pkg::HI_BURST) begin
+          exp_b = 1'b1;
+          why   = "B passed by HI_BURST R flits in a row";
+        end else if (rsp_r_qos != rsp_b_qos) begin
+          exp_b = (rsp_b_qos > rsp_r_qos);
+          why   = "higher level";
+        end else if (both_seen) begin
+          exp_b = !both_last_b;
+          why   = both_last_b ? "equal levels, B went in the last cycle both could go" :
+              "equal levels, R went in the last cycle both could go";
+        end else begin
+          exp_known = 1'b0;
+          why       = "equal levels, no earlier cycle in which both could go";
         end
-        rank_run = hi_sent ? rank_run + 1 : 0;
-      end else begin
-        rank_run = 0;
+        sent_s = rsp_gnt_r ? (rsp_gnt_b ? "R and B" : "R") : (rsp_gnt_b ? "B" : "nothing");
+        exp_s  = exp_known ? (exp_b ? "B" : "R") : "R or B";
+        if (rsp_gnt_r == rsp_gnt_b || (exp_known && rsp_gnt_b != exp_b)) begin
+          err($sformatf(
+              "response arbitration: sent %s with R (QoS %0d, pass %0d) and B (QoS %0d, %s%0d)%s%s",
+              sent_s,
+              rsp_r_qos,
+              r_pass,
+              rsp_b_qos,
+              "pass ",
+              b_pass,
+              " able to go, expected ",
+              $sformatf(
+                  "%s (%s; last cycle both could go: %s)", exp_s, why, both_last
+              )
+              ));
+        end
+        if (rsp_gnt_r != rsp_gnt_b) begin
+          both_seen = 1'b1;
+          both_last_b = rsp_gnt_b;
+          both_last = $sformatf("%0t, R QoS %0d, B QoS %0d, %s sent, %s", $time, rsp_r_qos,
+                                rsp_b_qos, sent_s, why);
+        end
       end
       // Passes: a flit that can go keeps that state until it is sent, unless its VC runs out of
       // credits; stage 1 alternates the lanes, stage 2 ranks R against B.
