@@ -632,11 +632,14 @@ those messages and each message is found; any other failure of the line fails ``
        (``+apb_half=1600``: apb_clk at half noc_clk; 100 MHz at another phase)
      - offsets and outcomes per clear (printed)
    * - ``reset_assert_async``
-     - Random traffic, mostly writes, the subordinates' READYs held 300 to 600 cycles at a time
-       until an AW waits for AWREADY at initiator 0 and, when that one is synchronous, at the
-       first asynchronous initiator (edge-pair: 0 and 2, server-mesh: 0); all resets asserted
-       together at a random point between ``noc_clk`` edges, while those AWs wait; every
-       manager drops its VALIDs and READYs at the assertion of its reset input itself, before
+     - Random traffic, mostly writes, 300 to 1,500 cycles; then every subordinate holds all
+       its READYs low through the reset, and initiator 0 and, when that one is synchronous, the
+       first asynchronous initiator (edge-pair: 0 and 2, server-mesh: 0) send single-beat
+       writes while their AW is accepted, capped above ``ROB_ENTRIES`` plus the AW entries of
+       the NI input buffer and the adapter, so that the AW path fills by construction; once
+       each shows AWVALID without AWREADY at 64 consecutive edges of its clock from the stall
+       on, all resets are asserted together at a random point between ``noc_clk`` edges, while
+       those AWs wait; every manager drops its VALIDs and READYs at the assertion of its reset input itself, before
        the next edge: no checker fires (the initiator NI, adapter and QoS regulator checkers,
        and the port monitors, make no port check while the port's reset input is low), a
        reset that finds no AW waiting at an observed initiator is an error, clean traffic
