@@ -811,9 +811,11 @@ Synthesis results (make synth)
 Current figure (``bash syn/synth.sh tgt_ni``, 2026-12-21, with the port budgets, minimum delays,
 driving cell and load of the layout document's Constraints section, the fault configuration
 registered at the input, ``last_vc`` set by the lane openings and stage 1 of the output
-arbitration alternating between the lanes): 64,490 cells, 9,156.6 um2, worst setup slack +195.3 ps
-at the slow corner, from a register whose name synthesis lost into the write data buffer's
-beat-valid flags (``u_wdb.beat_vld_q``), 24 cells: the +80 ps floor is met. With the lanes ranked by
+arbitration alternating between the lanes, stage 2 with a pass count per side): 63,942 cells,
+9,141.5 um2, worst setup slack +185.4 ps at the slow corner, in the tracker (``u_trk.rec_q``): the
++80 ps floor is met. With stage 2 still the level-class ranking arbiter the figure was 64,490
+cells, 9,156.6 um2, +195.3 ps, from a register whose name synthesis lost into the write data
+buffer's beat-valid flags (``u_wdb.beat_vld_q``), 24 cells. With the lanes ranked by
 level in stage 1 the figure was 64,391 cells, 9,150.4 um2, +102.7 ps, from the VC 1 ejection FIFO's
 read pointer (name lost in synthesis) through its read data, the acceptance and the first-hop route
 into the tracker's allocation record (``u_trk.rec_q``), 28 cells. That path does not pass through
