@@ -25,22 +25,17 @@ Failing tests and missed targets
   makes and the checker did not allow. With the checker corrected both pass (``top_edge``: 13 of
   13 multicast and bypass lines; ``top_server``: ``mcast_bypass``, ``byp_single``, ``rand_rw``
   seed 1; ``make test LIST=top``). Found by the test, a weakness of the checker, not of the RTL.
-* ``make pnr`` (edge-pair, unit by unit): adapter_sync (setup +376.3 ps, hold +50.5 ps at
-  worst, DRC 0, 71 minutes) and qos (setup +83.7 ps, hold +47.6 ps, DRC 0, 25 minutes) pass on
-  the RTL before header protection, the response timeout and node bypass; the adapter's run
-  ended in detailed routing without a result (cause not found); router: three runs without a
-  final database, stopped after clock-tree synthesis (+37.7 ps setup, +33.6 ps hold at WC), then
-  ended by the kernel for memory in global routing and, on this tree's previous RTL, in detailed
-  routing (20 percent routed, 0 violations open, 5.4 GB peak) on the shared machine; regblock
-  passed on older RTL; router, tgt_ni, ini_ni and regblock not laid out on
-  this RTL (layout document). Second attempts, stopped unfinished at this release's cut-off to
-  leave the machine to the CI run: tgt_ni (RTL before this release's error-protection fixes)
-  after global routing +0.06 ps setup, +37.4 ps hold at WC, 32,099 cells, 4,711.5 um2, detailed
-  routing 20 percent done with 0 violations; the adapter after clock-tree synthesis +804.4 ps
-  setup, +33.5 ps hold at WC, 21,375 cells, 3,202.6 um2, stopped in global routing; a router run
-  on this release's RTL was queued behind them and did not start (``make pnr``, the flow's
-  metrics of the steps reached; no final database, so no check of ``syn/pnr_check.tcl``). The
-  layout of these units is a miss of this release.
+* ``make pnr`` (edge-pair, unit by unit; a miss of this release after its attempts, layout document,
+  Results): on this release's RTL with the composed port budgets, minimum delays, driving cell and
+  load, adapter, adapter_sync, inv_adapter, inv_adapter_sync, inv_ni, qos and tgt_ni pass (tgt_ni
+  setup +19.6 ps and qos +21.6 ps at WC, the thinnest); ini_ni is routed with DRC 0 and hold met but
+  misses setup by -173.1 ps at WC on ``axi_rpoison`` (the R parity check after the reorder buffer's
+  output select, against the synchronous port's 50 percent output budget); regblock has no final
+  database after three runs (hold repair of its registered inputs: the buffer limit, then
+  congestion, then detailed routing ended by the kernel for memory at 8.3 GB); router has no final
+  database (after global routing +82.0 ps setup and +17.7 ps hold at WC, detailed routing ended by
+  the kernel for memory twice at 8.1 to 8.5 GB on the shared machine), so ``syn/pnr_check.tcl`` did
+  not run on those two.
 * ``make pnr-gate``: the flat synthesis of this RTL's whole edge-pair top (``PNR_STEP=synth
   syn/pnr.sh edge_pair``) ends in a segmentation fault of Yosys 0.69 at a stack guard page in
   ``OPT_CLEAN`` of the memory pass, with a 1 GB and with a 4 GB stack limit (peak 7.1 GB); cause

@@ -264,7 +264,58 @@ sampled every 2 s):
 Results
 -------
 
-Runs of ``syn/pnr.sh`` on the RTL before header protection, the response timeout and node
+Runs of ``syn/pnr.sh`` on this release's RTL with the constraints above (2026-12-21,
+``PNR_CORES`` 2, up to four layouts at a time on the shared 8-core, 24 GB machine beside the
+team's builds; each run names the RTL it was made on):
+
+  ================  ======  ==========  =====  ===============  ==============  ===  =======
+  Unit              Cells   Area (um2)  Util.  Setup WC / BC    Hold WC / BC    DRC  Time
+  ================  ======  ==========  =====  ===============  ==============  ===  =======
+  adapter           23,460  3,439.9     54.5   +323.6 / +717.4  +79.1 / +29.7   0    54 min
+  adapter_sync      15,035  2,108.5     57.0   +88.4 / +441.3   +52.8 / +21.6   0    44 min
+  inv_adapter       11,235  1,648.1     54.1   +395.9 / +940.1  +43.4 / +17.8   0    34 min
+  inv_adapter_sync  3,771   552.2       53.9   +469.3 / +876.4  +9.4 / +12.5    0    23 min
+  inv_ni            8,732   1,227.8     53.5   +94.4 / +708.2   +28.2 / +15.3   0    25 min
+  qos               7,585   1,065.5     51.7   +21.6 / +348.7   +23.2 / +16.1   0    31 min
+  tgt_ni            35,224  5,030.5     53.5   +19.6 / +684.7   +91.0 / +42.0   0    80 min
+  ini_ni            22,080  3,652.8     55.2   -173.1 / +212.3  +66.8 / +7.0    0    FAIL
+  ================  ======  ==========  =====  ===============  ==============  ===  =======
+
+* adapter and adapter_sync (the converters with the registered atomic AW; the adapter's clock
+  crossings +1,215.9 ps), inv_adapter, inv_adapter_sync, qos (the regulator with the registered
+  token count; clock crossings +1,379.1 ps) and inv_ni
+  (fault configuration registered at its input, before the response path's ``last_vc`` and
+  output-arbitration changes): PASS, every net routed, total negative slack 0 at both corners,
+  every port with a delay. The first adapter_sync and adapter runs, on the RTL before the
+  converters' registered atomic AW, failed setup at -327.1 ps and -398.9 ps on the combinational
+  path from AWVALID to ARREADY, which the composed budgets (60 percent in, 50 percent out) leave
+  no time for; that path is gone from the RTL.
+* ini_ni (RTL with the registered fault configuration): routed, DRC 0, hold met, but setup
+  -173.1 ps at WC on ``axi_rpoison``: the R data parity check (``bsn_par_check``, a 64-bit XOR tree
+  and a compare) after the reorder buffer's output select, against the 50 percent output delay
+  that the synchronous edge-pair port leaves (the regulator passes R through combinationally).
+  At ``make synth`` the server-mesh NI's R port has the 20 percent budget of a registered
+  neighbour and meets it. Checking parity before the output register would end the path; not
+  done in this release.
+* regblock: three runs, no final database. The 30 ps minimum input delays against the
+  propagated clock need a hold buffer on nearly every input captured in a register (1,546
+  endpoints, -167.2 ps before repair): at the resizer's default limit of 20 percent the repair
+  stopped (RSZ-0060); with ``syn/pnr/repair_limit.tcl`` (80 percent) clock-tree synthesis left
+  -27.8 ps after 2,772 buffers and global routing failed on congestion at 50 percent
+  utilization; at 35 percent hold was met after global routing (+1.4 ps, setup +458.0 ps) and
+  detailed routing was ended by the kernel for memory at 8.3 GB, half done with 6,528 violations
+  open.
+* router (this tree's RTL with the route filter under a fault map): after global routing setup
+  +82.0 ps and hold +17.7 ps at WC (33,608 instances with 4,196 hold buffers, 4,147.8 um2);
+  detailed routing was ended by the kernel for memory twice (8.5 and 8.1 GB peak, at 80
+  percent with 4,588 violations open the second time); no final database.
+* tgt_ni (this tree's RTL: registered fault configuration, ``last_vc`` from lane openings, the
+  alternating lanes with stage-2 pass counts): PASS, every net routed, DRC 0, total negative slack
+  0 at both corners; setup +19.6 ps at WC is thin.
+
+Earlier runs:
+
+On the RTL before header protection, the response timeout and node
 bypass (``PNR_CORES`` 3, on the shared 8-core machine under other builds; the units those
 features change, router, tgt_ni, ini_ni and regblock, are to be laid out again):
 

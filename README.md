@@ -179,10 +179,11 @@ make lint test elab formal mutants
   netlist's top connected) and a top-level traffic test in Verilator with the netlist in place
   of the RTL top and cell models from the platform's Liberty views (`gate_top_edge`, `rand_rw`
   through all three initiators, random initial state); one PASS or FAIL line each
-  (`GATE_CHECKS=reset` or `top` runs one). Not part of CI. Run: qos (before the back-to-back
-  admission change) and regblock (before the exclusive-access error-log field) laid out and
-  passing; adapter stopped in detailed routing for lack of memory; router, tgt_ni and ini_ni not
-  laid out on this RTL. Gate level, 2026-12-21: the flat synthesis of this RTL's top ends in a
+  (`GATE_CHECKS=reset` or `top` runs one). Not part of CI. Run on this RTL (2026-12-21): adapter,
+  adapter_sync, inv_adapter, inv_adapter_sync, inv_ni, qos and tgt_ni laid out and passing;
+  ini_ni routed but 173.1 ps short of setup at the slow corner on its R poison output; router and
+  regblock without a final database (detailed routing ended for memory on the shared machine); a
+  miss of this release (known issues). Gate level, 2026-12-21: the flat synthesis of this RTL's top ends in a
   Yosys segmentation fault; the hierarchical synthesis gives 424,686 cells (15.2 min);
   `gate_edge_reset` passes on it (after the mend of the invalidation ports' WLAST it found);
   `gate_top_edge` not run on it (its build was stopped unfinished). `GATE_UNIT=<unit>` builds
