@@ -371,7 +371,7 @@ replacement (step 1) is part of ``R``: the header's ``dst`` stays the decoded ta
 
 Fault configuration register. ``fault_cfg`` and ``fault_map_any`` change only at a drained
 fabric (integration guide, Node bypass), so the NI registers them at its input (reset to the
-empty map, loaded when the input differs) and no path starts at these ports; the decoders, the
+empty map, loaded every cycle) and no path starts at these ports; the decoders, the
 link class and the multicast unrolling read the copy. Ordering, with A the cycle in which the
 fault controller applies the map (its first QUIESCED cycle): the routers use the new map from
 cycle A+1, this copy from A+2. The controller withdraws its quiesce request in A+1, so ``hold``
@@ -723,7 +723,10 @@ Current figure (``bash syn/synth.sh ini_ni``, 2026-12-21, with the port budgets,
 driving cell and load of the layout document's Constraints section and the fault configuration
 registered at the input): 85,152 cells, 17,808.0 um2, worst setup slack +275.1 ps at the slow
 corner, inside the reorder buffer (``u_rob/u_beats.slot_ready`` to ``u_beats.byp_ready``, 25
-cells): the +80 ps floor is met. The worst path through the fault configuration copy (OpenSTA
+cells): the +80 ps floor is met. With the copy loaded every cycle instead of through a compare
+of input and copy (the same function): 85,923 cells, 17,866.4 um2, +197.6 ps, from the read
+path's request select (``u_rd_req.x_sel``) into the R order list's one-hot head, 28 cells; the
+floor is met. The worst path through the fault configuration copy (OpenSTA
 on the same netlist, by hand) has +458.6 ps (into the R order list's one-hot head); with the
 input unregistered it was the unit's worst path at +59.7 ps. The rest of this section gives
 earlier runs.

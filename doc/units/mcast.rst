@@ -315,7 +315,8 @@ syn/synth.sh inv_ni``, 2026-12-21, with the response path's ``last_vc`` set by l
 B flits): the invalidation NI with its tile link multiplexer +315.6 ps (25,920 cells, 3,661.4 um2,
 worst path into its tracker entries, 25 cells); with the output arbitration's alternating lanes
 and stage-2 pass counts +279.6 ps (26,150 cells, 3,694.0 um2, into its tracker entries, 25
-cells).
+cells); with the fault configuration copy loaded every cycle +345.4 ps (25,955 cells, 3,671.7
+um2, into its tracker entries, 26 cells).
 
 Router (``bsn_router_input``, ``bsn_router_mcast``, ``bsn_router_vc_buf``; router document,
 section Multicast replication): replication along the XY tree as specified above is built in

@@ -357,8 +357,8 @@ routing):
   target's responses are held to one VC's credit loop (4/5 flits per cycle at server-mesh).
 
 The map changes only at a drained fabric: no lane is open and no B waits when it does.
-``fault_cfg`` is registered at the NI's input (reset to the empty map, loaded when the input
-differs), and the tracker's route and the one-lane rule read the copy, so no path starts at the
+``fault_cfg`` is registered at the NI's input (reset to the empty map, loaded every cycle),
+and the tracker's route and the one-lane rule read the copy, so no path starts at the
 port. The copy follows the routers' map one cycle later (from the second cycle after the apply;
 initiator NI document, First-hop route under node bypass): the first request the initiator NIs
 take after the quiesce is decoded in the fourth cycle after the apply at the earliest and
@@ -813,7 +813,10 @@ driving cell and load of the layout document's Constraints section, the fault co
 registered at the input, ``last_vc`` set by the lane openings and stage 1 of the output
 arbitration alternating between the lanes, stage 2 with a pass count per side): 63,942 cells,
 9,141.5 um2, worst setup slack +185.4 ps at the slow corner, in the tracker (``u_trk.rec_q``): the
-+80 ps floor is met. With stage 2 still the level-class ranking arbiter the figure was 64,490
++80 ps floor is met. With the fault configuration copy loaded every cycle instead of through a
+compare of input and copy (the same function): 64,147 cells, 9,151.7 um2, +218.6 ps, into the
+write data buffer's beat-valid flags (``u_wdb.beat_vld_q``), 24 cells. With stage 2 still the
+level-class ranking arbiter the figure was 64,490
 cells, 9,156.6 um2, +195.3 ps, from a register whose name synthesis lost into the write data
 buffer's beat-valid flags (``u_wdb.beat_vld_q``), 24 cells. With the lanes ranked by
 level in stage 1 the figure was 64,391 cells, 9,150.4 um2, +102.7 ps, from the VC 1 ejection FIFO's

@@ -97,19 +97,15 @@ module bsn_ini_ni #(
   // no path. They change only while the fabric is quiesced and drained: the routers use a new
   // map from the cycle after it is applied, this copy from the cycle after that, in which hold
   // falls at the earliest; AxREADY rises a cycle later and a taken request is decoded from its
-  // input-buffer entry one cycle after that, so no request is routed under an old copy. Loaded
-  // only when the input differs (quasi-static).
+  // input-buffer entry one cycle after that, so no request is routed under an old copy.
   byp_cfg_t fault_cfg_q;
   logic     fault_any_q;
-  logic     fault_load;
-
-  assign fault_load = (fault_cfg != fault_cfg_q) || (fault_map_any != fault_any_q);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       fault_cfg_q <= '0;
       fault_any_q <= 1'b0;
-    end else if (fault_load) begin
+    end else begin
       fault_cfg_q <= fault_cfg;
       fault_any_q <= fault_map_any;
     end

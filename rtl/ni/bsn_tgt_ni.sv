@@ -84,16 +84,13 @@ module bsn_tgt_ni
   // changes only while the fabric is quiesced and drained: the routers use a new map from the
   // cycle after it is applied, this copy from the cycle after that, and the first request taken
   // after the quiesce reaches this NI several cycles later still (unit document), so no
-  // response is routed under an old copy. Loaded only when the input differs (quasi-static).
+  // response is routed under an old copy.
   byp_cfg_t fault_cfg_q;
-  logic     fault_load;
-
-  assign fault_load = (fault_cfg != fault_cfg_q);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       fault_cfg_q <= '0;
-    end else if (fault_load) begin
+    end else begin
       fault_cfg_q <= fault_cfg;
     end
   end
