@@ -133,7 +133,6 @@ module bsn_qos_bucket
   end
 
   // tok_net_q >= (req_len + 1) << req_size, for the request at up (its own hierarchy level).
-  (* keep_hierarchy *)
   bsn_qos_tok_cmp #(
       .TOK_INT_W(TOK_INT_W)
   ) u_tok_cmp (

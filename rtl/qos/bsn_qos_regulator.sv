@@ -218,7 +218,6 @@ module bsn_qos_regulator
   // Per direction: token bucket, outstanding counter, urgency timer
   // ---------------------------------------------------------------------------------------------
   for (genvar d = 0; d < 2; d++) begin : g_dir
-    (* keep_hierarchy *)
     bsn_qos_bucket #(
         .TOK_W(TOK_W)
     ) u_bucket (
