@@ -15,7 +15,8 @@
 // error reaches ERR_STATUS about six cycles of each clock after its report.
 // Handshakes: APB4 setup and access phases; PSLVERR for unmapped offsets, for the regulator
 // blocks of absent initiators and for a refused FAULT_MAP write (bsn_fault_regs); PSTRB selects
-// the bytes written. irq is a registered level in the apb_clk domain.
+// the bytes written. irq is a registered level in the apb_clk domain; so is noc_clk_req, toward
+// qactive: high while a clear waits, from its second access cycle to the cycle PREADY is high.
 module bsn_regblock
   import bsn_pkg::*;
   import bsn_byp_pkg::*;
@@ -84,7 +85,9 @@ module bsn_regblock
     // noc_clk domain: multicast destination sets of the groups, read by every initiator NI
     output mcast_mask_t            [ MCAST_GROUPS-1:0]                mcast_mask,
     // Interrupt (apb_clk domain)
-    output logic                                                      irq
+    output logic                                                      irq,
+    // apb_clk domain register, to the fabric's qactive: an APB access waits for noc_clk
+    output logic                                                      noc_clk_req
 );
   localparam int unsigned COUNT_W = ERR_STATUS_COUNT_W;
   localparam int unsigned SNAP_W = 1 + 2 + 1 + $bits(decerr_event_t) + COUNT_W;
@@ -237,6 +240,7 @@ module bsn_regblock
   logic        apb_wait_q;  // access phase past its first cycle, PREADY low
   logic        err_clr_busy;  // an ERR_STATUS clear not yet applied and acknowledged
   logic        ras_clr_busy;  // likewise for RAS_LOG (bsn_ras_regs)
+  logic        noc_clk_wait;  // the access phase is held until noc_clk has applied a clear
   logic [11:0] ofs;
   logic        flat_hit;
   logic        hit;
@@ -626,6 +630,29 @@ module bsn_regblock
   end
 
   // ---------------------------------------------------------------------------------------------
+  // apb_clk domain: request for noc_clk
+  // ---------------------------------------------------------------------------------------------
+  // The clears are the only accesses that wait on noc_clk; every other register, those of the
+  // sub-blocks included, completes without wait states. The SoC may stop noc_clk in QUIESCED, so
+  // a waiting access asks for it: noc_clk_req is high from the second cycle of the access phase
+  // to the cycle in which PREADY is high (one cycle past the wait). It is a plain register, free
+  // of glitches, and feeds the asynchronous qactive (bsn_qch_ctrl), which the SoC's clock
+  // controller synchronizes; nothing in noc_clk samples it.
+  logic noc_clk_req_q;
+
+  assign noc_clk_wait = err_clr_busy || ras_clr_busy;
+
+  always_ff @(posedge apb_clk) begin
+    if (apb_rst) begin
+      noc_clk_req_q <= 1'b0;
+    end else begin
+      noc_clk_req_q <= noc_clk_wait;
+    end
+  end
+
+  assign noc_clk_req = noc_clk_req_q;
+
+  // ---------------------------------------------------------------------------------------------
   // Read data
   // ---------------------------------------------------------------------------------------------
   always_comb begin
@@ -677,7 +704,7 @@ module bsn_regblock
 
   // Wait states while the apb_clk registers are held in reset, and while a clear written by this
   // access is on its way (see err_clr_busy).
-  assign apb.pready  = !apb_rst && !(err_clr_busy || ras_clr_busy);
+  assign apb.pready  = !apb_rst && !noc_clk_wait;
   assign apb.prdata  = (access && !apb.pwrite && hit) ? rdata : '0;
   // PSLVERR: an unmapped offset, or a refused FAULT_MAP write (the map is unchanged).
   assign apb.pslverr = access && (!hit || fault_refuse);

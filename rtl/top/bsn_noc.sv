@@ -181,7 +181,8 @@ module bsn_noc
     // Interrupt (apb_clk domain, level)
     output logic                                        irq,
     // Q-Channel of the fabric quiesce (qreq_n asynchronous; qaccept_n and qdeny on noc_clk;
-    // qactive asynchronous: the initiator ports' ARVALID and AWVALID raise it without noc_clk)
+    // qactive asynchronous: the initiator ports' ARVALID and AWVALID and an APB access that
+    // waits for noc_clk raise it without noc_clk)
     input  logic                                        qreq_n = 1'b1,
     output logic                                        qaccept_n,
     output logic                                        qdeny,
@@ -334,6 +335,8 @@ module bsn_noc
   logic                 qch_active_reg;
   logic [          7:0] qch_accept_cnt;
   logic [          7:0] qch_deny_cnt;
+  // The register block holds an APB access until noc_clk has applied a clear (apb_clk register)
+  logic                 regs_noc_clk_req;
   // The fabric is drained and held (QUIESCED): the fault map of node bypass changes only here
   // (the fault controller reads the state; fab_quiesced is its one-bit form).
   logic                 fab_quiesced;
@@ -355,6 +358,7 @@ module bsn_noc
       .qactive     (qactive),
       .port_arvalid(ini_arvalid),
       .port_awvalid(ini_awvalid),
+      .regs_clk_req(regs_noc_clk_req),
       .sw_req      (qch_sw_req || fault_req),
       .deny_bound  (qch_deny_bound),
       .ni_idle     (ni_idle),
@@ -1151,7 +1155,8 @@ module bsn_noc
       .fault_req      (fault_req),
       .fault_map      (fault_map),
       .fault_cfg      (fault_cfg),
-      .mcast_mask     (mcast_mask)
+      .mcast_mask     (mcast_mask),
+      .noc_clk_req    (regs_noc_clk_req)
   );
 
 endmodule

@@ -5,9 +5,10 @@
 // (qaccept_n low for a Q-Channel request, fab_quiesced high); if a held agent request has
 // waited deny_bound cycles first (bound non-zero), DENIED (hold released, qdeny high for a
 // Q-Channel request). Withdrawing the request returns to RUN. qactive, asynchronous: the OR
-// (bsn_async_or) of every initiator port's ARVALID and AWVALID, each in its own clock domain, so
-// that an agent request raises it while noc_clk is stopped, and of a noc_clk register (a request
-// at an initiator NI's port, or the fabric not drained).
+// (bsn_async_or) of every initiator port's ARVALID and AWVALID and of regs_clk_req (an APB
+// access waits for noc_clk), each in its own clock domain, so that they raise it while noc_clk
+// is stopped, and of a noc_clk register (a request at an initiator NI's port, or the fabric not
+// drained).
 // Latency: qreq_n to DRAIN 3 cycles (2 synchronizer, 1 state); drained is the AND of the
 // registered idle flags, registered once, and counts only from the third DRAIN cycle (the first
 // flags that cover every cycle after the NIs' AxREADY fell); QUIESCED follows one cycle later.
@@ -35,6 +36,8 @@ module bsn_qch_ctrl #(
     // ARVALID and AWVALID at the initiator ports (each in its initiator's clock domain)
     input  logic [  NUM_INI-1:0] port_arvalid,
     input  logic [  NUM_INI-1:0] port_awvalid,
+    // Register block (a register on apb_clk): an APB access waits for noc_clk
+    input  logic                 regs_clk_req,
     // Settings (noc_clk): software request, deny bound (0: never deny)
     input  logic                 sw_req,
     input  logic [  BOUND_W-1:0] deny_bound,
@@ -193,16 +196,18 @@ module bsn_qch_ctrl #(
   assign accept_cnt   = accept_cnt_q;
   assign deny_cnt     = deny_cnt_q;
 
-  // QACTIVE: the agent requests at the ports reach it without noc_clk, so a clock controller that
-  // stopped noc_clk in QUIESCED sees a new request and restarts it; the registered term keeps it
-  // high while a request is at an NI's port (behind the adapter) or the fabric is not drained.
-  // Hazard: the OR mixes every initiator's clock domain with noc_clk and may glitch as one input
-  // falls while another rises; the Q-Channel allows QACTIVE to be asynchronous, and the clock
-  // controller synchronizes it. It is never registered here (the status takes qactive_reg).
+  // QACTIVE: the agent requests at the ports and an APB access that waits for noc_clk (a clear,
+  // held until noc_clk has applied it) reach it without noc_clk, so a clock controller that
+  // stopped noc_clk in QUIESCED sees them and restarts it; the registered term keeps it high
+  // while a request is at an NI's port (behind the adapter) or the fabric is not drained.
+  // Hazard: the OR mixes every initiator's clock domain and apb_clk with noc_clk and may glitch
+  // as one input falls while another rises; the Q-Channel allows QACTIVE to be asynchronous, and
+  // the clock controller synchronizes it. It is never registered here (the status takes
+  // qactive_reg, which leaves regs_clk_req out: no noc_clk logic samples the apb_clk level).
   bsn_async_or #(
-      .WIDTH(2 * NUM_INI + 1)
+      .WIDTH(2 * NUM_INI + 2)
   ) u_qactive_or (
-      .a({port_arvalid, port_awvalid, qactive_q}),
+      .a({port_arvalid, port_awvalid, regs_clk_req, qactive_q}),
       .y(qactive)
   );
 

@@ -146,7 +146,8 @@ module bsn_server_mesh_top
     // Interrupt (apb_clk domain, level)
     output logic                                        irq,
     // Q-Channel of the fabric quiesce (qreq_n asynchronous; qaccept_n and qdeny on noc_clk;
-    // qactive asynchronous: the initiator ports' ARVALID and AWVALID raise it without noc_clk)
+    // qactive asynchronous: the initiator ports' ARVALID and AWVALID and an APB access that
+    // waits for noc_clk raise it without noc_clk)
     input  logic                                        qreq_n = 1'b1,
     output logic                                        qaccept_n,
     output logic                                        qdeny,

@@ -78,7 +78,9 @@ module bsn_regblock_equiv_top
     // noc_clk domain: multicast group destination sets
     output mcast_mask_t            [MCAST_GROUPS-1:0]                mcast_mask,
     // Interrupt
-    output logic                                                     irq
+    output logic                                                     irq,
+    // apb_clk domain register: an APB access waits for noc_clk (to the fabric's qactive)
+    output logic                                                     noc_clk_req
 );
 
   bsn_apb_if apb ();
@@ -156,7 +158,8 @@ module bsn_regblock_equiv_top
       .fault_map      (fault_map),
       .fault_cfg      (fault_cfg),
       .mcast_mask     (mcast_mask),
-      .irq            (irq)
+      .irq            (irq),
+      .noc_clk_req    (noc_clk_req)
   );
 
 endmodule

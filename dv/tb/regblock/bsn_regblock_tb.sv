@@ -67,7 +67,8 @@ module bsn_regblock_tb #(
       .cong_value  (tb_if.cong_value[MESH_X*MESH_Y-1:0]),
       .qos         (qos_if),
       .mcast_mask  (tb_if.mcast_mask),
-      .irq         (tb_if.irq)
+      .irq         (tb_if.irq),
+      .noc_clk_req (tb_if.noc_clk_req)
   );
 
   // Clocks, started by the test once it has chosen the periods, and the watchdog on apb_clk.

@@ -29,6 +29,7 @@ interface bsn_regblock_tb_if;
   logic          [             7:0]                tgt_lo_cap;
   cong_t                                           cong_base;
   logic                                            irq;
+  logic                                            noc_clk_req;
   mcast_mask_t   [MCAST_GROUPS-1:0]                mcast_mask;
   // error injection toward the NIs (noc_clk): the unit's outputs, and the done pulse the test
   // drives

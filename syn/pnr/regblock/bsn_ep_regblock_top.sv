@@ -2,10 +2,11 @@
 // Function: brings every port of the register block out to flat ports: APB4 (apb_clk), the
 // noc_clk-side ports (decode-error events, low-class cap, congestion base and values, the
 // error-protection events and settings, clock-gating and Q-Channel settings and status, node
-// bypass, multicast group sets), the flattened QoS regulator interfaces (apb_clk) and the
-// interrupt. Parameters: as the edge-pair top instantiates it (bsn_cfg_edge_pair_pkg): 3
-// initiators, 1 target, 2 x 2 mesh, 64-bit flits, configuration identifier 1, the top's
-// error-protection source list and kinds, the node table's bypass directions.
+// bypass, multicast group sets), the flattened QoS regulator interfaces (apb_clk), the
+// interrupt and the noc_clk request (apb_clk). Parameters: as the edge-pair top instantiates it
+// (bsn_cfg_edge_pair_pkg): 3 initiators, 1 target, 2 x 2 mesh, 64-bit flits, configuration
+// identifier 1, the top's error-protection source list and kinds, the node table's bypass
+// directions.
 // Latency: that of bsn_regblock. Handshakes: APB4 setup and access phases.
 module bsn_ep_regblock_top
   import bsn_pkg::*;
@@ -91,7 +92,9 @@ module bsn_ep_regblock_top
     // noc_clk domain: multicast group sets to the initiator NIs
     output mcast_mask_t           [ MCAST_GROUPS-1:0]                mcast_mask,
     // Interrupt (apb_clk domain, level)
-    output logic                                                     irq
+    output logic                                                     irq,
+    // apb_clk domain register: an APB access waits for noc_clk (to the fabric's qactive)
+    output logic                                                     noc_clk_req
 );
 
   // First source of each group of the top's error-protection source list.
@@ -206,7 +209,8 @@ module bsn_ep_regblock_top
       .fault_map      (fault_map),
       .fault_cfg      (fault_cfg),
       .mcast_mask     (mcast_mask),
-      .irq            (irq)
+      .irq            (irq),
+      .noc_clk_req    (noc_clk_req)
   );
 
 endmodule
