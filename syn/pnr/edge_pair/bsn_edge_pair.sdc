@@ -87,7 +87,8 @@ foreach port [get_ports {presetn psel penable pwrite paddr* pwdata* pstrb* pprot
 }
 
 # qactive: its registered term (bsn_qch_ctrl, noc_clk) is timed as a noc_clk output; the paths
-# from the initiator ports' ARVALID and AWVALID are false paths, below.
+# from the initiator ports' ARVALID and AWVALID and from the register block's noc_clk request
+# are false paths, below.
 bsn_port_delay [get_ports qactive] noc_clk $clk_period
 
 # Clock crossings: the three clocks have no phase relation. Every path between them runs through
@@ -105,8 +106,11 @@ set_clock_groups -asynchronous -name edge_pair_async \
 
 # qactive: asynchronous by design (AMBA Low Power Interface Specification, Q-Channel: QACTIVE
 # may be driven asynchronously). It is the OR (bsn_async_or) of every initiator port's ARVALID
-# and AWVALID, on noc_clk or agent_clk, and of one noc_clk register, so that an agent request
-# raises it while noc_clk is stopped; the SoC's clock controller synchronizes it. The paths from
-# those inputs to qactive belong to no clock: false paths (only those; the noc_clk register's
-# path to qactive is not excepted).
+# and AWVALID, on noc_clk or agent_clk, of the register block's noc_clk request (an apb_clk
+# register, high while an APB access waits for noc_clk) and of one noc_clk register, so that an
+# agent request or a waiting APB access raises it while noc_clk is stopped; the SoC's clock
+# controller synchronizes it. The paths from those inputs to qactive belong to no clock: false
+# paths (only those; the noc_clk register's path to qactive is not excepted). The noc_clk
+# request is the one apb_clk startpoint with a path to qactive, so it is named by its clock.
 set_false_path -from [get_ports {ini_arvalid* ini_awvalid*}] -to [get_ports qactive]
+set_false_path -from [get_clocks apb_clk] -to [get_ports qactive]

@@ -1,11 +1,13 @@
 # Timing constraints of the layout of the edge-pair bsn_regblock (wrapper bsn_ep_regblock_top),
-# ASAP7 units (ps). apb_clk at 100 MHz on the APB4 port, the QoS regulator ports and the
-# interrupt; noc_clk at 625 MHz on every other port: the decode-error events, the low-class cap,
-# the congestion base and values, the error-protection events and settings, the clock-gating and
-# Q-Channel settings and status, the node bypass request, map and configuration and the
-# multicast group sets. Each neighbour is a register of the NIs, routers, regulators, Q-Channel
-# controller or the SoC, so the input and output delays, 20 percent of the period of each port's
-# clock, leave the block and its neighbour each their share of the cycle.
+# ASAP7 units (ps). apb_clk at 100 MHz on the APB4 port, the QoS regulator ports, the interrupt
+# and the noc_clk request; noc_clk at 625 MHz on every other port: the decode-error events, the
+# low-class cap, the congestion base and values, the error-protection events and settings, the
+# clock-gating and Q-Channel settings and status, the node bypass request, map and configuration
+# and the multicast group sets. Each neighbour is a register of the NIs, routers, regulators,
+# Q-Channel controller or the SoC (the noc_clk request, an apb_clk register, reaches the
+# asynchronous qactive, which the SoC synchronizes), so the input and output delays, 20 percent
+# of the period of each port's clock, leave the block and its neighbour each their share of the
+# cycle.
 current_design bsn_ep_regblock_top
 
 # clk_period is the faster clock; the flow also reads it as the delay target of its mapping.
@@ -29,7 +31,8 @@ set_load 3.898 [all_outputs]
 # The apb_clk ports by name; every other port but the clocks and resets is on noc_clk.
 set apb_in  [get_ports {psel penable pwrite paddr* pwdata* pstrb* pprot* qos_commit_ready*
                         qos_clear_ready* qos_snap_valid* qos_snap*}]
-set apb_out [get_ports {prdata* pready pslverr irq qos_cfg* qos_commit_valid* qos_clear_valid*}]
+set apb_out [get_ports {prdata* pready pslverr irq noc_clk_req qos_cfg* qos_commit_valid*
+                         qos_clear_valid*}]
 set noc_in  [delete_from_list [all_inputs] \
                  [concat $apb_in [get_ports {noc_clk apb_clk noc_rst apb_rst}]]]
 set noc_out [delete_from_list [all_outputs] $apb_out]
