@@ -232,23 +232,31 @@ the same cycle, accept wins. ``DENY_BOUND`` = 0: never deny.
 
 ``qactive`` (asynchronous): the OR, in the common cell ``bsn_async_or``, of every initiator
 port's ARVALID and AWVALID at the top's ports (each in its initiator's clock domain:
-``agent_clk`` of an asynchronous initiator, ``noc_clk`` of a synchronous one) and of a
-``noc_clk`` register that is high when some initiator NI has ARVALID or AWVALID high at its own
-port (behind the width and clock adapter) or the fabric is not drained. In RUN it shows
-activity; in QUIESCED the fabric is drained, so it shows exactly the pending agent requests
-(which the hold keeps waiting), the condition on which the SoC's clock controller would exit.
+``agent_clk`` of an asynchronous initiator, ``noc_clk`` of a synchronous one), of the register
+block's ``noc_clk`` request, an ``apb_clk`` register that is high while an APB access waits for
+``noc_clk`` (a write of 1 to ``ERR_STATUS.VALID`` or ``RAS_LOG.VALID``, held until its clear
+has been applied in ``noc_clk``; Registers), and of a ``noc_clk`` register that is high when
+some initiator NI has ARVALID or AWVALID high at its own port (behind the width and clock
+adapter) or the fabric is not drained. In RUN it shows activity; in QUIESCED the fabric is
+drained, so it shows exactly the pending agent requests (which the hold keeps waiting) and the
+waiting APB access, the condition on which the SoC's clock controller would exit.
 Timing: an ARVALID or AWVALID rising at an initiator port raises ``qactive`` after the gate
-delay of the OR, with or without ``noc_clk`` (also while ``noc_clk`` is stopped in QUIESCED);
-``qactive`` falls only once every port's ARVALID and AWVALID is low and the registered term has
-fallen (at the earliest one ``noc_clk`` cycle after the fabric shows drained with no request at
-an NI's port). It belongs to no clock and may glitch where one input falls as another rises, as
-the Q-Channel allows for QACTIVE: the SoC synchronizes it before use. In the constraints the
-paths from the initiator ports' ARVALID and AWVALID to ``qactive`` are false paths (the
-edge-pair layout constraints). ``QCH_STATUS.QACTIVE`` shows the registered term only.
+delay of the OR, with or without ``noc_clk`` (also while ``noc_clk`` is stopped in QUIESCED); a
+clearing write raises it from the second ``apb_clk`` cycle of its access phase to the cycle in
+which PREADY is high, with or without ``noc_clk``. ``qactive`` falls only once every port's
+ARVALID and AWVALID is low, no APB access waits and the registered term has fallen (at the
+earliest one ``noc_clk`` cycle after the fabric shows drained with no request at an NI's port).
+It belongs to no clock and may glitch where one input falls as another rises, as the Q-Channel
+allows for QACTIVE: the SoC synchronizes it before use. In the constraints the paths from the
+initiator ports' ARVALID and AWVALID and from the register block's ``noc_clk`` request to
+``qactive`` are false paths (the edge-pair layout constraints). ``QCH_STATUS.QACTIVE`` shows
+the registered term only.
 
 Clock stop while quiesced: in QUIESCED no flit, credit, AXI handshake or counter update is in
 progress in the ``noc_clk`` domain and the routers may be asleep; stopping and restarting
-``noc_clk`` loses nothing. The register block's snapshots of noc_clk status pause with it.
+``noc_clk`` loses nothing. The register block's snapshots of noc_clk status pause with it. A
+clear written while ``noc_clk`` is stopped raises ``qactive`` and completes once ``noc_clk``
+runs again; its clear is applied in ``noc_clk`` before PREADY rises, as with the clock running.
 
 What was run (2026-12-20): ``top_edge pm_smoke`` (list ``top``) requests a quiesce on an idle
 edge-pair fabric (accepted, ``qdeny`` low), issues a read while quiesced (held, ``qactive``

@@ -105,9 +105,9 @@ synth``, ``syn/sta.tcl`` fail on a port without one.
   bundle synchronizers, reset and ``qreq_n`` synchronizers). ``syn/pnr_check.tcl`` then checks
   those same paths for setup at the slow corner against a maximum delay of one period of the
   fastest clock. One other exception, in the edge-pair top's SDC: the paths from the
-  initiator ports' ARVALID and AWVALID to the asynchronous ``qactive`` output are false paths
-  (integration guide, Fabric quiesce); ``qactive``'s registered term keeps its noc_clk output
-  delay.
+  initiator ports' ARVALID and AWVALID and from the register block's ``noc_clk`` request (an
+  apb_clk register) to the asynchronous ``qactive`` output are false paths (integration guide,
+  Fabric quiesce); ``qactive``'s registered term keeps its noc_clk output delay.
 
 Flow settings (``syn/pnr/<unit>/config.mk``): as ``make synth``, plus ``CORE_UTILIZATION`` 50 and
 ``PLACE_DENSITY`` 0.60; ``CORNERS = WC BC``; the register-file macros' LEF and liberty where a

@@ -6,11 +6,14 @@ The register block (``bsn_regblock``) is an APB4 subordinate on ``apb_clk`` with
 high in the access phase) out of reset, except a write of 1 to ``ERR_STATUS.VALID`` or
 ``RAS_LOG.VALID``: it is held until its clear has been applied in noc_clk and the control
 bundle's handshake has returned, 7 wait states at the rated clocks (100 MHz apb_clk, 625 MHz
-noc_clk), up to 11 when another settings write's bundle is still in flight. While the register
-block's reset is held PREADY is low and no access takes effect. An access to an offset that is
-not in the table returns PSLVERR and has no effect. A write to a read-only register or field has
-no effect and returns no PSLVERR. PSTRB selects the bytes that a write changes; PPROT is
-accepted and not checked.
+noc_clk), up to 11 when another settings write's bundle is still in flight. While such a write
+waits (from the second cycle of its access phase to the cycle in which PREADY is high), the
+fabric's ``qactive`` is high, so a Q-Channel clock controller that has stopped ``noc_clk`` in
+QUIESCED restarts it; the write completes then (integration guide, Fabric quiesce). While the
+register block's reset is held PREADY is low and no access takes effect. An access to an offset
+that is not in the table returns PSLVERR and has no effect. A write to a read-only register or
+field has no effect and returns no PSLVERR. PSTRB selects the bytes that a write changes; PPROT
+is accepted and not checked.
 
 The map has one source, ``sw/bsn_regs.tsv``; ``sw/gen_regs.py`` generates from it the RTL package
 ``rtl/regs/bsn_regs_pkg.sv``, the C header ``sw/bsn_regs.h`` and the tables below, and
