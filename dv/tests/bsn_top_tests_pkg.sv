@@ -60,6 +60,7 @@ package bsn_top_tests_pkg;
   `include "bsn_test_hdr_timeout.sv"
   `include "bsn_test_rsp_timeout.sv"
   `include "bsn_test_ras_regs.sv"
+  `include "bsn_test_hpar_off.sv"
   `include "bsn_test_byp_base.sv"
   `include "bsn_test_byp_single.sv"
   `include "bsn_test_byp_ini.sv"
@@ -205,6 +206,10 @@ package bsn_top_tests_pkg;
       end
       "hdr_timeout": begin
         bsn_test_hdr_timeout t = new(env);
+        return t;
+      end
+      "hpar_off": begin
+        bsn_test_hpar_off t = new(env);
         return t;
       end
       "rsp_timeout": begin
