@@ -11,6 +11,7 @@ bind bsn_tgt_ni bsn_tgt_ni_chk #(
 ) u_chk (
     .clk          (clk),
     .rst          (rst),
+    .hpar_en      (hpar_en),
     .in_valid     (net_in.valid),
     .in_ftype     (net_in.ftype),
     .in_vc        (net_in.vc),

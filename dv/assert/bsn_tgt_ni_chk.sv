@@ -4,25 +4,29 @@
 // net_out.valid are never unknown out of reset. W: every beat follows the handshake of its AW in
 // an earlier cycle, and WLAST closes each burst after AWLEN + 1 beats. IDs: ARIDs are entry
 // indices, distinct among outstanding reads; RID and BID name outstanding requests (subordinate).
-// Request link: flits on VC 0 and 1, heads of read, write and atomic requests; a head on a
-// response VC or of another type only with bad routing parity (a header error, which the NI
-// sinks); node ids that fit the AWID, no flit beyond VC_DEPTH uncredited on any VC (upstream),
-// and never more credits returned on a VC than flits received on it (one credit per flit). Response link: flits only on VC 2
-// and 3, never more than VC_DEPTH uncredited (no flit without credit; a credit usable in its
-// arrival cycle), packets contiguous per VC, a B on the VC other than the last new packet's (a
-// lane that opened or a B sent) whenever that VC was free (a credit, no open packet) in the
-// cycle of the decision, an open packet never idle on its VC for more than OpenWaitMax cycles
-// in a row while the NI holds a credit of it (no open packet waits on the subordinate), and
-// every response header's qos equal to its request's (matched by source node and tag). Response
-// lanes: at most RSP_LANE_BEATS beats each, never the same ID in both open lanes. Output
-// arbitration: a lane's flit that can go is passed by at most one flit of the other lane; an R or
-// B flit that can go by at most HI_BURST flits of the other kind in a row; when R and B both can
-// go, one of them goes: a side passed by HI_BURST flits of the other in a row, else the higher
-// QoS level, else (equal levels) the side not sent in the last cycle in which both could go.
+// Request link: flits on VC 0 and 1, heads of read, write and atomic requests; a head on a response
+// VC or of another type only with bad routing parity while header checks are on (hpar_en: a header
+// error, which the NI sinks; with hpar_en low the NI serves every head as a good one, so every head
+// must then obey these rules, and its request is answered); node ids that fit the AWID, no flit
+// beyond VC_DEPTH uncredited on any VC (upstream), and never more credits returned on a VC than
+// flits received on it (one credit per flit). Response link: flits only on VC 2 and 3, never more
+// than VC_DEPTH uncredited (no flit without credit; a credit usable in its arrival cycle), packets
+// contiguous per VC, a B on the VC other than the last new packet's (a lane that opened or a B
+// sent) whenever that VC was free (a credit, no open packet) in the cycle of the decision, an open
+// packet never idle on its VC for more than OpenWaitMax cycles in a row while the NI holds a credit
+// of it (no open packet waits on the subordinate), and every response header's qos equal to its
+// request's (matched by source node and tag). Response lanes: at most RSP_LANE_BEATS beats each,
+// never the same ID in both open lanes. Output arbitration: a lane's flit that can go is passed by
+// at most one flit of the other lane; an R or B flit that can go by at most HI_BURST flits of the
+// other kind in a row; when R and B both can go, one of them goes: a side passed by HI_BURST flits
+// of the other in a row, else the higher QoS level, else (equal levels) the side not sent in the
+// last cycle in which both could go.
 // Tracker (reference model from the acceptance and free events): no allocation of an entry in
 // use, no R or B for an entry that expects none (an atomic expects B and, Load, Swap, Compare,
 // R; it frees with both), low-class entries at most TRK_ENTRIES - HI_RESERVED, and a
 // low-class packet accepted only below lo_cap (as sampled in the previous cycle) or with cap 0.
+// hpar_en is taken in the cycle a head arrives, the NI's at its decision a few cycles later:
+// they agree while RAS_CTRL.HPAR_EN is not written with a request in the NI.
 // Checks start after the first reset and are off while rst is high.
 module bsn_tgt_ni_chk
   import bsn_pkg::*;
@@ -36,6 +40,8 @@ module bsn_tgt_ni_chk
 ) (
     input logic                                 clk,
     input logic                                 rst,
+    // Header check enable of the NI (RAS_CTRL.HPAR_EN)
+    input logic                                 hpar_en,
     // Request link
     input logic                                 in_valid,
     input flit_type_e                           in_ftype,
@@ -168,6 +174,8 @@ module bsn_tgt_ni_chk
   int unsigned              lo_used;
   logic        [       7:0] lo_cap_q;
   route_hdr_t               in_rt;
+  // The head on the request link counts as good: good routing parity, or header checks off
+  logic                     in_hdr_good;
   // Atomic request header being assembled per request VC (64-bit flits: two header flits)
   bit                       amo_hi_wait [          2];
   logic        [FLIT_W-1:0] amo_hdr_lo  [          2];
@@ -175,10 +183,13 @@ module bsn_tgt_ni_chk
 
   initial reset_seen = 1'b0;
 
-  assign in_rt   = route_hdr_t'(in_data[ROUTE_HDR_W-1:0]);
-  assign in_txn  = txn_hdr_t'(in_data[ROUTE_HDR_W+:TXN_HDR_W]);
-  assign out_rt  = route_hdr_t'(out_data[ROUTE_HDR_W-1:0]);
-  assign out_txn = txn_hdr_t'(out_data[ROUTE_HDR_W+:TXN_HDR_W]);
+  assign in_rt       = route_hdr_t'(in_data[ROUTE_HDR_W-1:0]);
+  assign in_txn      = txn_hdr_t'(in_data[ROUTE_HDR_W+:TXN_HDR_W]);
+  // With HPAR_EN 0 the NI checks no header and acts as for a good one (error-protection
+  // document, header protection), whatever its hpar and tpar.
+  assign in_hdr_good = !hpar_en || bsn_ras_pkg::hdr_routing_ok(in_data[ROUTE_HDR_W-1:0]);
+  assign out_rt      = route_hdr_t'(out_data[ROUTE_HDR_W-1:0]);
+  assign out_txn     = txn_hdr_t'(out_data[ROUTE_HDR_W+:TXN_HDR_W]);
 
   // The key includes the tag's generation: after a response timeout the initiator reserves the
   // slot again while its late request may still be here, so one tag is outstanding twice.
@@ -236,9 +247,16 @@ module bsn_tgt_ni_chk
         if (in_held[in_vc] >= VC_DEPTH) err($sformatf("flit on VC %0d uncredited", in_vc));
         in_held[in_vc]++;
         // A misdelivered head (response VC, or not a request type) is a header error only with
-        // bad routing parity; with good parity a router or the source broke the rules.
-        if (flit_is_head(in_ftype) && bsn_ras_pkg::hdr_routing_ok(in_data[ROUTE_HDR_W-1:0])) begin
-          if (in_vc > VC_REQ_HIGH) err($sformatf("head of good parity on VC %0d", in_vc));
+        // bad routing parity and header checks on; a good head (or any head with them off)
+        // means that a router or the source broke the rules.
+        if (flit_is_head(in_ftype) && in_hdr_good) begin
+          if (in_vc > VC_REQ_HIGH) begin
+            err($sformatf(
+                "head of %s on VC %0d",
+                hpar_en ? "good parity" : "either parity with header checks off",
+                in_vc
+                ));
+          end
           if (in_rt.pkt_type != PKT_RD_REQ && in_rt.pkt_type != PKT_WR_REQ &&
               in_rt.pkt_type != PKT_ATOMIC_REQ) begin
             err($sformatf("request packet of type %0d", in_rt.pkt_type));
@@ -249,8 +267,9 @@ module bsn_tgt_ni_chk
         end
         if (flit_is_head(in_ftype) && in_vc <= VC_REQ_HIGH) begin
           // A head of bad routing parity is dropped (HDR_TGT) and answered by nothing; its source
-          // may be corrupted, so it must not replace the level of another node's request.
-          if (bsn_ras_pkg::hdr_routing_ok(in_data[ROUTE_HDR_W-1:0])) begin
+          // may be corrupted, so it must not replace the level of another node's request. With
+          // header checks off it is served and answered like a good one.
+          if (in_hdr_good) begin
             req_qos[qos_key(in_rt.src_x, in_rt.src_y, in_txn.tag, in_txn.gen)] = in_rt.qos;
           end
           if (in_rt.pkt_type == PKT_ATOMIC_REQ && in_vc <= VC_REQ_HIGH) begin
