@@ -449,6 +449,17 @@ those messages and each message is found; any other failure of the line fails ``
        of initiators (``+ras_ini_lo``/``+ras_ini_hi``: 0 to 4, 5 to 9, 10 and 11), which
        together cover the cases of the one line; a range without a selected initiator fails
      - response SLVERR per direction
+   * - ``hpar_off``
+     - Header checks off (``RAS_CTRL`` = ``DPAR_EN`` only, read back): ``RAS_INJ`` flips request
+       ``hpar`` or ``tpar`` (armed at the initiator NI) or response ``hpar`` or ``tpar`` (armed
+       at the target NI) before a directed read and then a directed write, ID 2, from each
+       initiator to a random target (initiator 0: target 0, its request-``hpar`` read one beat);
+       DONE is set, each request reaches the subordinate and completes OKAY with the model's
+       data, ``RAS_LOG`` stays clear, every counter reads zero, no error-protection
+       ``IRQ_STATUS`` bit is set; ``RAS_CTRL`` back to reset at the end. At server-mesh on
+       every fifth initiator. Run from the binaries (list arguments): ``top_edge`` seeds 1 to
+       4 and ``top_server`` seed 1 pass, 24 of 24 cases each
+     - none
    * - ``rsp_timeout``
      - A slow page per target (reads answered after 3,000 cycles); per initiator and two
        settings (prescaler 15, bound 9; prescaler 63, bound 3) a read there completes with
