@@ -401,12 +401,15 @@ Data protection
 
 The W input generates the even parity of each 64-bit granule of every accepted beat (a 6-level
 XOR tree in front of the W FIFO) and keeps it with the beat and its ``wpoison``; the output
-register drives them on ``net_out.dpar`` and ``net_out.poison`` (zero on header flits). At the R
-output, ``bsn_par_check`` recomputes the parity of ``rdata`` and drives ``rpoison`` from the
-poison stored in the reorder buffer, OR'd with any mismatch while ``dpar_en`` is high, and
-pulses ``dpar_err`` (registered) for each R handshake with a mismatch. Locally generated DECERR
-beats carry zero parity and zero poison. No cycle is added to any path (error-protection
-document).
+register drives them on ``net_out.dpar`` and ``net_out.poison`` (zero on header flits). The R
+parity is compared in the reorder buffer, on each beat as it enters the R output queue (reorder
+buffer document, Data protection), and the queue keeps the per-granule mismatch with the beat.
+At the R output the NI drives ``rpoison`` from the poison stored in the reorder buffer, OR'd with
+the beat's mismatch while ``dpar_en`` is high, and pulses ``dpar_err`` (registered) for each R
+handshake with a mismatch while ``dpar_en`` is high. So ``rpoison`` leaves from the queue's entry
+selection through the enable's AND and an OR, with no XOR tree on the way to the port. Locally
+generated DECERR beats carry zero parity and zero poison. No cycle is added to any path
+(error-protection document).
 
 Header protection and error injection. Every head on ``net_in`` is checked by
 ``bsn_ni_hdr_check`` (``hpar``, ``tpar`` of bits [63:24], destination = this node, a response

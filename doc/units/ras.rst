@@ -50,6 +50,9 @@ Check (where data leaves the fabric):
   parity of each granule and drives ``RPOISON[g]`` = stored ``poison[g]`` OR mismatch of granule
   g. Each R handshake with a mismatch is one error of kind ``DATA_R``. RDATA and RRESP are not
   changed; a locally generated beat (DECERR, or SLVERR of a timed-out read) has ``RPOISON`` zero.
+  The compare itself runs as the beat enters the reorder buffer's R output queue, which keeps
+  the mismatch with the beat; ``DPAR_EN`` is applied in the cycle the beat is on R (section
+  "Pipelining and timing").
 * The check is enabled by ``RAS_CTRL.DPAR_EN`` (reset 1). With the check disabled the carried
   poison still passes to the port and no error is logged.
 
@@ -201,10 +204,15 @@ Pipelining and timing
 ---------------------
 
 Parity of a granule is a 6-level XOR tree. Generation sits in the cycle of the NI's input
-register (W accept, R skid), the checks on the registered outputs toward AXI; the router's header
-check is one XOR tree beside the buffer-write stage and drives only the error event register and
-the route filter that feeds the existing route register. No stage adds a cycle to a first-release
-latency.
+register (W accept, R skid). The target NI's W check sits on the registered output of the write
+data buffer's W FIFO toward AXI. The initiator NI's R check sits before the reorder buffer's R
+output queue, on the RAM word read and on the bypass beat, so that the R port sees the queue's
+entry selection and only the enable's AND and an OR before ``RPOISON``: the output budget of a
+port whose AXI channels pass combinationally through the QoS regulator leaves too little time
+for the XOR tree after the queue (layout document). Neither moves an event by a cycle. The
+router's header check is one XOR tree beside the buffer-write stage and drives only the error
+event register and the route filter that feeds the existing route register. No stage adds a
+cycle to a first-release latency.
 
 Verification run by the designer
 --------------------------------

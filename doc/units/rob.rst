@@ -47,6 +47,10 @@ Ports
   was dropped (the response VC it arrived on).
 ``rid, rdata, rresp, rlast, rvalid, rready``
   AXI4 R channel of the initiator port (``rdata`` is ``FLIT_W`` bits).
+``rpoison_carried``, ``rpar_mismatch`` (``FLIT_W/64`` bits each, at least one)
+  With each R beat, per 64-bit granule: the poison stored with the beat, and the mismatch of the
+  beat's data parity against the parity stored with it (section "Data protection"; the check
+  enable is not applied).
 ``bid, bresp, bvalid, bready``
   AXI4 B channel of the initiator port.
 
@@ -251,14 +255,14 @@ R release
   that the queue takes at most one beat per cycle). The beat is also written to the RAM, and its
   valid bit is set, though it is never read. A beat that misses the bypass is read from the RAM
   in a later cycle.
-- R output queue: ``bsn_fifo`` of 4 entries ``{RDATA, RRESP, RID, RLAST, slot-end, slot,
-  stream}``; ``rvalid`` = queue not empty and the R outputs are the oldest entry, so they are
-  stable while ``rvalid`` and not ``rready``. ``rlast`` is the oldest entry's flag ANDed with
-  ``rvalid``: the queue entries carry no reset, and RLAST, a control output, is known (low) from
-  reset on, whatever the entries hold. ``rid``, ``rdata`` and ``rresp`` are data and are not
-  defined while ``rvalid`` is low. Space is counted with a credit counter of 4,
-  decremented at each release decision and incremented at each R handshake, so a RAM read never
-  finds the queue full; with ``rready`` high the queue sustains one beat per cycle.
+- R output queue: ``bsn_fifo`` of 4 entries ``{poison, parity mismatch, RDATA, RRESP, RID,
+  RLAST, slot-end, slot, stream}``; ``rvalid`` = queue not empty and the R outputs are the
+  oldest entry, so they are stable while ``rvalid`` and not ``rready``. ``rlast`` is the oldest
+  entry's flag ANDed with ``rvalid``: the queue entries carry no reset, and RLAST, a control
+  output, is known (low) from reset on, whatever the entries hold. ``rid``, ``rdata`` and
+  ``rresp`` are data and are not defined while ``rvalid`` is low. Space is counted with a credit
+  counter of 4, decremented at each release decision and incremented at each R handshake, so a
+  RAM read never finds the queue full; with ``rready`` high the queue sustains one beat per cycle.
 - Local read DECERR slot: its beats are released through the RAM path with ``rdata`` = 0 and
   ``rresp`` = DECERR.
 
@@ -328,8 +332,8 @@ Response timeout and dropped responses
   Non-last parts of a split write are held the same way, and the B leaves with the last part,
   so it never precedes the write's WLAST handshake. From its expiry on, an expired read slot's ready bit is set for every beat;
   a beat that is not in the RAM is a fill beat (a registered fill bit per slot beside the ready
-  bit): it is released through the RAM path in R order and leaves with zero data, SLVERR and zero
-  ``rprot``. Beats received before the expiry leave with their data.
+  bit): it is released through the RAM path in R order and leaves with zero data, SLVERR, zero
+  poison and no parity mismatch. Beats received before the expiry leave with their data.
 - Generation: ``GEN_W`` = 4 bits per slot (flops), reset to 0 and incremented modulo 16 at each
   allocation; ``free_gen`` is the offered slot's generation plus one.
 - Drop at the ingress: when a response header is in the input register, it is late if its gen
@@ -352,9 +356,15 @@ Data protection
 ---------------
 
 The ingress register takes ``{poison, dpar}`` of every R beat with its data; the data RAM word is
-``{poison, dpar, RRESP, RDATA}`` and the bypass carries the same fields, so ``rprot`` leaves with
-its beat. A local DECERR beat has zero parity and poison. The check itself is in the initiator NI
-(``bsn_par_check``); the RAM mapping is stated in the error-protection document.
+``{poison, dpar, RRESP, RDATA}`` and the bypass carries the same fields. The data parity is
+compared where a beat enters the R output queue: the even parity of each granule of the beat in
+the ingress register (bypass) and of the RAM word of the read bank (RAM path) is compared with
+its ``dpar``, and the queue entry keeps the poison and the per-granule mismatch in place of the
+parity, so ``rpoison_carried`` and ``rpar_mismatch`` leave with their beat from the queue's entry
+selection. A beat that the unit makes itself (local DECERR, fill beat of an expired slot) has
+zero poison and no mismatch. The initiator NI drives RPOISON and the ``DATA_R`` event from these
+outputs with the check enable (initiator NI document, Data protection); the RAM mapping is stated
+in the error-protection document.
 
 
 Latency (zero load, cycles of ``clk``)
@@ -405,8 +415,9 @@ per-slot bit registered one cycle ahead, so no path runs from the ingress regist
 decision. The per-slot release state is reached through a 4-bit stream compare per slot, not
 through the RAM address nets. The free-slot offer is searched from registers for both outcomes
 of the cycle, and the allocation only selects. The ingress registers the flit before any decode,
-and the R and B outputs and the retire and credit outputs come from registers or a queue's
-entry selection.
+and the R and B outputs, the R beat's poison and parity mismatch and the retire and credit
+outputs come from registers or a queue's entry selection: the parity check's XOR tree runs
+before the R output queue, beside its push selection.
 
 Assumptions on the environment
 ------------------------------

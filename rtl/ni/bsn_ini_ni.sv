@@ -6,19 +6,18 @@
 // register), and the response reorder buffer (bsn_rob), which sinks the response flits of net_in
 // and drives R and B. Unmapped requests are answered locally with DECERR and reported on the
 // decode-error event port. Data protection: W beats get their granule parity at the W input
-// (bsn_ini_inject); R beats are checked at the reorder buffer output (bsn_par_check), which
-// drives RPOISON from the stored poison and any parity mismatch. Header protection: every head
-// on net_in is checked (bsn_ni_hdr_check, HDR_INI); request-network flits are sunk here, and the
+// (bsn_ini_inject); the reorder buffer checks R parity before its R output queue, and RPOISON is
+// its stored poison OR the mismatch while dpar_en is high. Header protection: every head on
+// net_in is checked (bsn_ni_hdr_check, HDR_INI); request-network flits are sunk here, and the
 // reorder buffer drops a response of bad header. Response timeout: the reorder buffer expires
 // slots that wait too long (SLVERR) and drops late responses (tmo_err, late_err). Multicast
-// (doc/units/mcast.rst): a write into the window goes as one PKT_MCAST_INV packet to its
-// group's set, and its reorder slot gathers one B per destination into the one B.
+// (doc/units/mcast.rst): a window write goes as one PKT_MCAST_INV packet to its group's set; its
+// slot gathers one B per destination into the one B. Node coordinates and initiator index are
+// constant straps, so that every initiator NI of one configuration is one module.
 // Latency: AR (or AW with its first W beat one cycle later) accepted at edge t0, head flit on
-// net_out from edge t0+2. Response latency: see bsn_rob.
+// net_out from edge t0+2. Responses: see bsn_rob; dpar_err one cycle after the R handshake.
 // Handshakes: AXI4 valid/ready on all channels (arready, awready, wready from flops); net_out
 // sends only with a credit of its VC; net_in has no backpressure (space reserved per packet).
-// The node's coordinates and initiator index are strap inputs, constant per instance, so that
-// every initiator NI of one configuration is one module.
 module bsn_ini_ni #(
     parameter int unsigned MESH_X = 4,
     parameter int unsigned FLIT_W = 128,  // also the AXI data width
@@ -111,8 +110,12 @@ module bsn_ini_ni #(
     end
   end
 
-  // Stored data protection of the R beat at the reorder buffer output, {poison, dpar}.
-  logic [2*ParN-1:0] r_prot;
+  // Data protection of the R beat at the reorder buffer output, per granule: stored poison,
+  // parity mismatch (compared in the reorder buffer), mismatch with the check enabled.
+  logic [ParN-1:0] r_poison_carried;
+  logic [ParN-1:0] r_par_mismatch;
+  logic [ParN-1:0] r_par_err;
+  logic            dpar_err_q;
 
   // Slot interface between the request path and the reorder buffer.
   bsn_rob_if #(
@@ -546,46 +549,51 @@ module bsn_ini_ni #(
       .ID_W   (AXI_ID_W),
       .STREAMS(ID_TRK_ENTRIES)
   ) u_rob (
-      .clk        (clk),
-      .rst        (rst),
-      .slot       (rob_slot),
-      .net_in     (rob_in),
-      .rid        (axi.rid),
-      .rdata      (axi.rdata),
-      .rresp      (axi.rresp),
-      .rprot      (r_prot),
-      .rlast      (axi.rlast),
-      .rvalid     (axi.rvalid),
-      .rready     (axi.rready),
-      .bid        (axi.bid),
-      .bresp      (axi.bresp),
-      .bvalid     (axi.bvalid),
-      .bready     (axi.bready),
-      .all_free   (rob_free),
-      .hdr_bad    (rsp_hdr_bad),
-      .to_en      (to_en),
-      .to_prescale(to_prescale),
-      .to_bound   (to_bound),
-      .tmo_valid  (tmo_err),
-      .tmo_vc     (tmo_vc),
-      .late_valid (late_err),
-      .late_vc    (late_vc)
+      .clk            (clk),
+      .rst            (rst),
+      .slot           (rob_slot),
+      .net_in         (rob_in),
+      .rid            (axi.rid),
+      .rdata          (axi.rdata),
+      .rresp          (axi.rresp),
+      .rpoison_carried(r_poison_carried),
+      .rpar_mismatch  (r_par_mismatch),
+      .rlast          (axi.rlast),
+      .rvalid         (axi.rvalid),
+      .rready         (axi.rready),
+      .bid            (axi.bid),
+      .bresp          (axi.bresp),
+      .bvalid         (axi.bvalid),
+      .bready         (axi.bready),
+      .all_free       (rob_free),
+      .hdr_bad        (rsp_hdr_bad),
+      .to_en          (to_en),
+      .to_prescale    (to_prescale),
+      .to_bound       (to_bound),
+      .tmo_valid      (tmo_err),
+      .tmo_vc         (tmo_vc),
+      .late_valid     (late_err),
+      .late_vc        (late_vc)
   );
 
-  // R data parity check toward the agent: RPOISON from the stored poison and the mismatch.
-  bsn_par_check #(
-      .DATA_W(FLIT_W)
-  ) u_r_check (
-      .clk       (clk),
-      .rst       (rst),
-      .en        (dpar_en),
-      .data      (axi.rdata),
-      .dpar      (r_prot[ParN-1:0]),
-      .poison_in (r_prot[2*ParN-1:ParN]),
-      .beat_fire (axi.rvalid && axi.rready),
-      .poison_out(axi.rpoison),
-      .err       (dpar_err)
-  );
+  // R data parity check toward the agent (DATA_R). The XOR tree and the compare run in the
+  // reorder buffer on the RAM or bypass beat in the cycle it enters the R output queue, at least
+  // a cycle before R shows it, so the port sees a register: RPOISON is the queue entry's stored
+  // poison OR its stored mismatch while the check is enabled. The enable is applied here, so that
+  // dpar_en acts on the beat that R shows in the same cycle. The error pulse is registered, one
+  // cycle after each R handshake with a mismatch.
+  assign r_par_err   = r_par_mismatch & {ParN{dpar_en}};
+  assign axi.rpoison = r_poison_carried | r_par_err;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      dpar_err_q <= 1'b0;
+    end else begin
+      dpar_err_q <= axi.rvalid && axi.rready && (r_par_err != '0);
+    end
+  end
+
+  assign dpar_err = dpar_err_q;
 
   // -----------------------------------------------------------------------------------------
   // Sleep handshake with the local router, and the drain status

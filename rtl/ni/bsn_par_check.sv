@@ -1,5 +1,5 @@
-// bsn_par_check: data parity check of one beat where data leaves the fabric (target NI W
-// output, reorder buffer R output).
+// bsn_par_check: data parity check of one beat where data leaves the fabric at a W output (target
+// NI, invalidation NI); the reorder buffer checks its R beats before its R output queue.
 // Function: recomputes the even parity of every 64-bit granule of the beat and compares it with
 // the parity carried with the beat. The poison toward AXI is the carried poison, OR'd with the
 // mismatch of each granule while the check is enabled. err is one registered pulse per

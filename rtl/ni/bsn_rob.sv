@@ -7,7 +7,9 @@
 // write, local DECERR for unmapped reads and writes. Retires each slot when accepted. Response
 // timeout (bsn_rob_tmo): a slot that waits too long for a response part expires and completes
 // its missing beats or its B with SLVERR; late responses (slot generation, expired slot) and
-// packets with a bad header (hdr_bad) are sunk without being written.
+// packets with a bad header (hdr_bad) are sunk without being written. Data protection: each R
+// beat's data parity is compared with its stored dpar before the R output queue, and the queue
+// gives the beat's stored poison and mismatch with it (the NI drives RPOISON).
 // Latency: response head flit on net_in in cycle t, first beat in t+1: rvalid in t+3 (bypass).
 // Credit one cycle after each flit. Write response flit in t: bvalid in t+4. Offer ready again
 // one cycle after an allocation. Retire one cycle after the last handshake of the slot.
@@ -24,39 +26,42 @@ module bsn_rob
     localparam int unsigned PAR_N = bsn_ras_pkg::grans(FLIT_W)
 ) (
     // Clock and synchronous reset
-    input  logic                        clk,
-    input  logic                        rst,
+    input  logic                       clk,
+    input  logic                       rst,
     // Slot reservation and retirement toward the request path
-           bsn_rob_if.rob               slot,
+           bsn_rob_if.rob              slot,
     // Response flits from the local router
-           bsn_link_if.rx               net_in,
+           bsn_link_if.rx              net_in,
     // AXI R channel of the initiator port
-    output logic          [   ID_W-1:0] rid,
-    output logic          [ FLIT_W-1:0] rdata,
-    output logic          [        1:0] rresp,
-    // Stored data protection of the R beat, {poison, dpar} (checked by the NI at the output)
-    output logic          [2*PAR_N-1:0] rprot,
-    output logic                        rlast,
-    output logic                        rvalid,
-    input  logic                        rready,
+    output logic          [  ID_W-1:0] rid,
+    output logic          [FLIT_W-1:0] rdata,
+    output logic          [       1:0] rresp,
+    // Data protection of the R beat per granule: its stored poison, and the mismatch of its data
+    // parity against the stored dpar, compared before the R output queue (the NI applies the
+    // check enable and drives RPOISON)
+    output logic          [ PAR_N-1:0] rpoison_carried,
+    output logic          [ PAR_N-1:0] rpar_mismatch,
+    output logic                       rlast,
+    output logic                       rvalid,
+    input  logic                       rready,
     // AXI B channel of the initiator port
-    output logic          [   ID_W-1:0] bid,
-    output logic          [        1:0] bresp,
-    output logic                        bvalid,
-    input  logic                        bready,
+    output logic          [  ID_W-1:0] bid,
+    output logic          [       1:0] bresp,
+    output logic                       bvalid,
+    input  logic                       bready,
     // Every slot free (no transaction outstanding), for the fabric drain
-    output logic                        all_free,
+    output logic                       all_free,
     // Header check of the head flit on net_in (1: bad header, drop the packet)
-    input  logic                        hdr_bad = 1'b0,
+    input  logic                       hdr_bad = 1'b0,
     // Response timeout settings: enable, prescaler (tick every prescale + 1 cycles), bound
-    input  logic                        to_en = 1'b0,
-    input  logic          [       15:0] to_prescale = '0,
-    input  logic          [        3:0] to_bound = '0,
+    input  logic                       to_en = 1'b0,
+    input  logic          [      15:0] to_prescale = '0,
+    input  logic          [       3:0] to_bound = '0,
     // Error events: TIMEOUT (request VC of the expired slot), LATE (VC of the late response)
-    output logic                        tmo_valid,
-    output vc_t                         tmo_vc,
-    output logic                        late_valid,
-    output vc_t                         late_vc
+    output logic                       tmo_valid,
+    output vc_t                        tmo_vc,
+    output logic                       late_valid,
+    output vc_t                        late_vc
 );
 
   localparam int unsigned SlotW = $clog2(ENTRIES);
@@ -356,43 +361,44 @@ module bsn_rob
       .STREAMS  (STREAMS),
       .RAM_BANKS(RamBanks)
   ) u_rel_r (
-      .clk          (clk),
-      .rst          (rst),
-      .rhead        (rhead),
-      .rhead_oh     (rhead_oh),
-      .rnonempty    (rnonempty),
-      .rpop_oh      (rpop_oh),
-      .slot_ready   (slot_ready),
-      .slot_fill    (slot_fill),
-      .byp_ready    (byp_ready),
-      .rel_beat     (rel_beat),
-      .slot_len     (slot_len),
-      .slot_last    (slot_last),
-      .slot_decerr  (slot_decerr),
-      .slot_slverr  (slot_slverr),
-      .slot_id      (slot_id),
-      .slot_stream  (slot_stream),
-      .rel_valid    (rel_valid),
-      .rel_slot     (rel_slot),
-      .rel_oh       (rel_oh),
-      .beat_slot    (beat_slot),
-      .beat_idx     (beat_idx),
-      .beat_data    (beat_data),
-      .beat_resp    (beat_resp),
-      .beat_prot    (beat_prot),
-      .ram_rd_en    (ram_rd_en),
-      .ram_rd_addr  (ram_rd_addr),
-      .ram_rd_data  (ram_rd_data),
-      .rid          (rid),
-      .rdata        (rdata),
-      .rresp        (rresp),
-      .rprot        (rprot),
-      .rlast        (rlast),
-      .rvalid       (rvalid),
-      .rready       (rready),
-      .retire_valid (free_r_valid),
-      .retire_stream(free_r_stream),
-      .retire_slot  (free_r_slot)
+      .clk            (clk),
+      .rst            (rst),
+      .rhead          (rhead),
+      .rhead_oh       (rhead_oh),
+      .rnonempty      (rnonempty),
+      .rpop_oh        (rpop_oh),
+      .slot_ready     (slot_ready),
+      .slot_fill      (slot_fill),
+      .byp_ready      (byp_ready),
+      .rel_beat       (rel_beat),
+      .slot_len       (slot_len),
+      .slot_last      (slot_last),
+      .slot_decerr    (slot_decerr),
+      .slot_slverr    (slot_slverr),
+      .slot_id        (slot_id),
+      .slot_stream    (slot_stream),
+      .rel_valid      (rel_valid),
+      .rel_slot       (rel_slot),
+      .rel_oh         (rel_oh),
+      .beat_slot      (beat_slot),
+      .beat_idx       (beat_idx),
+      .beat_data      (beat_data),
+      .beat_resp      (beat_resp),
+      .beat_prot      (beat_prot),
+      .ram_rd_en      (ram_rd_en),
+      .ram_rd_addr    (ram_rd_addr),
+      .ram_rd_data    (ram_rd_data),
+      .rid            (rid),
+      .rdata          (rdata),
+      .rresp          (rresp),
+      .rpoison_carried(rpoison_carried),
+      .rpar_mismatch  (rpar_mismatch),
+      .rlast          (rlast),
+      .rvalid         (rvalid),
+      .rready         (rready),
+      .retire_valid   (free_r_valid),
+      .retire_stream  (free_r_stream),
+      .retire_slot    (free_r_slot)
   );
 
   bsn_rob_rel_b #(

@@ -3,10 +3,14 @@
 // bit) or is the beat in the ingress register (bypass). A priority arbiter over the streams keeps
 // the priority on a burst until its RLAST beat, then moves it round-robin; a stalled burst loses
 // the beat to the next ready stream. The granted beat is read from the RAM or taken from the
-// ingress register and enters a 4-entry R output queue that drives the AXI R channel.
+// ingress register and enters a 4-entry R output queue that drives the AXI R channel. Data
+// protection: each beat's even parity per 64-bit granule is compared with its carried dpar before
+// the beat enters the queue, so the queue holds the carried poison and the mismatch (the NI
+// applies the check enable at the port).
 // Latency: bypass: beat in the ingress register in cycle t, rvalid in t+1. RAM: read issued in t,
-// data pushed at the end of t+1, rvalid in t+2. A slot's last beat accepted on R in cycle t gives
-// retire_r and the slot free request in cycle t+1.
+// data pushed at the end of t+1, rvalid in t+2. rpoison_carried and rpar_mismatch come with the
+// beat. A slot's last beat accepted on R in cycle t gives retire_r and the slot free request in
+// cycle t+1.
 // Handshakes: AXI R valid/ready from the queue head, stable until accepted. A credit counter of
 // the queue depth, decremented per release and incremented per R handshake, guarantees space.
 // A fill beat of an expired slot (response timeout) is released like a RAM beat and leaves with
@@ -62,7 +66,9 @@ module bsn_rob_rel_r
     output logic [           ID_W-1:0]                      rid,
     output logic [         FLIT_W-1:0]                      rdata,
     output logic [                1:0]                      rresp,
-    output logic [        2*PAR_N-1:0]                      rprot,          // {poison, dpar}
+    // Per granule of the R beat: its carried poison, and its parity mismatch (enable not applied)
+    output logic [          PAR_N-1:0]                      rpoison_carried,
+    output logic [          PAR_N-1:0]                      rpar_mismatch,
     output logic                                            rlast,
     output logic                                            rvalid,
     input  logic                                            rready,
@@ -84,11 +90,16 @@ module bsn_rob_rel_r
     $error("bsn_rob_rel_r: RAM_BANKS must be a power of two from 2, below ENTRIES");
   end
 
-  // R output queue entry.
-  localparam int unsigned ProtW = 2 * bsn_ras_pkg::grans(FLIT_W);
+  // R output queue entry. The queue holds the result of the data parity check instead of the
+  // carried parity: the check runs on the RAM or bypass beat a cycle (or more) before the queue
+  // shows it on R, so the XOR tree and the compare lie before the queue's entry registers and
+  // RPOISON leaves the NI from the entry selection.
+  localparam int unsigned ProtW = 2 * PAR_N;
+  localparam int unsigned MaxGrans = bsn_ras_pkg::MAX_GRANS;
 
   typedef struct packed {
-    logic [ProtW-1:0]   prot;
+    logic [PAR_N-1:0]   poison;    // carried poison per granule
+    logic [PAR_N-1:0]   par_mis;   // parity mismatch per granule against the carried dpar
     logic [FLIT_W-1:0]  data;
     logic [1:0]         resp;
     logic [ID_W-1:0]    id;
@@ -139,6 +150,11 @@ module bsn_rob_rel_r
   logic                                                          rd_rlast_q;
   logic                                                          rd_end_q;
   logic     [             StreamW-1:0]                           rd_stream_q;
+  // RAM word of the read in flight, and the data parity of the two push candidates
+  logic     [              FLIT_W-1:0]                           ram_data;
+  logic     [               ProtW-1:0]                           ram_prot;
+  logic     [            MaxGrans-1:0]                           ram_par_all;
+  logic     [            MaxGrans-1:0]                           byp_par_all;
   // Output queue
   r_entry_t                                                      byp_entry;
   r_entry_t                                                      ram_entry;
@@ -292,12 +308,21 @@ module bsn_rob_rel_r
   // ---------------------------------------------------------------------------------------------
   // Output queue
   // ---------------------------------------------------------------------------------------------
+  // Data parity check of each push candidate, before the queue: the even parity of every granule
+  // against the carried dpar (prot = {poison, dpar}). The XOR trees run on the ingress register
+  // and on the RAM word of the read bank, beside the push selection.
+  assign byp_par_all = bsn_ras_pkg::gran_parity(bsn_ras_pkg::MAX_DATA_W'(beat_data));
+  assign ram_data    = ram_rd_data[rd_bank_q][FLIT_W-1:0];
+  assign ram_prot    = ram_rd_data[rd_bank_q][FLIT_W+2+:ProtW];
+  assign ram_par_all = bsn_ras_pkg::gran_parity(bsn_ras_pkg::MAX_DATA_W'(ram_data));
+
   // Bypass entry: everything from the ingress register and the slot attributes of its slot, so
   // that the late grant only enables the push.
   always_comb begin
     byp_entry.data     = beat_data;
     byp_entry.resp     = beat_resp;
-    byp_entry.prot     = beat_prot;
+    byp_entry.poison   = beat_prot[ProtW-1-:PAR_N];
+    byp_entry.par_mis  = byp_par_all[PAR_N-1:0] ^ beat_prot[PAR_N-1:0];
     byp_entry.id       = slot_id[beat_slot];
     byp_entry.slot_end = beat_idx == slot_len[beat_slot];
     byp_entry.last     = byp_entry.slot_end && slot_last[beat_slot];
@@ -321,20 +346,23 @@ module bsn_rob_rel_r
   end
 
   // RAM entry: a local error slot returns zero data with DECERR (SLVERR for a refused
-  // exclusive) instead of the RAM word, a fill beat of an expired slot zero data with SLVERR.
+  // exclusive) instead of the RAM word, a fill beat of an expired slot zero data with SLVERR;
+  // both with zero poison and no mismatch (zero data has zero parity, as the zero dpar says).
   always_comb begin
-    ram_entry.data     = ram_rd_data[rd_bank_q][FLIT_W-1:0];
+    ram_entry.data     = ram_data;
     ram_entry.resp     = ram_rd_data[rd_bank_q][FLIT_W+:2];
-    ram_entry.prot     = ram_rd_data[rd_bank_q][FLIT_W+2+:ProtW];
+    ram_entry.poison   = ram_prot[ProtW-1-:PAR_N];
+    ram_entry.par_mis  = ram_par_all[PAR_N-1:0] ^ ram_prot[PAR_N-1:0];
     ram_entry.id       = rd_id;
     ram_entry.last     = rd_rlast_q;
     ram_entry.slot_end = rd_end_q;
     ram_entry.slot     = rd_slot;
     ram_entry.stream   = rd_stream_q;
     if (rd_decerr || rd_fill_q) begin
-      ram_entry.data = '0;
-      ram_entry.resp = (rd_slverr || rd_fill_q) ? RESP_SLVERR : RESP_DECERR;
-      ram_entry.prot = '0;
+      ram_entry.data    = '0;
+      ram_entry.resp    = (rd_slverr || rd_fill_q) ? RESP_SLVERR : RESP_DECERR;
+      ram_entry.poison  = '0;
+      ram_entry.par_mis = '0;
     end
   end
 
@@ -375,14 +403,15 @@ module bsn_rob_rel_r
     end
   end
 
-  assign rid    = head_entry.id;
-  assign rdata  = head_entry.data;
-  assign rresp  = head_entry.resp;
-  assign rprot  = head_entry.prot;
+  assign rid             = head_entry.id;
+  assign rdata           = head_entry.data;
+  assign rresp           = head_entry.resp;
+  assign rpoison_carried = head_entry.poison;
+  assign rpar_mismatch   = head_entry.par_mis;
   // RLAST is a control output: gated with rvalid so that it is known from reset on (the queue
   // entries carry no reset). The entry is selected by flops, so the gate ends the path.
-  assign rlast  = head_entry.last && !q_empty;
-  assign rvalid = !q_empty;
+  assign rlast           = head_entry.last && !q_empty;
+  assign rvalid          = !q_empty;
 
   // ---------------------------------------------------------------------------------------------
   // Retirement: the slot's last beat was accepted.
@@ -406,8 +435,9 @@ module bsn_rob_rel_r
   assign retire_stream = retire_stream_q;
   assign retire_slot   = retire_slot_q;
 
-  // The credit counter bounds the queue, so its full flag and count are not needed.
+  // The credit counter bounds the queue, so its full flag and count are not needed; granules
+  // above FLIT_W do not exist.
   logic unused_queue;
-  assign unused_queue = ^{q_full, q_count};
+  assign unused_queue = ^{q_full, q_count, byp_par_all, ram_par_all};
 
 endmodule
