@@ -731,8 +731,13 @@ of input and copy (the same function): 85,923 cells, 17,866.4 um2, +197.6 ps, fr
 path's request select (``u_rd_req.x_sel``) into the R order list's one-hot head, 28 cells; the
 floor is met. The worst path through the fault configuration copy (OpenSTA
 on the same netlist, by hand) has +458.6 ps (into the R order list's one-hot head); with the
-input unregistered it was the unit's worst path at +59.7 ps. The rest of this section gives
-earlier runs.
+input unregistered it was the unit's worst path at +59.7 ps. With the R parity compared before
+the reorder buffer's R output queue (section Data protection; ``bash syn/synth.sh ini_ni``,
+2026-12-22): 86,098 cells, 17,909.2 um2, +232.5 ps, inside the reorder buffer
+(``u_rob/u_beats.slot_ready`` to ``u_beats.byp_ready``, 25 cells); the floor is met. On the same
+netlist (OpenSTA, by hand) the worst path to ``axi_rpoison`` has +826.2 ps (+457.5 ps with the
+check after the queue) and the worst path from a data RAM macro into the R output queue +697.2
+ps (+986.3 ps). The rest of this section gives earlier runs.
 
 Run: ``make synth`` (``syn/synth.sh``, unit ``ini_ni``). ``bsn_ini_ni`` at server-mesh
 parameters, the 128-bit initiator at node (0, 1) (``ini_index`` 2; the wrapper ties the straps to
