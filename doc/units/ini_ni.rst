@@ -401,12 +401,15 @@ Data protection
 
 The W input generates the even parity of each 64-bit granule of every accepted beat (a 6-level
 XOR tree in front of the W FIFO) and keeps it with the beat and its ``wpoison``; the output
-register drives them on ``net_out.dpar`` and ``net_out.poison`` (zero on header flits). At the R
-output, ``bsn_par_check`` recomputes the parity of ``rdata`` and drives ``rpoison`` from the
-poison stored in the reorder buffer, OR'd with any mismatch while ``dpar_en`` is high, and
-pulses ``dpar_err`` (registered) for each R handshake with a mismatch. Locally generated DECERR
-beats carry zero parity and zero poison. No cycle is added to any path (error-protection
-document).
+register drives them on ``net_out.dpar`` and ``net_out.poison`` (zero on header flits). The R
+parity is compared in the reorder buffer, on each beat as it enters the R output queue (reorder
+buffer document, Data protection), and the queue keeps the per-granule mismatch with the beat.
+At the R output the NI drives ``rpoison`` from the poison stored in the reorder buffer, OR'd with
+the beat's mismatch while ``dpar_en`` is high, and pulses ``dpar_err`` (registered) for each R
+handshake with a mismatch while ``dpar_en`` is high. So ``rpoison`` leaves from the queue's entry
+selection through the enable's AND and an OR, with no XOR tree on the way to the port. Locally
+generated DECERR beats carry zero parity and zero poison. No cycle is added to any path
+(error-protection document).
 
 Header protection and error injection. Every head on ``net_in`` is checked by
 ``bsn_ni_hdr_check`` (``hpar``, ``tpar`` of bits [63:24], destination = this node, a response
@@ -728,8 +731,13 @@ of input and copy (the same function): 85,923 cells, 17,866.4 um2, +197.6 ps, fr
 path's request select (``u_rd_req.x_sel``) into the R order list's one-hot head, 28 cells; the
 floor is met. The worst path through the fault configuration copy (OpenSTA
 on the same netlist, by hand) has +458.6 ps (into the R order list's one-hot head); with the
-input unregistered it was the unit's worst path at +59.7 ps. The rest of this section gives
-earlier runs.
+input unregistered it was the unit's worst path at +59.7 ps. With the R parity compared before
+the reorder buffer's R output queue (section Data protection; ``bash syn/synth.sh ini_ni``,
+2026-12-22): 86,098 cells, 17,909.2 um2, +232.5 ps, inside the reorder buffer
+(``u_rob/u_beats.slot_ready`` to ``u_beats.byp_ready``, 25 cells); the floor is met. On the same
+netlist (OpenSTA, by hand) the worst path to ``axi_rpoison`` has +826.2 ps (+457.5 ps with the
+check after the queue) and the worst path from a data RAM macro into the R output queue +697.2
+ps (+986.3 ps). The rest of this section gives earlier runs.
 
 Run: ``make synth`` (``syn/synth.sh``, unit ``ini_ni``). ``bsn_ini_ni`` at server-mesh
 parameters, the 128-bit initiator at node (0, 1) (``ini_index`` 2; the wrapper ties the straps to
