@@ -119,8 +119,11 @@ proc corner_slack {out corner delay label} {
     puts "pnr_check: no constrained $label path at corner $corner"
     exit 1
   }
-  set path_end [lindex $worst 0]
-  set ws [get_property $path_end slack]
+  # One path per path group (clock): the worst slack is the least of them, not the first.
+  set ws [get_property [lindex $worst 0] slack]
+  foreach path_end $worst {
+    set ws [expr {min($ws, [get_property $path_end slack])}]
+  }
   set tns 0.0
   foreach p [find_timing_paths -path_delay $delay -corner $corner -group_path_count 100000 \
                -endpoint_path_count 1 -slack_max 0] {
