@@ -76,6 +76,7 @@ package bsn_top_tests_pkg;
   `include "bsn_test_err_clear_race.sv"
   `include "bsn_test_reset_assert_async.sv"
   `include "bsn_test_rsp_timeout_backlog.sv"
+  `include "bsn_test_qch_clkstop_clear.sv"
 `ifdef BSN_SW_DRIVER
   `include "bsn_test_sw_driver.sv"
 `endif
@@ -325,6 +326,10 @@ package bsn_top_tests_pkg;
       end
       "rsp_timeout_backlog": begin
         bsn_test_rsp_timeout_backlog t = new(env);
+        return t;
+      end
+      "qch_clkstop_clear": begin
+        bsn_test_qch_clkstop_clear t = new(env);
         return t;
       end
 `ifdef BSN_SW_DRIVER
