@@ -528,6 +528,22 @@ those messages and each message is found; any other failure of the line fails ``
        the restart; after the exit traffic resumes; the model checks every transaction, the
        Q-Channel monitor and checkers every step
      - clock stops, resumed rounds (printed)
+   * - ``qch_clkstop_clear``
+     - A log clear written while ``noc_clk`` is stopped (integration guide, fabric quiesce;
+       registers document, wait states, ``ERR_STATUS`` and ``RAS_LOG``; AMBA Low Power Interface
+       specification, Q-Channel), both tops, rounds ``ERR_STATUS`` and ``RAS_LOG``
+       (``+qclr_reg=`` runs one): the log holds an entry (a DECERR read of initiator 0 to an
+       unmapped address; a data parity error injected on a write of initiator 0); the request
+       accepted on the idle fabric, ``qactive`` low, ``noc_clk`` stopped, 20 ``apb_clk`` cycles
+       later 0x1 written to the register; within 16 ``apb_clk`` cycles of the access phase the
+       write completes or ``qactive`` rises; if it rose, ``noc_clk`` restarts, the controller
+       exits, the write completes within 32 cycles of the restart with ``qactive`` high at every
+       edge until then; then the log reads clear (``RAS_LOG``: every counter 0), ``qactive``
+       falls, and a later error of the same kind is logged with its fields. Run (seed 1, from
+       the binary): without the register block's ``noc_clk`` request it fails at both tops (no
+       PREADY, ``qactive`` low after 16 cycles); with it it passes at both (``qactive`` high 2
+       cycles into the access phase, the write complete 6 cycles after the restart)
+     - outcome and cycles per round (printed)
    * - ``mcast_groups``
      - Multicast (multicast document): the group registers (reset 0, bits of nodes without an
        invalidation port read as zero, ``MCAST_STATUS.PENDING`` polled after each write); then
