@@ -351,12 +351,17 @@ traffic, then read ``QOS_RD_BYTES`` .. ``QOS_WR_STALL``. ``QOS_STATUS`` and ``IR
 bits 1 (``QOS_SAT``) and 2 (``QOS_URG``) report counter saturation and urgency escalations;
 enable them in ``IRQ_ENABLE`` to raise ``irq``.
 
-Hotspot setting. With 11 batch initiators saturating one target beside a high-priority
-initiator regulated to 25 percent of the port (bucket depth two reads), its mean read latency
-stays within twice zero-load at any distance from the target with ``TGT_LO_CAP`` 2 (1.52 times
-at two hops, 1.57 at one); at ``TGT_LO_CAP`` 4 it is 2.49 times at two hops (1.88 at five).
-Measured by ``make test``, top test ``hotspot`` (zero-wait subordinate answering in order,
-latency from the AR handshake to the first R beat).
+Hotspot setting. ``make test`` runs one setting (top test ``hotspot``, server-mesh): 11 batch
+initiators saturate target 0 beside initiator 11, five hops from it, regulated to 25 percent of
+the port with a 256-byte bucket (two reads), ``TGT_LO_CAP`` 4, a zero-wait subordinate answering
+in order; the regulated initiator's mean read latency (AR handshake to first R beat) is 1.28
+times zero-load (README, Measured results). No list line runs another setting. With
+``TGT_LO_CAP`` 2 (the test's ``+hs_locap=2``, seed 1) the same run gives 1.13 times. Other
+distances were run once on this RTL in a copy of the test with the regulated initiator changed
+(not in the project, so ``make test`` does not repeat them): initiator 3, one hop, 1.19 times
+with ``TGT_LO_CAP`` 2 and 1.49 with 4; initiator 2, two hops, 1.14 and 1.59. The lower cap
+shortens the queue at the subordinate ahead of the regulated reads and lowers the target's R use
+(0.66 to 0.68 beats per cycle against 0.74 to 0.79 with 4, in the same runs).
 
 Congestion base. ``CONG_BASE`` (reset 4, the zero-load flit-to-credit interval of a link) is the
 value every router's congestion monitor subtracts from its average; ``CONG_SEL`` and

@@ -11,14 +11,14 @@ test plans and unit documents.
 Failing tests and missed targets
 --------------------------------
 
-* ``top_server hotspot`` (missed): the target's R channel is busy 0.764 and 0.769 of
-  the cycles in phases 1 and 2 against the test's own floor of 0.80, R waiting for the target NI
-  0.134 and 0.133; only that floor's message is listed. The customer's figures pass in the same
-  run: 99.5 percent of the 25 percent share in both phases, mean read latency 148.15 ns against
-  219.95 ns, batch switch-allocation wait at most 2 cycles against 36 with the router probes
-  following every flit (48,246 followed, none unmatched); phase 2's batch rest 100.2 percent of
-  the 4.873 B/ns that the target's beats carried for them (floor 95 percent). Run from the binary
-  on seed 1 (its ``make test LIST=top`` line).
+* ``top_server hotspot`` (missed): the target's R channel is busy 0.772 and 0.785 of the cycles
+  in phases 1 and 2 against the test's own floor of 0.80, R waiting for the target NI 0.141 and
+  0.128; only that floor's message is listed. The customer's figures pass in the same run: 99.2
+  percent of the 25 percent share (101.7 offering twice the share), mean read latency 140.72 ns
+  against 219.95 ns, batch switch-allocation wait at most 2 cycles against 36 with the router
+  probes following every flit (48,262 followed, none unmatched); phase 2's batch rest 99.7
+  percent of the 5.085 B/ns that the target's beats carried for them (floor 95 percent). One run
+  of ``make test`` (its ``top`` list line, seed 1); README, Measured results, gives the same run.
 * Multicast under node bypass: ``mcast_bypass`` passed the model's checks but failed the hop
   checker at both tops in the clean-clone CI run of this tree: a bypassed NI's copy to its own
   tile comes in and leaves on the bypass port, a turn the router document's bypass routing
