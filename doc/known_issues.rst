@@ -25,33 +25,24 @@ Failing tests and missed targets
   makes and the checker did not allow. With the checker corrected both pass (``top_edge``: 13 of
   13 multicast and bypass lines; ``top_server``: ``mcast_bypass``, ``byp_single``, ``rand_rw``
   seed 1; ``make test LIST=top``). Found by the test, a weakness of the checker, not of the RTL.
-* ``make pnr`` (edge-pair, unit by unit; a miss of this release after its attempts, layout document,
-  Results): on this release's RTL with the composed port budgets, minimum delays, driving cell and
-  load, adapter, adapter_sync, inv_adapter, inv_adapter_sync, inv_ni, qos and tgt_ni pass (tgt_ni
-  setup +19.6 ps and qos +21.6 ps at WC, the thinnest); ini_ni is routed with DRC 0 and hold met but
-  misses setup by -173.1 ps at WC on ``axi_rpoison`` (the R parity check after the reorder buffer's
-  output select, against the synchronous port's 50 percent output budget); regblock has no final
-  database after three runs (hold repair of its registered inputs: the buffer limit, then
-  congestion, then detailed routing ended by the kernel for memory at 8.3 GB); router has no final
-  database (after global routing +82.0 ps setup and +17.7 ps hold at WC, detailed routing ended by
-  the kernel for memory twice at 8.1 to 8.5 GB on the shared machine), so ``syn/pnr_check.tcl`` did
-  not run on those two.
-* ``make pnr-gate``: the flat synthesis of this RTL's whole edge-pair top (``PNR_STEP=synth
-  syn/pnr.sh edge_pair``) ends in a segmentation fault of Yosys 0.69 at a stack guard page in
-  ``OPT_CLEAN`` of the memory pass, with a 1 GB and with a 4 GB stack limit (peak 7.1 GB); cause
-  not isolated. ``make pnr-gate`` synthesizes with the units' hierarchy kept instead (424,686
-  cells on this RTL, 15.2 minutes); ``gate_edge_reset`` passes on it (it found WLAST of two
-  invalidation ports unknown after reset, mended). ``gate_top_edge`` has not run on a netlist of
-  this RTL: its Verilator build was stopped unfinished after 23 minutes at 7.6 GB. A release-1.0
-  blocker until it passes (``GATE_CHECKS=top syn/pnr_gate.sh``; layout document). The netlist of
-  the RTL before the invalidation ports hung in ``rand_rw`` seeds 1 and 3 and ``ras_regs``
-  (address phases accepted, no responses) where the RTL top passed; the cause was not located on
-  that netlist. On this RTL the mixed-level checks (``GATE_UNIT``: one unit's netlist in
-  ``top_edge`` beside its RTL) pass the same tests for adapter_sync, adapter, regblock, tgt_ni,
-  ini_ni and qos, the control outputs of each netlist equal to its RTL's but for the cycle
-  offsets of clock-domain crossings. The router's check is inconclusive: its netlist and an RTL
-  stand-in in the shim behave alike, but both diverge from the shim's RTL reference (a shim or
-  Verilator fault, not located), so ``rand_rw`` fails there for both.
+* ``make pnr-gate``: the flat synthesis of the whole edge-pair top (``PNR_STEP=synth syn/pnr.sh
+  edge_pair``) ended in a segmentation fault of Yosys 0.69 at a stack guard page in ``OPT_CLEAN``
+  of the memory pass (2026-12-21, with a 1 GB and with a 4 GB stack limit, peak 7.1 GB); cause not
+  isolated. ``make pnr-gate`` synthesizes with the units' hierarchy kept instead (428,693 cells
+  on this RTL); ``gate_edge_reset`` passes on it. ``gate_top_edge`` has not run on a netlist of
+  this RTL: its Verilator build had not finished after 56 minutes (4.0 GB resident) when this was
+  written, and an earlier build was stopped after 23 minutes at 7.6 GB. A release-1.0 blocker
+  until it passes (``GATE_CHECKS=top syn/pnr_gate.sh``; layout document). The netlist of the RTL
+  before the invalidation ports hung in ``rand_rw`` seeds 1 and 3 and ``ras_regs`` (address
+  phases accepted, no responses) where the RTL top passed; the cause was not located on that
+  netlist. The mixed-level checks (``GATE_UNIT``: units' netlists in ``top_edge`` beside their
+  RTL) pass: regblock and ini_ni of this RTL together (``rand_rw`` seeds 1 and 3, ``ras_regs``,
+  ``qch_clkstop_clear``, ``poison_rw``, ``par_inject``, ``hpar_off``), and adapter_sync,
+  adapter, tgt_ni and qos one at a time (``rand_rw`` seeds 1 and 3, ``ras_regs``), the control
+  outputs of each netlist equal to its RTL's but for the cycle offsets of clock-domain
+  crossings. The router's check is inconclusive: its netlist and an RTL stand-in in the shim
+  behave alike, but both diverge from the shim's RTL reference (a shim or Verilator fault, not
+  located), so ``rand_rw`` fails there for both.
 * The platform's Verilog model of ``DFFASRHQNx1`` does not clock in Icarus (its output moves only
   with set and reset); the design does not use it (``syn/gate_cells.py`` comparison, layout
   document).

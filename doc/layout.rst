@@ -195,6 +195,17 @@ platform's Verilog models (every input combination of a combinational cell; 4,09
 a sequential cell, data and clock changing apart, wherever both outputs are known) and fails on a
 difference.
 
+Results on the RTL of this tree (2026-12-22, 8-core machine, builds through the team's slot tool):
+
+* Hierarchical synthesis of the whole top (``GATE_CHECKS=reset syn/pnr_gate.sh``, which
+  synthesized it as stale): 428,693 cells, 59,533.8 um2; ``gate_edge_reset`` on it: PASS.
+* Mixed-level check with the regblock (its layout run's synthesis) and ini_ni
+  (``PNR_STEP=synth syn/pnr.sh ini_ni_free``, 18,993 cells) netlists in one build
+  (``GATE_UNIT="regblock ini_ni"``, build 246 s): ``rand_rw`` seeds 1 and 3, ``ras_regs``,
+  ``qch_clkstop_clear``, ``poison_rw``, ``par_inject`` and ``hpar_off`` (seed 1): TEST PASSED.
+* ``gate_top_edge`` (``GATE_STEP=build``): Verilator still verilating after 56 minutes at 4.0 GB
+  resident when this was written; not run.
+
 Results on this release's RTL with the invalidation ports (2026-12-21, shared 8-core machine,
 builds through the team's slot tool; peak memory is the largest resident set of one process):
 
@@ -264,54 +275,52 @@ sampled every 2 s):
 Results
 -------
 
-Runs of ``syn/pnr.sh`` on this release's RTL with the constraints above (2026-12-21,
-``PNR_CORES`` 2, up to four layouts at a time on the shared 8-core, 24 GB machine beside the
-team's builds; each run names the RTL it was made on):
+Runs of ``syn/pnr.sh`` with the constraints above. Router, regblock, ini_ni, inv_ni, qos, adapter
+and inv_adapter on the RTL of this tree (2026-12-22, ``PNR_CORES`` 2 to 4, up to four layouts at a
+time on the 8-core, 24 GB machine); adapter_sync, inv_adapter_sync and tgt_ni on 2026-12-21
+(``PNR_CORES`` 2), on RTL that has not changed for them since. A slack is the least over the
+unit's clock groups:
 
-  ================  ======  ==========  =====  ===============  ==============  ===  =======
-  Unit              Cells   Area (um2)  Util.  Setup WC / BC    Hold WC / BC    DRC  Time
-  ================  ======  ==========  =====  ===============  ==============  ===  =======
-  adapter           23,460  3,439.9     54.5   +323.6 / +717.4  +79.1 / +29.7   0    54 min
-  adapter_sync      15,035  2,108.5     57.0   +88.4 / +441.3   +52.8 / +21.6   0    44 min
-  inv_adapter       11,235  1,648.1     54.1   +395.9 / +940.1  +43.4 / +17.8   0    34 min
-  inv_adapter_sync  3,771   552.2       53.9   +469.3 / +876.4  +9.4 / +12.5    0    23 min
-  inv_ni            8,732   1,227.8     53.5   +94.4 / +708.2   +28.2 / +15.3   0    25 min
-  qos               7,585   1,065.5     51.7   +21.6 / +348.7   +23.2 / +16.1   0    31 min
-  tgt_ni            35,224  5,030.5     53.5   +19.6 / +684.7   +91.0 / +42.0   0    80 min
-  ini_ni            22,080  3,652.8     55.2   -173.1 / +212.3  +66.8 / +7.0    0    FAIL
-  ================  ======  ==========  =====  ===============  ==============  ===  =======
+  ================  ======  ==========  =====  =================  ==============  ===  =======
+  Unit              Cells   Area (um2)  Util.  Setup WC / BC      Hold WC / BC    DRC  Time
+  ================  ======  ==========  =====  =================  ==============  ===  =======
+  router            32,485  4,115.1     55.1   +89.8 / +759.0     +80.5 / +25.2   0    66 min
+  regblock          27,888  3,465.8     46.3   +403.6 / +1,016.8  +55.0 / +19.7   0    66 min
+  ini_ni            22,402  3,677.6     55.5   +83.7 / +227.9     +60.4 / +2.8    0    41 min
+  tgt_ni            35,224  5,030.5     53.5   +19.6 / +684.7     +91.0 / +42.0   0    80 min
+  inv_ni            8,817   1,241.4     53.4   +66.0 / +707.4     +31.1 / +18.9   0    17 min
+  qos               7,585   1,065.5     51.7   +21.6 / +348.7     +23.2 / +16.1   0    17 min
+  adapter           23,460  3,439.9     54.5   +323.6 / +717.4    +77.2 / +29.7   0    47 min
+  adapter_sync      15,035  2,108.5     57.0   +88.4 / +441.3     +52.8 / +21.6   0    44 min
+  inv_adapter       11,220  1,652.2     54.2   +387.2 / +931.2    +34.5 / +14.1   0    22 min
+  inv_adapter_sync  3,771   552.2       53.9   +469.3 / +876.4    +9.4 / +12.5    0    23 min
+  ================  ======  ==========  =====  =================  ==============  ===  =======
 
-* adapter and adapter_sync (the converters with the registered atomic AW; the adapter's clock
-  crossings +1,215.9 ps), inv_adapter, inv_adapter_sync, qos (the regulator with the registered
-  token count; clock crossings +1,379.1 ps) and inv_ni
-  (fault configuration registered at its input, before the response path's ``last_vc`` and
-  output-arbitration changes): PASS, every net routed, total negative slack 0 at both corners,
-  every port with a delay. The first adapter_sync and adapter runs, on the RTL before the
-  converters' registered atomic AW, failed setup at -327.1 ps and -398.9 ps on the combinational
-  path from AWVALID to ARREADY, which the composed budgets (60 percent in, 50 percent out) leave
-  no time for; that path is gone from the RTL.
-* ini_ni (RTL with the registered fault configuration): routed, DRC 0, hold met, but setup
-  -173.1 ps at WC on ``axi_rpoison``: the R data parity check (``bsn_par_check``, a 64-bit XOR tree
-  and a compare) after the reorder buffer's output select, against the 50 percent output delay
-  that the synchronous edge-pair port leaves (the regulator passes R through combinationally).
-  At ``make synth`` the server-mesh NI's R port has the 20 percent budget of a registered
-  neighbour and meets it. Checking parity before the output register would end the path; not
-  done in this release.
-* regblock: three runs, no final database. The 30 ps minimum input delays against the
-  propagated clock need a hold buffer on nearly every input captured in a register (1,546
-  endpoints, -167.2 ps before repair): at the resizer's default limit of 20 percent the repair
-  stopped (RSZ-0060); with ``syn/pnr/repair_limit.tcl`` (80 percent) clock-tree synthesis left
-  -27.8 ps after 2,772 buffers and global routing failed on congestion at 50 percent
-  utilization; at 35 percent hold was met after global routing (+1.4 ps, setup +458.0 ps) and
-  detailed routing was ended by the kernel for memory at 8.3 GB, half done with 6,528 violations
-  open.
-* router (this tree's RTL with the route filter under a fault map): after global routing setup
-  +82.0 ps and hold +17.7 ps at WC (33,608 instances with 4,196 hold buffers, 4,147.8 um2);
-  detailed routing was ended by the kernel for memory twice (8.5 and 8.1 GB peak, at 80
-  percent with 4,588 violations open the second time); no final database.
-* tgt_ni (this tree's RTL: registered fault configuration, ``last_vc`` from lane openings, the
-  alternating lanes with stage-2 pass counts): PASS, every net routed, DRC 0, total negative slack
-  0 at both corners; setup +19.6 ps at WC is thin.
+* Every unit: PASS, every net routed, DRC 0, total negative slack 0 at both corners, every port
+  with a delay. Thin: tgt_ni setup +19.6 ps and qos +21.6 ps at WC, ini_ni hold +2.8 ps at BC
+  (from the ingress register into a reorder-buffer macro).
+* router (the route filter under a fault map): worst setup path from an input VC's route field to
+  another VC's state; detailed routing 46 minutes, peak 9.5 GB.
+* regblock (the noc_clk request toward ``qactive``): at 35 percent utilization with
+  ``syn/pnr/repair_limit.tcl``; the 30 ps minimum input delays against the propagated clock put a
+  hold buffer on nearly every input captured in a register. Worst setup path in noc_clk, in the
+  error-protection log's snapshot counts (apb_clk +4,809.6 ps); clock crossings +1,374.6 ps;
+  detailed routing 48 minutes, peak 8.4 GB (adapter 7.2 GB; the others under 4 GB). Earlier runs
+  of this unit (hold repair stopped at the resizer's default buffer limit; congestion at 50
+  percent utilization; detailed routing ended by the kernel for memory at 8.3 GB beside other
+  layouts) left no database.
+* ini_ni (the R data parity compared before the reorder buffer's R output queue): worst setup
+  path from a queue entry register to ``axi_rdata``. On the RTL before, with the check after the
+  output select, setup missed by -173.1 ps at WC on ``axi_rpoison`` against the synchronous
+  port's 50 percent output budget.
+* adapter and adapter_sync (the converters with the registered atomic AW; the adapter's worst
+  setup path in agent_clk, noc_clk +657.7 ps, clock crossings +1,215.9 ps), inv_adapter (clock
+  crossings +1,192.9 ps), inv_adapter_sync, qos (the regulator with the registered token count;
+  worst path in agent_clk, clock crossings +1,379.1 ps), inv_ni and tgt_ni (``last_vc`` from lane
+  openings, the alternating lanes with stage-2 pass counts). The first adapter_sync and adapter
+  runs, on the RTL before the converters' registered atomic AW, failed setup at -327.1 ps and
+  -398.9 ps on the combinational path from AWVALID to ARREADY, which the composed budgets (60
+  percent in, 50 percent out) leave no time for; that path is gone from the RTL.
 
 Earlier runs:
 

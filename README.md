@@ -171,7 +171,7 @@ make lint test elab formal mutants
   points missed, most of them server-mesh ones; known issue). Figures and cost: `doc/testplan.rst`,
   Code coverage.
 - `make pnr [UNITS=...]` and `make pnr-gate`: the OpenROAD flow on edge-pair, unit by unit (the
-  whole top synthesizes to 188,685 cells), checking routing, DRC and setup and hold slack at both
+  whole top, synthesized with its units' hierarchy kept, is 428,693 cells), checking routing, DRC and setup and hold slack at both
   corners (`doc/layout.rst`). `make pnr-gate` (also the end of `make pnr`) checks the synthesized
   netlist of the whole edge-pair top, synthesizing it (with the units' hierarchy kept) when it
   is missing or stale: the reset check from X in Icarus (`gate_edge_reset`: every control
@@ -179,17 +179,19 @@ make lint test elab formal mutants
   netlist's top connected) and a top-level traffic test in Verilator with the netlist in place
   of the RTL top and cell models from the platform's Liberty views (`gate_top_edge`, `rand_rw`
   through all three initiators, random initial state); one PASS or FAIL line each
-  (`GATE_CHECKS=reset` or `top` runs one). Not part of CI. Run on this RTL (2026-12-21): adapter,
-  adapter_sync, inv_adapter, inv_adapter_sync, inv_ni, qos and tgt_ni laid out and passing;
-  ini_ni routed but 173.1 ps short of setup at the slow corner on its R poison output; router and
-  regblock without a final database (detailed routing ended for memory on the shared machine); a
-  miss of this release (known issues). Gate level, 2026-12-21: the flat synthesis of this RTL's top ends in a
-  Yosys segmentation fault; the hierarchical synthesis gives 424,686 cells (15.2 min);
-  `gate_edge_reset` passes on it (after the mend of the invalidation ports' WLAST it found);
-  `gate_top_edge` not run on it (its build was stopped unfinished). `GATE_UNIT=<unit>` builds
-  `top_edge` with one unit's netlist beside its RTL: `rand_rw` seeds 1 and 3 and `ras_regs` pass
-  with the netlists of adapter_sync, adapter, regblock, tgt_ni, ini_ni and qos (known issues;
-  `doc/layout.rst`).
+  (`GATE_CHECKS=reset` or `top` runs one). Not part of CI. Run on this RTL (layout document,
+  Results): every edge-pair unit laid out and passing at both corners with DRC 0 (router,
+  regblock, ini_ni, inv_ni, qos, adapter and inv_adapter on 2026-12-22; adapter_sync,
+  inv_adapter_sync and tgt_ni on 2026-12-21, their RTL unchanged since); the thinnest margins
+  are tgt_ni setup +19.6 ps and qos +21.6 ps at the slow corner and ini_ni hold +2.8 ps at the
+  fast. Gate level: the flat synthesis of the top ended in a Yosys segmentation fault
+  (2026-12-21); the hierarchical synthesis of this RTL (2026-12-22) gives 428,693 cells, and
+  `gate_edge_reset` passes on it;
+  `gate_top_edge` has not run on a netlist of this RTL (known issues). `GATE_UNIT=<unit>` builds
+  `top_edge` with units' netlists beside their RTL: with the regblock and ini_ni netlists of
+  this RTL together, `rand_rw` seeds 1 and 3, `ras_regs`, `qch_clkstop_clear`, `poison_rw`,
+  `par_inject` and `hpar_off` pass; with those of adapter_sync, adapter, tgt_ni and qos (one
+  unit each, 2026-12-21), `rand_rw` seeds 1 and 3 and `ras_regs` (`doc/layout.rst`).
 
 How the run is spread over the machine:
 
