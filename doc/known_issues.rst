@@ -29,13 +29,12 @@ Failing tests and missed targets
   edge_pair``) ended in a segmentation fault of Yosys 0.69 at a stack guard page in ``OPT_CLEAN``
   of the memory pass (2026-12-21, with a 1 GB and with a 4 GB stack limit, peak 7.1 GB); cause not
   isolated. ``make pnr-gate`` synthesizes with the units' hierarchy kept instead (428,693 cells
-  on this RTL); ``gate_edge_reset`` passes on it. ``gate_top_edge`` has not run on a netlist of
-  this RTL: its Verilator build had not finished after 56 minutes (4.0 GB resident) when this was
-  written, and an earlier build was stopped after 23 minutes at 7.6 GB. A release-1.0 blocker
-  until it passes (``GATE_CHECKS=top syn/pnr_gate.sh``; layout document). The netlist of the RTL
-  before the invalidation ports hung in ``rand_rw`` seeds 1 and 3 and ``ras_regs`` (address
-  phases accepted, no responses) where the RTL top passed; the cause was not located on that
-  netlist. The mixed-level checks (``GATE_UNIT``: units' netlists in ``top_edge`` beside their
+  on this RTL); ``gate_edge_reset`` passes on it. ``gate_top_edge`` (``GATE_CHECKS=top
+  syn/pnr_gate.sh``; build 82 minutes, 7.7 GB) FAILS on this RTL's netlist: ``zero_load_rw`` and
+  ``rand_rw`` seed 3 pass, ``rand_rw`` seeds 1 and 2, ``decerr_read`` and ``cg_off`` hang (address
+  phases accepted, no responses; the environment's watchdog after 50,000 noc_clk cycles) where
+  the RTL top passes them, as the netlist before the invalidation ports did; cause not located. A
+  release-1.0 blocker until it passes (layout document). The mixed-level checks (``GATE_UNIT``: units' netlists in ``top_edge`` beside their
   RTL) pass: regblock and ini_ni of this RTL together (``rand_rw`` seeds 1 and 3, ``ras_regs``,
   ``qch_clkstop_clear``, ``poison_rw``, ``par_inject``, ``hpar_off``), and adapter_sync,
   adapter, tgt_ni and qos one at a time (``rand_rw`` seeds 1 and 3, ``ras_regs``), the control
@@ -184,7 +183,7 @@ Features not yet built
 * Coverage in the 16-router builds is not measured: their memory (the runner plans 7 GB each)
   and compile time with ``--coverage-line`` are unknown; an earlier ``top_server`` coverage
   build held 9.8 GB before it was stopped.
-* ``make pnr-gate`` ``gate_top_edge``: not run on this RTL (gate-level entry above).
+* ``make pnr-gate`` ``gate_top_edge``: fails on this RTL's netlist (gate-level entry above).
 * Formal: no proof of the target NI's class arbiter inside ``bsn_tgt_eject`` (its cell
   ``bsn_arb_2class`` is proved), nor of the response lanes' credit counter
   ``bsn_tgt_rsp_crd``.

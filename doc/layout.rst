@@ -203,8 +203,12 @@ Results on the RTL of this tree (2026-12-22, 8-core machine, builds through the 
   (``PNR_STEP=synth syn/pnr.sh ini_ni_free``, 18,993 cells) netlists in one build
   (``GATE_UNIT="regblock ini_ni"``, build 246 s): ``rand_rw`` seeds 1 and 3, ``ras_regs``,
   ``qch_clkstop_clear``, ``poison_rw``, ``par_inject`` and ``hpar_off`` (seed 1): TEST PASSED.
-* ``gate_top_edge`` (``GATE_STEP=build``): Verilator still verilating after 56 minutes at 4.0 GB
-  resident when this was written; not run.
+* ``gate_top_edge``: build 81.6 minutes, peak 7.7 GB (``GATE_STEP=build``); each run about 20 s
+  (``GATE_STEP=run``, 40 transactions per initiator). ``zero_load_rw`` and ``rand_rw`` seed 3
+  pass; ``rand_rw`` seeds 1 and 2, ``decerr_read`` and ``cg_off`` FAIL on the environment's
+  watchdog (11 to 36 transactions outstanding, every one with its address phase done, no
+  handshake for 50,000 noc_clk cycles), where the RTL top passes them: the hang of the earlier
+  netlist, not located.
 
 Results on this release's RTL with the invalidation ports (2026-12-21, shared 8-core machine,
 builds through the team's slot tool; peak memory is the largest resident set of one process):

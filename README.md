@@ -187,7 +187,8 @@ make lint test elab formal mutants
   fast. Gate level: the flat synthesis of the top ended in a Yosys segmentation fault
   (2026-12-21); the hierarchical synthesis of this RTL (2026-12-22) gives 428,693 cells, and
   `gate_edge_reset` passes on it;
-  `gate_top_edge` has not run on a netlist of this RTL (known issues). `GATE_UNIT=<unit>` builds
+  `gate_top_edge` fails on it (`rand_rw` seeds 1 and 2, `decerr_read` and `cg_off` hang where
+  the RTL passes; `zero_load_rw` and `rand_rw` seed 3 pass; known issues). `GATE_UNIT=<unit>` builds
   `top_edge` with units' netlists beside their RTL: with the regblock and ini_ni netlists of
   this RTL together, `rand_rw` seeds 1 and 3, `ras_regs`, `qch_clkstop_clear`, `poison_rw`,
   `par_inject` and `hpar_off` pass; with those of adapter_sync, adapter, tgt_ni and qos (one
