@@ -232,11 +232,12 @@ units, the same build held 15 GB, and two 16-router builds side by side ran out 
 
 CI time. The requirements aim at ten minutes, and half an hour for the full sign-off set.
 `.ci/run` ends with `make mutants` (every row whose test is not a known failure). On this tree,
-2026-12-21, from a clean clone with an empty HOME on the 8-core, 24 GB machine with nothing else
-running: the whole `bash .ci/run` took 27 minutes 14 seconds of wall time and 162 CPU-minutes
-(lint passed; 395 tests passed, 0 failed, one listed known failure; elab; formal 21 of 21;
-mutants 29 killed, 1 proved equivalent, 147 s); not measured on two cores, where that CPU time
-exceeds the 100-minute aim. On the merged tree of 2026-12-20, from clean clones with an empty HOME on the shared
+2026-12-22, from a clean clone with an empty HOME on the 8-core, 24 GB machine beside a
+gate-level Verilator build (7.7 GB) and other engineers' builds: the whole `bash .ci/run` took
+53 minutes 20 seconds of wall time and 254 CPU-minutes (lint passed; 399 tests passed, 0
+failed, one listed known failure; elab; formal 21 of 21; mutants 29 killed, 1 proved
+equivalent, 270 s). On the tree of 2026-12-21 with nothing else running: 27 minutes 14 seconds
+and 162 CPU-minutes. Not measured on two cores, where that CPU time exceeds the 100-minute aim. On the merged tree of 2026-12-20, from clean clones with an empty HOME on the shared
 8-core machine: lint and the test stage took 77 minutes 34 seconds (9.3 GB available at the
 start, so two builds at a time and one 16-router build at a time, beside a gate-level build and
 synthesis runs; the run ended red on three tests past the 900 s limit, since split into four
