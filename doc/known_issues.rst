@@ -32,16 +32,29 @@ Failing tests and missed targets
   on this RTL); ``gate_edge_reset`` passes on it. ``gate_top_edge`` (``GATE_CHECKS=top
   syn/pnr_gate.sh``; build 82 minutes, 7.7 GB) FAILS on this RTL's netlist: ``zero_load_rw`` and
   ``rand_rw`` seed 3 pass, ``rand_rw`` seeds 1 and 2, ``decerr_read`` and ``cg_off`` hang (address
-  phases accepted, no responses; the environment's watchdog after 50,000 noc_clk cycles) where
-  the RTL top passes them, as the netlist before the invalidation ports did; cause not located. A
-  release-1.0 blocker until it passes (layout document). The mixed-level checks (``GATE_UNIT``: units' netlists in ``top_edge`` beside their
-  RTL) pass: regblock and ini_ni of this RTL together (``rand_rw`` seeds 1 and 3, ``ras_regs``,
-  ``qch_clkstop_clear``, ``poison_rw``, ``par_inject``, ``hpar_off``), and adapter_sync,
-  adapter, tgt_ni and qos one at a time (``rand_rw`` seeds 1 and 3, ``ras_regs``), the control
-  outputs of each netlist equal to its RTL's but for the cycle offsets of clock-domain
-  crossings. The router's check is inconclusive: its netlist and an RTL stand-in in the shim
-  behave alike, but both diverge from the shim's RTL reference (a shim or Verilator fault, not
-  located), so ``rand_rw`` fails there for both.
+  phases accepted, no responses) where the RTL top passes them. Localized, not yet mended: the
+  synthesis front end (yosys-slang, the flow's ``SYNTH_HDL_FRONTEND``) elaborates
+  ``bsn_router_input`` differently from Verilator's reading of the RTL. In ``rand_rw`` seed 1 a
+  request head entering router (0, 0)'s local input while that router's local output streams a
+  response leaves on the local output (back to NI 0) with the route field of an east exit, and
+  the rest of its packet goes east; the RTL holds it 8 cycles and sends it east. Found with
+  mixed-level builds of ``top_edge`` made outside the project's scripts: the mesh of the
+  edge-pair netlist fails alike with the clock-gate cell replaced by a pass-through (so no
+  gated-clock race), with Verilator's DFG optimizer off, and as the front end's elaboration
+  before any mapping (so neither cell models nor mapping); the front end's copy of router (0,
+  0)'s local input unit alone reproduces the divergence, its switch allocator or output unit
+  alone does not. The construct is not found. A release-1.0 blocker: the netlist would misroute
+  (layout document). The router's mixed-level check (``GATE_UNIT=router``), so far called
+  inconclusive, shows this same fault. Other mixed-level checks pass: regblock and ini_ni of this
+  RTL together (``rand_rw`` seeds 1 and 3, ``ras_regs``, ``qch_clkstop_clear``, ``poison_rw``,
+  ``par_inject``, ``hpar_off``), adapter_sync, adapter, tgt_ni and qos one at a time on
+  2026-12-21 (``rand_rw`` seeds 1 and 3, ``ras_regs``), and all six in one build on this RTL
+  (short runs of ``zero_load_rw``, ``same_id_reversed``, ``decerr_read``, ``decerr_write``,
+  ``narrow_split``, ``cg_off``, outside the project's scripts), the control outputs of each
+  netlist equal to its RTL's but for the cycle offsets of clock-domain crossings. ``GATE_UNIT``
+  with adapter or adapter_sync no longer builds on this tree: leaving out
+  ``dv/assert/bsn_adapter_chk.f`` leaves ``bsn_noc_adapter_chk`` without the checker it
+  instantiates.
 * The platform's Verilog model of ``DFFASRHQNx1`` does not clock in Icarus (its output moves only
   with set and reset); the design does not use it (``syn/gate_cells.py`` comparison, layout
   document).

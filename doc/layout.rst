@@ -207,8 +207,10 @@ Results on the RTL of this tree (2026-12-22, 8-core machine, builds through the 
   (``GATE_STEP=run``, 40 transactions per initiator). ``zero_load_rw`` and ``rand_rw`` seed 3
   pass; ``rand_rw`` seeds 1 and 2, ``decerr_read`` and ``cg_off`` FAIL on the environment's
   watchdog (11 to 36 transactions outstanding, every one with its address phase done, no
-  handshake for 50,000 noc_clk cycles), where the RTL top passes them: the hang of the earlier
-  netlist, not located.
+  handshake for 50,000 noc_clk cycles), where the RTL top passes them. Localized to the
+  synthesis front end's elaboration of ``bsn_router_input`` (router (0, 0)'s local input sends a
+  head out of the wrong port; known issues), not to the cell models, the mapping or the clock
+  gates; the construct is not found. The router's mixed-level check shows the same fault.
 
 Results on this release's RTL with the invalidation ports (2026-12-21, shared 8-core machine,
 builds through the team's slot tool; peak memory is the largest resident set of one process):

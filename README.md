@@ -188,7 +188,9 @@ make lint test elab formal mutants
   (2026-12-21); the hierarchical synthesis of this RTL (2026-12-22) gives 428,693 cells, and
   `gate_edge_reset` passes on it;
   `gate_top_edge` fails on it (`rand_rw` seeds 1 and 2, `decerr_read` and `cg_off` hang where
-  the RTL passes; `zero_load_rw` and `rand_rw` seed 3 pass; known issues). `GATE_UNIT=<unit>` builds
+  the RTL passes; `zero_load_rw` and `rand_rw` seed 3 pass): the synthesis front end reads the
+  router's input unit differently from the RTL simulation, so a head can leave by the wrong
+  port; construct not found (known issues). `GATE_UNIT=<unit>` builds
   `top_edge` with units' netlists beside their RTL: with the regblock and ini_ni netlists of
   this RTL together, `rand_rw` seeds 1 and 3, `ras_regs`, `qch_clkstop_clear`, `poison_rw`,
   `par_inject` and `hpar_off` pass; with those of adapter_sync, adapter, tgt_ni and qos (one
