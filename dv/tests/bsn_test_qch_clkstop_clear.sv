@@ -140,6 +140,51 @@ class bsn_test_qch_clkstop_clear extends bsn_test_ras_base;
   endtask
 
   // ---- The clear with noc_clk stopped ----
+  // The access phase completes at this apb_clk edge (PSEL, PENABLE and PREADY high).
+  function automatic bit access_done(bsn_apb_vif_t v);
+    return v.psel === 1'b1 && v.penable === 1'b1 && v.pready === 1'b1;
+  endfunction
+
+  // No noc_clk edge since e0, while the harness holds the clock stopped.
+  function void check_stopped(string rn, longint unsigned e0);
+    if (noc_edges != e0)
+      bsn_tb_log::error(
+          name, $sformatf(
+          "%s clear: %0d noc_clk edges while the harness held it stopped", rn, noc_edges - e0));
+  endfunction
+
+  // The clock controller restarts noc_clk and then exits (QREQn high, QACCEPTn high).
+  task restart_exit();
+    env.ctl_vif.noc_clk_stop = 1'b0;
+    noc_cycles(RESTART_NOC);
+    env.qch.drv.exit(qch_timeout);
+  endtask
+
+  // Up to max apb_clk edges, until the write completes (t_cmp: the time of its edge; n: the
+  // edges watched). With watch_q, qactive must be high at every edge before the completion; its
+  // first fall is reported, naming the point the edges are counted from.
+  task watch_done(string rn, bsn_apb_vif_t v, int unsigned max, bit watch_q, string after,
+                  inout bit completed, inout bit fell, inout longint t_cmp, output int unsigned n);
+    n = 0;
+    while (!completed && n < max) begin
+      @(posedge env.apb.drv.cif.clk);
+      n++;
+      if (access_done(v)) begin
+        completed = 1'b1;
+        t_cmp     = $time;
+      end else if (watch_q && env.ctl_vif.qactive !== 1'b1 && !fell) begin
+        fell = 1'b1;
+        bsn_tb_log::error(name, $sformatf(
+                          "%s clear: QACTIVE fell %0d apb_clk cycles after %s, %s",
+                          rn,
+                          n,
+                          after,
+                          "the write not complete"
+                          ));
+      end
+    end
+  endtask
+
   // Writes d to register ra with noc_clk stopped (e0: noc_clk edges counted at the stop) and
   // judges the outcome; returns with noc_clk running, the fabric in RUN and the write completed
   // (t_cmp: the time of its completing edge, 0 if it never completed).
@@ -185,7 +230,7 @@ class bsn_test_qch_clkstop_clear extends bsn_test_ras_base;
         continue;
       end
       acc++;
-      if (v.pready === 1'b1) begin
+      if (access_done(v)) begin
         completed = 1'b1;
         t_cmp     = $time;
         break;
@@ -201,63 +246,20 @@ class bsn_test_qch_clkstop_clear extends bsn_test_ras_base;
       n_completed++;
       how = $sformatf("completed with noc_clk stopped, %0d apb_clk cycles into the access phase",
                       acc);
-      if (noc_edges != e0)
-        bsn_tb_log::error(
-            name, $sformatf(
-            "%s clear: %0d noc_clk edges while the harness held it stopped", rn, noc_edges - e0));
-      env.ctl_vif.noc_clk_stop = 1'b0;
-      noc_cycles(RESTART_NOC);
-      env.qch.drv.exit(qch_timeout);
+      check_stopped(rn, e0);
+      restart_exit();
     end else if (raised) begin
       n_raised++;
       // The controller's delay, with noc_clk still stopped: qactive must stay high.
-      for (int unsigned k = 0; k < CTL_DELAY && !completed; k++) begin
-        @(posedge env.apb.drv.cif.clk);
-        if (v.psel === 1'b1 && v.penable === 1'b1 && v.pready === 1'b1) begin
-          completed = 1'b1;
-          t_cmp     = $time;
-          k_done    = k + 1;
-        end else if (env.ctl_vif.qactive !== 1'b1 && !fell) begin
-          fell = 1'b1;
-          bsn_tb_log::error(name, $sformatf(
-                            "%s clear: QACTIVE fell %0d apb_clk cycles after it rose, %s",
-                            rn,
-                            k + 1,
-                            "noc_clk stopped, the write not complete"
-                            ));
-        end
-      end
-      if (noc_edges != e0)
-        bsn_tb_log::error(
-            name, $sformatf(
-            "%s clear: %0d noc_clk edges while the harness held it stopped", rn, noc_edges - e0));
+      watch_done(rn, v, CTL_DELAY, 1'b1, "it rose, noc_clk stopped", completed, fell, t_cmp,
+                 k_done);
+      check_stopped(rn, e0);
       if (completed) pre = 1'b1;
       // The controller restarts noc_clk and then exits; meanwhile every apb_clk edge until the
       // write completes must see qactive high.
       fork
-        begin
-          env.ctl_vif.noc_clk_stop = 1'b0;
-          noc_cycles(RESTART_NOC);
-          env.qch.drv.exit(qch_timeout);
-        end
-        begin
-          while (!completed && m < DONE_MAX) begin
-            @(posedge env.apb.drv.cif.clk);
-            m++;
-            if (v.psel === 1'b1 && v.penable === 1'b1 && v.pready === 1'b1) begin
-              completed = 1'b1;
-              t_cmp     = $time;
-            end else if (env.ctl_vif.qactive !== 1'b1 && !fell) begin
-              fell = 1'b1;
-              bsn_tb_log::error(name, $sformatf(
-                                "%s clear: QACTIVE fell %0d apb_clk cycles after %s",
-                                rn,
-                                m,
-                                "the noc_clk restart, the write not complete"
-                                ));
-            end
-          end
-        end
+        restart_exit();
+        watch_done(rn, v, DONE_MAX, 1'b1, "the noc_clk restart", completed, fell, t_cmp, m);
       join
       how = $sformatf("QACTIVE high %0d apb_clk cycles into the access phase", acc);
       if (!completed)
@@ -284,14 +286,7 @@ class bsn_test_qch_clkstop_clear extends bsn_test_ras_base;
       // Let the write end (the clock controller restarts noc_clk as it would for any other
       // reason), so that the rest of the round still runs.
       env.ctl_vif.noc_clk_stop = 1'b0;
-      while (!completed && m < DONE_MAX) begin
-        @(posedge env.apb.drv.cif.clk);
-        m++;
-        if (v.psel === 1'b1 && v.penable === 1'b1 && v.pready === 1'b1) begin
-          completed = 1'b1;
-          t_cmp     = $time;
-        end
-      end
+      watch_done(rn, v, DONE_MAX, 1'b0, "", completed, fell, t_cmp, m);
       how = completed ? $sformatf("completed %0d apb_clk cycles after the noc_clk restart", m) :
           $sformatf("not complete %0d apb_clk cycles after the noc_clk restart", m);
       noc_cycles(RESTART_NOC);
